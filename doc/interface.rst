@@ -1,0 +1,847 @@
+Balsam-OBB interface specification
+===================================
+
+The Balsam-OBB builds a level-2 order book for each of up to 2,048
+instruments from a stream of normalized order-by-order messages. Each
+instrument has a bid side and an ask side. Each side keeps the best 64 price
+levels and publishes the best 32. Every message taken on ``s_msg`` produces
+exactly one record on ``m_depth``, and a record on ``m_bbo`` when it changes
+the best bid or offer or a flag of its instrument. A risk gate beside the
+block reads the best bid and offer of any instrument through a two-cycle read
+port.
+
+This document states what is seen at the ports and registers. Numbers that
+depend on the configuration are given for the full configuration, and the
+configurations are listed at the end.
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. ``rst_n`` is an active-low synchronous
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 533 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_msg_tvalid``, ``s_msg_tready``
+     - in, out
+     - 1, 1
+     - AXI4-Stream handshake of the message input
+   * - ``s_msg_tdata``
+     - in
+     - 256
+     - one message per beat
+   * - ``s_msg_tlast``
+     - in
+     - 1
+     - must be set on every beat
+   * - ``m_depth_tvalid``, ``m_depth_tready``
+     - out, in
+     - 1, 1
+     - AXI4-Stream handshake of the level-change stream
+   * - ``m_depth_tdata``
+     - out
+     - 384
+     - one record per beat
+   * - ``m_depth_tlast``
+     - out
+     - 1
+     - always set
+   * - ``m_bbo_tvalid``, ``m_bbo_tready``
+     - out, in
+     - 1, 1
+     - AXI4-Stream handshake of the best bid and offer stream
+   * - ``m_bbo_tdata``
+     - out
+     - 256
+     - one record per beat
+   * - ``m_bbo_tlast``
+     - out
+     - 1
+     - always set
+   * - ``s_bbo_rd_valid``
+     - in
+     - 1
+     - read request, any cycle, no handshake
+   * - ``s_bbo_rd_instrument``
+     - in
+     - 16
+     - instrument to read
+   * - ``m_bbo_rd_valid``
+     - out
+     - 1
+     - answer, two cycles after the request
+   * - ``m_bbo_rd_data``
+     - out
+     - 256
+     - answer in the m_bbo record layout
+   * - ``s_csr_*``
+     - 
+     - 
+     - AXI4-Lite slave, 12-bit address, 32-bit data (``awvalid``,
+       ``awready``, ``awaddr``, ``wvalid``, ``wready``, ``wdata``,
+       ``wstrb``, ``bvalid``, ``bready``, ``bresp``, ``arvalid``,
+       ``arready``, ``araddr``, ``rvalid``, ``rready``, ``rdata``,
+       ``rresp``)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` non-zero
+
+The AXI4-Stream rules hold on all three streams: once ``tvalid`` is asserted
+it stays asserted with stable data until the handshake. ``m_depth`` and
+``m_bbo`` are independent streams, and backpressure on either one eventually
+stops ``s_msg``.
+
+Message beat
+------------
+
+A beat carries one message. Bits not listed are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 3:0
+     - type
+     - message type, below
+   * - 7:4
+     - channel
+     - feed channel, 0 to 15
+   * - 39:8
+     - sequence
+     - channel sequence number, unsigned
+   * - 55:40
+     - instrument
+     - instrument index
+   * - 56
+     - side
+     - 0 bid, 1 ask (ADD and SNAP_LEVEL only)
+   * - 127:64
+     - order ID
+     - order identifier, unique per instrument among live orders
+   * - 159:128
+     - price
+     - unsigned price in integer units
+   * - 191:160
+     - quantity
+     - unsigned quantity
+   * - 207:192
+     - epoch
+     - epoch number (EPOCH only)
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - type
+     - effect
+   * - 1
+     - ADD
+     - adds order (instrument, order ID) on the side at price with quantity
+   * - 2
+     - MODIFY
+     - sets the order's price to price and its remaining quantity to
+       quantity
+   * - 3
+     - EXECUTE
+     - reduces the order's remaining quantity by quantity
+   * - 4
+     - CANCEL
+     - reduces the order's remaining quantity by quantity
+   * - 5
+     - DELETE
+     - removes the order, quantity is ignored
+   * - 6
+     - CLEAR
+     - removes every order of the instrument
+   * - 7
+     - SNAP_BEGIN
+     - removes every order of the instrument and opens a snapshot
+   * - 8
+     - SNAP_LEVEL
+     - one resting order of a snapshot, carried like an ADD
+   * - 9
+     - SNAP_END
+     - closes the snapshot and clears stale for the instrument
+   * - 10
+     - EPOCH
+     - epoch marker, applies pending directory edits
+
+Codes 0 and 11 to 15 are reserved. Orders are keyed by (instrument, order
+ID). The side of a MODIFY, EXECUTE, CANCEL or DELETE is the side of the live
+order, and the side bit of the beat is ignored for them. EPOCH belongs to no
+instrument, and its instrument field is copied to its record unchecked.
+
+Processing order
+----------------
+
+Messages are processed in the order they are taken on ``s_msg``. The
+outcome of every message is the outcome of applying the messages one at a
+time in that order, whatever their timing. The records of one instrument leave
+``m_depth`` in message order, and so do its ``m_bbo`` records. Records of
+different instruments may leave in any order relative to each other, and the
+epoch field places each of them before or after a marker.
+
+Sequence check
+~~~~~~~~~~~~~~
+
+Each channel has a last-sequence register and a synchronized flag, both
+cleared by reset and book reset. Every beat whose type is not reserved and
+whose ``tlast`` is set is checked against its channel:
+
+* If the channel is not synchronized, the beat synchronizes it. It is not a
+  gap.
+* If the sequence is at or below the last sequence, the message is rejected
+  with SEQ_STALE and the register is unchanged.
+* If the sequence is one above the last sequence, the message is in order.
+* If the sequence is more than one above, the message has a gap. It is still
+  processed.
+
+Except for SEQ_STALE, the last sequence becomes the message's sequence.
+Sequence numbers do not wrap.
+
+A gap marks every instrument whose active directory entry names the message's
+channel as stale, at the moment the gapped message is checked. The marking
+happens before the gapped message's own effect, so a SNAP_END with a gap
+clears stale for its own instrument only.
+
+Rejects
+~~~~~~~
+
+The first reason that applies, in the order of the table, is reported. A
+rejected message changes no order, level, snapshot or stale state, and it
+produces exactly one REJECT record and no ``m_bbo`` record. A gap carried by
+a rejected message (reasons 3 and up) still marks its channel stale.
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - code
+     - reason
+     - applies when
+   * - 1
+     - 1
+     - BAD_TYPE
+     - type reserved, or ``tlast`` low
+   * - 2
+     - 2
+     - SEQ_STALE
+     - sequence at or below the channel's last sequence
+   * - 3
+     - 3
+     - BAD_INSTRUMENT
+     - instrument at or above ``INST_COUNT`` (every type but EPOCH)
+   * - 4
+     - 4
+     - DISABLED
+     - the instrument's active entry is disabled (every type but EPOCH)
+   * - 5
+     - 11
+     - SNAP_STATE
+     - SNAP_LEVEL or SNAP_END while no snapshot is open on the instrument
+   * - 6
+     - 5
+     - PRICE_BAND
+     - ADD, MODIFY or SNAP_LEVEL with price below band low or above band
+       high
+   * - 7
+     - 6
+     - TICK
+     - ADD, MODIFY or SNAP_LEVEL with price not a multiple of the tick size
+   * - 8
+     - 7
+     - BAD_QTY
+     - ADD, MODIFY, SNAP_LEVEL, EXECUTE or CANCEL with quantity zero
+   * - 9
+     - 8
+     - DUP_ORDER
+     - ADD or SNAP_LEVEL of a live key
+   * - 10
+     - 9
+     - UNKNOWN_ORDER
+     - MODIFY, EXECUTE, CANCEL or DELETE of a key that is not live
+   * - 11
+     - 7
+     - BAD_QTY
+     - EXECUTE or CANCEL with quantity above the remaining quantity
+   * - 12
+     - 10
+     - TABLE_FULL
+     - ADD or SNAP_LEVEL whose bucket has no free way while the overflow
+       CAM has no free entry
+
+The band is inclusive at both ends. TABLE_FULL depends on the keyed hash and
+the table sizes, given below.
+
+Orders
+~~~~~~
+
+A live order has a key, a side, a price and a remaining quantity above zero.
+
+* ADD and SNAP_LEVEL create it.
+* MODIFY with a new price is a DELETE of the order followed by an ADD of the
+  same key on the same side at the new price with the new quantity. MODIFY
+  at the same price only sets the remaining quantity, and the order keeps
+  its place in the kept or beyond region.
+* EXECUTE and CANCEL reduce the remaining quantity. At zero the order is
+  removed.
+* DELETE removes the order.
+* CLEAR and SNAP_BEGIN remove every order of the instrument.
+
+Book
+~~~~
+
+Each side of an instrument holds up to 64 kept levels, each with a price,
+the sum of the remaining quantities of its orders and the number of its
+orders. Kept levels are strictly sorted, bids by descending price and asks by
+ascending price, with no duplicate price, and no level has a zero count.
+Level 0 is the best. The side also has two beyond counters, the number of
+orders and their total quantity, for orders that are not in a kept level.
+
+An order is placed when it is created:
+
+* in the kept level of its price if there is one;
+* else in a new kept level if its price is better than the worst kept level,
+  or if the side has fewer than 64 kept levels and no beyond orders;
+* else in the beyond counters.
+
+A new level inserted into a side that already keeps 64 levels pushes the
+worst level out. Its count and quantity are added to the beyond counters.
+
+An order that is reduced or removed is taken from its kept level if one has
+its price, and from the beyond counters otherwise. A level whose count
+reaches zero is deleted and the levels behind it close up. Levels are never
+pulled back from the beyond counters in this release, so a side can keep
+fewer than 64 levels while beyond orders exist.
+
+A side is depth-incomplete while it keeps fewer than 32 levels and has at
+least one beyond order.
+
+Integrity faults
+~~~~~~~~~~~~~~~~
+
+A level has a 32-bit quantity and a 16-bit count. The beyond counters are 19
+bits (orders) and 51 bits (quantity). A change that would take a level's
+quantity above 2^32-1 or its count above 65,535 pins the field at that limit.
+A change that would take a level's quantity or count, or a beyond counter,
+below zero pins the field at zero. Either is an integrity fault. A level
+pinned at count zero is still deleted. The faulting side is marked faulted
+until the next CLEAR or SNAP_BEGIN of its instrument, and a faulted side
+shows stale on every record of its instrument. The first fault after the
+fault register is cleared captures its instrument in ``FAULT`` and sets
+``IRQ_STATUS.INTEGRITY``.
+
+Stale and snapshots
+~~~~~~~~~~~~~~~~~~~
+
+An instrument is stale from a gap on its channel until its next accepted
+SNAP_END. A snapshot is open from an accepted SNAP_BEGIN to the next accepted
+SNAP_END. A SNAP_BEGIN while a snapshot is open clears the book again and
+keeps it open. Messages of every type are processed normally while a
+snapshot is open.
+
+The stale flag of a record is set when the instrument is stale, or its
+snapshot is open, or either side is faulted, after the message's own effect.
+
+Directory and epochs
+~~~~~~~~~~~~~~~~~~~~
+
+Each instrument has a directory entry with an enable bit, a channel, a price
+band (low and high), a tick size and a hot-request bit. There are two copies
+of every entry, the active one and the shadow one. A commit writes the shadow
+copy and marks the entry pending. An accepted EPOCH makes every pending entry
+active at once, in stream order: every message before the marker is checked
+with the old entries and every message after it with the new ones. The epoch
+in force becomes the marker's epoch field. Every record carries the epoch in
+force when its message was checked, and the marker's own record carries the
+new epoch. After reset and book reset the epoch in force is 0, and every
+entry is disabled with channel 0, band 0 to 0, tick size 1 and hot request 0.
+
+The hot-request bit has no effect on the records in this release.
+
+Records
+-------
+
+m_depth record
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 2:0
+     - kind
+     - 0 LEVEL, 1 CLEAR, 2 INFO, 3 REJECT, 4 FILL
+   * - 3
+     - side
+     - side of the level changes
+   * - 7:4
+     - reason
+     - reject reason, 0 unless REJECT
+   * - 11:8
+     - type
+     - message type as received
+   * - 15:12
+     - channel
+     - message channel
+   * - 31:16
+     - instrument
+     - message instrument as received
+   * - 47:32
+     - epoch
+     - epoch in force
+   * - 79:48
+     - sequence
+     - message sequence
+   * - 191:96
+     - change 0
+     - change at the old-price level
+   * - 287:192
+     - change 1
+     - change at the new-price level
+   * - 383:288
+     - change 2
+     - refill of the last published index
+
+The kinds are:
+
+* REJECT for every rejected message;
+* CLEAR for an accepted CLEAR or SNAP_BEGIN, which empty both sides;
+* INFO for an accepted EPOCH or SNAP_END;
+* LEVEL for an accepted ADD, MODIFY, EXECUTE, CANCEL, DELETE or SNAP_LEVEL;
+* FILL is reserved for levels that return to the published window.
+
+Only LEVEL and FILL records carry changes. Side is 0 in the other kinds. A
+change is 96 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 1:0
+     - op
+     - 0 none, 1 insert, 2 update, 3 delete
+   * - 15:8
+     - index
+     - published index, 0 to 31
+   * - 47:16
+     - price
+     - level price
+   * - 79:48
+     - quantity
+     - level quantity after the message
+   * - 95:80
+     - count
+     - level order count after the message
+
+Unused bits of a change are zero, and a change with op 0 is all zero. A
+consumer keeps for each side a list of up to 32 published levels and applies
+the changes of a record in the order 0, 1, 2:
+
+* insert at index k puts the level before position k, and drops the last
+  entry if the list then has 33 entries;
+* update at index k sets the quantity and count of entry k;
+* delete at index k removes entry k, and the list shrinks by one.
+
+After every record the list equals the first 32 kept levels of the side.
+The changes are produced as follows:
+
+* Change 0 reports the level at the price of the order before the message
+  (EXECUTE, CANCEL, DELETE and MODIFY) when that level was at a published
+  index. It is an update when the level remains and a delete when its count
+  reached zero. Its index is in the list before the message.
+* Change 1 reports the level at the price of the order after the message
+  (ADD, SNAP_LEVEL and MODIFY) when that level is at a published index after
+  the message. It is an insert for a new level and an update otherwise. Its
+  index is the level's index after the message.
+* A MODIFY at the same price reports one update in change 0 and nothing in
+  change 1.
+* Change 2 is an insert at index 31 of kept level 31 after the message, when
+  changes 0 and 1 leave 31 entries in the list and the side keeps 32 or more
+  levels after the message.
+
+A LEVEL record with no change means that the message changed the book beyond
+the published levels only.
+
+m_bbo record
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 15:0
+     - instrument
+     - instrument
+   * - 31:16
+     - epoch
+     - epoch in force for the causing message
+   * - 35:32
+     - channel
+     - channel of the causing message
+   * - 36
+     - stale
+     - stale, as defined above
+   * - 37
+     - crossed
+     - both sides present and best bid above best ask
+   * - 38
+     - locked
+     - both sides present and best bid equal to best ask
+   * - 39
+     - depth-incomplete
+     - either side is depth-incomplete
+   * - 40
+     - bid valid
+     - the bid side keeps at least one level
+   * - 41
+     - ask valid
+     - the ask side keeps at least one level
+   * - 79:48
+     - sequence
+     - sequence of the causing message
+   * - 111:80
+     - bid price
+     - level 0 price of the bid side, 0 when not valid
+   * - 143:112
+     - bid size
+     - level 0 quantity of the bid side, 0 when not valid
+   * - 175:144
+     - ask price
+     - level 0 price of the ask side, 0 when not valid
+   * - 207:176
+     - ask size
+     - level 0 quantity of the ask side, 0 when not valid
+
+Other bits are zero. The BBO state of an instrument is the fields from bit
+36 to bit 41 and from bit 80 to bit 207. After reset and book reset every
+instrument's last published BBO state is all zero. An accepted message
+produces an ``m_bbo`` record exactly when the BBO state after it differs from
+the last published BBO state of its instrument, which then becomes the new
+one. Rejected messages produce none. A gap therefore produces no burst of
+records, and the other instruments of the channel show stale on their next
+record.
+
+BBO read port
+~~~~~~~~~~~~~
+
+A request in cycle t (``s_bbo_rd_valid`` high) returns
+``m_bbo_rd_valid`` high in cycle t+2 with ``m_bbo_rd_data`` in the m_bbo
+layout. The answer is the last ``m_bbo`` record of the instrument that was
+queued for output before cycle t, so bid and ask always come from one update.
+A record is queued before it appears on ``m_bbo``, so the port can show a
+record that ``m_bbo`` has not presented yet, never one older than the last
+record presented. A request that meets the queuing of a record of the same
+instrument in cycle t returns the older record. The stale bit of the answer
+is the record's stale bit, ORed with the instrument's live stale state
+(stale or snapshot open) in cycle t+1, which is set as soon as a gap or a
+SNAP_BEGIN is checked, ahead of the records. An instrument with no record
+since reset reads as all zero except instrument, and an instrument at or
+above 2,048 reads as all zero. A request during reset or init returns an
+answer with undefined contents.
+
+Order table and hash
+--------------------
+
+Live orders are held in 16,384 buckets of 16 ways and a 256-entry overflow
+CAM. The bucket of a key is the low 14 bits of the hash below. An ADD takes a
+free way of its bucket if there is one and a free CAM entry otherwise. A
+removed order frees its way or entry at once. The table is rated for 65,536
+live orders. The CAM is expected to hold a few entries at that load, and
+TABLE_FULL is only seen with a bucket of 16 live orders and a full CAM.
+
+The hash uses the 128-bit key ``K`` from ``HASH_KEY3`` to ``HASH_KEY0``
+(``HASH_KEY0`` holds bits 31:0). With ``x`` the 64-bit order ID, ``i`` the
+16-bit instrument, ``rotl`` a left rotation of a 64-bit word and ``&`` and
+``^`` bitwise:
+
+* ``ka = K[63:0]``, ``kb = K[127:64]``
+* ``L = x ^ ka``, ``R = {48'b0, i} ^ kb``
+* for ``r`` from 0 to 11: ``f = (rotl(L,1) & rotl(L,8)) ^ rotl(L,2)``,
+  ``k = rotl((r even ? ka : kb) ^ 64'h9E3779B97F4A7C15, r)``,
+  then ``(L, R) = (R ^ f ^ k, L)``
+* ``h = L ^ R``, and the bucket is ``h[13:0]``
+
+The key can only be written while the book is held in reset, so the bucket
+of a key never changes while orders are live. An ID sequence built to collide
+under a known function spreads over the buckets as random keys do, as long as
+the key is secret.
+
+Registers
+---------
+
+The register file is a 4 KB AXI4-Lite slave. Every register is 32 bits, and
+``wstrb`` must be all ones (partial writes are ignored and answered OKAY).
+Reads of unlisted addresses return 0, and writes to them are ignored. Every
+access gets an OKAY response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4F420100
+     - block identifier
+   * - 0x004
+     - CONTROL
+     - RW
+     - 0
+     - bit 0 INTAKE_EN, bit 1 BOOK_RESET
+   * - 0x008
+     - STATUS
+     - RO
+     - 
+     - bit 0 INIT_DONE, bit 1 DIR_BUSY
+   * - 0x00C
+     - INST_COUNT
+     - RW
+     - 2048
+     - bits 15:0, values above 2,048 are stored as 2,048
+   * - 0x010 to 0x01C
+     - HASH_KEY0 to 3
+     - RW
+     - 0
+     - hash key, written only while BOOK_RESET is 1
+   * - 0x020
+     - DIR_INDEX
+     - RW
+     - 0
+     - bits 15:0, entry for commit and read
+   * - 0x024
+     - DIR_CTRL
+     - RW
+     - 0
+     - bit 0 ENABLE, bit 1 HOT, bits 7:4 CHANNEL (staging)
+   * - 0x028
+     - DIR_BAND_LO
+     - RW
+     - 0
+     - band low (staging)
+   * - 0x02C
+     - DIR_BAND_HI
+     - RW
+     - 0
+     - band high (staging)
+   * - 0x030
+     - DIR_TICK
+     - RW
+     - 1
+     - tick size (staging)
+   * - 0x034
+     - DIR_CMD
+     - WO
+     - 
+     - 1 COMMIT, 2 APPLY, 4 READ
+   * - 0x038
+     - DIR_STATUS
+     - RO
+     - 0
+     - bit 0 BUSY, bits 7:4 ERROR, bit 8 PENDING of DIR_INDEX
+   * - 0x03C
+     - DIR_PENDING
+     - RO
+     - 0
+     - number of pending entries
+   * - 0x040
+     - RB_CTRL
+     - RO
+     - 0
+     - read-back of the active entry, DIR_CTRL layout
+   * - 0x044
+     - RB_BAND_LO
+     - RO
+     - 0
+     - read-back band low
+   * - 0x048
+     - RB_BAND_HI
+     - RO
+     - 0
+     - read-back band high
+   * - 0x04C
+     - RB_TICK
+     - RO
+     - 0
+     - read-back tick size
+   * - 0x050
+     - EPOCH
+     - RO
+     - 0
+     - bits 15:0, epoch in force at the check stage
+   * - 0x060
+     - FAULT
+     - RO
+     - 0
+     - bit 31 VALID, bits 15:0 first faulting instrument
+   * - 0x064
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - bit 0 INTEGRITY
+   * - 0x068
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - bit 0 INTEGRITY
+   * - 0x070
+     - SEQ_SYNC
+     - RO
+     - 0
+     - bit c set when channel c is synchronized
+   * - 0x080 + 4(r-1)
+     - REJ_COUNT r
+     - RO
+     - 0
+     - REJECT records of reason r, r from 1 to 11, wrapping
+   * - 0x100 + 4c
+     - SEQ_LAST c
+     - RO
+     - 0
+     - last sequence of channel c, c from 0 to 15
+
+``DIR_CMD`` commands:
+
+* COMMIT copies the staging registers into the shadow copy of entry
+  ``DIR_INDEX`` and marks it pending. BUSY is high until the commit is
+  complete (at most 100 cycles), and commands written while BUSY is high
+  are ignored with ERROR 5.
+* APPLY makes every pending entry active at once. It is refused with ERROR 3
+  while INTAKE_EN is 1. It is meant for the initial load.
+* READ copies the active copy of entry ``DIR_INDEX`` to the read-back
+  registers.
+
+ERROR is that of the last command: 0 none, 1 tick size zero, 2 more hot
+requests than engines, 3 APPLY while INTAKE_EN is 1, 4 DIR_INDEX at or above
+2,048, 5 command while BUSY. A refused command changes no entry. The hot
+request count is taken over the pending copy of pending entries and the
+active copy of the others, and may not exceed 8.
+
+A commit and an EPOCH marker that meet at the directory make the entry active
+either at that marker or at the next one. Software that needs to know reads
+PENDING after the commit and watches ``EPOCH``. Two commits to one entry
+before a marker leave the second.
+
+``REJ_COUNT`` counts the REJECT records handed to the output queue.
+``FAULT`` and ``IRQ_STATUS.INTEGRITY`` are cleared together by writing 1 to
+``IRQ_STATUS`` bit 0.
+
+Reset, init and book reset
+--------------------------
+
+After ``rst_n`` the block runs an init walk that writes every order-table
+bucket, book row, directory entry and BBO-table entry empty, and STATUS
+INIT_DONE rises when it is complete (about 8,200 cycles at full size).
+``s_msg_tready`` is low until INIT_DONE and while INTAKE_EN is 0.
+
+Writing BOOK_RESET to 1 holds every unit except the register file in reset
+and drops every message and record in flight, including records not yet
+taken from ``m_depth`` and ``m_bbo``. ``m_depth_tvalid``, ``m_bbo_tvalid``
+and ``s_msg_tready`` are low while it is held. Writing it back to 0 starts
+the init walk. The registers CONTROL, INST_COUNT, HASH_KEY, the staging
+registers and IRQ_ENABLE keep their values. The channels, epoch, stale and
+snapshot state, directory, reject counters, FAULT and IRQ_STATUS start again
+as after reset.
+
+Meeting points
+--------------
+
+These are the places where two requests meet on one resource, with the
+outcome.
+
+* Two messages on one bucket, one instrument or one book row: the outcome is
+  that of stream order, whatever their spacing, including back-to-back
+  beats.
+* A message and a table-walk visit on one bucket: the visit frees only slots
+  of cleared instruments, and the message sees the bucket after the visit
+  when the visit was issued first.
+* A BBO read and the queuing of a record of the same instrument in one cycle:
+  the read returns the older record.
+* A directory commit and an EPOCH marker: the entry becomes active at that
+  marker or the next one, as above.
+* A CSR write to the hash key while the book is not held in reset is
+  ignored.
+* Book reset under traffic drops every message in flight, and records
+  already taken by the consumer stand.
+
+Latency and rate
+----------------
+
+``s_msg`` takes one beat per cycle into a 512-entry FIFO and the block
+sustains one message every two cycles. ``s_msg_tready`` falls only when the
+FIFO is close to full, which does not happen at one message every two cycles
+with the outputs ready, and while CLEAR or SNAP_BEGIN wait for the purge
+table (at most 8 CLEARs of one instrument, or 64 instruments with recent
+CLEARs, within one table walk of about 32,768 cycles). From the handshake of a
+message to ``m_bbo_tvalid`` of its record the latency is at most 24 cycles
+when no queue is backed up.
+
+Configurations
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - full
+     - pnr
+     - formal
+   * - instruments
+     - 2,048
+     - 256
+     - 2
+   * - levels kept and published per side
+     - 64, 32
+     - 64, 32
+     - 4, 2
+   * - buckets x ways
+     - 16,384 x 16
+     - 1,024 x 16
+     - 4 x 4
+   * - overflow CAM entries
+     - 256
+     - 16
+     - 2
+   * - purge table entries
+     - 64
+     - 8
+     - 2
+   * - ingress FIFO
+     - 512
+     - 512
+     - 4
+   * - feed channels
+     - 16
+     - 16
+     - 2
+
+In the smaller configurations the instrument limit, the bucket bits of the
+hash (``h[9:0]`` in pnr, ``h[1:0]`` in formal), the published index range
+and the default INST_COUNT scale with the table. In the formal configuration
+the channel is the low bit of the channel field.

@@ -1,0 +1,43 @@
+// Two-port RAM wrapper, one read and one write port, read before write.
+module ob_ram_1r1w #(
+    parameter integer DEPTH  = 64,
+    parameter integer WIDTH  = 32,
+    parameter integer ADDR_W = 6
+) (
+    input  wire              clk,
+    input  wire              rd_en,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output reg  [ WIDTH-1:0] rd_data,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_data
+);
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_data <= mem[rd_addr];
+    end
+    if (wr_en) begin
+      mem[wr_addr] <= wr_data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // RANDOM CONTENTS AT TIME ZERO
+  integer word;
+  integer chunk;
+  initial begin
+    for (word = 0; word < DEPTH; word = word + 1) begin
+      for (chunk = 0; chunk < WIDTH; chunk = chunk + 32) begin
+        mem[word][chunk+:32] = $random;
+      end
+    end
+    for (chunk = 0; chunk < WIDTH; chunk = chunk + 32) begin
+      rd_data[chunk+:32] = $random;
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,43 @@
+// Single-port RAM wrapper with registered read data.
+module ob_ram_1rw #(
+    parameter integer DEPTH  = 64,
+    parameter integer WIDTH  = 32,
+    parameter integer ADDR_W = 6
+) (
+    input  wire              clk,
+    input  wire              en,
+    input  wire              we,
+    input  wire [ADDR_W-1:0] addr,
+    input  wire [ WIDTH-1:0] wdata,
+    output reg  [ WIDTH-1:0] rdata
+);
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  always @(posedge clk) begin
+    if (en) begin
+      if (we) begin
+        mem[addr] <= wdata;
+      end else begin
+        rdata <= mem[addr];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // RANDOM CONTENTS AT TIME ZERO
+  integer word;
+  integer chunk;
+  initial begin
+    for (word = 0; word < DEPTH; word = word + 1) begin
+      for (chunk = 0; chunk < WIDTH; chunk = chunk + 32) begin
+        mem[word][chunk+:32] = $random;
+      end
+    end
+    for (chunk = 0; chunk < WIDTH; chunk = chunk + 32) begin
+      rdata[chunk+:32] = $random;
+    end
+  end
+`endif
+
+endmodule
