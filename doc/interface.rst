@@ -472,8 +472,10 @@ The changes are produced as follows:
   reached zero. Its index is in the list before the message.
 * Change 1 reports the level at the price of the order after the message
   (ADD, SNAP_LEVEL and MODIFY) when that level is at a published index after
-  the message. It is an insert for a new level and an update otherwise. Its
-  index is the level's index after the message.
+  the message. It is an insert when the level was not in the published list
+  before the message (a new level, or a level that moves up into the last
+  published index because a level ahead of it was deleted), and an update
+  otherwise. Its index is the level's index after the message.
 * A MODIFY at the same price reports one update in change 0 and nothing in
   change 1.
 * Change 2 is an insert at index 31 of kept level 31 after the message, when

@@ -1,0 +1,39 @@
+#!/bin/sh
+set -eu
+
+build=${1:?usage: run.sh BUILD_DIR}
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+mkdir -p "$build"
+
+compile() {
+  out=$1
+  shift
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 -CFLAGS -O1 \
+    -Mdir "$out" -I"$root/rtl" "$@" > "$out.build.log" 2>&1 ||
+    { tail -40 "$out.build.log"; echo "$(basename "$out"): build failed"; exit 1; }
+}
+
+run() {
+  out=$1
+  name=$2
+  "$out/$name" +seed=1 > "$out.log" 2>&1 || { tail -40 "$out.log"; echo "$name $out: FAIL"; exit 1; }
+  grep -q "$name: .*PASS" "$out.log" || { tail -40 "$out.log"; echo "$name $out: no pass line"; exit 1; }
+  grep "$name:" "$out.log"
+}
+
+# RANKER
+compile "$build/rank" --top-module tb_rank -o tb_rank "$root/rtl/ob_rank.v" "$here/tb_rank.sv"
+run "$build/rank" tb_rank
+
+# SIDE DATAPATH
+for config in formal full; do
+  case $config in
+    formal) defines=+define+OB_CFG_FORMAL ;;
+    full) defines= ;;
+  esac
+  compile "$build/$config" --top-module tb_side -o tb_side $defines \
+    "$root/rtl/ob_rank.v" "$root/rtl/ob_side_acc.v" "$root/rtl/ob_side.v" \
+    "$root/dv/checkers/ob_book_chk.sv" "$here/tb_side.sv"
+  run "$build/$config" tb_side
+done
