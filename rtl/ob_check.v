@@ -1,0 +1,415 @@
+// Check stage C0 to C2: directory read, reject checks and operation build.
+`include "ob_defs.vh"
+
+module ob_check (
+    input  wire                    clk,
+    input  wire                    book_rst,
+    input  wire [            15:0] cfg_inst_count,
+    // FIFO head
+    input  wire                    head_valid,
+    output wire                    head_ready,
+    input  wire [             3:0] head_type,
+    input  wire [             3:0] head_chan,
+    input  wire [            31:0] head_seq,
+    input  wire [            15:0] head_inst,
+    input  wire                    head_side,
+    input  wire [            63:0] head_id,
+    input  wire [            31:0] head_price,
+    input  wire [            31:0] head_qty,
+    input  wire [            15:0] head_epoch,
+    input  wire [`OB_BUCKET_W-1:0] head_bucket,
+    input  wire                    head_gap,
+    input  wire [             3:0] head_rej,
+    // directory and instrument state
+    output wire                    dir_rd_valid,
+    output wire [  `OB_INST_W-1:0] dir_rd_inst,
+    // The tick size itself and the hot bit are not needed by the checks.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [   `OB_DIR_W-1:0] dir_rd_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [   `OB_INC_W-1:0] st_inc,
+    input  wire                    st_stale,
+    input  wire                    st_snap_open,
+    output wire                    epoch_flip,
+    output wire                    st_upd_valid,
+    output wire [  `OB_INST_W-1:0] st_upd_inst,
+    output wire                    st_upd_open,
+    output wire                    st_upd_close,
+    output wire                    st_upd_adv_inc,
+    output wire                    gap_valid,
+    output wire [             3:0] gap_chan,
+    // purge reservation
+    output wire                    clr_req_valid,
+    output wire [  `OB_INST_W-1:0] clr_req_inst,
+    output wire [   `OB_INC_W-1:0] clr_req_inc,
+    input  wire                    clr_req_ready,
+    // issue queue
+    output wire                    chk_valid,
+    output wire [    `OB_OP_W-1:0] chk_op,
+    input  wire                    chk_ready,
+    output wire [            15:0] epoch_cur
+);
+
+  localparam [`OB_INC_W-1:0] INC_ONE = {{(`OB_INC_W - 1) {1'b0}}, 1'b1};
+  localparam integer HOLD_W = 1 + 4 + 32 + 32 + 5 + 32 + 32 + `OB_INC_W + 2;
+
+  // C0: FIFO READ AND DIRECTORY READ
+  reg                     c0_valid_reg;
+  reg                     c0_pop_reg;  // head taken last cycle
+  reg  [             3:0] c0_type_reg;
+  reg  [             3:0] c0_chan_reg;
+  reg  [            31:0] c0_seq_reg;
+  reg  [            15:0] c0_inst_reg;
+  reg                     c0_side_reg;
+  reg  [            63:0] c0_id_reg;
+  reg  [            31:0] c0_price_reg;
+  reg  [            31:0] c0_qty_reg;
+  reg  [            15:0] c0_epoch_reg;
+  reg  [`OB_BUCKET_W-1:0] c0_bucket_reg;
+  reg                     c0_gap_reg;
+  reg  [             3:0] c0_rej_reg;
+  reg  [            15:0] epoch_cur_reg;
+
+  reg                     c1_valid_reg;
+
+  // The head moves at most every other cycle and only into an empty C1. The
+  // next message then reads the state written by the one leaving C1 without
+  // forwarding.
+  wire                    c0_advance = c0_valid_reg && !c1_valid_reg;
+  assign head_ready = (!c0_valid_reg || c0_advance) && !c0_pop_reg;
+  wire c0_load = head_valid && head_ready;
+
+  wire c0_is_epoch = c0_type_reg == `OB_T_EPOCH;
+  wire c0_epoch_take = c0_is_epoch && (c0_rej_reg == `OB_R_NONE);
+  wire c0_out_of_range = (c0_inst_reg >= cfg_inst_count) || (c0_inst_reg[15:`OB_INST_W] != 0);
+  wire [15:0] c0_op_epoch = c0_epoch_take ? c0_epoch_reg : epoch_cur_reg;
+
+  assign dir_rd_valid = c0_advance;
+  assign dir_rd_inst  = c0_inst_reg[`OB_INST_W-1:0];
+  assign epoch_flip   = c0_advance && c0_epoch_take;
+  assign epoch_cur    = epoch_cur_reg;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      c0_valid_reg <= 1'b0;
+      c0_pop_reg <= 1'b0;
+      epoch_cur_reg <= 16'd0;
+    end else begin
+      if (c0_load) begin
+        c0_valid_reg <= 1'b1;
+      end else if (c0_advance) begin
+        c0_valid_reg <= 1'b0;
+      end
+      c0_pop_reg <= c0_load;
+      if (epoch_flip) begin
+        epoch_cur_reg <= c0_epoch_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c0_load) begin
+      c0_type_reg <= head_type;
+      c0_chan_reg <= head_chan;
+      c0_seq_reg <= head_seq;
+      c0_inst_reg <= head_inst;
+      c0_side_reg <= head_side;
+      c0_id_reg <= head_id;
+      c0_price_reg <= head_price;
+      c0_qty_reg <= head_qty;
+      c0_epoch_reg <= head_epoch;
+      c0_bucket_reg <= head_bucket;
+      c0_gap_reg <= head_gap;
+      c0_rej_reg <= head_rej;
+    end
+  end
+
+  // C1: DECODE, STATE AND BAND CHECKS
+  reg c1_first_reg;  // first cycle in C1, directory data live
+  reg [3:0] c1_type_reg;
+  reg [3:0] c1_chan_reg;
+  reg [31:0] c1_seq_reg;
+  reg [15:0] c1_inst_reg;
+  reg c1_side_reg;
+  reg [63:0] c1_id_reg;
+  reg [31:0] c1_price_reg;
+  reg [31:0] c1_qty_reg;
+  reg [15:0] c1_epoch_reg;
+  reg [`OB_BUCKET_W-1:0] c1_bucket_reg;
+  reg c1_gap_reg;
+  reg [3:0] c1_rej_reg;
+  reg c1_range_reg;
+  reg [HOLD_W-1:0] c1_hold_reg;
+
+  reg c2_valid_reg;
+
+  // Directory data is valid only in the first C1 cycle and is held for a
+  // message that waits in C1.
+  wire [HOLD_W-1:0] c1_live = {
+    dir_rd_entry[`OB_DIR_EN],
+    dir_rd_entry[`OB_DIR_CHAN],
+    dir_rd_entry[`OB_DIR_BAND_LO],
+    dir_rd_entry[`OB_DIR_BAND_HI],
+    dir_rd_entry[`OB_DIR_SHIFT],
+    dir_rd_entry[`OB_DIR_INV],
+    dir_rd_entry[`OB_DIR_LIMIT],
+    st_inc,
+    st_stale,
+    st_snap_open
+  };
+  wire [HOLD_W-1:0] c1_view = c1_first_reg ? c1_live : c1_hold_reg;
+
+  wire c1_enable;
+  // Only the low OB_CHAN_W bits name a channel, as in the channel map.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] c1_dir_chan;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] c1_band_lo;
+  wire [31:0] c1_band_hi;
+  wire [4:0] c1_shift;
+  wire [31:0] c1_inverse;
+  wire [31:0] c1_limit;
+  wire [`OB_INC_W-1:0] c1_inc;
+  wire c1_stale_now;
+  wire c1_snap_now;
+
+  assign {c1_enable, c1_dir_chan, c1_band_lo, c1_band_hi, c1_shift, c1_inverse, c1_limit,
+          c1_inc, c1_stale_now, c1_snap_now} = c1_view;
+
+  // type decode
+  wire c1_is_add = c1_type_reg == `OB_T_ADD;
+  wire c1_is_modify = c1_type_reg == `OB_T_MODIFY;
+  wire c1_is_execute = c1_type_reg == `OB_T_EXECUTE;
+  wire c1_is_cancel = c1_type_reg == `OB_T_CANCEL;
+  wire c1_is_delete = c1_type_reg == `OB_T_DELETE;
+  wire c1_is_clear = c1_type_reg == `OB_T_CLEAR;
+  wire c1_is_begin = c1_type_reg == `OB_T_SNAP_BEGIN;
+  wire c1_is_level = c1_type_reg == `OB_T_SNAP_LEVEL;
+  wire c1_is_end = c1_type_reg == `OB_T_SNAP_END;
+  wire c1_is_epoch = c1_type_reg == `OB_T_EPOCH;
+
+  wire c1_priced = c1_is_add || c1_is_modify || c1_is_level;
+  wire c1_qty_checked = c1_priced || c1_is_execute || c1_is_cancel;
+  wire c1_otab_type = c1_priced || c1_is_execute || c1_is_cancel || c1_is_delete;
+  wire c1_row_type = c1_otab_type || c1_is_clear || c1_is_begin || c1_is_end;
+
+  // rejects known in C1, in priority order
+  wire c1_bad_inst = !c1_is_epoch && c1_range_reg;
+  wire c1_disabled = !c1_is_epoch && !c1_enable;
+  wire c1_snap_bad = (c1_is_level || c1_is_end) && !c1_snap_now;
+  wire c1_band_bad = c1_priced && ((c1_price_reg < c1_band_lo) || (c1_price_reg > c1_band_hi));
+
+  reg [3:0] c1_rej;
+  always @* begin
+    if (c1_rej_reg != `OB_R_NONE) begin
+      c1_rej = c1_rej_reg;
+    end else if (c1_bad_inst) begin
+      c1_rej = `OB_R_BAD_INST;
+    end else if (c1_disabled) begin
+      c1_rej = `OB_R_DISABLED;
+    end else if (c1_snap_bad) begin
+      c1_rej = `OB_R_SNAP_STATE;
+    end else if (c1_band_bad) begin
+      c1_rej = `OB_R_PRICE_BAND;
+    end else begin
+      c1_rej = `OB_R_NONE;
+    end
+  end
+
+  // Acceptance of CLEAR, SNAP_BEGIN and SNAP_END is final here because no
+  // later check applies to them.
+  wire c1_ok = c1_rej == `OB_R_NONE;
+  wire c1_take_clear = c1_ok && (c1_is_clear || c1_is_begin);
+  wire c1_take_end = c1_ok && c1_is_end;
+
+  // stale and incarnation after the message
+  wire c1_uses_state = !c1_is_epoch && !c1_range_reg;
+  wire c1_gap_self = c1_gap_reg && (c1_dir_chan[`OB_CHAN_W-1:0] == c1_chan_reg[`OB_CHAN_W-1:0]);
+  wire c1_stale_before = c1_stale_now || c1_snap_now || c1_gap_self;
+  wire c1_op_stale = c1_uses_state && !c1_take_end &&
+                     (c1_stale_before || (c1_take_clear && c1_is_begin));
+  wire [`OB_INC_W-1:0] c1_op_inc = !c1_uses_state ? {`OB_INC_W{1'b0}} :
+                                   c1_take_clear ? c1_inc + INC_ONE : c1_inc;
+
+  // tick multiply, first half
+  wire [31:0] c1_low_mask = ~(32'hFFFF_FFFF << c1_shift);
+  wire c1_tick_low = (c1_price_reg & c1_low_mask) != 32'd0;
+  wire [31:0] c1_reduced = c1_price_reg >> c1_shift;
+  wire [31:0] c1_term0 = c1_reduced * {24'd0, c1_inverse[7:0]};
+  wire [23:0] c1_term1 = c1_reduced[23:0] * {16'd0, c1_inverse[15:8]};
+  wire [15:0] c1_term2 = c1_reduced[15:0] * {8'd0, c1_inverse[23:16]};
+  wire [7:0] c1_term3 = c1_reduced[7:0] * c1_inverse[31:24];
+
+  // C1 exit and state update
+  wire c2_free = !c2_valid_reg || chk_ready;
+  wire c1_need_clear = c1_valid_reg && c1_take_clear;
+  wire c1_leave = c1_valid_reg && (c1_need_clear ? (clr_req_ready && !c2_valid_reg) : c2_free);
+
+  // The reservation waits for an empty C2 and cannot drop once raised.
+  assign clr_req_valid = c1_need_clear && !c2_valid_reg;
+  assign clr_req_inst = c1_inst_reg[`OB_INST_W-1:0];
+  assign clr_req_inc = c1_inc;
+
+  assign st_upd_valid = c1_leave && (c1_take_clear || c1_take_end);
+  assign st_upd_inst = c1_inst_reg[`OB_INST_W-1:0];
+  assign st_upd_open = st_upd_valid && c1_is_begin;
+  assign st_upd_close = st_upd_valid && c1_is_end;
+  assign st_upd_adv_inc = st_upd_valid && c1_take_clear;
+
+  assign gap_valid = c1_leave && c1_gap_reg;
+  assign gap_chan = c1_chan_reg;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      c1_valid_reg <= 1'b0;
+      c1_first_reg <= 1'b0;
+    end else begin
+      if (c0_advance) begin
+        c1_valid_reg <= 1'b1;
+      end else if (c1_leave) begin
+        c1_valid_reg <= 1'b0;
+      end
+      c1_first_reg <= c0_advance;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c0_advance) begin
+      c1_type_reg <= c0_type_reg;
+      c1_chan_reg <= c0_chan_reg;
+      c1_seq_reg <= c0_seq_reg;
+      c1_inst_reg <= c0_inst_reg;
+      c1_side_reg <= c0_side_reg;
+      c1_id_reg <= c0_id_reg;
+      c1_price_reg <= c0_price_reg;
+      c1_qty_reg <= c0_qty_reg;
+      c1_epoch_reg <= c0_op_epoch;
+      c1_bucket_reg <= c0_bucket_reg;
+      c1_gap_reg <= c0_gap_reg;
+      c1_rej_reg <= c0_rej_reg;
+      c1_range_reg <= c0_out_of_range;
+    end
+    c1_hold_reg <= c1_view;
+  end
+
+  // C2: TICK COMPARE AND OPERATION
+  reg [             3:0] c2_type_reg;
+  reg [             3:0] c2_chan_reg;
+  reg [            31:0] c2_seq_reg;
+  reg [            15:0] c2_inst_reg;
+  reg                    c2_side_reg;
+  reg [            63:0] c2_id_reg;
+  reg [            31:0] c2_price_reg;
+  reg [            31:0] c2_qty_reg;
+  reg [            15:0] c2_epoch_reg;
+  reg [`OB_BUCKET_W-1:0] c2_bucket_reg;
+  reg                    c2_gap_reg;
+  reg [             3:0] c2_rej_reg;
+  reg                    c2_stale_reg;
+  reg [   `OB_INC_W-1:0] c2_inc_reg;
+  reg                    c2_priced_reg;
+  reg                    c2_qty_zero_reg;
+  reg                    c2_otab_type_reg;
+  reg                    c2_row_type_reg;
+  reg                    c2_tick_low_reg;
+  reg [            31:0] c2_limit_reg;
+  reg [            31:0] c2_term0_reg;
+  reg [            23:0] c2_term1_reg;
+  reg [            15:0] c2_term2_reg;
+  reg [             7:0] c2_term3_reg;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      c2_valid_reg <= 1'b0;
+    end else if (c1_leave) begin
+      c2_valid_reg <= 1'b1;
+    end else if (chk_ready) begin
+      c2_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c1_leave) begin
+      c2_type_reg <= c1_type_reg;
+      c2_chan_reg <= c1_chan_reg;
+      c2_seq_reg <= c1_seq_reg;
+      c2_inst_reg <= c1_inst_reg;
+      c2_side_reg <= c1_side_reg;
+      c2_id_reg <= c1_id_reg;
+      c2_price_reg <= c1_price_reg;
+      c2_qty_reg <= c1_qty_reg;
+      c2_epoch_reg <= c1_epoch_reg;
+      c2_bucket_reg <= c1_bucket_reg;
+      c2_gap_reg <= c1_gap_reg;
+      c2_rej_reg <= c1_rej;
+      c2_stale_reg <= c1_op_stale;
+      c2_inc_reg <= c1_op_inc;
+      c2_priced_reg <= c1_priced;
+      c2_qty_zero_reg <= c1_qty_checked && (c1_qty_reg == 32'd0);
+      c2_otab_type_reg <= c1_otab_type;
+      c2_row_type_reg <= c1_row_type;
+      c2_tick_low_reg <= c1_tick_low;
+      c2_limit_reg <= c1_limit;
+      c2_term0_reg <= c1_term0;
+      c2_term1_reg <= c1_term1;
+      c2_term2_reg <= c1_term2;
+      c2_term3_reg <= c1_term3;
+    end
+  end
+
+  // tick multiply, second half: two carry-save levels and one adder
+  wire [31:0] c2_add_a = c2_term0_reg;
+  wire [31:0] c2_add_b = {c2_term1_reg, 8'd0};
+  wire [31:0] c2_add_c = {c2_term2_reg, 16'd0};
+  wire [31:0] c2_add_d = {c2_term3_reg, 24'd0};
+  wire [31:0] c2_sum1 = c2_add_a ^ c2_add_b ^ c2_add_c;
+  wire [31:0] c2_carry1 = ((c2_add_a & c2_add_b) | (c2_add_a & c2_add_c) |
+                           (c2_add_b & c2_add_c)) << 1;
+  wire [31:0] c2_sum2 = c2_sum1 ^ c2_carry1 ^ c2_add_d;
+  wire [31:0] c2_carry2 = ((c2_sum1 & c2_carry1) | (c2_sum1 & c2_add_d) |
+                           (c2_carry1 & c2_add_d)) << 1;
+  wire [31:0] c2_product = c2_sum2 + c2_carry2;
+  wire c2_tick_bad = c2_priced_reg && (c2_tick_low_reg || (c2_product > c2_limit_reg));
+
+  reg [3:0] c2_rej;
+  always @* begin
+    if (c2_rej_reg != `OB_R_NONE) begin
+      c2_rej = c2_rej_reg;
+    end else if (c2_tick_bad) begin
+      c2_rej = `OB_R_TICK;
+    end else if (c2_qty_zero_reg) begin
+      c2_rej = `OB_R_BAD_QTY;
+    end else begin
+      c2_rej = `OB_R_NONE;
+    end
+  end
+
+  wire c2_ok = c2_rej == `OB_R_NONE;
+
+  // Kind and path stay zero for a message.
+  reg [`OB_OP_W-1:0] c2_op;
+  always @* begin
+    c2_op = {`OB_OP_W{1'b0}};
+    c2_op[`OB_OP_TYPE] = c2_type_reg;
+    c2_op[`OB_OP_REJ] = c2_rej;
+    c2_op[`OB_OP_IS_MSG] = 1'b1;
+    c2_op[`OB_OP_STALE] = c2_stale_reg;
+    c2_op[`OB_OP_SIDE] = c2_side_reg;
+    c2_op[`OB_OP_INC] = c2_inc_reg;
+    c2_op[`OB_OP_INST] = c2_inst_reg;
+    c2_op[`OB_OP_BUCKET] = {{(16 - `OB_BUCKET_W) {1'b0}}, c2_bucket_reg};
+    c2_op[`OB_OP_CHAN] = c2_chan_reg;
+    c2_op[`OB_OP_USE_OTAB] = c2_ok && c2_otab_type_reg;
+    c2_op[`OB_OP_USE_ROW] = c2_ok && c2_row_type_reg;
+    c2_op[`OB_OP_GAP] = c2_gap_reg;
+    c2_op[`OB_OP_EPOCH] = c2_epoch_reg;
+    c2_op[`OB_OP_SEQ] = c2_seq_reg;
+    c2_op[`OB_OP_ID] = c2_id_reg;
+    c2_op[`OB_OP_PRICE] = c2_price_reg;
+    c2_op[`OB_OP_QTY] = c2_qty_reg;
+  end
+
+  assign chk_valid = c2_valid_reg;
+  assign chk_op = c2_op;
+
+endmodule

@@ -1,0 +1,320 @@
+// Message intake: input register, sequence check, keyed hash, FIFO and checks.
+`include "ob_defs.vh"
+
+module ob_ingress (
+    input  wire                  clk,
+    input  wire                  book_rst,
+    // message stream
+    input  wire                  s_msg_tvalid,
+    output wire                  s_msg_tready,
+    // Bits 63:57 and 255:208 of a beat carry no field.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `OB_MSG_W-1:0] s_msg_tdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                  s_msg_tlast,
+    // configuration
+    input  wire                  cfg_intake_en,
+    input  wire                  init_done_all,
+    input  wire [          15:0] cfg_inst_count,
+    input  wire [         127:0] cfg_hash_key,
+    // directory and instrument state
+    output wire                  dir_rd_valid,
+    output wire [`OB_INST_W-1:0] dir_rd_inst,
+    input  wire [ `OB_DIR_W-1:0] dir_rd_entry,
+    input  wire [ `OB_INC_W-1:0] st_inc,
+    input  wire                  st_stale,
+    input  wire                  st_snap_open,
+    output wire                  epoch_flip,
+    output wire                  st_upd_valid,
+    output wire [`OB_INST_W-1:0] st_upd_inst,
+    output wire                  st_upd_open,
+    output wire                  st_upd_close,
+    output wire                  st_upd_adv_inc,
+    output wire                  gap_valid,
+    output wire [           3:0] gap_chan,
+    // purge reservation
+    output wire                  clr_req_valid,
+    output wire [`OB_INST_W-1:0] clr_req_inst,
+    output wire [ `OB_INC_W-1:0] clr_req_inc,
+    input  wire                  clr_req_ready,
+    // issue queue
+    output wire                  chk_valid,
+    output wire [  `OB_OP_W-1:0] chk_op,
+    input  wire                  chk_ready,
+    // status
+    output wire [     16*32-1:0] seq_last,
+    output wire [          15:0] seq_sync,
+    output wire [          15:0] epoch_cur
+);
+
+  // BEAT AND FIFO ENTRY LAYOUT
+  localparam integer F_TYPE = 0;
+  localparam integer F_CHAN = F_TYPE + 4;
+  localparam integer F_SEQ = F_CHAN + 4;
+  localparam integer F_INST = F_SEQ + 32;
+  localparam integer F_SIDE = F_INST + 16;
+  localparam integer F_ID = F_SIDE + 1;
+  localparam integer F_PRICE = F_ID + 64;
+  localparam integer F_QTY = F_PRICE + 32;
+  localparam integer F_EPOCH = F_QTY + 32;
+  localparam integer BEAT_W = F_EPOCH + 16;
+  localparam integer F_BUCKET = BEAT_W;
+  localparam integer F_GAP = F_BUCKET + `OB_BUCKET_W;
+  localparam integer F_REJ = F_GAP + 1;
+  localparam integer ENTRY_W = F_REJ + 4;
+
+  localparam [`OB_FIFO_W:0] BEAT_ONE = {{`OB_FIFO_W{1'b0}}, 1'b1};
+  localparam [`OB_FIFO_W:0] BEAT_NONE = {(`OB_FIFO_W + 1) {1'b0}};
+
+  // CHANNEL
+  wire [3:0] s_chan;
+  generate
+    if (`OB_CHAN_W == 4) begin : g_chan_full
+      assign s_chan = s_msg_tdata[`OB_MSG_CHAN];
+    end else begin : g_chan_low
+      // Only the low OB_CHAN_W bits of the field name a channel here.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [3:0] chan_field = s_msg_tdata[`OB_MSG_CHAN];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign s_chan = {{(4 - `OB_CHAN_W) {1'b0}}, chan_field[`OB_CHAN_W-1:0]};
+    end
+  endgenerate
+
+  wire [BEAT_W-1:0] s_beat = {
+    s_msg_tdata[`OB_MSG_EPOCH],
+    s_msg_tdata[`OB_MSG_QTY],
+    s_msg_tdata[`OB_MSG_PRICE],
+    s_msg_tdata[`OB_MSG_ID],
+    s_msg_tdata[`OB_MSG_SIDE],
+    s_msg_tdata[`OB_MSG_INST],
+    s_msg_tdata[`OB_MSG_SEQ],
+    s_chan,
+    s_msg_tdata[`OB_MSG_TYPE]
+  };
+
+  // I0: INPUT REGISTER
+  reg i0_valid_reg;
+  reg i0_last_reg;
+  reg [BEAT_W-1:0] i0_beat_reg;
+  reg space_ok_reg;
+
+  wire msg_take = s_msg_tvalid && s_msg_tready;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      i0_valid_reg <= 1'b0;
+    end else begin
+      i0_valid_reg <= msg_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (msg_take) begin
+      i0_beat_reg <= s_beat;
+      i0_last_reg <= s_msg_tlast;
+    end
+  end
+
+  // I1: SEQUENCE CHECK AND HASH ROUNDS 0 TO 5
+  reg i1_valid_reg;
+  reg i1_last_reg;
+  reg [BEAT_W-1:0] i1_beat_reg;
+  reg [32*`OB_CHANNELS-1:0] seq_last_reg;
+  reg [`OB_CHANNELS-1:0] seq_sync_reg;
+
+  wire [3:0] i1_type = i1_beat_reg[F_TYPE+:4];
+  wire [31:0] i1_seq = i1_beat_reg[F_SEQ+:32];
+  wire [15:0] i1_inst = i1_beat_reg[F_INST+:16];
+  wire [63:0] i1_id = i1_beat_reg[F_ID+:64];
+  wire [`OB_CHAN_W-1:0] i1_index = i1_beat_reg[F_CHAN+:`OB_CHAN_W];
+
+  wire i1_reserved = (i1_type == 4'd0) || (i1_type > `OB_T_EPOCH);
+  wire i1_bad_type = i1_reserved || !i1_last_reg;
+  wire [31:0] i1_chan_last = seq_last_reg[32*i1_index+:32];
+  wire i1_chan_sync = seq_sync_reg[i1_index];
+  wire i1_stale = !i1_bad_type && i1_chan_sync && (i1_seq <= i1_chan_last);
+  wire i1_next = (i1_seq - 32'd1) == i1_chan_last;
+  wire i1_gap = !i1_bad_type && i1_chan_sync && !i1_stale && !i1_next;
+  wire i1_seq_write = i1_valid_reg && !i1_bad_type && !i1_stale;
+  wire [3:0] i1_rej = i1_bad_type ? `OB_R_BAD_TYPE : i1_stale ? `OB_R_SEQ_STALE : `OB_R_NONE;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      seq_last_reg <= {(32 * `OB_CHANNELS) {1'b0}};
+      seq_sync_reg <= {`OB_CHANNELS{1'b0}};
+    end else if (i1_seq_write) begin
+      seq_last_reg[32*i1_index+:32] <= i1_seq;
+      seq_sync_reg[i1_index] <= 1'b1;
+    end
+  end
+
+  wire [63:0] i1_hash_l;
+  wire [63:0] i1_hash_r;
+
+  ob_hash #(
+      .FIRST_ROUND(0),
+      .ROUNDS     (6)
+  ) u_hash_first (
+      .key  (cfg_hash_key),
+      .l_in (i1_id ^ cfg_hash_key[63:0]),
+      .r_in ({48'd0, i1_inst} ^ cfg_hash_key[127:64]),
+      .l_out(i1_hash_l),
+      .r_out(i1_hash_r)
+  );
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      i1_valid_reg <= 1'b0;
+    end else begin
+      i1_valid_reg <= i0_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (i0_valid_reg) begin
+      i1_beat_reg <= i0_beat_reg;
+      i1_last_reg <= i0_last_reg;
+    end
+  end
+
+  // I2: HASH ROUNDS 6 TO 11 AND FIFO WRITE
+  reg               i2_valid_reg;
+  reg  [BEAT_W-1:0] i2_beat_reg;
+  reg               i2_gap_reg;
+  reg  [       3:0] i2_rej_reg;
+  reg  [      63:0] i2_hash_l_reg;
+  reg  [      63:0] i2_hash_r_reg;
+
+  // Only the bucket bits of the final halves are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      63:0] i2_hash_l;
+  wire [      63:0] i2_hash_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ob_hash #(
+      .FIRST_ROUND(6),
+      .ROUNDS     (6)
+  ) u_hash_second (
+      .key  (cfg_hash_key),
+      .l_in (i2_hash_l_reg),
+      .r_in (i2_hash_r_reg),
+      .l_out(i2_hash_l),
+      .r_out(i2_hash_r)
+  );
+
+  wire [`OB_BUCKET_W-1:0] i2_bucket = i2_hash_l[`OB_BUCKET_W-1:0] ^ i2_hash_r[`OB_BUCKET_W-1:0];
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      i2_valid_reg <= 1'b0;
+    end else begin
+      i2_valid_reg <= i1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (i1_valid_reg) begin
+      i2_beat_reg <= i1_beat_reg;
+      i2_gap_reg <= i1_gap;
+      i2_rej_reg <= i1_rej;
+      i2_hash_l_reg <= i1_hash_l;
+      i2_hash_r_reg <= i1_hash_r;
+    end
+  end
+
+  // FIFO
+  wire                head_valid;
+  wire                head_ready;
+  wire [ ENTRY_W-1:0] head_entry;
+  wire [`OB_FIFO_W:0] fifo_free;
+
+  ob_msg_fifo #(
+      .ADDR_W(`OB_FIFO_W),
+      .WIDTH (ENTRY_W)
+  ) u_fifo (
+      .clk     (clk),
+      .book_rst(book_rst),
+      .wr_valid(i2_valid_reg),
+      .wr_data ({i2_rej_reg, i2_gap_reg, i2_bucket, i2_beat_reg}),
+      .rd_valid(head_valid),
+      .rd_ready(head_ready),
+      .rd_data (head_entry),
+      .free    (fifo_free)
+  );
+
+  // INTAKE MARGIN
+  // Registered one cycle ahead: the beat written by I2 in this cycle still
+  // counts against the free entries, and pops of this cycle are ignored.
+  wire [`OB_FIFO_W:0] beats_ahead = (msg_take ? BEAT_ONE : BEAT_NONE) +
+                                    (i0_valid_reg ? BEAT_ONE : BEAT_NONE) +
+                                    (i1_valid_reg ? BEAT_ONE : BEAT_NONE) +
+                                    (i2_valid_reg ? BEAT_ONE : BEAT_NONE);
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      space_ok_reg <= 1'b0;
+    end else begin
+      space_ok_reg <= fifo_free > beats_ahead;
+    end
+  end
+
+  assign s_msg_tready = space_ok_reg && cfg_intake_en && init_done_all && !book_rst;
+
+  // C0 TO C2
+  ob_check u_check (
+      .clk           (clk),
+      .book_rst      (book_rst),
+      .cfg_inst_count(cfg_inst_count),
+      .head_valid    (head_valid),
+      .head_ready    (head_ready),
+      .head_type     (head_entry[F_TYPE+:4]),
+      .head_chan     (head_entry[F_CHAN+:4]),
+      .head_seq      (head_entry[F_SEQ+:32]),
+      .head_inst     (head_entry[F_INST+:16]),
+      .head_side     (head_entry[F_SIDE]),
+      .head_id       (head_entry[F_ID+:64]),
+      .head_price    (head_entry[F_PRICE+:32]),
+      .head_qty      (head_entry[F_QTY+:32]),
+      .head_epoch    (head_entry[F_EPOCH+:16]),
+      .head_bucket   (head_entry[F_BUCKET+:`OB_BUCKET_W]),
+      .head_gap      (head_entry[F_GAP]),
+      .head_rej      (head_entry[F_REJ+:4]),
+      .dir_rd_valid  (dir_rd_valid),
+      .dir_rd_inst   (dir_rd_inst),
+      .dir_rd_entry  (dir_rd_entry),
+      .st_inc        (st_inc),
+      .st_stale      (st_stale),
+      .st_snap_open  (st_snap_open),
+      .epoch_flip    (epoch_flip),
+      .st_upd_valid  (st_upd_valid),
+      .st_upd_inst   (st_upd_inst),
+      .st_upd_open   (st_upd_open),
+      .st_upd_close  (st_upd_close),
+      .st_upd_adv_inc(st_upd_adv_inc),
+      .gap_valid     (gap_valid),
+      .gap_chan      (gap_chan),
+      .clr_req_valid (clr_req_valid),
+      .clr_req_inst  (clr_req_inst),
+      .clr_req_inc   (clr_req_inc),
+      .clr_req_ready (clr_req_ready),
+      .chk_valid     (chk_valid),
+      .chk_op        (chk_op),
+      .chk_ready     (chk_ready),
+      .epoch_cur     (epoch_cur)
+  );
+
+  // STATUS
+  genvar chan;
+  generate
+    for (chan = 0; chan < 16; chan = chan + 1) begin : g_status
+      if (chan < `OB_CHANNELS) begin : g_used
+        assign seq_last[32*chan+:32] = seq_last_reg[32*chan+:32];
+        assign seq_sync[chan] = seq_sync_reg[chan];
+      end else begin : g_unused
+        assign seq_last[32*chan+:32] = 32'd0;
+        assign seq_sync[chan] = 1'b0;
+      end
+    end
+  endgenerate
+
+endmodule
