@@ -1,0 +1,42 @@
+#!/bin/sh
+# Build and run the ob_otab unit testbench: run.sh BUILD_DIR
+set -eu
+build=${1:?usage: run.sh BUILD_DIR}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+jobs=$(nproc)
+mkdir -p "$build"
+
+compile() {
+  cfg=$1
+  verilator --binary --assert --timing -Wno-fatal -j "$jobs" \
+    +define+OB_CFG_"$cfg" -I"$root/rtl" \
+    --top-module tb_otab -Mdir "$build/$cfg" -o tb_otab \
+    "$root/rtl/ob_ram_1rw.v" "$root/rtl/ob_daisy.v" "$root/rtl/ob_cam.v" \
+    "$root/rtl/ob_otab.v" "$root/dv/checkers/ob_otab_chk.sv" \
+    "$root/dv/unit/otab/tb_otab.sv" >"$build/$cfg.build.log" 2>&1 ||
+    { cat "$build/$cfg.build.log"; exit 1; }
+}
+
+run() {
+  cfg=$1
+  shift
+  log="$build/$cfg.$(echo "$*" | tr ' +=' '_..').log"
+  if timeout 900 "$build/$cfg/tb_otab" "$@" >"$log" 2>&1 && grep -q "tb_otab: PASS" "$log"; then
+    echo "PASS $cfg $*"
+  else
+    echo "FAIL $cfg $* (log $log)"
+    tail -20 "$log"
+    status=1
+  fi
+}
+
+status=0
+compile FORMAL
+compile PNR
+run FORMAL +mode=directed +seed=1
+run FORMAL +mode=random +seed=1 +ops=40000
+run FORMAL +mode=random +seed=2 +ops=40000
+run FORMAL +mode=random +seed=3 +ops=40000
+run PNR +mode=directed +seed=1
+run PNR +mode=random +seed=7 +ops=150000
+exit $status

@@ -1,0 +1,481 @@
+// Order table: two-bank bucket read-modify-write with an overflow CAM.
+`include "ob_defs.vh"
+
+// Bounds of a range macro, for field widths
+`define OB_OTAB_MSB(range) (1 ? range)
+`define OB_OTAB_LSB(range) (0 ? range)
+
+module ob_otab (
+    input  wire                            clk,
+    input  wire                            book_rst,
+    input  wire                            iss_valid,
+    input  wire [            `OB_OP_W-1:0] iss_op,
+    input  wire [           `OB_PURGE-1:0] purge_valid,
+    input  wire [`OB_PURGE*`OB_INST_W-1:0] purge_inst,
+    input  wire [ `OB_PURGE*`OB_INC_W-1:0] purge_base,
+    input  wire [ `OB_PURGE*`OB_INC_W-1:0] purge_dead,
+    output wire                            dec_valid,
+    output wire [            `OB_OP_W-1:0] dec_op,
+    output wire [           `OB_DEC_W-1:0] dec_info,
+    output wire [             `OB_CAM_W:0] cam_used,
+    output wire                            init_done
+);
+
+  localparam integer WAYS = `OB_WAYS;
+  localparam integer WAY_W = `OB_WAY_W;
+  localparam integer SLOT_W = `OB_SLOT_W;
+  localparam integer BUCKET_BITS = `OB_WAYS * `OB_SLOT_W;
+  localparam integer ROWS = `OB_BANK_ROWS;
+  localparam integer ROW_W = `OB_BANK_ROW_W;
+  localparam integer PURGE = `OB_PURGE;
+  localparam integer INST_W = `OB_INST_W;
+  localparam integer INC_W = `OB_INC_W;
+  localparam integer INC_VALUES = 1 << `OB_INC_W;
+  localparam integer CAM_W = `OB_CAM_W;
+  localparam integer SLOT_INST_W = `OB_OTAB_MSB(`OB_SLOT_INST) - `OB_OTAB_LSB(`OB_SLOT_INST) + 1;
+  localparam integer OP_INST_LSB = `OB_OTAB_LSB(`OB_OP_INST);
+  localparam integer SLOT_INST_LSB = `OB_OTAB_LSB(`OB_SLOT_INST);
+  localparam integer ROW_LSB = `OB_OP_BANK + 1;
+
+  integer way;
+  integer image_way;
+  integer value;
+
+  // ISSUE (T0)
+  wire iss_touch;
+  wire iss_bank;
+  wire [ROW_W-1:0] iss_row;
+
+  assign iss_touch = iss_valid && iss_op[`OB_OP_USE_OTAB] &&
+      (iss_op[`OB_OP_IS_MSG] || (iss_op[`OB_OP_KIND] == `OB_K_WALK));
+  assign iss_bank = iss_op[`OB_OP_BANK];
+  assign iss_row = iss_op[ROW_LSB+:ROW_W];
+
+  // INIT WALK
+  reg init_busy_reg;
+  reg init_done_reg;
+  reg [ROW_W-1:0] init_row_reg;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      init_busy_reg <= 1'b1;
+      init_done_reg <= 1'b0;
+      init_row_reg  <= {ROW_W{1'b0}};
+    end else if (init_busy_reg) begin
+      init_row_reg <= init_row_reg + 1'b1;
+      if (init_row_reg == {ROW_W{1'b1}}) begin
+        init_busy_reg <= 1'b0;
+        init_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // PIPELINE REGISTERS
+  reg t1_valid_reg;
+  reg t1_touch_reg;
+  reg [`OB_OP_W-1:0] t1_op_reg;
+
+  reg t2_valid_reg;
+  reg t2_touch_reg;
+  reg t2_commit_reg;
+  reg [`OB_OP_W-1:0] t2_op_reg;
+  reg [BUCKET_BITS-1:0] t2_bucket_reg;
+  reg [WAYS-1:0] t2_free_reg;
+  reg [WAYS-1:0] t2_dead_reg;
+  reg t2_way_hit_reg;
+  reg [WAY_W-1:0] t2_way_index_reg;
+  reg t2_cam_hit_reg;
+  reg [CAM_W-1:0] t2_cam_index_reg;
+  reg [SLOT_W-1:0] t2_hit_slot_reg;
+
+  reg dec_valid_reg;
+  reg [`OB_OP_W-1:0] dec_op_reg;
+  reg [`OB_DEC_W-1:0] dec_info_reg;
+  reg t3_commit_reg;
+  reg t3_we_reg;
+  reg t3_bank_reg;
+  reg [ROW_W-1:0] t3_row_reg;
+  reg [BUCKET_BITS-1:0] t3_image_reg;
+  reg t3_cam_we_reg;
+  reg [CAM_W-1:0] t3_cam_index_reg;
+  reg [SLOT_W-1:0] t3_cam_slot_reg;
+
+  // BUCKET RAMS
+  wire [BUCKET_BITS-1:0] bank_rdata[0:1];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      wire read_en;
+      wire write_en;
+      wire ram_en;
+      wire ram_we;
+      wire [ROW_W-1:0] ram_addr;
+      wire [BUCKET_BITS-1:0] ram_wdata;
+
+      assign read_en = iss_touch && (iss_bank == bank);
+      assign write_en = t3_we_reg && (t3_bank_reg == bank);
+      assign ram_en = init_busy_reg || read_en || write_en;
+      assign ram_we = init_busy_reg || write_en;
+      assign ram_addr = init_busy_reg ? init_row_reg : (write_en ? t3_row_reg : iss_row);
+      assign ram_wdata = init_busy_reg ? {BUCKET_BITS{1'b0}} : t3_image_reg;
+
+      ob_ram_1rw #(
+          .DEPTH (ROWS),
+          .WIDTH (BUCKET_BITS),
+          .ADDR_W(ROW_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (ram_en),
+          .we   (ram_we),
+          .addr (ram_addr),
+          .wdata(ram_wdata),
+          .rdata(bank_rdata[bank])
+      );
+    end
+  endgenerate
+
+  // T1 BUCKET AND FORWARD
+  // Only the op in T3 can hold a newer image than the RAM. Ops of one bank
+  // issue an even number of cycles apart, so the op in T2 uses the other bank
+  // and every older op of this bank wrote before the read in T0.
+  wire t1_bank;
+  wire [ROW_W-1:0] t1_row;
+  wire t1_forward;
+  wire [BUCKET_BITS-1:0] t1_bucket;
+  wire [`OB_SLOT_ID] t1_id;
+  wire [`OB_SLOT_INST] t1_inst;
+  wire [`OB_SLOT_INC] t1_inc;
+
+  assign t1_bank = t1_op_reg[`OB_OP_BANK];
+  assign t1_row = t1_op_reg[ROW_LSB+:ROW_W];
+  assign t1_forward = t3_we_reg && (t3_bank_reg == t1_bank) && (t3_row_reg == t1_row);
+  assign t1_bucket = t1_forward ? t3_image_reg : bank_rdata[t1_bank];
+  assign t1_id = t1_op_reg[`OB_OP_ID];
+  assign t1_inst = t1_op_reg[OP_INST_LSB+:SLOT_INST_W];
+  assign t1_inc = t1_op_reg[`OB_OP_INC];
+
+  // COMMITS NOT YET IN THE PURGE TABLE
+  // The purge table shows a commit one cycle after its T3, so the lookup adds
+  // the old incarnation of a CLEAR or SNAP_BEGIN now in T3 or T2 to the dead
+  // slots. The op in T2 reaches its decision while that one is in T3.
+  wire t2_commit_next;
+  wire [`OB_SLOT_INST] t3_commit_inst;
+  wire [`OB_SLOT_INC] t3_commit_inc;
+  wire [`OB_SLOT_INST] t2_commit_inst;
+  wire [`OB_SLOT_INC] t2_commit_inc;
+
+  assign t2_commit_next = t1_valid_reg && t1_op_reg[`OB_OP_IS_MSG] &&
+      (t1_op_reg[`OB_OP_REJ] == `OB_R_NONE) &&
+      ((t1_op_reg[`OB_OP_TYPE] == `OB_T_CLEAR) || (t1_op_reg[`OB_OP_TYPE] == `OB_T_SNAP_BEGIN));
+  assign t3_commit_inst = dec_op_reg[OP_INST_LSB+:SLOT_INST_W];
+  assign t3_commit_inc = dec_op_reg[`OB_OP_INC] - 1'b1;
+  assign t2_commit_inst = t2_op_reg[OP_INST_LSB+:SLOT_INST_W];
+  assign t2_commit_inc = t2_op_reg[`OB_OP_INC] - 1'b1;
+
+  // PURGE DEAD MASKS
+  reg [INC_VALUES-1:0] purge_mask[0:PURGE-1];
+  reg [INC_W-1:0] purge_offset;
+  integer mask_entry;
+  integer purge_index;
+
+  always @* begin
+    for (mask_entry = 0; mask_entry < PURGE; mask_entry = mask_entry + 1) begin
+      for (value = 0; value < INC_VALUES; value = value + 1) begin
+        purge_offset = value[INC_W-1:0] - purge_base[mask_entry*INC_W+:INC_W];
+        purge_mask[mask_entry][value] = purge_valid[mask_entry] &&
+            (purge_offset < purge_dead[mask_entry*INC_W+:INC_W]);
+      end
+    end
+  end
+
+  // T1 WAY COMPARE
+  reg [SLOT_W-1:0] way_slot;
+  reg [  WAYS-1:0] way_hit;
+  reg [  WAYS-1:0] way_dead;
+  reg [  WAYS-1:0] way_free;
+  reg [ WAY_W-1:0] way_hit_index;
+  reg [SLOT_W-1:0] way_hit_slot;
+
+  always @* begin
+    way_hit_index = {WAY_W{1'b0}};
+    way_hit_slot  = {SLOT_W{1'b0}};
+    for (way = 0; way < WAYS; way = way + 1) begin
+      way_slot = t1_bucket[way*SLOT_W+:SLOT_W];
+      way_hit[way] = way_slot[`OB_SLOT_VALID] && (way_slot[`OB_SLOT_ID] == t1_id) &&
+          (way_slot[`OB_SLOT_INST] == t1_inst) && (way_slot[`OB_SLOT_INC] == t1_inc);
+      way_dead[way] = (t3_commit_reg && (way_slot[`OB_SLOT_INST] == t3_commit_inst) &&
+                       (way_slot[`OB_SLOT_INC] == t3_commit_inc)) ||
+          (t2_commit_reg && (way_slot[`OB_SLOT_INST] == t2_commit_inst) &&
+           (way_slot[`OB_SLOT_INC] == t2_commit_inc));
+      for (purge_index = 0; purge_index < PURGE; purge_index = purge_index + 1) begin
+        if ((way_slot[SLOT_INST_LSB+:INST_W] == purge_inst[purge_index*INST_W+:INST_W]) &&
+            purge_mask[purge_index][way_slot[`OB_SLOT_INC]]) begin
+          way_dead[way] = 1'b1;
+        end
+      end
+      way_free[way] = !way_slot[`OB_SLOT_VALID] || way_dead[way];
+      if (way_hit[way]) begin
+        way_hit_index = way_hit_index | way[WAY_W-1:0];
+        way_hit_slot  = way_hit_slot | way_slot;
+      end
+    end
+  end
+
+  // CAM
+  wire cam_hit;
+  wire [CAM_W-1:0] cam_hit_index;
+  wire [SLOT_W-1:0] cam_hit_slot;
+  wire cam_free_any;
+  wire [CAM_W-1:0] cam_free_index;
+
+  ob_cam u_cam (
+      .clk       (clk),
+      .book_rst  (book_rst),
+      .look_id   (t1_id),
+      .look_inst (t1_inst),
+      .look_inc  (t1_inc),
+      .hit_any   (cam_hit),
+      .hit_index (cam_hit_index),
+      .hit_slot  (cam_hit_slot),
+      .free_any  (cam_free_any),
+      .free_index(cam_free_index),
+      .wr_valid  (t3_cam_we_reg),
+      .wr_index  (t3_cam_index_reg),
+      .wr_slot   (t3_cam_slot_reg),
+      .kill_valid(t3_commit_reg),
+      .kill_inst (t3_commit_inst),
+      .used      (cam_used)
+  );
+
+  // T1 TO T2
+  always @(posedge clk) begin
+    if (book_rst) begin
+      t1_valid_reg  <= 1'b0;
+      t1_touch_reg  <= 1'b0;
+      t2_valid_reg  <= 1'b0;
+      t2_touch_reg  <= 1'b0;
+      t2_commit_reg <= 1'b0;
+    end else begin
+      t1_valid_reg  <= iss_valid;
+      t1_touch_reg  <= iss_touch;
+      t2_valid_reg  <= t1_valid_reg;
+      t2_touch_reg  <= t1_touch_reg;
+      t2_commit_reg <= t2_commit_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    t1_op_reg        <= iss_op;
+    t2_op_reg        <= t1_op_reg;
+    t2_bucket_reg    <= t1_bucket;
+    t2_free_reg      <= way_free;
+    t2_dead_reg      <= way_dead;
+    t2_way_hit_reg   <= |way_hit;
+    t2_way_index_reg <= way_hit_index;
+    t2_cam_hit_reg   <= cam_hit;
+    t2_cam_index_reg <= cam_hit_index;
+    t2_hit_slot_reg  <= (|way_hit) ? way_hit_slot : cam_hit_slot;
+  end
+
+  // T2 FIRST FREE WAY
+  wire free_way_any;
+  wire [WAY_W-1:0] free_way_index;
+
+  // Only the index of the free way is needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WAYS-1:0] free_way_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ob_daisy #(
+      .WIDTH  (WAYS),
+      .INDEX_W(WAY_W)
+  ) u_free_way (
+      .req  (t2_free_reg),
+      .grant(free_way_grant),
+      .index(free_way_index),
+      .any  (free_way_any)
+  );
+
+  // T2 OPERATION FIELDS
+  wire [3:0] op_type;
+  wire order_op;
+  wire walk_op;
+  wire hit;
+  wire [`OB_SLOT_QTY] remaining;
+  wire [`OB_SLOT_QTY] op_qty;
+  wire [`OB_SLOT_PRICE] op_price;
+  wire [`OB_SLOT_QTY] remaining_after;
+  wire qty_above;
+  wire qty_equal;
+
+  assign op_type = t2_op_reg[`OB_OP_TYPE];
+  assign order_op = t2_touch_reg && t2_op_reg[`OB_OP_IS_MSG] &&
+      (t2_op_reg[`OB_OP_REJ] == `OB_R_NONE);
+  assign walk_op = t2_touch_reg && !t2_op_reg[`OB_OP_IS_MSG];
+  assign hit = t2_way_hit_reg || t2_cam_hit_reg;
+  assign remaining = t2_hit_slot_reg[`OB_SLOT_QTY];
+  assign op_qty = t2_op_reg[`OB_OP_QTY];
+  assign op_price = t2_op_reg[`OB_OP_PRICE];
+  assign remaining_after = remaining - op_qty;
+  assign qty_above = op_qty > remaining;
+  assign qty_equal = op_qty == remaining;
+
+  // T2 DECISION
+  reg [`OB_DEC_W-1:0] dec_info_next;
+  reg [SLOT_W-1:0] new_slot;
+  reg slot_write;
+  reg slot_in_way;
+  reg [WAY_W-1:0] slot_way;
+
+  always @* begin
+    dec_info_next = {`OB_DEC_W{1'b0}};
+    dec_info_next[`OB_DEC_REJ] = t2_op_reg[`OB_OP_REJ];
+    dec_info_next[`OB_DEC_SIDE] = t2_op_reg[`OB_OP_SIDE];
+    new_slot = t2_hit_slot_reg;
+    slot_write = 1'b0;
+    slot_in_way = t2_way_hit_reg;
+    slot_way = t2_way_index_reg;
+
+    if (order_op) begin
+      dec_info_next[`OB_DEC_FAULT] = t2_way_hit_reg && t2_cam_hit_reg;
+      case (op_type)
+        `OB_T_ADD, `OB_T_SNAP_LEVEL: begin
+          new_slot = {SLOT_W{1'b0}};
+          new_slot[`OB_SLOT_VALID] = 1'b1;
+          new_slot[`OB_SLOT_INC] = t2_op_reg[`OB_OP_INC];
+          new_slot[`OB_SLOT_ID] = t2_op_reg[`OB_OP_ID];
+          new_slot[`OB_SLOT_INST] = t2_op_reg[OP_INST_LSB+:SLOT_INST_W];
+          new_slot[`OB_SLOT_SIDE] = t2_op_reg[`OB_OP_SIDE];
+          new_slot[`OB_SLOT_PRICE] = op_price;
+          new_slot[`OB_SLOT_QTY] = op_qty;
+          slot_in_way = free_way_any;
+          slot_way = free_way_index;
+          if (hit) begin
+            dec_info_next[`OB_DEC_REJ] = `OB_R_DUP_ORDER;
+          end else if (free_way_any || cam_free_any) begin
+            slot_write = 1'b1;
+            dec_info_next[`OB_DEC_ADD_V] = 1'b1;
+            dec_info_next[`OB_DEC_ADD_CNT] = 1'b1;
+            dec_info_next[`OB_DEC_ADD_PRICE] = op_price;
+            dec_info_next[`OB_DEC_ADD_QTY] = op_qty;
+          end else begin
+            dec_info_next[`OB_DEC_REJ] = `OB_R_TABLE_FULL;
+          end
+        end
+
+        `OB_T_MODIFY: begin
+          if (!hit) begin
+            dec_info_next[`OB_DEC_REJ] = `OB_R_UNKNOWN;
+          end else begin
+            slot_write = 1'b1;
+            new_slot[`OB_SLOT_PRICE] = op_price;
+            new_slot[`OB_SLOT_QTY] = op_qty;
+            dec_info_next[`OB_DEC_SIDE] = t2_hit_slot_reg[`OB_SLOT_SIDE];
+            dec_info_next[`OB_DEC_SUB_V] = 1'b1;
+            dec_info_next[`OB_DEC_SUB_CNT] = 1'b1;
+            dec_info_next[`OB_DEC_SUB_PRICE] = t2_hit_slot_reg[`OB_SLOT_PRICE];
+            dec_info_next[`OB_DEC_SUB_QTY] = remaining;
+            dec_info_next[`OB_DEC_ADD_V] = 1'b1;
+            dec_info_next[`OB_DEC_ADD_CNT] = 1'b1;
+            dec_info_next[`OB_DEC_ADD_PRICE] = op_price;
+            dec_info_next[`OB_DEC_ADD_QTY] = op_qty;
+          end
+        end
+
+        `OB_T_EXECUTE, `OB_T_CANCEL: begin
+          if (!hit) begin
+            dec_info_next[`OB_DEC_REJ] = `OB_R_UNKNOWN;
+          end else if (qty_above) begin
+            dec_info_next[`OB_DEC_SIDE] = t2_hit_slot_reg[`OB_SLOT_SIDE];
+            dec_info_next[`OB_DEC_REJ]  = `OB_R_BAD_QTY;
+          end else begin
+            slot_write = 1'b1;
+            new_slot[`OB_SLOT_VALID] = !qty_equal;
+            new_slot[`OB_SLOT_QTY] = remaining_after;
+            dec_info_next[`OB_DEC_SIDE] = t2_hit_slot_reg[`OB_SLOT_SIDE];
+            dec_info_next[`OB_DEC_SUB_V] = 1'b1;
+            dec_info_next[`OB_DEC_SUB_CNT] = qty_equal;
+            dec_info_next[`OB_DEC_SUB_PRICE] = t2_hit_slot_reg[`OB_SLOT_PRICE];
+            dec_info_next[`OB_DEC_SUB_QTY] = op_qty;
+          end
+        end
+
+        `OB_T_DELETE: begin
+          if (!hit) begin
+            dec_info_next[`OB_DEC_REJ] = `OB_R_UNKNOWN;
+          end else begin
+            slot_write = 1'b1;
+            new_slot[`OB_SLOT_VALID] = 1'b0;
+            dec_info_next[`OB_DEC_SIDE] = t2_hit_slot_reg[`OB_SLOT_SIDE];
+            dec_info_next[`OB_DEC_SUB_V] = 1'b1;
+            dec_info_next[`OB_DEC_SUB_CNT] = 1'b1;
+            dec_info_next[`OB_DEC_SUB_PRICE] = t2_hit_slot_reg[`OB_SLOT_PRICE];
+            dec_info_next[`OB_DEC_SUB_QTY] = remaining;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // T2 WRITE IMAGE
+  // Every bucket write also drops the dead slots, not only a walk visit.
+  reg [BUCKET_BITS-1:0] image_next;
+  reg [SLOT_W-1:0] image_slot;
+  wire bucket_we_next;
+  wire cam_we_next;
+
+  always @* begin
+    for (image_way = 0; image_way < WAYS; image_way = image_way + 1) begin
+      image_slot = t2_bucket_reg[image_way*SLOT_W+:SLOT_W];
+      if (t2_dead_reg[image_way]) begin
+        image_slot[`OB_SLOT_VALID] = 1'b0;
+      end
+      if (slot_write && slot_in_way && (slot_way == image_way[WAY_W-1:0])) begin
+        image_slot = new_slot;
+      end
+      image_next[image_way*SLOT_W+:SLOT_W] = image_slot;
+    end
+  end
+
+  assign bucket_we_next = walk_op || (slot_write && slot_in_way);
+  assign cam_we_next = slot_write && !slot_in_way;
+
+  // T2 TO T3
+  always @(posedge clk) begin
+    if (book_rst) begin
+      dec_valid_reg <= 1'b0;
+      t3_commit_reg <= 1'b0;
+      t3_we_reg     <= 1'b0;
+      t3_cam_we_reg <= 1'b0;
+    end else begin
+      dec_valid_reg <= t2_valid_reg;
+      t3_commit_reg <= t2_commit_reg;
+      t3_we_reg     <= bucket_we_next;
+      t3_cam_we_reg <= cam_we_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    dec_op_reg       <= t2_op_reg;
+    dec_info_reg     <= dec_info_next;
+    t3_bank_reg      <= t2_op_reg[`OB_OP_BANK];
+    t3_row_reg       <= t2_op_reg[ROW_LSB+:ROW_W];
+    t3_image_reg     <= image_next;
+    t3_cam_index_reg <= t2_cam_hit_reg ? t2_cam_index_reg : cam_free_index;
+    t3_cam_slot_reg  <= new_slot;
+  end
+
+  assign dec_valid = dec_valid_reg;
+  assign dec_op = dec_op_reg;
+  assign dec_info = dec_info_reg;
+
+endmodule
+
+`undef OB_OTAB_MSB
+`undef OB_OTAB_LSB
