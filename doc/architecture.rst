@@ -433,7 +433,7 @@ RAMs
      - size (full)
      - ports
    * - ingress FIFO
-     - 2 banks x 256 x 288
+     - 2 banks x 256 x 220
      - 1RW
    * - directory copies
      - 2 x 2,048 x 171

@@ -368,7 +368,9 @@ of every entry, the active one and the shadow one. A commit writes the shadow
 copy and marks the entry pending. An accepted EPOCH makes every pending entry
 active at once, in stream order: every message before the marker is checked
 with the old entries and every message after it with the new ones. The epoch
-in force becomes the marker's epoch field. Every record carries the epoch in
+in force becomes the marker's epoch field. An EPOCH that carries a gap makes
+the pending entries active first, and the gap then marks instruments by the
+new entries. Every record carries the epoch in
 force when its message was checked, and the marker's own record carries the
 new epoch. After reset and book reset the epoch in force is 0, and every
 entry is disabled with channel 0, band 0 to 0, tick size 1 and hot request 0.

@@ -1,0 +1,87 @@
+// Register slave rules: AXI4-Lite responses, command pulses and the interrupt.
+`include "ob_defs.vh"
+
+module ob_csr_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_csr_awvalid,
+    input logic        s_csr_awready,
+    input logic        s_csr_wvalid,
+    input logic        s_csr_wready,
+    input logic        s_csr_bvalid,
+    input logic        s_csr_bready,
+    input logic [ 1:0] s_csr_bresp,
+    input logic        s_csr_arvalid,
+    input logic        s_csr_arready,
+    input logic        s_csr_rvalid,
+    input logic        s_csr_rready,
+    input logic [31:0] s_csr_rdata,
+    input logic [ 1:0] s_csr_rresp,
+    input logic        irq,
+    input logic        cmd_commit,
+    input logic        cmd_apply,
+    input logic        cmd_read,
+    input logic        fault_held_reg,
+    input logic        irq_enable_reg,
+    input logic        aw_held_reg,
+    input logic        w_held_reg
+);
+
+  wire aw_take = s_csr_awvalid && s_csr_awready;
+  wire w_take = s_csr_wvalid && s_csr_wready;
+  wire ar_take = s_csr_arvalid && s_csr_arready;
+
+  // RESPONSES
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_csr_bvalid && !s_csr_bready |=> s_csr_bvalid && $stable(
+      s_csr_bresp
+  ))
+  else $error("ob_csr_chk a_b_hold: write response dropped before bready");
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_csr_rvalid && !s_csr_rready |=> s_csr_rvalid && $stable(
+      s_csr_rdata
+  ) && $stable(
+      s_csr_rresp
+  ))
+  else $error("ob_csr_chk a_r_hold: read response dropped or changed before rready");
+
+  a_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!s_csr_bvalid || s_csr_bresp == 2'b00) && (!s_csr_rvalid || s_csr_rresp == 2'b00))
+  else $error("ob_csr_chk a_okay: response other than OKAY");
+
+  // One write and one read outstanding
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(aw_take && aw_held_reg) && !(w_take && w_held_reg) &&
+      !(s_csr_bvalid && (aw_take || w_take)))
+  else $error("ob_csr_chk a_one_write: second write taken while one is outstanding");
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ar_take && s_csr_rvalid))
+  else $error("ob_csr_chk a_one_read: second read taken while one is outstanding");
+
+  a_read_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_take |=> s_csr_rvalid)
+  else $error("ob_csr_chk a_read_answer: read not answered in the next cycle");
+
+  // COMMANDS AND INTERRUPT
+  a_cmd_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({cmd_commit, cmd_apply, cmd_read}))
+  else $error("ob_csr_chk a_cmd_onehot: two directory commands in one cycle");
+
+  a_cmd_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_commit || cmd_apply || cmd_read) |=> !(cmd_commit || cmd_apply || cmd_read))
+  else $error("ob_csr_chk a_cmd_pulse: directory command longer than one cycle");
+
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == (fault_held_reg && irq_enable_reg))
+  else $error("ob_csr_chk a_irq: irq differs from IRQ_STATUS & IRQ_ENABLE");
+
+endmodule
+
+bind ob_csr ob_csr_chk u_csr_chk (.*);

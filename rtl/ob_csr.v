@@ -1,0 +1,323 @@
+// AXI4-Lite register file with configuration, directory staging, counters and interrupt.
+`include "ob_defs.vh"
+
+module ob_csr (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                  s_csr_awvalid,
+    output wire                  s_csr_awready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Registers are words, so the byte offset in an address is ignored.
+    input  wire [`OB_CSR_AW-1:0] s_csr_awaddr,
+    input  wire                  s_csr_wvalid,
+    output wire                  s_csr_wready,
+    input  wire [          31:0] s_csr_wdata,
+    input  wire [           3:0] s_csr_wstrb,
+    output wire                  s_csr_bvalid,
+    input  wire                  s_csr_bready,
+    output wire [           1:0] s_csr_bresp,
+    input  wire                  s_csr_arvalid,
+    output wire                  s_csr_arready,
+    input  wire [`OB_CSR_AW-1:0] s_csr_araddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                  s_csr_rvalid,
+    input  wire                  s_csr_rready,
+    output wire [          31:0] s_csr_rdata,
+    output wire [           1:0] s_csr_rresp,
+    output wire                  irq,
+
+    output wire         book_rst,
+    output wire         cfg_intake_en,
+    output wire [ 15:0] cfg_inst_count,
+    output wire [127:0] cfg_hash_key,
+
+    output wire [15:0] stg_index,
+    output wire [ 7:0] stg_ctrl,
+    output wire [31:0] stg_band_lo,
+    output wire [31:0] stg_band_hi,
+    output wire [31:0] stg_tick,
+    output wire        cmd_commit,
+    output wire        cmd_apply,
+    output wire        cmd_read,
+
+    input wire        init_done_all,
+    input wire        dir_busy,
+    input wire [ 3:0] dir_error,
+    input wire        dir_pending_bit,
+    input wire [15:0] dir_pending_count,
+    input wire [ 7:0] rb_ctrl,
+    input wire [31:0] rb_band_lo,
+    input wire [31:0] rb_band_hi,
+    input wire [31:0] rb_tick,
+
+    input wire [     15:0] epoch_cur,
+    input wire [16*32-1:0] seq_last,
+    input wire [     15:0] seq_sync,
+
+    input wire        rec_valid,
+    input wire [ 2:0] rec_kind,
+    input wire [ 3:0] rec_reason,
+    input wire        fault_valid,
+    input wire [15:0] fault_inst
+);
+
+  localparam integer AW = `OB_CSR_AW;
+  localparam integer REASONS = `OB_REASONS;
+  localparam [15:0] INST_LIMIT = `OB_INST;
+  localparam [1:0] RESP_OKAY = 2'b00;
+
+  // Register fields
+  localparam integer CTRL_INTAKE_EN = 0;
+  localparam integer CTRL_BOOK_RESET = 1;
+  localparam [7:0] DIR_CTRL_MASK = 8'hF3;
+  localparam [31:0] CMD_COMMIT = 32'd1;
+  localparam [31:0] CMD_APPLY = 32'd2;
+  localparam [31:0] CMD_READ = 32'd4;
+  localparam integer IRQ_INTEGRITY = 0;
+
+  // Counter windows
+  localparam [AW-1:0] REJ_BASE = `OB_A_REJ_BASE;
+  localparam [AW-1:0] SEQ_BASE = `OB_A_SEQ_BASE;
+  localparam [AW-3:0] REJ_WORDS = `OB_REASONS;
+  localparam [AW-3:0] SEQ_WORDS = 16;  // SEQ_LAST covers 16 channels in every configuration
+  localparam [31:0] COUNT_ONE = 1;
+
+  // WRITE CHANNEL
+  reg          aw_held_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [AW-1:0] aw_addr_reg;  // byte offset ignored
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg          w_held_reg;
+  reg [  31:0] w_data_reg;
+  reg [   3:0] w_strb_reg;
+  reg          bvalid_reg;
+
+  assign s_csr_awready = !aw_held_reg && !bvalid_reg;
+  assign s_csr_wready  = !w_held_reg && !bvalid_reg;
+
+  // The write is done once both halves are held, one cycle before bvalid,
+  // so a read that follows the response sees its effect.
+  wire          write_fire = aw_held_reg && w_held_reg && !bvalid_reg;
+  wire          write_ok = write_fire && (w_strb_reg == 4'hF);
+  wire [AW-1:0] waddr = {aw_addr_reg[AW-1:2], 2'b00};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held_reg <= 1'b0;
+      w_held_reg  <= 1'b0;
+      bvalid_reg  <= 1'b0;
+    end else begin
+      if (s_csr_awvalid && s_csr_awready) begin
+        aw_held_reg <= 1'b1;
+      end
+      if (s_csr_wvalid && s_csr_wready) begin
+        w_held_reg <= 1'b1;
+      end
+      if (write_fire) begin
+        aw_held_reg <= 1'b0;
+        w_held_reg  <= 1'b0;
+        bvalid_reg  <= 1'b1;
+      end else if (s_csr_bready) begin
+        bvalid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_csr_awvalid && s_csr_awready) begin
+      aw_addr_reg <= s_csr_awaddr;
+    end
+    if (s_csr_wvalid && s_csr_wready) begin
+      w_data_reg <= s_csr_wdata;
+      w_strb_reg <= s_csr_wstrb;
+    end
+  end
+
+  assign s_csr_bvalid = bvalid_reg;
+  assign s_csr_bresp  = RESP_OKAY;
+
+  // CONFIGURATION REGISTERS
+  reg          intake_en_reg;
+  reg          book_reset_reg;
+  reg  [ 15:0] inst_count_reg;
+  reg  [127:0] hash_key_reg;
+  reg  [ 15:0] dir_index_reg;
+  reg  [  7:0] dir_ctrl_reg;
+  reg  [ 31:0] dir_band_lo_reg;
+  reg  [ 31:0] dir_band_hi_reg;
+  reg  [ 31:0] dir_tick_reg;
+  reg          irq_enable_reg;
+
+  wire [ 15:0] inst_count_clamped = (w_data_reg[15:0] > INST_LIMIT) ? INST_LIMIT : w_data_reg[15:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      intake_en_reg <= 1'b0;
+      book_reset_reg <= 1'b0;
+      inst_count_reg <= INST_LIMIT;
+      hash_key_reg <= 128'd0;
+      dir_index_reg <= 16'd0;
+      dir_ctrl_reg <= 8'd0;
+      dir_band_lo_reg <= 32'd0;
+      dir_band_hi_reg <= 32'd0;
+      dir_tick_reg <= 32'd1;
+      irq_enable_reg <= 1'b0;
+    end else if (write_ok) begin
+      case (waddr)
+        `OB_A_CONTROL: begin
+          intake_en_reg  <= w_data_reg[CTRL_INTAKE_EN];
+          book_reset_reg <= w_data_reg[CTRL_BOOK_RESET];
+        end
+        `OB_A_INST_COUNT: inst_count_reg <= inst_count_clamped;
+        `OB_A_HASH_KEY0: if (book_reset_reg) hash_key_reg[31:0] <= w_data_reg;
+        `OB_A_HASH_KEY1: if (book_reset_reg) hash_key_reg[63:32] <= w_data_reg;
+        `OB_A_HASH_KEY2: if (book_reset_reg) hash_key_reg[95:64] <= w_data_reg;
+        `OB_A_HASH_KEY3: if (book_reset_reg) hash_key_reg[127:96] <= w_data_reg;
+        `OB_A_DIR_INDEX: dir_index_reg <= w_data_reg[15:0];
+        `OB_A_DIR_CTRL: dir_ctrl_reg <= w_data_reg[7:0] & DIR_CTRL_MASK;
+        `OB_A_DIR_BAND_LO: dir_band_lo_reg <= w_data_reg;
+        `OB_A_DIR_BAND_HI: dir_band_hi_reg <= w_data_reg;
+        `OB_A_DIR_TICK: dir_tick_reg <= w_data_reg;
+        `OB_A_IRQ_ENABLE: irq_enable_reg <= w_data_reg[IRQ_INTEGRITY];
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // BOOK RESET
+  reg book_rst_reg;
+  always @(posedge clk) begin
+    book_rst_reg <= !rst_n || book_reset_reg;
+  end
+
+  assign book_rst = book_rst_reg;
+  assign cfg_intake_en = intake_en_reg;
+  assign cfg_inst_count = inst_count_reg;
+  assign cfg_hash_key = hash_key_reg;
+  assign stg_index = dir_index_reg;
+  assign stg_ctrl = dir_ctrl_reg;
+  assign stg_band_lo = dir_band_lo_reg;
+  assign stg_band_hi = dir_band_hi_reg;
+  assign stg_tick = dir_tick_reg;
+
+  // DIRECTORY COMMANDS
+  wire cmd_write = write_ok && (waddr == `OB_A_DIR_CMD);
+  assign cmd_commit = cmd_write && (w_data_reg == CMD_COMMIT);
+  assign cmd_apply  = cmd_write && (w_data_reg == CMD_APPLY);
+  assign cmd_read   = cmd_write && (w_data_reg == CMD_READ);
+
+  // COUNTERS, FAULT AND INTERRUPT
+  wire clear_stats = !rst_n || book_rst_reg;
+  wire irq_clear = write_ok && (waddr == `OB_A_IRQ_STATUS) && w_data_reg[IRQ_INTEGRITY];
+  reg fault_held_reg;
+  reg [15:0] fault_inst_reg;
+  reg [REASONS*32-1:0] rej_count_reg;
+
+  // A fault in the cycle of a clear is captured, to avoid losing it.
+  always @(posedge clk) begin
+    if (clear_stats) begin
+      fault_held_reg <= 1'b0;
+      fault_inst_reg <= 16'd0;
+    end else if (fault_valid && (!fault_held_reg || irq_clear)) begin
+      fault_held_reg <= 1'b1;
+      fault_inst_reg <= fault_inst;
+    end else if (irq_clear) begin
+      fault_held_reg <= 1'b0;
+      fault_inst_reg <= 16'd0;
+    end
+  end
+
+  wire reject_seen = rec_valid && (rec_kind == `OB_KIND_REJECT);
+  genvar reason;
+  generate
+    for (reason = 1; reason <= REASONS; reason = reason + 1) begin : g_rej
+      localparam [3:0] CODE = reason;
+      always @(posedge clk) begin
+        if (clear_stats) begin
+          rej_count_reg[(reason-1)*32+:32] <= 32'd0;
+        end else if (reject_seen && (rec_reason == CODE)) begin
+          rej_count_reg[(reason-1)*32+:32] <= rej_count_reg[(reason-1)*32+:32] + COUNT_ONE;
+        end
+      end
+    end
+  endgenerate
+
+  assign irq = fault_held_reg && irq_enable_reg;
+
+  // READ CHANNEL
+  reg           rvalid_reg;
+  reg  [  31:0] rdata_reg;
+  reg  [  31:0] rdata_next;
+
+  wire [AW-1:0] raddr = {s_csr_araddr[AW-1:2], 2'b00};
+  wire [AW-3:0] rword = raddr[AW-1:2];
+  wire [AW-3:0] rej_word = rword - REJ_BASE[AW-1:2];
+  wire [AW-3:0] seq_word = rword - SEQ_BASE[AW-1:2];
+  wire [   3:0] rej_slot = rej_word[3:0];
+  wire [   3:0] seq_slot = seq_word[3:0];
+  wire          in_rej = (rword >= REJ_BASE[AW-1:2]) && (rej_word < REJ_WORDS);
+  wire          in_seq = (rword >= SEQ_BASE[AW-1:2]) && (seq_word < SEQ_WORDS);
+  wire          init_done_status = init_done_all && !book_reset_reg && !book_rst_reg;
+
+  always @* begin
+    rdata_next = 32'd0;
+    case (raddr)
+      `OB_A_ID: rdata_next = `OB_ID_VALUE;
+      `OB_A_CONTROL: rdata_next = {30'd0, book_reset_reg, intake_en_reg};
+      `OB_A_STATUS: rdata_next = {30'd0, dir_busy, init_done_status};
+      `OB_A_INST_COUNT: rdata_next = {16'd0, inst_count_reg};
+      `OB_A_HASH_KEY0: rdata_next = hash_key_reg[31:0];
+      `OB_A_HASH_KEY1: rdata_next = hash_key_reg[63:32];
+      `OB_A_HASH_KEY2: rdata_next = hash_key_reg[95:64];
+      `OB_A_HASH_KEY3: rdata_next = hash_key_reg[127:96];
+      `OB_A_DIR_INDEX: rdata_next = {16'd0, dir_index_reg};
+      `OB_A_DIR_CTRL: rdata_next = {24'd0, dir_ctrl_reg};
+      `OB_A_DIR_BAND_LO: rdata_next = dir_band_lo_reg;
+      `OB_A_DIR_BAND_HI: rdata_next = dir_band_hi_reg;
+      `OB_A_DIR_TICK: rdata_next = dir_tick_reg;
+      `OB_A_DIR_STATUS: rdata_next = {23'd0, dir_pending_bit, dir_error, 3'd0, dir_busy};
+      `OB_A_DIR_PENDING: rdata_next = {16'd0, dir_pending_count};
+      `OB_A_RB_CTRL: rdata_next = {24'd0, rb_ctrl};
+      `OB_A_RB_BAND_LO: rdata_next = rb_band_lo;
+      `OB_A_RB_BAND_HI: rdata_next = rb_band_hi;
+      `OB_A_RB_TICK: rdata_next = rb_tick;
+      `OB_A_EPOCH: rdata_next = {16'd0, epoch_cur};
+      `OB_A_FAULT: rdata_next = {fault_held_reg, 15'd0, fault_inst_reg};
+      `OB_A_IRQ_STATUS: rdata_next = {31'd0, fault_held_reg};
+      `OB_A_IRQ_ENABLE: rdata_next = {31'd0, irq_enable_reg};
+      `OB_A_SEQ_SYNC: rdata_next = {16'd0, seq_sync};
+      default: begin
+        if (in_rej) begin
+          rdata_next = rej_count_reg[rej_slot*32+:32];
+        end else if (in_seq) begin
+          rdata_next = seq_last[seq_slot*32+:32];
+        end
+      end
+    endcase
+  end
+
+  assign s_csr_arready = !rvalid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid_reg <= 1'b0;
+    end else if (s_csr_arvalid && s_csr_arready) begin
+      rvalid_reg <= 1'b1;
+    end else if (s_csr_rready) begin
+      rvalid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_csr_arvalid && s_csr_arready) begin
+      rdata_reg <= rdata_next;
+    end
+  end
+
+  assign s_csr_rvalid = rvalid_reg;
+  assign s_csr_rdata  = rdata_reg;
+  assign s_csr_rresp  = RESP_OKAY;
+
+endmodule
