@@ -1,0 +1,212 @@
+// Record and pipeline checker of ob_cold, bound to its ports.
+`include "ob_defs.vh"
+
+// A checker watches whole buses and reads only the fields it checks.
+/* verilator lint_off UNUSEDSIGNAL */
+
+module ob_cold_chk (
+    input logic                  clk,
+    input logic                  book_rst,
+    input logic                  phase,
+    input logic                  iss_valid,
+    input logic [  `OB_OP_W-1:0] iss_op,
+    input logic                  dec_valid,
+    input logic [  `OB_OP_W-1:0] dec_op,
+    input logic [ `OB_DEC_W-1:0] dec_info,
+    input logic                  res_valid,
+    input logic [`OB_DREC_W-1:0] res_depth,
+    input logic                  res_bbo_valid,
+    input logic [`OB_BREC_W-1:0] res_bbo,
+    input logic                  fault_valid,
+    input logic [          15:0] fault_inst,
+    input logic                  init_done
+);
+
+  // T0 to T3 and T0 to T6
+  localparam int IssueToDecision = 3;
+  localparam int IssueToResult = 6;
+  localparam int Chg1 = `OB_DREC_CHG0 + `OB_CHG_W;
+  localparam int Chg2 = `OB_DREC_CHG0 + 2 * `OB_CHG_W;
+
+  // FIELD MASKS
+  logic [`OB_DREC_W-1:0] depth_fields;
+  logic [`OB_BREC_W-1:0] bbo_fields;
+
+  always_comb begin
+    depth_fields = '0;
+    depth_fields[`OB_DREC_KIND] = '1;
+    depth_fields[`OB_DREC_SIDE] = 1'b1;
+    depth_fields[`OB_DREC_REASON] = '1;
+    depth_fields[`OB_DREC_TYPE] = '1;
+    depth_fields[`OB_DREC_CHAN] = '1;
+    depth_fields[`OB_DREC_INST] = '1;
+    depth_fields[`OB_DREC_EPOCH] = '1;
+    depth_fields[`OB_DREC_SEQ] = '1;
+    depth_fields[`OB_DREC_W-1:`OB_DREC_CHG0] = '1;
+    bbo_fields = '0;
+    bbo_fields[`OB_BREC_INST] = '1;
+    bbo_fields[`OB_BREC_EPOCH] = '1;
+    bbo_fields[`OB_BREC_CHAN] = '1;
+    bbo_fields[`OB_BREC_STALE] = 1'b1;
+    bbo_fields[`OB_BREC_CROSSED] = 1'b1;
+    bbo_fields[`OB_BREC_LOCKED] = 1'b1;
+    bbo_fields[`OB_BREC_DINC] = 1'b1;
+    bbo_fields[`OB_BREC_BID_V] = 1'b1;
+    bbo_fields[`OB_BREC_ASK_V] = 1'b1;
+    bbo_fields[`OB_BREC_SEQ] = '1;
+    bbo_fields[`OB_BREC_BID_PRICE] = '1;
+    bbo_fields[`OB_BREC_BID_QTY] = '1;
+    bbo_fields[`OB_BREC_ASK_PRICE] = '1;
+    bbo_fields[`OB_BREC_ASK_QTY] = '1;
+  end
+
+  // ISSUE HISTORY
+  wire [15:0] iss_inst = iss_op[`OB_OP_INST];
+  logic              valid_pipe[1:IssueToResult];
+  logic [`OB_OP_W-1:0] op_pipe[1:IssueToResult];
+  logic              row_last;
+  logic              bank_last;
+  logic              rst_last;
+
+  always_ff @(posedge clk) begin
+    rst_last <= book_rst;
+    if (book_rst) begin
+      for (int i = 1; i <= IssueToResult; i++) valid_pipe[i] <= 1'b0;
+      row_last <= 1'b0;
+    end else begin
+      valid_pipe[1] <= iss_valid;
+      for (int i = 2; i <= IssueToResult; i++) valid_pipe[i] <= valid_pipe[i-1];
+      row_last <= iss_valid && iss_op[`OB_OP_USE_ROW];
+    end
+    op_pipe[1] <= iss_op;
+    for (int i = 2; i <= IssueToResult; i++) op_pipe[i] <= op_pipe[i-1];
+    bank_last <= iss_inst[0];
+  end
+
+  wire [`OB_OP_W-1:0] res_op = op_pipe[IssueToResult];
+  wire res_msg = valid_pipe[IssueToResult] && res_op[`OB_OP_IS_MSG];
+  wire [15:0] res_op_inst = res_op[`OB_OP_INST];
+  wire [2:0] depth_kind = res_depth[`OB_DREC_KIND];
+  wire level_kind = (depth_kind == `OB_KIND_LEVEL);
+  wire bid_v = res_bbo[`OB_BREC_BID_V];
+  wire ask_v = res_bbo[`OB_BREC_ASK_V];
+  wire [31:0] bid_price = res_bbo[`OB_BREC_BID_PRICE];
+  wire [31:0] ask_price = res_bbo[`OB_BREC_ASK_PRICE];
+
+  // INPUT CONTRACT
+  a_phase_toggle :
+  assert property (@(posedge clk) disable iff (book_rst) !rst_last |-> phase != $past(phase))
+  else $error("ob_cold_chk a_phase_toggle: phase did not toggle");
+
+  a_row_bank_spacing :
+  assert property (@(posedge clk) disable iff (book_rst)
+      iss_valid && iss_op[`OB_OP_USE_ROW] && row_last |-> iss_inst[0] != bank_last)
+  else $error("ob_cold_chk a_row_bank_spacing: one row bank issued in consecutive cycles");
+
+  a_row_after_init :
+  assert property (@(posedge clk) disable iff (book_rst)
+      iss_valid && iss_op[`OB_OP_USE_ROW] |-> init_done)
+  else $error("ob_cold_chk a_row_after_init: row operation issued before init_done");
+
+  a_dec_valid :
+  assert property (@(posedge clk) disable iff (book_rst)
+      dec_valid == valid_pipe[IssueToDecision])
+  else $error("ob_cold_chk a_dec_valid: decision is not three cycles after issue");
+
+  a_dec_op :
+  assert property (@(posedge clk) disable iff (book_rst)
+      dec_valid |-> dec_op == op_pipe[IssueToDecision])
+  else $error("ob_cold_chk a_dec_op: decision carries another operation");
+
+  // ONE RECORD PER MESSAGE
+  a_res_per_msg :
+  assert property (@(posedge clk) disable iff (book_rst) res_valid == res_msg)
+  else $error("ob_cold_chk a_res_per_msg: res_valid is not six cycles after a message");
+
+  a_bbo_with_res :
+  assert property (@(posedge clk) disable iff (book_rst) res_bbo_valid |-> res_valid)
+  else $error("ob_cold_chk a_bbo_with_res: res_bbo_valid without res_valid");
+
+  a_bbo_accepted :
+  assert property (@(posedge clk) disable iff (book_rst)
+      res_bbo_valid |-> res_op[`OB_OP_USE_ROW] && depth_kind != `OB_KIND_REJECT)
+  else $error("ob_cold_chk a_bbo_accepted: m_bbo record for a reject or a non-row operation");
+
+  // DEPTH RECORD FORMAT
+  a_depth_header :
+  assert property (@(posedge clk) disable iff (book_rst)
+      res_valid |-> res_depth[`OB_DREC_TYPE] == res_op[`OB_OP_TYPE] &&
+      res_depth[`OB_DREC_CHAN] == res_op[`OB_OP_CHAN] &&
+      res_depth[`OB_DREC_INST] == res_op_inst &&
+      res_depth[`OB_DREC_EPOCH] == res_op[`OB_OP_EPOCH] &&
+      res_depth[`OB_DREC_SEQ] == res_op[`OB_OP_SEQ])
+  else $error("ob_cold_chk a_depth_header: record header differs from its operation");
+
+  a_depth_unused :
+  assert property (@(posedge clk) disable iff (book_rst)
+      res_valid |-> (res_depth & ~depth_fields) == '0)
+  else $error("ob_cold_chk a_depth_unused: unused m_depth bits set");
+
+  a_depth_reason :
+  assert property (@(posedge clk) disable iff (book_rst)
+      res_valid |-> (depth_kind == `OB_KIND_REJECT) == (res_depth[`OB_DREC_REASON] != `OB_R_NONE))
+  else $error("ob_cold_chk a_depth_reason: reason and REJECT kind disagree");
+
+  a_depth_kind :
+  assert property (@(posedge clk) disable iff (book_rst)
+      res_valid |-> depth_kind <= `OB_KIND_REJECT)
+  else $error("ob_cold_chk a_depth_kind: kind out of range for the cold path");
+
+  a_depth_no_changes :
+  assert property (@(posedge clk) disable iff (book_rst)
+      res_valid && !level_kind |->
+      res_depth[`OB_DREC_W-1:`OB_DREC_CHG0] == '0 && !res_depth[`OB_DREC_SIDE])
+  else $error("ob_cold_chk a_depth_no_changes: changes or side in a record that is not LEVEL");
+
+  a_change_none_zero :
+  assert property (@(posedge clk) disable iff (book_rst)
+      res_valid |->
+      (res_depth[`OB_DREC_CHG0+:2] != `OB_CHG_NONE ||
+       res_depth[`OB_DREC_CHG0+:`OB_CHG_W] == '0) &&
+      (res_depth[Chg1+:2] != `OB_CHG_NONE || res_depth[Chg1+:`OB_CHG_W] == '0) &&
+      (res_depth[Chg2+:2] != `OB_CHG_NONE || res_depth[Chg2+:`OB_CHG_W] == '0))
+  else $error("ob_cold_chk a_change_none_zero: change with op none is not all zero");
+
+  // BBO RECORD FORMAT
+  a_bbo_header :
+  assert property (@(posedge clk) disable iff (book_rst)
+      res_bbo_valid |-> res_bbo[`OB_BREC_INST] == res_op_inst &&
+      res_bbo[`OB_BREC_EPOCH] == res_op[`OB_OP_EPOCH] &&
+      res_bbo[`OB_BREC_CHAN] == res_op[`OB_OP_CHAN] &&
+      res_bbo[`OB_BREC_SEQ] == res_op[`OB_OP_SEQ])
+  else $error("ob_cold_chk a_bbo_header: m_bbo header differs from its operation");
+
+  a_bbo_unused :
+  assert property (@(posedge clk) disable iff (book_rst)
+      res_bbo_valid |-> (res_bbo & ~bbo_fields) == '0)
+  else $error("ob_cold_chk a_bbo_unused: unused m_bbo bits set");
+
+  a_bbo_empty_sides :
+  assert property (@(posedge clk) disable iff (book_rst)
+      res_bbo_valid |->
+      (bid_v || (bid_price == 32'd0 && res_bbo[`OB_BREC_BID_QTY] == 32'd0)) &&
+      (ask_v || (ask_price == 32'd0 && res_bbo[`OB_BREC_ASK_QTY] == 32'd0)))
+  else $error("ob_cold_chk a_bbo_empty_sides: price or size of an empty side is not zero");
+
+  a_bbo_crossed :
+  assert property (@(posedge clk) disable iff (book_rst)
+      res_bbo_valid |-> res_bbo[`OB_BREC_CROSSED] == (bid_v && ask_v && bid_price > ask_price))
+  else $error("ob_cold_chk a_bbo_crossed: crossed flag wrong");
+
+  a_bbo_locked :
+  assert property (@(posedge clk) disable iff (book_rst)
+      res_bbo_valid |-> res_bbo[`OB_BREC_LOCKED] == (bid_v && ask_v && bid_price == ask_price))
+  else $error("ob_cold_chk a_bbo_locked: locked flag wrong");
+
+  // FAULT REPORT
+  a_fault_inst :
+  assert property (@(posedge clk) disable iff (book_rst)
+      fault_valid |-> valid_pipe[IssueToResult] && fault_inst == res_op_inst)
+  else $error("ob_cold_chk a_fault_inst: fault without its operation or with another instrument");
+
+endmodule

@@ -1,0 +1,28 @@
+#!/bin/sh
+set -e
+build=${1:?usage: run.sh BUILD_DIR [SEED...]}
+shift
+seeds=${*:-1 2 3}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+jobs=$(nproc)
+
+for config in FORMAL PNR; do
+  dir="$build/$config"
+  mkdir -p "$dir"
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -j "$jobs" -O2 --top-module tb_cold \
+    +define+OB_CFG_$config -I"$root/rtl" -y "$root/rtl" \
+    -Mdir "$dir/obj" -o tb_cold \
+    "$root/rtl/ob_cold.v" "$root/dv/checkers/ob_cold_chk.sv" "$root/dv/unit/cold/tb_cold.sv" \
+    > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
+  for seed in $seeds; do
+    log="$dir/seed$seed.log"
+    if "$dir/obj/tb_cold" +seed="$seed" > "$log" 2>&1 && grep -q "^PASS tb_cold" "$log"; then
+      echo "PASS $config seed $seed: $(grep 'records checked' "$log")"
+    else
+      tail -30 "$log"
+      echo "FAIL $config seed $seed"
+      exit 1
+    fi
+  done
+done

@@ -1,0 +1,1120 @@
+`include "ob_defs.vh"
+
+module tb_cold;
+
+  localparam int Levels = `OB_LEVELS;
+  localparam int Pub = `OB_PUB;
+  localparam int Insts = `OB_INST;
+  localparam int Sides = 2 * `OB_INST;
+  localparam int Chg1 = `OB_DREC_CHG0 + `OB_CHG_W;
+  localparam int Chg2 = `OB_DREC_CHG0 + 2 * `OB_CHG_W;
+  localparam longint QtyMax = 64'hFFFF_FFFF;
+  localparam longint CountMax = 65535;
+  localparam longint BcntMax = (64'd1 << `OB_BCNT_W) - 1;
+  localparam longint BqtyMax = (64'd1 << `OB_BQTY_W) - 1;
+  localparam int IssueToDecision = 3;
+  localparam int IssueToResult = 6;
+
+  // CLOCK AND WATCHDOG
+  logic clk = 1'b0;
+  always #1 clk = !clk;
+
+  longint unsigned cycles = 0;
+  longint unsigned watchdog_limit = 3_000_000;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > watchdog_limit) begin
+      $display("FAIL tb_cold: watchdog after %0d cycles", cycles);
+      $fatal(1);
+    end
+  end
+
+  // DUT
+  logic                  book_rst = 1'b1;
+  logic                  phase = 1'b0;
+  logic                  iss_valid = 1'b0;
+  logic [  `OB_OP_W-1:0] iss_op = '0;
+  logic                  dec_valid = 1'b0;
+  logic [  `OB_OP_W-1:0] dec_op = '0;
+  logic [ `OB_DEC_W-1:0] dec_info = '0;
+  wire                   res_valid;
+  wire  [`OB_DREC_W-1:0] res_depth;
+  wire                   res_bbo_valid;
+  wire  [`OB_BREC_W-1:0] res_bbo;
+  wire                   fault_valid;
+  wire  [          15:0] fault_inst;
+  wire                   init_done;
+
+  ob_cold u_dut (
+      .clk          (clk),
+      .book_rst     (book_rst),
+      .phase        (phase),
+      .iss_valid    (iss_valid),
+      .iss_op       (iss_op),
+      .dec_valid    (dec_valid),
+      .dec_op       (dec_op),
+      .dec_info     (dec_info),
+      .res_valid    (res_valid),
+      .res_depth    (res_depth),
+      .res_bbo_valid(res_bbo_valid),
+      .res_bbo      (res_bbo),
+      .fault_valid  (fault_valid),
+      .fault_inst   (fault_inst),
+      .init_done    (init_done)
+  );
+
+  // MESSAGE AND EXPECTED RECORD
+  typedef struct {
+    int unsigned typ;
+    int unsigned inst;
+    bit side;
+    longint unsigned id;
+    int unsigned price;
+    int unsigned qty;
+    int unsigned rej;       // check-stage reject
+    int unsigned force_rej; // order-table reject the bench injects (TABLE_FULL)
+    bit dec_fault;
+    bit is_msg;
+  } msg_t;
+
+  class expect_c;
+    longint unsigned cycle;
+    bit is_msg;
+    logic [`OB_DREC_W-1:0] depth;
+    bit bbo_valid;
+    logic [`OB_BREC_W-1:0] bbo;
+    bit fault;
+    int unsigned inst;
+    int side_index;         // side whose published list changed, -1 for none
+    bit clear;
+    int unsigned pub_n;
+    int unsigned pub_price[Pub];
+    int unsigned pub_qty[Pub];
+    int unsigned pub_count[Pub];
+  endclass
+
+  expect_c expect_q[$];
+
+  // BOOK MODEL
+  // Levels per side, index inst*2+side, kept levels from 0 with the best first.
+  int unsigned lvl_price[Sides][Levels];
+  longint lvl_qty[Sides][Levels];
+  longint lvl_count[Sides][Levels];
+  int kept[Sides];
+  longint beyond_count[Sides];
+  longint beyond_qty[Sides];
+  bit side_fault[Sides];
+  bit inst_stale[Insts];
+  logic [`OB_BREC_W-1:0] last_pub[Insts];  // last published BBO state fields only
+
+  // ORDER MODEL (what the order table decides)
+  typedef struct {
+    bit side;
+    int unsigned price;
+    int unsigned qty;
+  } order_t;
+  order_t orders[longint unsigned];
+  longint unsigned live_ids[Insts][$];
+  longint unsigned next_id = 1;
+  int unsigned epoch_now = 0;
+  int unsigned seq_now[16];
+
+  // Per-operation scratch of the model
+  bit op_fault;
+  int sub_deleted;  // index the sub unit deleted, -1 for none
+  logic [`OB_CHG_W-1:0] chg[3];
+
+  int errors = 0;
+  longint unsigned checks = 0;
+  longint unsigned bbo_records = 0;
+  longint unsigned fault_records = 0;
+  longint unsigned level_changes = 0;
+  longint unsigned forward_cases[7];
+  longint unsigned push_outs = 0;
+  longint unsigned beyond_ops = 0;
+  longint unsigned refills = 0;
+  longint unsigned crossed_records = 0;
+  longint unsigned locked_records = 0;
+  longint unsigned dinc_records = 0;
+
+  function automatic longint unsigned key(int unsigned inst, longint unsigned id);
+    return {inst[15:0], id[47:0]};
+  endfunction
+
+  function automatic bit better(bit side, int unsigned a, int unsigned b);
+    return side ? (a < b) : (a > b);
+  endfunction
+
+  function automatic logic [`OB_CHG_W-1:0] change(int op, int index, int unsigned price,
+                                                  longint qty, longint count);
+    logic [`OB_CHG_W-1:0] c;
+    c = '0;
+    c[`OB_CHG_OP] = op[1:0];
+    c[`OB_CHG_INDEX] = index[7:0];
+    c[`OB_CHG_PRICE] = price;
+    c[`OB_CHG_QTY] = qty[31:0];
+    c[`OB_CHG_COUNT] = count[15:0];
+    return c;
+  endfunction
+
+  function automatic longint pin(longint value, longint limit);
+    if (value < 0) begin
+      op_fault = 1'b1;
+      return 0;
+    end
+    if (value > limit) begin
+      op_fault = 1'b1;
+      return limit;
+    end
+    return value;
+  endfunction
+
+  function automatic int find_level(int si, int unsigned price);
+    for (int i = 0; i < kept[si]; i++) if (lvl_price[si][i] == price) return i;
+    return -1;
+  endfunction
+
+  function automatic void remove_level(int si, int index);
+    for (int i = index; i < kept[si] - 1; i++) begin
+      lvl_price[si][i] = lvl_price[si][i+1];
+      lvl_qty[si][i]   = lvl_qty[si][i+1];
+      lvl_count[si][i] = lvl_count[si][i+1];
+    end
+    kept[si]--;
+  endfunction
+
+  function automatic void clear_side(int si);
+    kept[si] = 0;
+    beyond_count[si] = 0;
+    beyond_qty[si] = 0;
+    side_fault[si] = 1'b0;
+  endfunction
+
+  // Book rules: reduce an order at a price, then place an order at a price.
+  function automatic void book_sub(int si, int unsigned price, longint qty, longint count);
+    int index = find_level(si, price);
+    if (index >= 0) begin
+      lvl_qty[si][index]   = pin(lvl_qty[si][index] - qty, QtyMax);
+      lvl_count[si][index] = pin(lvl_count[si][index] - count, CountMax);
+      if (lvl_count[si][index] == 0) begin
+        if (index < Pub) chg[0] = change(`OB_CHG_DELETE, index, price, 0, 0);
+        sub_deleted = index;
+        remove_level(si, index);
+      end else if (index < Pub) begin
+        chg[0] = change(`OB_CHG_UPDATE, index, price, lvl_qty[si][index], lvl_count[si][index]);
+      end
+    end else begin
+      beyond_qty[si]   = pin(beyond_qty[si] - qty, BqtyMax);
+      beyond_count[si] = pin(beyond_count[si] - count, BcntMax);
+    end
+  endfunction
+
+  function automatic void book_add(int si, bit side, int unsigned price, longint qty,
+                                   longint count);
+    int index = find_level(si, price);
+    int place;
+    if (index >= 0) begin
+      // A level that moves up into the published list is new to the consumer.
+      int old_index = (sub_deleted >= 0 && sub_deleted <= index) ? index + 1 : index;
+      lvl_qty[si][index]   = pin(lvl_qty[si][index] + qty, QtyMax);
+      lvl_count[si][index] = pin(lvl_count[si][index] + count, CountMax);
+      if (index < Pub)
+        chg[1] = change((old_index < Pub) ? `OB_CHG_UPDATE : `OB_CHG_INSERT, index, price,
+                        lvl_qty[si][index], lvl_count[si][index]);
+      return;
+    end
+    place = kept[si];
+    for (int i = 0; i < kept[si]; i++) begin
+      if (better(side, price, lvl_price[si][i])) begin
+        place = i;
+        break;
+      end
+    end
+    if (place < kept[si] || (kept[si] < Levels && beyond_count[si] == 0)) begin
+      if (kept[si] == Levels) begin
+        push_outs++;
+        beyond_count[si] = pin(beyond_count[si] + lvl_count[si][Levels-1], BcntMax);
+        beyond_qty[si]   = pin(beyond_qty[si] + lvl_qty[si][Levels-1], BqtyMax);
+        kept[si]--;
+      end
+      for (int i = kept[si]; i > place; i--) begin
+        lvl_price[si][i] = lvl_price[si][i-1];
+        lvl_qty[si][i]   = lvl_qty[si][i-1];
+        lvl_count[si][i] = lvl_count[si][i-1];
+      end
+      lvl_price[si][place] = price;
+      lvl_qty[si][place] = qty;
+      lvl_count[si][place] = count;
+      kept[si]++;
+      if (place < Pub) chg[1] = change(`OB_CHG_INSERT, place, price, qty, count);
+    end else begin
+      beyond_ops++;
+      beyond_qty[si]   = pin(beyond_qty[si] + qty, BqtyMax);
+      beyond_count[si] = pin(beyond_count[si] + count, BcntMax);
+    end
+  endfunction
+
+  // Same price: the quantity changes in place and the order keeps its region.
+  function automatic void book_requote(int si, int unsigned price, longint old_qty,
+                                       longint new_qty);
+    int index = find_level(si, price);
+    if (index >= 0) begin
+      lvl_qty[si][index] = pin(lvl_qty[si][index] - old_qty + new_qty, QtyMax);
+      if (index < Pub)
+        chg[0] = change(`OB_CHG_UPDATE, index, price, lvl_qty[si][index], lvl_count[si][index]);
+    end else begin
+      beyond_qty[si] = pin(beyond_qty[si] - old_qty + new_qty, BqtyMax);
+    end
+  endfunction
+
+  function automatic void book_refill(int si, int published_before);
+    int listed = published_before;
+    if (chg[0][`OB_CHG_OP] == `OB_CHG_DELETE) listed--;
+    if (chg[1][`OB_CHG_OP] == `OB_CHG_INSERT) listed = (listed + 1 > Pub) ? Pub : listed + 1;
+    if (listed == Pub - 1 && kept[si] >= Pub) refills++;
+    if (listed == Pub - 1 && kept[si] >= Pub)
+      chg[2] = change(`OB_CHG_INSERT, Pub - 1, lvl_price[si][Pub-1], lvl_qty[si][Pub-1],
+                      lvl_count[si][Pub-1]);
+  endfunction
+
+  function automatic logic [`OB_BREC_W-1:0] bbo_state(int unsigned inst, bit stale);
+    logic [`OB_BREC_W-1:0] b;
+    int bid = 2 * inst;
+    int ask = 2 * inst + 1;
+    bit dinc;
+    b = '0;
+    dinc = (kept[bid] < Pub && beyond_count[bid] > 0) || (kept[ask] < Pub && beyond_count[ask] > 0);
+    b[`OB_BREC_STALE] = stale || side_fault[bid] || side_fault[ask];
+    b[`OB_BREC_DINC] = dinc;
+    if (kept[bid] > 0) begin
+      b[`OB_BREC_BID_V] = 1'b1;
+      b[`OB_BREC_BID_PRICE] = lvl_price[bid][0];
+      b[`OB_BREC_BID_QTY] = lvl_qty[bid][0][31:0];
+    end
+    if (kept[ask] > 0) begin
+      b[`OB_BREC_ASK_V] = 1'b1;
+      b[`OB_BREC_ASK_PRICE] = lvl_price[ask][0];
+      b[`OB_BREC_ASK_QTY] = lvl_qty[ask][0][31:0];
+    end
+    if (kept[bid] > 0 && kept[ask] > 0) begin
+      b[`OB_BREC_CROSSED] = lvl_price[bid][0] > lvl_price[ask][0];
+      b[`OB_BREC_LOCKED]  = lvl_price[bid][0] == lvl_price[ask][0];
+    end
+    return b;
+  endfunction
+
+  function automatic void drop_live(int unsigned inst, longint unsigned id);
+    foreach (live_ids[inst][i]) begin
+      if (live_ids[inst][i] == id) begin
+        live_ids[inst].delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  function automatic bit row_type(int unsigned typ);
+    return typ inside {`OB_T_ADD, `OB_T_MODIFY, `OB_T_EXECUTE, `OB_T_CANCEL, `OB_T_DELETE,
+                       `OB_T_CLEAR, `OB_T_SNAP_BEGIN, `OB_T_SNAP_LEVEL, `OB_T_SNAP_END};
+  endfunction
+
+  function automatic void reset_model();
+    for (int si = 0; si < Sides; si++) clear_side(si);
+    for (int i = 0; i < Insts; i++) begin
+      inst_stale[i] = 1'b0;
+      last_pub[i] = '0;
+      live_ids[i].delete();
+    end
+    orders.delete();
+    expect_q.delete();
+  endfunction
+
+  // DRIVER
+  // Operations wait in a small ring for their decision cycle.
+  logic [`OB_OP_W-1:0] dec_op_ring[8];
+  logic [`OB_DEC_W-1:0] dec_info_ring[8];
+  bit dec_valid_ring[8];
+  longint unsigned now = 0;
+  longint unsigned first_cycle = 0;
+  bit last_row_use = 1'b0;
+  bit last_row_bank = 1'b0;
+  longint unsigned last_issue = 0;
+
+  // CONSUMER LISTS
+  int unsigned cons_price[Sides][Pub];
+  int unsigned cons_qty[Sides][Pub];
+  int unsigned cons_count[Sides][Pub];
+  int cons_n[Sides];
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", now, what);
+  endtask
+
+  function automatic bit consumer_apply(int si, logic [`OB_CHG_W-1:0] c);
+    int op = c[`OB_CHG_OP];
+    int k = c[`OB_CHG_INDEX];
+    if (op == `OB_CHG_INSERT && k > cons_n[si]) return 1'b0;
+    if ((op == `OB_CHG_UPDATE || op == `OB_CHG_DELETE) && k >= cons_n[si]) return 1'b0;
+    if (op == `OB_CHG_INSERT) begin
+      for (int i = Pub - 1; i > k; i--) begin
+        cons_price[si][i] = cons_price[si][i-1];
+        cons_qty[si][i]   = cons_qty[si][i-1];
+        cons_count[si][i] = cons_count[si][i-1];
+      end
+      cons_price[si][k] = c[`OB_CHG_PRICE];
+      cons_qty[si][k] = c[`OB_CHG_QTY];
+      cons_count[si][k] = c[`OB_CHG_COUNT];
+      cons_n[si] = (cons_n[si] + 1 > Pub) ? Pub : cons_n[si] + 1;
+    end else if (op == `OB_CHG_UPDATE) begin
+      cons_qty[si][k]   = c[`OB_CHG_QTY];
+      cons_count[si][k] = c[`OB_CHG_COUNT];
+    end else if (op == `OB_CHG_DELETE) begin
+      for (int i = k; i < Pub - 1; i++) begin
+        cons_price[si][i] = cons_price[si][i+1];
+        cons_qty[si][i]   = cons_qty[si][i+1];
+        cons_count[si][i] = cons_count[si][i+1];
+      end
+      cons_n[si]--;
+    end
+    return 1'b1;
+  endfunction
+
+  bit checking = 1'b0;
+
+  task automatic check_outputs();
+    expect_c e;
+    bit want = 1'b0;
+    bit want_fault = 1'b0;
+    int unsigned want_fault_inst = 0;
+    if (!checking) return;
+    if (expect_q.size() > 0 && expect_q[0].cycle == now) begin
+      e = expect_q.pop_front();
+      want_fault = e.fault;
+      want_fault_inst = e.inst;
+      want = e.is_msg;
+    end
+    if (fault_valid !== want_fault) fail($sformatf("fault_valid %0b, expected %0b", fault_valid,
+                                                   want_fault));
+    else if (want_fault && fault_inst !== want_fault_inst[15:0])
+      fail($sformatf("fault_inst %0d, expected %0d", fault_inst, want_fault_inst));
+    if (want_fault) fault_records++;
+    if (res_valid !== want) begin
+      fail($sformatf("res_valid %0b, expected %0b", res_valid, want));
+      return;
+    end
+    if (!want) begin
+      if (res_bbo_valid !== 1'b0) fail("res_bbo_valid without a message");
+      return;
+    end
+    checks++;
+    if (res_depth !== e.depth) begin
+      fail($sformatf("m_depth record\n  got      %h\n  expected %h", res_depth, e.depth));
+    end
+    if (res_bbo_valid !== e.bbo_valid) begin
+      fail($sformatf("res_bbo_valid %0b, expected %0b (inst %0d type %0d)", res_bbo_valid,
+                     e.bbo_valid, e.inst, e.depth[`OB_DREC_TYPE]));
+    end else if (e.bbo_valid) begin
+      bbo_records++;
+      if (res_bbo !== e.bbo)
+        fail($sformatf("m_bbo record\n  got      %h\n  expected %h", res_bbo, e.bbo));
+    end
+    // The published list rebuilt from the records must equal the model.
+    if (e.clear) begin
+      cons_n[2*e.inst] = 0;
+      cons_n[2*e.inst+1] = 0;
+    end
+    if (e.side_index >= 0) begin
+      if (!consumer_apply(e.side_index, res_depth[`OB_DREC_CHG0+:`OB_CHG_W]) ||
+          !consumer_apply(e.side_index, res_depth[Chg1+:`OB_CHG_W]) ||
+          !consumer_apply(e.side_index, res_depth[Chg2+:`OB_CHG_W]))
+        fail($sformatf("change index outside the published list of side %0d", e.side_index));
+      if (cons_n[e.side_index] != e.pub_n) begin
+        fail($sformatf("consumer list of side %0d has %0d levels, expected %0d", e.side_index,
+                       cons_n[e.side_index], e.pub_n));
+      end else begin
+        for (int i = 0; i < e.pub_n; i++) begin
+          if (cons_price[e.side_index][i] != e.pub_price[i] ||
+              cons_qty[e.side_index][i] != e.pub_qty[i] ||
+              cons_count[e.side_index][i] != e.pub_count[i])
+            fail($sformatf("consumer level %0d of side %0d differs", i, e.side_index));
+        end
+      end
+    end
+  endtask
+
+  task automatic cycle_begin();
+    @(negedge clk);
+    now++;
+    check_outputs();
+    phase = book_rst ? 1'b0 : 1'((now - first_cycle) & 1);
+    iss_valid = 1'b0;
+    iss_op = '0;
+    dec_valid = dec_valid_ring[now%8];
+    dec_op = dec_op_ring[now%8];
+    dec_info = dec_info_ring[now%8];
+    dec_valid_ring[now%8] = 1'b0;
+  endtask
+
+  task automatic idle(int n);
+    for (int i = 0; i < n; i++) cycle_begin();
+  endtask
+
+  // Forwarding distance to the previous row operation of the same instrument.
+  longint unsigned last_row_cycle[Insts];
+
+  // Decide, apply to the models and issue one operation in the current cycle.
+  task automatic issue_now(msg_t m);
+    logic [`OB_OP_W-1:0] op;
+    logic [`OB_DEC_W-1:0] info;
+    expect_c e = new;
+    bit use_row;
+    int unsigned rej;
+    int si;
+    int published_before;
+    bit stale;
+    bit accepted;
+    order_t o;
+    longint unsigned k;
+    int unsigned chan;
+
+    use_row = m.is_msg && (m.rej == 0) && row_type(m.typ);
+    if (use_row && m.inst >= Insts) $fatal(1, "bench drove a row operation on instrument %0d",
+                                           m.inst);
+    chan = m.inst % 16;
+    seq_now[chan]++;
+
+    // order table decision
+    info = '0;
+    rej = m.rej;
+    si = 2 * m.inst + (m.side ? 1 : 0);
+    op_fault = 1'b0;
+    sub_deleted = -1;
+    chg[0] = '0;
+    chg[1] = '0;
+    chg[2] = '0;
+    k = key(m.inst, m.id);
+    if (m.is_msg && rej == 0) begin
+      case (m.typ)
+        `OB_T_ADD, `OB_T_SNAP_LEVEL: begin
+          if (orders.exists(k)) rej = `OB_R_DUP_ORDER;
+          else if (m.force_rej != 0) rej = m.force_rej;
+          else begin
+            orders[k] = '{side: m.side, price: m.price, qty: m.qty};
+            live_ids[m.inst].push_back(m.id);
+            info[`OB_DEC_ADD_V] = 1'b1;
+            info[`OB_DEC_ADD_CNT] = 1'b1;
+            info[`OB_DEC_ADD_PRICE] = m.price;
+            info[`OB_DEC_ADD_QTY] = m.qty;
+            info[`OB_DEC_SIDE] = m.side;
+          end
+        end
+        `OB_T_MODIFY: begin
+          if (!orders.exists(k)) rej = `OB_R_UNKNOWN;
+          else begin
+            o = orders[k];
+            si = 2 * m.inst + (o.side ? 1 : 0);
+            info[`OB_DEC_SIDE] = o.side;
+            info[`OB_DEC_SUB_V] = 1'b1;
+            info[`OB_DEC_SUB_CNT] = 1'b1;
+            info[`OB_DEC_SUB_PRICE] = o.price;
+            info[`OB_DEC_SUB_QTY] = o.qty;
+            info[`OB_DEC_ADD_V] = 1'b1;
+            info[`OB_DEC_ADD_CNT] = 1'b1;
+            info[`OB_DEC_ADD_PRICE] = m.price;
+            info[`OB_DEC_ADD_QTY] = m.qty;
+            orders[k] = '{side: o.side, price: m.price, qty: m.qty};
+          end
+        end
+        `OB_T_EXECUTE, `OB_T_CANCEL, `OB_T_DELETE: begin
+          if (!orders.exists(k)) rej = `OB_R_UNKNOWN;
+          else begin
+            o = orders[k];
+            si = 2 * m.inst + (o.side ? 1 : 0);
+            if (m.typ != `OB_T_DELETE && m.qty > o.qty) rej = `OB_R_BAD_QTY;
+            else begin
+              info[`OB_DEC_SIDE] = o.side;
+              info[`OB_DEC_SUB_V] = 1'b1;
+              info[`OB_DEC_SUB_PRICE] = o.price;
+              if (m.typ == `OB_T_DELETE || m.qty == o.qty) begin
+                info[`OB_DEC_SUB_CNT] = 1'b1;
+                info[`OB_DEC_SUB_QTY] = o.qty;
+                orders.delete(k);
+                drop_live(m.inst, m.id);
+              end else begin
+                info[`OB_DEC_SUB_QTY] = m.qty;
+                orders[k] = '{side: o.side, price: o.price, qty: o.qty - m.qty};
+              end
+            end
+          end
+        end
+        `OB_T_CLEAR, `OB_T_SNAP_BEGIN: begin
+          foreach (live_ids[m.inst][i]) orders.delete(key(m.inst, live_ids[m.inst][i]));
+          live_ids[m.inst].delete();
+        end
+        default: ;
+      endcase
+    end
+    info[`OB_DEC_REJ] = rej[3:0];
+    info[`OB_DEC_FAULT] = m.dec_fault;
+    accepted = m.is_msg && (rej == 0);
+
+    // book model
+    stale = inst_stale[m.inst%Insts];
+    published_before = 0;
+    e.side_index = -1;
+    e.clear = 1'b0;
+    if (accepted && use_row) begin
+      published_before = (kept[si] < Pub) ? kept[si] : Pub;
+      case (m.typ)
+        `OB_T_CLEAR, `OB_T_SNAP_BEGIN: begin
+          clear_side(2 * m.inst);
+          clear_side(2 * m.inst + 1);
+          e.clear = 1'b1;
+        end
+        `OB_T_SNAP_END: ;
+        default: begin
+          if (info[`OB_DEC_SUB_V] && info[`OB_DEC_ADD_V] &&
+              info[`OB_DEC_SUB_PRICE] == info[`OB_DEC_ADD_PRICE]) begin
+            book_requote(si, info[`OB_DEC_SUB_PRICE], info[`OB_DEC_SUB_QTY],
+                         info[`OB_DEC_ADD_QTY]);
+          end else begin
+            if (info[`OB_DEC_SUB_V])
+              book_sub(si, info[`OB_DEC_SUB_PRICE], info[`OB_DEC_SUB_QTY],
+                       info[`OB_DEC_SUB_CNT]);
+            if (info[`OB_DEC_ADD_V])
+              book_add(si, info[`OB_DEC_SIDE], info[`OB_DEC_ADD_PRICE], info[`OB_DEC_ADD_QTY],
+                       info[`OB_DEC_ADD_CNT]);
+          end
+          book_refill(si, published_before);
+          if (op_fault) side_fault[si] = 1'b1;
+          e.side_index = si;
+        end
+      endcase
+    end
+
+    // operation bus
+    op = '0;
+    op[`OB_OP_TYPE] = m.typ[3:0];
+    op[`OB_OP_REJ] = m.rej[3:0];
+    op[`OB_OP_IS_MSG] = m.is_msg;
+    op[`OB_OP_KIND] = m.is_msg ? 2'd0 : `OB_K_WALK;
+    op[`OB_OP_STALE] = m.is_msg && stale;
+    op[`OB_OP_SIDE] = m.side;
+    op[`OB_OP_INC] = $urandom;
+    op[`OB_OP_INST] = m.is_msg ? m.inst[15:0] : 16'd0;
+    op[`OB_OP_BUCKET] = $urandom;
+    op[`OB_OP_CHAN] = chan[3:0];
+    op[`OB_OP_USE_OTAB] = !m.is_msg || (m.rej == 0 && row_type(m.typ) &&
+                                        !(m.typ inside {`OB_T_CLEAR, `OB_T_SNAP_BEGIN,
+                                                        `OB_T_SNAP_END}));
+    op[`OB_OP_USE_ROW] = use_row;
+    op[`OB_OP_EPOCH] = epoch_now[15:0];
+    op[`OB_OP_SEQ] = seq_now[chan];
+    op[`OB_OP_ID] = m.id;
+    op[`OB_OP_PRICE] = m.price;
+    op[`OB_OP_QTY] = m.qty;
+    if (!m.is_msg) begin
+      op[`OB_OP_TYPE] = 4'd0;
+      op[`OB_OP_SEQ] = 32'd0;
+      op[`OB_OP_EPOCH] = 16'd0;
+    end
+
+    // expected records
+    e.cycle = now + IssueToResult;
+    e.is_msg = m.is_msg;
+    e.inst = m.is_msg ? m.inst : 0;
+    e.fault = m.dec_fault || op_fault;
+    e.depth = '0;
+    e.depth[`OB_DREC_TYPE] = op[`OB_OP_TYPE];
+    e.depth[`OB_DREC_CHAN] = op[`OB_OP_CHAN];
+    e.depth[`OB_DREC_INST] = op[`OB_OP_INST];
+    e.depth[`OB_DREC_EPOCH] = op[`OB_OP_EPOCH];
+    e.depth[`OB_DREC_SEQ] = op[`OB_OP_SEQ];
+    if (rej != 0) begin
+      e.depth[`OB_DREC_KIND]   = `OB_KIND_REJECT;
+      e.depth[`OB_DREC_REASON] = rej[3:0];
+    end else if (m.typ == `OB_T_CLEAR || m.typ == `OB_T_SNAP_BEGIN) begin
+      e.depth[`OB_DREC_KIND] = `OB_KIND_CLEAR;
+    end else if (m.typ == `OB_T_EPOCH || m.typ == `OB_T_SNAP_END) begin
+      e.depth[`OB_DREC_KIND] = `OB_KIND_INFO;
+    end else begin
+      e.depth[`OB_DREC_KIND] = `OB_KIND_LEVEL;
+      e.depth[`OB_DREC_SIDE] = si[0];
+      e.depth[`OB_DREC_CHG0+:`OB_CHG_W] = chg[0];
+      e.depth[Chg1+:`OB_CHG_W] = chg[1];
+      e.depth[Chg2+:`OB_CHG_W] = chg[2];
+      for (int c = 0; c < 3; c++) if (chg[c][`OB_CHG_OP] != `OB_CHG_NONE) level_changes++;
+    end
+    if (e.side_index >= 0) begin
+      e.pub_n = (kept[si] < Pub) ? kept[si] : Pub;
+      for (int i = 0; i < e.pub_n; i++) begin
+        e.pub_price[i] = lvl_price[si][i];
+        e.pub_qty[i]   = lvl_qty[si][i][31:0];
+        e.pub_count[i] = lvl_count[si][i][31:0];
+      end
+    end
+    e.bbo_valid = 1'b0;
+    e.bbo = '0;
+    if (accepted && use_row) begin
+      logic [`OB_BREC_W-1:0] state;
+      state = bbo_state(m.inst, stale);
+      if (state != last_pub[m.inst]) begin
+        e.bbo_valid = 1'b1;
+        last_pub[m.inst] = state;
+        e.bbo = state;
+        if (state[`OB_BREC_CROSSED]) crossed_records++;
+        if (state[`OB_BREC_LOCKED]) locked_records++;
+        if (state[`OB_BREC_DINC]) dinc_records++;
+        e.bbo[`OB_BREC_INST] = op[`OB_OP_INST];
+        e.bbo[`OB_BREC_EPOCH] = op[`OB_OP_EPOCH];
+        e.bbo[`OB_BREC_CHAN] = op[`OB_OP_CHAN];
+        e.bbo[`OB_BREC_SEQ] = op[`OB_OP_SEQ];
+      end
+    end
+    if (m.is_msg || e.fault) expect_q.push_back(e);
+
+    // forwarding distance coverage
+    if (use_row) begin
+      longint unsigned gap = now - last_row_cycle[m.inst];
+      if (gap >= 2 && gap <= 6) forward_cases[gap]++;
+      last_row_cycle[m.inst] = now;
+    end
+
+    iss_valid = 1'b1;
+    iss_op = op;
+    dec_valid_ring[(now+IssueToDecision)%8] = 1'b1;
+    dec_op_ring[(now+IssueToDecision)%8] = op;
+    dec_info_ring[(now+IssueToDecision)%8] = info;
+    last_row_use = use_row;
+    last_row_bank = m.inst[0];
+    last_issue = now;
+  endtask
+
+  // Issue in the next cycle that the issue rules allow.
+  task automatic send(msg_t m);
+    bit use_row = m.is_msg && (m.rej == 0) && row_type(m.typ);
+    cycle_begin();
+    while (use_row && last_issue == now - 1 && last_row_use && last_row_bank == m.inst[0]) begin
+      cycle_begin();
+    end
+    issue_now(m);
+  endtask
+
+  // Wait until the next cycle has the given phase.
+  task automatic align_phase(bit want);
+    while (1'((now + 1 - first_cycle) & 1) != want) cycle_begin();
+  endtask
+
+  task automatic do_reset();
+    checking = 1'b0;
+    book_rst = 1'b1;
+    reset_model();
+    idle(4);
+    for (int si = 0; si < Sides; si++) cons_n[si] = 0;
+    for (int i = 0; i < Insts; i++) last_row_cycle[i] = 0;
+    @(negedge clk);
+    now++;
+    book_rst = 1'b0;
+    first_cycle = now;
+    phase = 1'b0;
+    iss_valid = 1'b0;
+    dec_valid = 1'b0;
+    for (int i = 0; i < 8; i++) dec_valid_ring[i] = 1'b0;
+    checking = 1'b1;
+    while (!init_done) begin
+      cycle_begin();
+      if (now - first_cycle > `OB_ROW_DEPTH + 4) begin
+        fail("init_done did not rise after the init walk");
+        break;
+      end
+    end
+  endtask
+
+  // MESSAGE BUILDERS
+  int unsigned mid_price = 10_000;
+  int unsigned price_span = 2 * `OB_LEVELS + 8;
+
+  function automatic msg_t blank(int unsigned typ, int unsigned inst);
+    msg_t m;
+    m.typ = typ;
+    m.inst = inst;
+    m.side = 1'b0;
+    m.id = 0;
+    m.price = 0;
+    m.qty = 0;
+    m.rej = 0;
+    m.force_rej = 0;
+    m.dec_fault = 1'b0;
+    m.is_msg = 1'b1;
+    return m;
+  endfunction
+
+  function automatic int unsigned pick_price(bit side);
+    int unsigned offset = $urandom_range(price_span);
+    // A few prices cross the mid so crossed and locked books occur.
+    if (side) return mid_price - 3 + offset;
+    return mid_price + 3 - offset;
+  endfunction
+
+  function automatic msg_t make_add(int unsigned inst);
+    msg_t m = blank(`OB_T_ADD, inst);
+    m.side = $urandom_range(1);
+    m.id = next_id++;
+    m.price = pick_price(m.side);
+    m.qty = $urandom_range(1000, 1);
+    return m;
+  endfunction
+
+  function automatic longint unsigned pick_live(int unsigned inst);
+    if (live_ids[inst].size() == 0) return next_id + 1000;  // unknown order
+    return live_ids[inst][$urandom_range(live_ids[inst].size() - 1)];
+  endfunction
+
+  function automatic msg_t make_random(int unsigned inst);
+    msg_t m;
+    int unsigned dice = $urandom_range(99);
+    longint unsigned id = pick_live(inst);
+    bit have = orders.exists(key(inst, id));
+    order_t o;
+    if (have) o = orders[key(inst, id)];
+    if (dice < 34 || !have) begin
+      m = make_add(inst);
+      if ($urandom_range(99) < 15) m.typ = `OB_T_SNAP_LEVEL;
+      if ($urandom_range(99) < 3 && have) m.id = id;  // duplicate
+    end else if (dice < 50) begin
+      m = blank(`OB_T_MODIFY, inst);
+      m.id = id;
+      m.price = ($urandom_range(2) == 0) ? o.price : pick_price(o.side);
+      m.qty = $urandom_range(1000, 1);
+    end else if (dice < 65) begin
+      m = blank(($urandom_range(1) == 0) ? `OB_T_EXECUTE : `OB_T_CANCEL, inst);
+      m.id = id;
+      m.qty = ($urandom_range(3) == 0) ? o.qty : $urandom_range(o.qty + 2, 1);
+    end else if (dice < 80) begin
+      m = blank(`OB_T_DELETE, inst);
+      m.id = ($urandom_range(19) == 0) ? next_id + 5000 : id;
+    end else if (dice < 83) begin
+      m = blank(($urandom_range(1) == 0) ? `OB_T_CLEAR : `OB_T_SNAP_BEGIN, inst);
+    end else if (dice < 86) begin
+      m = blank(`OB_T_SNAP_END, inst);
+    end else if (dice < 89) begin
+      m = blank(`OB_T_EPOCH, inst);
+      epoch_now++;
+    end else if (dice < 94) begin
+      // rejected at the check stage, so it skips the rows
+      m = make_add(inst);
+      m.rej = $urandom_range(7, 1);
+      if (m.rej == `OB_R_BAD_INST) m.inst = $urandom_range(65535, Insts);
+    end else if (dice < 96) begin
+      m = make_add(inst);
+      m.force_rej = `OB_R_TABLE_FULL;
+    end else begin
+      m = blank(`OB_T_DELETE, inst);
+      m.id = next_id + 7000;
+    end
+    if ($urandom_range(199) == 0) m.dec_fault = 1'b1;
+    return m;
+  endfunction
+
+  function automatic msg_t make_walk();
+    msg_t m = blank(4'd0, 0);
+    m.is_msg = 1'b0;
+    return m;
+  endfunction
+
+  function automatic void flip_stale(int unsigned inst);
+    if ($urandom_range(30) == 0) inst_stale[inst] = !inst_stale[inst];
+  endfunction
+
+  // SCENARIOS
+  // Row instruments for each row bank
+  int unsigned even_a;
+  int unsigned even_b;
+  int unsigned odd_a;
+
+  task automatic fill_book(int unsigned inst, int n);
+    for (int i = 0; i < n; i++) begin
+      send(make_add(inst));
+      idle(1);
+    end
+  endtask
+
+  task automatic burst(int unsigned inst, int spacing, int n, bit with_rejects);
+    msg_t m;
+    for (int i = 0; i < n; i++) begin
+      m = make_random(inst);
+      if (with_rejects && (i % 3 == 1)) begin
+        case ($urandom_range(3))
+          0: begin
+            m = blank(`OB_T_DELETE, inst);
+            m.id = next_id + 9000;
+          end
+          1: begin
+            m = make_add(inst);
+            if (live_ids[inst].size() > 0) m.id = live_ids[inst][0];
+            else m.force_rej = `OB_R_TABLE_FULL;
+          end
+          2: begin
+            m = make_add(inst);
+            m.rej = `OB_R_PRICE_BAND;
+          end
+          default: begin
+            m = blank(`OB_T_EXECUTE, inst);
+            m.id = pick_live(inst);
+            m.qty = 32'hFFFF_FFFF;
+          end
+        endcase
+      end
+      flip_stale(inst);
+      send(m);
+      idle(spacing - 1);
+    end
+  endtask
+
+  task automatic test_spacing();
+    int unsigned list[2];
+    list[0] = even_a;
+    list[1] = odd_a;
+    for (int spacing = 2; spacing <= 6; spacing++) begin
+      for (int ph = 0; ph < 2; ph++) begin
+        foreach (list[j]) begin
+          align_phase(ph[0]);
+          burst(list[j], spacing, 12, 1'b0);
+        end
+      end
+    end
+  endtask
+
+  task automatic test_interleave();
+    msg_t m;
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < 40; i++) begin
+        m = make_random((i % 2 == 0) ? even_a : even_b);
+        send(m);
+        idle(round);
+      end
+    end
+    // alternate banks every cycle, so each instrument runs at spacing 2
+    for (int i = 0; i < 40; i++) begin
+      send(make_random((i % 2 == 0) ? even_a : odd_a));
+    end
+  endtask
+
+  task automatic test_clear_then_add();
+    msg_t m;
+    for (int spacing = 2; spacing <= 4; spacing++) begin
+      for (int ph = 0; ph < 2; ph++) begin
+        fill_book(even_a, 6);
+        align_phase(ph[0]);
+        m = blank(($urandom_range(1) == 0) ? `OB_T_CLEAR : `OB_T_SNAP_BEGIN, even_a);
+        send(m);
+        idle(spacing - 1);
+        send(make_add(even_a));
+        idle(spacing - 1);
+        send(make_add(even_a));
+        idle(spacing - 1);
+        send(make_random(even_a));
+      end
+    end
+    // add, then a clear two cycles later, then an add two cycles later
+    for (int ph = 0; ph < 2; ph++) begin
+      align_phase(ph[0]);
+      send(make_add(odd_a));
+      idle(1);
+      send(blank(`OB_T_CLEAR, odd_a));
+      idle(1);
+      send(make_add(odd_a));
+      idle(1);
+      send(blank(`OB_T_SNAP_END, odd_a));
+    end
+  endtask
+
+  task automatic test_rejects();
+    for (int spacing = 2; spacing <= 3; spacing++) begin
+      fill_book(odd_a, 5);
+      burst(odd_a, spacing, 24, 1'b1);
+      fill_book(even_a, 5);
+      burst(even_a, spacing, 24, 1'b1);
+    end
+  endtask
+
+  task automatic test_overflow();
+    msg_t m;
+    for (int ph = 0; ph < 2; ph++) begin
+      align_phase(ph[0]);
+      m = make_add(even_a);
+      m.side = 1'b0;
+      m.price = mid_price + 1000;  // best bid
+      m.qty = 32'hC000_0000;
+      send(m);
+      idle(1);
+      m.id = next_id++;
+      send(m);  // level quantity pins and the side faults
+      idle(1);
+      m = make_add(even_a);
+      send(m);
+      idle(2);
+      m = blank(`OB_T_SNAP_BEGIN, even_a);
+      send(m);
+      idle(1);
+      send(make_add(even_a));
+      idle(3);
+    end
+    m = blank(`OB_T_EPOCH, even_a);
+    m.dec_fault = 1'b1;
+    send(m);
+  endtask
+
+  // Fill both sides past the kept depth, then thin them out at full rate.
+  task automatic test_deep_book(int unsigned inst);
+    msg_t m;
+    int unsigned offset[Levels+8];
+    int unsigned pick;
+    int unsigned swap;
+    for (int side = 0; side < 2; side++) begin
+      foreach (offset[i]) offset[i] = i;
+      foreach (offset[i]) begin
+        pick = $urandom_range(Levels + 7);
+        swap = offset[i];
+        offset[i] = offset[pick];
+        offset[pick] = swap;
+      end
+      foreach (offset[i]) begin
+        m = make_add(inst);
+        m.side = side[0];
+        m.price = side ? mid_price + 5 + offset[i] : mid_price - 5 - offset[i];
+        send(m);
+        idle(1);
+      end
+    end
+    for (int i = 0; i < 6 * Levels; i++) begin
+      if ($urandom_range(9) < 6) begin
+        m = blank(`OB_T_DELETE, inst);
+        m.id = pick_live(inst);
+      end else begin
+        m = make_add(inst);
+        m.price = m.side ? mid_price + 5 + $urandom_range(Levels + 7) :
+            mid_price - 5 - $urandom_range(Levels + 7);
+      end
+      send(m);
+      idle($urandom_range(1));
+    end
+    send(blank(`OB_T_CLEAR, inst));
+  endtask
+
+  task automatic test_random(int n, int max_idle, int walk_percent);
+    msg_t m;
+    int unsigned inst;
+    for (int i = 0; i < n; i++) begin
+      if ($urandom_range(99) < walk_percent) begin
+        send(make_walk());
+      end else begin
+        inst = (Insts <= 4) ? $urandom_range(Insts - 1) :
+            (($urandom_range(3) == 0) ? $urandom_range(Insts - 1) : $urandom_range(5));
+        flip_stale(inst);
+        // keep books from growing without bound
+        if (live_ids[inst].size() > 3 * `OB_LEVELS && $urandom_range(9) == 0)
+          m = blank(`OB_T_CLEAR, inst);
+        else m = make_random(inst);
+        send(m);
+      end
+      idle($urandom_range(max_idle));
+    end
+  endtask
+
+  task automatic test_reset_under_traffic();
+    test_random(200, 1, 5);
+    // book reset drops everything in flight
+    do_reset();
+    test_random(400, 2, 5);
+  endtask
+
+  task automatic drain();
+    idle(IssueToResult + 4);
+    if (expect_q.size() != 0) fail($sformatf("%0d records never arrived", expect_q.size()));
+  endtask
+
+  int unsigned seed = 1;
+  int unsigned random_ops = 20000;
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("ops=%d", random_ops));
+    void'($urandom(seed));
+    even_a = 0;
+    odd_a = 1;
+    even_b = (Insts > 2) ? 2 : 0;
+    for (int i = 0; i < 7; i++) forward_cases[i] = 0;
+    for (int i = 0; i < 16; i++) seq_now[i] = 0;
+    $display("tb_cold: %0d instruments, %0d levels, %0d published, seed %0d", Insts, Levels, Pub,
+             seed);
+
+    do_reset();
+    test_spacing();
+    drain();
+    test_interleave();
+    drain();
+    test_clear_then_add();
+    drain();
+    test_rejects();
+    drain();
+    test_overflow();
+    drain();
+    test_deep_book(even_a);
+    test_deep_book(odd_a);
+    drain();
+    do_reset();
+    test_random(random_ops, 2, 8);
+    drain();
+    test_random(random_ops / 2, 0, 0);
+    drain();
+    test_reset_under_traffic();
+    drain();
+
+    $display("tb_cold: %0d records checked, %0d m_bbo, %0d faults, %0d level changes", checks,
+             bbo_records, fault_records, level_changes);
+    $display("tb_cold: same-instrument spacing 2..6: %0d %0d %0d %0d %0d", forward_cases[2],
+             forward_cases[3], forward_cases[4], forward_cases[5], forward_cases[6]);
+    $display("tb_cold: %0d push-outs, %0d beyond adds, %0d refills", push_outs, beyond_ops,
+             refills);
+    $display("tb_cold: m_bbo crossed %0d, locked %0d, depth-incomplete %0d", crossed_records,
+             locked_records, dinc_records);
+    if (checks == 0 || bbo_records == 0 || fault_records == 0 || level_changes == 0 ||
+        push_outs == 0 || beyond_ops == 0 || refills == 0 || crossed_records == 0 ||
+        locked_records == 0 || dinc_records == 0) begin
+      $display("FAIL tb_cold: a check class never ran");
+      $fatal(1);
+    end
+    for (int g = 2; g <= 6; g++) begin
+      if (forward_cases[g] == 0) begin
+        $display("FAIL tb_cold: no operations at spacing %0d", g);
+        $fatal(1);
+      end
+    end
+    if (errors != 0) begin
+      $display("FAIL tb_cold: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS tb_cold");
+    $finish;
+  end
+
+  bind ob_cold ob_cold_chk u_cold_chk (
+      .clk          (clk),
+      .book_rst     (book_rst),
+      .phase        (phase),
+      .iss_valid    (iss_valid),
+      .iss_op       (iss_op),
+      .dec_valid    (dec_valid),
+      .dec_op       (dec_op),
+      .dec_info     (dec_info),
+      .res_valid    (res_valid),
+      .res_depth    (res_depth),
+      .res_bbo_valid(res_bbo_valid),
+      .res_bbo      (res_bbo),
+      .fault_valid  (fault_valid),
+      .fault_inst   (fault_inst),
+      .init_done    (init_done)
+  );
+
+endmodule
