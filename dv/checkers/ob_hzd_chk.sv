@@ -1,0 +1,262 @@
+// Issue-rule, queue-order and credit checker of ob_hzd.
+`include "ob_defs.vh"
+
+// A checker watches whole buses and reads only the fields it checks.
+/* verilator lint_off UNUSEDSIGNAL */
+
+module ob_hzd_chk (
+    input logic                      clk,
+    input logic                      book_rst,
+    input logic                      chk_valid,
+    input logic [      `OB_OP_W-1:0] chk_op,
+    input logic                      chk_ready,
+    input logic [               1:0] walk_req_valid,
+    input logic [`OB_BANK_ROW_W-1:0] walk_req_row0,
+    input logic [`OB_BANK_ROW_W-1:0] walk_req_row1,
+    input logic [               1:0] walk_req_ready,
+    input logic                      credit_depth_ret,
+    input logic [               1:0] credit_bbo_ret,
+    input logic                      iss_valid,
+    input logic [      `OB_OP_W-1:0] iss_op,
+    input logic                      phase,
+    input logic [               7:0] inflight
+);
+
+  // T0 to T6 of the pipeline
+  localparam int TrackStages = 7;
+  localparam int QueueDepth = 4;
+  // Operations accepted and not yet presented: the queue and the issue register
+  localparam int PendingMax = 5;
+  // Cycles a walk request can wait: the starvation limit and one phase slot
+  localparam int WalkWaitMax = `OB_STARVE + 1;
+
+  // Nothing is checked before the first book_rst, because the state is
+  // random until then.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
+  wire idle = book_rst || !reset_seen;
+
+  wire iss_walk = iss_valid && !iss_op[`OB_OP_IS_MSG] && (iss_op[`OB_OP_KIND] == `OB_K_WALK);
+  wire iss_queued = iss_valid && !iss_walk;
+  wire iss_msg = iss_valid && iss_op[`OB_OP_IS_MSG];
+  wire chk_take = chk_valid && chk_ready;
+  wire [15:0] iss_inst = iss_op[`OB_OP_INST];
+  logic row_last;  // the previous cycle presented a row user
+  logic row_bank_last;
+
+  always_ff @(posedge clk) begin
+    row_last <= !book_rst && iss_valid && iss_op[`OB_OP_USE_ROW];
+    row_bank_last <= iss_inst[0];
+  end
+
+  // PHASE
+  a_phase_start :
+  assert property (@(posedge clk) disable iff (!reset_seen) $past(book_rst) && !book_rst |-> !phase)
+  else $error("ob_hzd_chk a_phase_start: phase is 1 after book_rst");
+
+  a_phase_toggle :
+  assert property (@(posedge clk) disable iff (idle) !$past(book_rst) |-> phase != $past(phase))
+  else $error("ob_hzd_chk a_phase_toggle: phase did not toggle");
+
+  // ISSUE RULES
+  a_bank_phase :
+  assert property (@(posedge clk) disable iff (idle)
+      iss_valid && iss_op[`OB_OP_USE_OTAB] |-> iss_op[`OB_OP_BANK] == phase)
+  else $error("ob_hzd_chk a_bank_phase: bank %0d issued in phase %0d", iss_op[`OB_OP_BANK], phase);
+
+  a_row_spacing :
+  assert property (@(posedge clk) disable iff (idle)
+      iss_valid && iss_op[`OB_OP_USE_ROW] && row_last |-> iss_inst[0] != row_bank_last)
+  else $error("ob_hzd_chk a_row_spacing: row bank used in two consecutive cycles");
+
+  // WALK HANDSHAKE
+  a_walk_ready_valid :
+  assert property (@(posedge clk) disable iff (idle) (walk_req_ready & ~walk_req_valid) == 2'b00)
+  else $error("ob_hzd_chk a_walk_ready_valid: ready without a request");
+
+  a_walk_ready_one :
+  assert property (@(posedge clk) disable iff (idle) walk_req_ready != 2'b11)
+  else $error("ob_hzd_chk a_walk_ready_one: both banks granted");
+
+  // Grant of the previous cycle and the bucket it names
+  logic [ 1:0] grant_last;
+  logic [15:0] grant_bucket;
+
+  always_ff @(posedge clk) begin
+    grant_last   <= book_rst ? 2'b00 : walk_req_ready;
+    grant_bucket <= walk_req_ready[1] ? 16'({walk_req_row1, 1'b1}) : 16'({walk_req_row0, 1'b0});
+  end
+
+  a_walk_issue :
+  assert property (@(posedge clk) disable iff (idle)
+      grant_last != 2'b00 |-> iss_walk && iss_op[`OB_OP_BUCKET] == grant_bucket)
+  else $error("ob_hzd_chk a_walk_issue: granted visit not presented");
+
+  a_walk_grant_only :
+  assert property (@(posedge clk) disable iff (idle) iss_walk |-> grant_last != 2'b00)
+  else $error("ob_hzd_chk a_walk_grant_only: visit presented without a grant");
+
+  // Every field of a visit but the fixed ones and the bucket is zero.
+  logic [`OB_OP_W-1:0] walk_fields;
+  always_comb begin
+    walk_fields = '0;
+    walk_fields[`OB_OP_KIND] = '1;
+    walk_fields[`OB_OP_IS_MSG] = 1'b1;
+    walk_fields[`OB_OP_USE_OTAB] = 1'b1;
+    walk_fields[`OB_OP_USE_ROW] = 1'b1;
+    walk_fields[`OB_OP_BUCKET] = '1;
+  end
+
+  a_walk_format :
+  assert property (@(posedge clk) disable iff (idle)
+      iss_walk |-> iss_op[`OB_OP_USE_OTAB] && !iss_op[`OB_OP_USE_ROW] &&
+      (iss_op & ~walk_fields) == '0 &&
+      iss_op[`OB_OP_BUCKET] >> `OB_BUCKET_W == '0)
+  else $error("ob_hzd_chk a_walk_format: malformed visit");
+
+  // WALK STARVATION
+  int walk_wait[2];
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      if (book_rst || !walk_req_valid[bank] || walk_req_ready[bank]) begin
+        walk_wait[bank] <= 0;
+      end else begin
+        walk_wait[bank] <= walk_wait[bank] + 1;
+      end
+    end
+  end
+
+  a_walk_starve :
+  assert property (@(posedge clk) disable iff (idle)
+      walk_wait[0] <= WalkWaitMax && walk_wait[1] <= WalkWaitMax)
+  else
+    $error("ob_hzd_chk a_walk_starve: walk waited %0d and %0d cycles", walk_wait[0], walk_wait[1]);
+
+  // CHECK-STAGE HANDSHAKE
+  a_chk_hold :
+  assert property (@(posedge clk) disable iff (idle)
+      chk_valid && !chk_ready |=> chk_valid && $stable(
+      chk_op
+  ))
+  else $error("ob_hzd_chk a_chk_hold: chk_op dropped or changed while stalled");
+
+  // QUEUE ORDER
+  // Every accepted operation is presented once. It may pass older operations
+  // of other instruments, but never one of its own instrument, one on its
+  // bucket or an older epoch marker.
+  logic [`OB_OP_W-1:0] pending[$];
+  int pending_count;
+  int match_index;
+  bit match_conflict;
+
+  function automatic bit conflict(logic [`OB_OP_W-1:0] older, logic [`OB_OP_W-1:0] younger);
+    return (older[`OB_OP_INST] == younger[`OB_OP_INST]) ||
+        (older[`OB_OP_USE_OTAB] && younger[`OB_OP_USE_OTAB] &&
+         older[`OB_OP_BUCKET] == younger[`OB_OP_BUCKET]) ||
+        (older[`OB_OP_IS_MSG] && younger[`OB_OP_IS_MSG] &&
+         older[`OB_OP_TYPE] == `OB_T_EPOCH && younger[`OB_OP_TYPE] == `OB_T_EPOCH);
+  endfunction
+
+  always_comb begin
+    pending_count = pending.size();
+    match_index = -1;
+    match_conflict = 0;
+    for (int i = 0; i < pending.size(); i++) begin
+      if (match_index < 0 && pending[i] == iss_op) match_index = i;
+    end
+    for (int i = 0; i < pending.size(); i++) begin
+      if (i < match_index && conflict(pending[i], iss_op)) match_conflict = 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (book_rst) begin
+      pending.delete();
+    end else begin
+      if (iss_queued && match_index >= 0) begin
+        pending.delete(match_index);
+      end
+      if (chk_take) begin
+        pending.push_back(chk_op);
+      end
+    end
+  end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (idle)
+      iss_queued |-> match_index >= 0 && !match_conflict)
+  else $error("ob_hzd_chk a_order: presented operation passed an older one it must follow");
+
+  a_pending_bound :
+  assert property (@(posedge clk) disable iff (idle) pending_count <= PendingMax)
+  else $error("ob_hzd_chk a_pending_bound: %0d operations held", pending_count);
+
+  a_ready_not_full :
+  assert property (@(posedge clk) disable iff (idle) pending_count < QueueDepth |-> chk_ready)
+  else $error("ob_hzd_chk a_ready_not_full: chk_ready low with room in the queue");
+
+  // CREDITS
+  int credit_depth;
+  int credit_bbo;
+
+  always_ff @(posedge clk) begin
+    if (book_rst) begin
+      credit_depth <= `OB_OUTQ;
+      credit_bbo   <= `OB_OUTQ;
+    end else begin
+      credit_depth <= credit_depth - int'(iss_msg) + int'(credit_depth_ret);
+      credit_bbo   <= credit_bbo - int'(iss_msg) + int'(credit_bbo_ret);
+    end
+  end
+
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (idle)
+      credit_depth >= 0 && credit_depth <= `OB_OUTQ && credit_bbo >= 0 && credit_bbo <= `OB_OUTQ)
+  else $error("ob_hzd_chk a_credit_range: credits %0d and %0d", credit_depth, credit_bbo);
+
+  a_credit_issue :
+  assert property (@(posedge clk) disable iff (idle) iss_msg |-> credit_depth > 0 && credit_bbo > 0)
+  else $error("ob_hzd_chk a_credit_issue: message issued without credit");
+
+  a_credit_ret :
+  assert property (@(posedge clk) disable iff (idle) credit_bbo_ret != 2'b11)
+  else $error("ob_hzd_chk a_credit_ret: three BBO credits in one cycle");
+
+  // IN-FLIGHT COUNT
+  logic [TrackStages-2:0] issue_history;
+
+  always_ff @(posedge clk) begin
+    if (book_rst) begin
+      issue_history <= '0;
+    end else begin
+      issue_history <= {issue_history[TrackStages-3:0], iss_valid};
+    end
+  end
+
+  a_inflight :
+  assert property (@(posedge clk) disable iff (idle) int'(inflight) == $countones(
+      {issue_history, iss_valid}
+  ))
+  else $error("ob_hzd_chk a_inflight: inflight %0d", inflight);
+
+endmodule
+
+bind ob_hzd ob_hzd_chk u_hzd_chk (
+    .clk             (clk),
+    .book_rst        (book_rst),
+    .chk_valid       (chk_valid),
+    .chk_op          (chk_op),
+    .chk_ready       (chk_ready),
+    .walk_req_valid  (walk_req_valid),
+    .walk_req_row0   (walk_req_row0),
+    .walk_req_row1   (walk_req_row1),
+    .walk_req_ready  (walk_req_ready),
+    .credit_depth_ret(credit_depth_ret),
+    .credit_bbo_ret  (credit_bbo_ret),
+    .iss_valid       (iss_valid),
+    .iss_op          (iss_op),
+    .phase           (phase),
+    .inflight        (inflight)
+);

@@ -1,0 +1,330 @@
+// Issue stage with its queue, walk interleave, phase bit and output credits.
+`include "ob_defs.vh"
+
+// Low bit of a field range from the shared definitions
+`define OB_HZD_LOW(range) (0 ? range)
+
+module ob_hzd (
+    input  wire                      clk,
+    input  wire                      book_rst,
+    input  wire                      chk_valid,
+    input  wire [      `OB_OP_W-1:0] chk_op,
+    output wire                      chk_ready,
+    input  wire [               1:0] walk_req_valid,
+    input  wire [`OB_BANK_ROW_W-1:0] walk_req_row0,
+    input  wire [`OB_BANK_ROW_W-1:0] walk_req_row1,
+    output wire [               1:0] walk_req_ready,
+    input  wire                      credit_depth_ret,
+    input  wire [               1:0] credit_bbo_ret,
+    output wire                      iss_valid,
+    output wire [      `OB_OP_W-1:0] iss_op,
+    output wire                      phase,
+    output wire [               7:0] inflight
+);
+
+  function integer bits_for;
+    input integer value;
+    integer remaining;
+    begin
+      bits_for = 1;
+      for (remaining = value; remaining > 1; remaining = remaining / 2) begin
+        bits_for = bits_for + 1;
+      end
+    end
+  endfunction
+
+  // SIZES AND FIELDS
+  localparam integer QUEUE_DEPTH = 4;
+  localparam integer QUEUE_W = 2;
+  localparam integer CAND_W = 3;  // index of the five candidates
+  localparam integer COUNT_W = QUEUE_W + 1;
+  localparam integer CREDIT_W = `OB_OUTQ_W + 1;
+  localparam integer WAIT_W = bits_for(`OB_STARVE);
+  localparam integer TRACK_LAST = 6;  // T6, the last stage counted in flight
+  localparam integer INFLIGHT_W = 8;
+  localparam integer INST_LSB = `OB_HZD_LOW(`OB_OP_INST);
+  localparam integer BUCKET_W = `OB_BUCKET_W;
+
+  localparam [COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH[COUNT_W-1:0];
+  localparam [CREDIT_W-1:0] CREDIT_INIT = `OB_OUTQ;
+  localparam [WAIT_W-1:0] STARVE_LIMIT = `OB_STARVE;
+
+  // STATE
+  reg                  phase_reg;
+  reg [  `OB_OP_W-1:0] queue_reg        [0:QUEUE_DEPTH-1];
+  reg [   COUNT_W-1:0] count_reg;
+  reg                  iss_valid_reg;
+  reg [  `OB_OP_W-1:0] iss_op_reg;
+  reg [  CREDIT_W-1:0] credit_depth_reg;
+  reg [  CREDIT_W-1:0] credit_bbo_reg;
+  reg [    WAIT_W-1:0] wait0_reg;
+  reg [    WAIT_W-1:0] wait1_reg;
+  reg [  TRACK_LAST:1] track_valid_reg;
+  reg [  TRACK_LAST:1] track_owner_reg;
+  reg [`OB_INST_W-1:0] track_inst_reg   [   1:TRACK_LAST];
+
+  // CANDIDATES
+  // Entry 0 is the oldest queued operation and the incoming one is the
+  // youngest candidate, so C2 can be followed by T0 without a queue cycle.
+  localparam integer CANDIDATES = QUEUE_DEPTH + 1;
+
+  wire queue_full = (count_reg == QUEUE_FULL);
+
+  assign chk_ready = !queue_full;
+
+  reg     [CANDIDATES-1:0] cand_valid;
+  reg     [  `OB_OP_W-1:0] cand_op    [0:CANDIDATES-1];
+  integer                  fill;
+
+  always @* begin
+    for (fill = 0; fill < QUEUE_DEPTH; fill = fill + 1) begin
+      cand_valid[fill] = (fill < count_reg);
+      cand_op[fill]    = queue_reg[fill];
+    end
+    cand_valid[QUEUE_DEPTH] = chk_valid && !queue_full;
+    cand_op[QUEUE_DEPTH]    = chk_op;
+  end
+
+  // ISSUE RULES
+  // The choice made now is presented in the next cycle, so every phase test
+  // uses the phase that cycle will have.
+  wire issue_phase = ~phase_reg;
+  wire credit_any = (credit_depth_reg != {CREDIT_W{1'b0}}) && (credit_bbo_reg != {CREDIT_W{1'b0}});
+  wire last_row_busy = iss_valid_reg && iss_op_reg[`OB_OP_USE_ROW];
+  wire last_row_bank = iss_op_reg[INST_LSB];
+
+  // An operation may pass an older one of another instrument. It never passes
+  // one of its own instrument, one on its bucket or an older epoch marker, so
+  // each instrument, each bucket and the markers keep stream order.
+  // The test reads a few fields of whole operations.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function conflict;
+    input [`OB_OP_W-1:0] older;
+    input [`OB_OP_W-1:0] younger;
+    begin
+      conflict = (older[`OB_OP_INST] == younger[`OB_OP_INST]) ||
+          (older[`OB_OP_USE_OTAB] && younger[`OB_OP_USE_OTAB] &&
+           (older[`OB_OP_BUCKET] == younger[`OB_OP_BUCKET])) ||
+          (older[`OB_OP_IS_MSG] && younger[`OB_OP_IS_MSG] &&
+           (older[`OB_OP_TYPE] == `OB_T_EPOCH) && (younger[`OB_OP_TYPE] == `OB_T_EPOCH));
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg     [CANDIDATES-1:0] cand_ok;
+  integer                  young;
+  integer                  old;
+
+  always @* begin
+    for (young = 0; young < CANDIDATES; young = young + 1) begin
+      cand_ok[young] = cand_valid[young] &&
+          (!cand_op[young][`OB_OP_USE_OTAB] || (cand_op[young][`OB_OP_BANK] == issue_phase)) &&
+          (!cand_op[young][`OB_OP_USE_ROW] || !last_row_busy ||
+           (cand_op[young][INST_LSB] != last_row_bank)) &&
+          (!cand_op[young][`OB_OP_IS_MSG] || credit_any);
+      for (old = 0; old < young; old = old + 1) begin
+        if (cand_valid[old] && conflict(cand_op[old], cand_op[young])) begin
+          cand_ok[young] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Oldest issuable candidate
+  wire [CANDIDATES-1:0] pick_grant;
+  wire [    CAND_W-1:0] pick_index;
+  wire                  head_ok;
+
+  ob_daisy #(
+      .WIDTH  (CANDIDATES),
+      .INDEX_W(CAND_W)
+  ) u_pick (
+      .req  (cand_ok),
+      .grant(pick_grant),
+      .index(pick_index),
+      .any  (head_ok)
+  );
+
+  wire [`OB_OP_W-1:0] head_op = cand_op[pick_index];
+
+  // WALK CANDIDATE
+  wire walk_valid = issue_phase ? walk_req_valid[1] : walk_req_valid[0];
+  wire [WAIT_W-1:0] walk_wait = issue_phase ? wait1_reg : wait0_reg;
+  wire walk_urgent = (walk_wait == STARVE_LIMIT);
+  wire [`OB_BANK_ROW_W-1:0] walk_row = issue_phase ? walk_req_row1 : walk_req_row0;
+  wire [BUCKET_W-1:0] walk_bucket = {walk_row, issue_phase};
+
+  reg [`OB_OP_W-1:0] walk_op;
+  always @* begin
+    walk_op = {`OB_OP_W{1'b0}};
+    walk_op[`OB_OP_IS_MSG] = 1'b0;
+    walk_op[`OB_OP_KIND] = `OB_K_WALK;
+    walk_op[`OB_OP_USE_OTAB] = 1'b1;
+    walk_op[`OB_OP_USE_ROW] = 1'b0;
+    walk_op = walk_op | ({{(`OB_OP_W - BUCKET_W) {1'b0}}, walk_bucket} << `OB_OP_BANK);
+  end
+
+  // SELECTION
+  wire take_walk = !book_rst && walk_valid && (walk_urgent || !head_ok);
+  wire take_head = !book_rst && head_ok && !take_walk;
+  wire take_msg = take_head && head_op[`OB_OP_IS_MSG];
+
+  assign walk_req_ready[0] = take_walk && !issue_phase;
+  assign walk_req_ready[1] = take_walk && issue_phase;
+
+  // Taken queue entry, and whether the incoming operation is taken directly
+  wire [QUEUE_DEPTH-1:0] take_entry = take_head ? pick_grant[QUEUE_DEPTH-1:0] : {QUEUE_DEPTH{1'b0}};
+  wire take_incoming = take_head && pick_grant[QUEUE_DEPTH];
+  wire push = chk_valid && !queue_full && !take_incoming;
+  wire pop = |take_entry;
+
+  // PHASE
+  always @(posedge clk) begin
+    if (book_rst) begin
+      phase_reg <= 1'b0;
+    end else begin
+      phase_reg <= ~phase_reg;
+    end
+  end
+
+  // ISSUE QUEUE
+  // Entries behind the taken one move up by one, and a new operation lands
+  // behind the last one left.
+  reg     [    COUNT_W-1:0] count_left;
+  reg     [QUEUE_DEPTH-1:0] behind_taken;
+  integer                   slot;
+
+  always @* begin
+    count_left = count_reg - {{(COUNT_W - 1) {1'b0}}, pop};
+    behind_taken[0] = take_entry[0];
+    for (slot = 1; slot < QUEUE_DEPTH; slot = slot + 1) begin
+      behind_taken[slot] = behind_taken[slot-1] | take_entry[slot];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin
+      if (push && (slot == {{(32 - COUNT_W) {1'b0}}, count_left})) begin
+        queue_reg[slot] <= chk_op;
+      end else if (behind_taken[slot] && (slot + 1 < QUEUE_DEPTH)) begin
+        queue_reg[slot] <= queue_reg[(slot+1)%QUEUE_DEPTH];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      count_reg <= count_left + {{(COUNT_W - 1) {1'b0}}, push};
+    end
+  end
+
+  // ISSUE REGISTER
+  always @(posedge clk) begin
+    if (book_rst) begin
+      iss_valid_reg <= 1'b0;
+      iss_op_reg    <= {`OB_OP_W{1'b0}};
+    end else begin
+      iss_valid_reg <= take_walk || take_head;
+      if (take_walk) begin
+        iss_op_reg <= walk_op;
+      end else if (take_head) begin
+        iss_op_reg <= head_op;
+      end
+    end
+  end
+
+  assign iss_valid = iss_valid_reg;
+  assign iss_op = iss_op_reg;
+  assign phase = phase_reg;
+
+  // STARVATION COUNTERS
+  always @(posedge clk) begin
+    if (book_rst) begin
+      wait0_reg <= {WAIT_W{1'b0}};
+      wait1_reg <= {WAIT_W{1'b0}};
+    end else begin
+      if (!walk_req_valid[0] || walk_req_ready[0]) begin
+        wait0_reg <= {WAIT_W{1'b0}};
+      end else if (wait0_reg != STARVE_LIMIT) begin
+        wait0_reg <= wait0_reg + 1'b1;
+      end
+      if (!walk_req_valid[1] || walk_req_ready[1]) begin
+        wait1_reg <= {WAIT_W{1'b0}};
+      end else if (wait1_reg != STARVE_LIMIT) begin
+        wait1_reg <= wait1_reg + 1'b1;
+      end
+    end
+  end
+
+  // OUTPUT CREDITS
+  always @(posedge clk) begin
+    if (book_rst) begin
+      credit_depth_reg <= CREDIT_INIT;
+      credit_bbo_reg   <= CREDIT_INIT;
+    end else begin
+      credit_depth_reg <= credit_depth_reg - {{(CREDIT_W - 1) {1'b0}}, take_msg} +
+          {{(CREDIT_W - 1) {1'b0}}, credit_depth_ret};
+      credit_bbo_reg <= credit_bbo_reg - {{(CREDIT_W - 1) {1'b0}}, take_msg} +
+          {{(CREDIT_W - 2) {1'b0}}, credit_bbo_ret};
+    end
+  end
+
+  // IN-FLIGHT SCOREBOARD
+  // Stage 0 is the issue register itself, stages 1 to 6 follow it down to T6.
+  // The owner bit marks operations that belong to an instrument.
+  wire iss_owner = iss_op_reg[`OB_OP_IS_MSG] || (iss_op_reg[`OB_OP_KIND] != `OB_K_WALK);
+  integer shift_stage;
+  integer busy_stage;
+  integer count_stage;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      track_valid_reg <= {TRACK_LAST{1'b0}};
+      track_owner_reg <= {TRACK_LAST{1'b0}};
+    end else begin
+      track_valid_reg <= {track_valid_reg[TRACK_LAST-1:1], iss_valid_reg};
+      track_owner_reg <= {track_owner_reg[TRACK_LAST-1:1], iss_valid_reg && iss_owner};
+    end
+  end
+
+  always @(posedge clk) begin
+    track_inst_reg[1] <= iss_op_reg[INST_LSB+:`OB_INST_W];
+    for (shift_stage = 2; shift_stage <= TRACK_LAST; shift_stage = shift_stage + 1) begin
+      track_inst_reg[shift_stage] <= track_inst_reg[shift_stage-1];
+    end
+  end
+
+  // Drain lookup for the head instrument, one bit per stage from T0 to T6. It
+  // is held ready for the migration copy, which issues once the old path holds
+  // nothing of its instrument.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [  TRACK_LAST:0] head_inst_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`OB_INST_W-1:0] head_inst = head_op[INST_LSB+:`OB_INST_W];
+
+  always @* begin
+    head_inst_busy[0] = iss_valid_reg && iss_owner &&
+        (iss_op_reg[INST_LSB+:`OB_INST_W] == head_inst);
+    for (busy_stage = 1; busy_stage <= TRACK_LAST; busy_stage = busy_stage + 1) begin
+      head_inst_busy[busy_stage] = track_owner_reg[busy_stage] &&
+          (track_inst_reg[busy_stage] == head_inst);
+    end
+  end
+
+  // IN-FLIGHT COUNT
+  reg [INFLIGHT_W-1:0] inflight_sum;
+
+  always @* begin
+    inflight_sum = {{(INFLIGHT_W - 1) {1'b0}}, iss_valid_reg};
+    for (count_stage = 1; count_stage <= TRACK_LAST; count_stage = count_stage + 1) begin
+      inflight_sum = inflight_sum + {{(INFLIGHT_W - 1) {1'b0}}, track_valid_reg[count_stage]};
+    end
+  end
+
+  assign inflight = inflight_sum;
+
+endmodule
+
+`undef OB_HZD_LOW
