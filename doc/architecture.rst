@@ -354,8 +354,15 @@ Issue
 -----
 
 ob_hzd holds operations from the check stage in a four-entry queue and
-issues at most one operation per cycle from its head or from the walk. An
-operation can issue when:
+issues at most one operation per cycle from the queue, from the operation
+arriving from C2, or from the walk. The oldest candidate that can issue goes
+first. A candidate may pass older ones of other instruments, but never an
+older operation of its own instrument, an older operation on its bucket or an
+older EPOCH, so each instrument and each bucket see stream order. Strict
+in-order issue would give an average spacing of exactly two cycles at the
+rated input, because half of all messages wait one cycle for their bank phase
+and half of the rest wait for their row bank, so any queue in the FIFO would
+never drain. An operation can issue when:
 
 * it reads the order table (``OB_OP_USE_OTAB``) and ``phase`` equals its
   bank, or it does not read the table;
@@ -364,8 +371,9 @@ operation can issue when:
   instrument two cycles apart;
 * it is a message and both credit counters are above zero.
 
-The queue head goes first. A walk visit that has waited 64 cycles goes ahead
-of the head in the next cycle where it can issue. Each credit counter starts
+A walk visit issues when no queued operation can, and a visit that has
+waited 64 cycles goes ahead of the queue in the next cycle where it can
+issue. Each credit counter starts
 at 32 and falls by one for every message issued. ob_pub returns a depth
 credit when ``m_depth`` takes a record and a BBO credit when ``m_bbo`` takes a
 record or when a message produces no ``m_bbo`` record.

@@ -340,8 +340,10 @@ A level has a 32-bit quantity and a 16-bit count. The beyond counters are 19
 bits (orders) and 51 bits (quantity). A change that would take a level's
 quantity above 2^32-1 or its count above 65,535 pins the field at that limit.
 A change that would take a level's quantity or count, or a beyond counter,
-below zero pins the field at zero. Either is an integrity fault. A level
-pinned at count zero is still deleted. The faulting side is marked faulted
+below zero pins the field at zero. Either is an integrity fault. A MODIFY at
+the same price takes the old quantity off and then adds the new one, and each
+of the two steps is pinned on its own. A level pinned at count zero is still
+deleted. The faulting side is marked faulted
 until the next CLEAR or SNAP_BEGIN of its instrument, and a faulted side
 shows stale on every record of its instrument. The first fault after the
 fault register is cleared captures its instrument in ``FAULT`` and sets
@@ -699,6 +701,12 @@ access gets an OKAY response.
      - RO
      - 0
      - bits 15:0, epoch in force at the check stage
+   * - 0x054
+     - OCCUPANCY
+     - RO
+     - 0
+     - bits 8:0 valid CAM entries, bits 22:16 valid purge entries, bits
+       31:24 operations between issue and the book result
    * - 0x060
      - FAULT
      - RO

@@ -84,7 +84,8 @@ module ob_check (
   wire c0_out_of_range = (c0_inst_reg >= cfg_inst_count) || (c0_inst_reg[15:`OB_INST_W] != 0);
   wire [15:0] c0_op_epoch = c0_epoch_take ? c0_epoch_reg : epoch_cur_reg;
 
-  assign dir_rd_valid = c0_advance;
+  // An EPOCH reads no entry, so its flip never meets a directory read
+  assign dir_rd_valid = c0_advance && !c0_is_epoch;
   assign dir_rd_inst  = c0_inst_reg[`OB_INST_W-1:0];
   assign epoch_flip   = c0_advance && c0_epoch_take;
   assign epoch_cur    = epoch_cur_reg;

@@ -55,6 +55,10 @@ module ob_csr (
     input wire [16*32-1:0] seq_last,
     input wire [     15:0] seq_sync,
 
+    input wire [`OB_CAM_W:0] occ_cam,
+    input wire [`OB_PURGE_W:0] occ_purge,
+    input wire [7:0] occ_inflight,
+
     input wire        rec_valid,
     input wire [ 2:0] rec_kind,
     input wire [ 3:0] rec_reason,
@@ -284,6 +288,11 @@ module ob_csr (
       `OB_A_RB_BAND_HI: rdata_next = rb_band_hi;
       `OB_A_RB_TICK: rdata_next = rb_tick;
       `OB_A_EPOCH: rdata_next = {16'd0, epoch_cur};
+      `OB_A_OCCUPANCY: begin
+        rdata_next[`OB_CAM_W:0] = occ_cam;
+        rdata_next[16+:`OB_PURGE_W+1] = occ_purge;
+        rdata_next[31:24] = occ_inflight;
+      end
       `OB_A_FAULT: rdata_next = {fault_held_reg, 15'd0, fault_inst_reg};
       `OB_A_IRQ_STATUS: rdata_next = {31'd0, fault_held_reg};
       `OB_A_IRQ_ENABLE: rdata_next = {31'd0, irq_enable_reg};

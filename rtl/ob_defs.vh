@@ -284,6 +284,7 @@
 `define OB_A_RB_BAND_HI 12'h048
 `define OB_A_RB_TICK   12'h04C
 `define OB_A_EPOCH     12'h050
+`define OB_A_OCCUPANCY 12'h054
 `define OB_A_FAULT     12'h060
 `define OB_A_IRQ_STATUS 12'h064
 `define OB_A_IRQ_ENABLE 12'h068

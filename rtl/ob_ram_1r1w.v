@@ -13,6 +13,47 @@ module ob_ram_1r1w #(
     input  wire [ WIDTH-1:0] wr_data
 );
 
+`ifdef SYNTHESIS
+  // MACRO OR FLOP MAPPING
+  // The flow refuses behavioral arrays above this size.
+  localparam integer FLOP_BITS = 4096;
+
+  generate
+    if (DEPTH * WIDTH > FLOP_BITS) begin : g_macro
+      wire [WIDTH-1:0] tile_rd_data;
+
+      ob_ram_tile_1r1w #(
+          .DEPTH (DEPTH),
+          .WIDTH (WIDTH),
+          .ADDR_W(ADDR_W)
+      ) u_tiles (
+          .clk    (clk),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(tile_rd_data),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data)
+      );
+
+      always @* begin
+        rd_data = tile_rd_data;
+      end
+    end else begin : g_flop
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          rd_data <= mem[rd_addr];
+        end
+        if (wr_en) begin
+          mem[wr_addr] <= wr_data;
+        end
+      end
+    end
+  endgenerate
+
+`else
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
   always @(posedge clk) begin
@@ -24,7 +65,6 @@ module ob_ram_1r1w #(
     end
   end
 
-`ifndef SYNTHESIS
   // RANDOM CONTENTS AT TIME ZERO
   integer word;
   integer chunk;

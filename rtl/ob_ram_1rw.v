@@ -12,6 +12,47 @@ module ob_ram_1rw #(
     output reg  [ WIDTH-1:0] rdata
 );
 
+`ifdef SYNTHESIS
+  // MACRO OR FLOP MAPPING
+  // The flow refuses behavioral arrays above this size.
+  localparam integer FLOP_BITS = 4096;
+
+  generate
+    if (DEPTH * WIDTH > FLOP_BITS) begin : g_macro
+      wire [WIDTH-1:0] tile_rdata;
+
+      ob_ram_tile_1rw #(
+          .DEPTH (DEPTH),
+          .WIDTH (WIDTH),
+          .ADDR_W(ADDR_W)
+      ) u_tiles (
+          .clk  (clk),
+          .en   (en),
+          .we   (we),
+          .addr (addr),
+          .wdata(wdata),
+          .rdata(tile_rdata)
+      );
+
+      always @* begin
+        rdata = tile_rdata;
+      end
+    end else begin : g_flop
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+      always @(posedge clk) begin
+        if (en) begin
+          if (we) begin
+            mem[addr] <= wdata;
+          end else begin
+            rdata <= mem[addr];
+          end
+        end
+      end
+    end
+  endgenerate
+
+`else
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
   always @(posedge clk) begin
@@ -24,7 +65,6 @@ module ob_ram_1rw #(
     end
   end
 
-`ifndef SYNTHESIS
   // RANDOM CONTENTS AT TIME ZERO
   integer word;
   integer chunk;

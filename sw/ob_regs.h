@@ -24,6 +24,7 @@
 #define OB_REG_RB_BAND_HI    0x048u
 #define OB_REG_RB_TICK       0x04Cu
 #define OB_REG_EPOCH         0x050u
+#define OB_REG_OCCUPANCY     0x054u
 #define OB_REG_FAULT         0x060u
 #define OB_REG_IRQ_STATUS    0x064u
 #define OB_REG_IRQ_ENABLE    0x068u
@@ -81,6 +82,14 @@
 
 /* EPOCH */
 #define OB_EPOCH_MASK                0x0000FFFFu
+
+/* OCCUPANCY */
+#define OB_OCCUPANCY_CAM_SHIFT       0u
+#define OB_OCCUPANCY_CAM_MASK        0x000001FFu
+#define OB_OCCUPANCY_PURGE_SHIFT     16u
+#define OB_OCCUPANCY_PURGE_MASK      0x007F0000u
+#define OB_OCCUPANCY_INFLIGHT_SHIFT  24u
+#define OB_OCCUPANCY_INFLIGHT_MASK   0xFF000000u
 
 /* FAULT */
 #define OB_FAULT_INST_SHIFT          0

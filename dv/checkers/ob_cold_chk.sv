@@ -22,6 +22,13 @@ module ob_cold_chk (
     input logic                  init_done
 );
 
+  // Checks start once a reset has been seen, because book_rst is itself a
+  // register that holds an arbitrary value before the first clock edge.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
+  wire checks_off = book_rst || !reset_seen;
+
   // T0 to T3 and T0 to T6
   localparam int IssueToDecision = 3;
   localparam int IssueToResult = 6;
@@ -95,46 +102,46 @@ module ob_cold_chk (
 
   // INPUT CONTRACT
   a_phase_toggle :
-  assert property (@(posedge clk) disable iff (book_rst) !rst_last |-> phase != $past(phase))
+  assert property (@(posedge clk) disable iff (checks_off) !rst_last |-> phase != $past(phase))
   else $error("ob_cold_chk a_phase_toggle: phase did not toggle");
 
   a_row_bank_spacing :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       iss_valid && iss_op[`OB_OP_USE_ROW] && row_last |-> iss_inst[0] != bank_last)
   else $error("ob_cold_chk a_row_bank_spacing: one row bank issued in consecutive cycles");
 
   a_row_after_init :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       iss_valid && iss_op[`OB_OP_USE_ROW] |-> init_done)
   else $error("ob_cold_chk a_row_after_init: row operation issued before init_done");
 
   a_dec_valid :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       dec_valid == valid_pipe[IssueToDecision])
   else $error("ob_cold_chk a_dec_valid: decision is not three cycles after issue");
 
   a_dec_op :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       dec_valid |-> dec_op == op_pipe[IssueToDecision])
   else $error("ob_cold_chk a_dec_op: decision carries another operation");
 
   // ONE RECORD PER MESSAGE
   a_res_per_msg :
-  assert property (@(posedge clk) disable iff (book_rst) res_valid == res_msg)
+  assert property (@(posedge clk) disable iff (checks_off) res_valid == res_msg)
   else $error("ob_cold_chk a_res_per_msg: res_valid is not six cycles after a message");
 
   a_bbo_with_res :
-  assert property (@(posedge clk) disable iff (book_rst) res_bbo_valid |-> res_valid)
+  assert property (@(posedge clk) disable iff (checks_off) res_bbo_valid |-> res_valid)
   else $error("ob_cold_chk a_bbo_with_res: res_bbo_valid without res_valid");
 
   a_bbo_accepted :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       res_bbo_valid |-> res_op[`OB_OP_USE_ROW] && depth_kind != `OB_KIND_REJECT)
   else $error("ob_cold_chk a_bbo_accepted: m_bbo record for a reject or a non-row operation");
 
   // DEPTH RECORD FORMAT
   a_depth_header :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       res_valid |-> res_depth[`OB_DREC_TYPE] == res_op[`OB_OP_TYPE] &&
       res_depth[`OB_DREC_CHAN] == res_op[`OB_OP_CHAN] &&
       res_depth[`OB_DREC_INST] == res_op_inst &&
@@ -143,28 +150,28 @@ module ob_cold_chk (
   else $error("ob_cold_chk a_depth_header: record header differs from its operation");
 
   a_depth_unused :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       res_valid |-> (res_depth & ~depth_fields) == '0)
   else $error("ob_cold_chk a_depth_unused: unused m_depth bits set");
 
   a_depth_reason :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       res_valid |-> (depth_kind == `OB_KIND_REJECT) == (res_depth[`OB_DREC_REASON] != `OB_R_NONE))
   else $error("ob_cold_chk a_depth_reason: reason and REJECT kind disagree");
 
   a_depth_kind :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       res_valid |-> depth_kind <= `OB_KIND_REJECT)
   else $error("ob_cold_chk a_depth_kind: kind out of range for the cold path");
 
   a_depth_no_changes :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       res_valid && !level_kind |->
       res_depth[`OB_DREC_W-1:`OB_DREC_CHG0] == '0 && !res_depth[`OB_DREC_SIDE])
   else $error("ob_cold_chk a_depth_no_changes: changes or side in a record that is not LEVEL");
 
   a_change_none_zero :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       res_valid |->
       (res_depth[`OB_DREC_CHG0+:2] != `OB_CHG_NONE ||
        res_depth[`OB_DREC_CHG0+:`OB_CHG_W] == '0) &&
@@ -174,7 +181,7 @@ module ob_cold_chk (
 
   // BBO RECORD FORMAT
   a_bbo_header :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       res_bbo_valid |-> res_bbo[`OB_BREC_INST] == res_op_inst &&
       res_bbo[`OB_BREC_EPOCH] == res_op[`OB_OP_EPOCH] &&
       res_bbo[`OB_BREC_CHAN] == res_op[`OB_OP_CHAN] &&
@@ -182,30 +189,30 @@ module ob_cold_chk (
   else $error("ob_cold_chk a_bbo_header: m_bbo header differs from its operation");
 
   a_bbo_unused :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       res_bbo_valid |-> (res_bbo & ~bbo_fields) == '0)
   else $error("ob_cold_chk a_bbo_unused: unused m_bbo bits set");
 
   a_bbo_empty_sides :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       res_bbo_valid |->
       (bid_v || (bid_price == 32'd0 && res_bbo[`OB_BREC_BID_QTY] == 32'd0)) &&
       (ask_v || (ask_price == 32'd0 && res_bbo[`OB_BREC_ASK_QTY] == 32'd0)))
   else $error("ob_cold_chk a_bbo_empty_sides: price or size of an empty side is not zero");
 
   a_bbo_crossed :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       res_bbo_valid |-> res_bbo[`OB_BREC_CROSSED] == (bid_v && ask_v && bid_price > ask_price))
   else $error("ob_cold_chk a_bbo_crossed: crossed flag wrong");
 
   a_bbo_locked :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       res_bbo_valid |-> res_bbo[`OB_BREC_LOCKED] == (bid_v && ask_v && bid_price == ask_price))
   else $error("ob_cold_chk a_bbo_locked: locked flag wrong");
 
   // FAULT REPORT
   a_fault_inst :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       fault_valid |-> valid_pipe[IssueToResult] && fault_inst == res_op_inst)
   else $error("ob_cold_chk a_fault_inst: fault without its operation or with another instrument");
 

@@ -26,42 +26,49 @@ module ob_idir_chk (
     input logic                dir_busy
 );
 
+  // Checks start once a reset has been seen, because book_rst is itself a
+  // register that holds an arbitrary value before the first clock edge.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
+  wire checks_off = book_rst || !reset_seen;
+
   localparam int CommandLimit = 100;  // cycles from a command to BUSY low
   localparam logic [2:0] StateIdle = 3'd0;
 
   // INGRESS SIDE
   a_flip_alone :
-  assert property (@(posedge clk) disable iff (book_rst) !(epoch_flip && dir_rd_valid))
+  assert property (@(posedge clk) disable iff (checks_off) !(epoch_flip && dir_rd_valid))
   else $error("ob_idir_chk a_flip_alone: EPOCH flip in the cycle of a directory read");
 
   a_read_after_init :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       (dir_rd_valid || st_upd_valid || gap_valid || epoch_flip) |-> init_done_reg)
   else $error("ob_idir_chk a_read_after_init: directory used during the init walk");
 
   // RAM PORTS
   a_port_a :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       rd_a |-> !ram_a_we && !(cmd_read_go && !cmd_copy))
   else $error("ob_idir_chk a_port_a: copy A read by C0 and by a command in one cycle");
 
   a_port_b :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       rd_b |-> !ram_b_we && !(cmd_read_go && cmd_copy))
   else $error("ob_idir_chk a_port_b: copy B read by C0 and by a command in one cycle");
 
   a_write_shadow :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       commit_write |-> (shadow_copy ? ram_b_we && !ram_a_we : ram_a_we && !ram_b_we))
   else $error("ob_idir_chk a_write_shadow: commit write not on the shadow copy alone");
 
   a_flip_no_write :
-  assert property (@(posedge clk) disable iff (book_rst) !(flip && commit_write))
+  assert property (@(posedge clk) disable iff (checks_off) !(flip && commit_write))
   else $error("ob_idir_chk a_flip_no_write: flip in the cycle of a commit write");
 
   // COUNTS
   a_pending_count :
-  assert property (@(posedge clk) disable iff (book_rst) pending_count_reg == $countones(
+  assert property (@(posedge clk) disable iff (checks_off) pending_count_reg == $countones(
       pending_reg
   ))
   else
@@ -74,7 +81,7 @@ module ob_idir_chk (
     );
 
   a_hot_count :
-  assert property (@(posedge clk) disable iff (book_rst) hot_count_reg == $countones(
+  assert property (@(posedge clk) disable iff (checks_off) hot_count_reg == $countones(
       hot_reg
   ) && hot_count_reg <= `OB_ENGINES)
   else
@@ -88,15 +95,15 @@ module ob_idir_chk (
   end
 
   a_command_bound :
-  assert property (@(posedge clk) disable iff (book_rst) busy_cycles < CommandLimit)
+  assert property (@(posedge clk) disable iff (checks_off) busy_cycles < CommandLimit)
   else $error("ob_idir_chk a_command_bound: command busy for %0d cycles", busy_cycles);
 
   a_busy_known :
-  assert property (@(posedge clk) disable iff (book_rst) !$isunknown(dir_busy))
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(dir_busy))
   else $error("ob_idir_chk a_busy_known: BUSY is X");
 
   c_commit_deferred :
-  cover property (@(posedge clk) disable iff (book_rst) state_reg == 3'd2 && !commit_write);
+  cover property (@(posedge clk) disable iff (checks_off) state_reg == 3'd2 && !commit_write);
 
 endmodule
 

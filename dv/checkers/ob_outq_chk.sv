@@ -19,6 +19,13 @@ module ob_outq_chk #(
     input logic                bypass
 );
 
+  // Checks start once a reset has been seen, because book_rst is itself a
+  // register that holds an arbitrary value before the first clock edge.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
+  wire checks_off = book_rst || !reset_seen;
+
   localparam int Depth = `OB_OUTQ;
   localparam int HeadEntries = 2;
 
@@ -27,55 +34,55 @@ module ob_outq_chk #(
 
   // OCCUPANCY
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (book_rst) occupancy <= Depth)
+  assert property (@(posedge clk) disable iff (checks_off) occupancy <= Depth)
   else $error("ob_outq_chk a_no_overflow: %0d records held in a %0d-entry queue", occupancy, Depth);
 
   a_push_room :
-  assert property (@(posedge clk) disable iff (book_rst) in_valid && !pop |-> occupancy < Depth)
+  assert property (@(posedge clk) disable iff (checks_off) in_valid && !pop |-> occupancy < Depth)
   else $error("ob_outq_chk a_push_room: record pushed into a full queue");
 
   a_ram_room :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       ram_write |-> ram_count_reg < Depth || ram_read)
   else $error("ob_outq_chk a_ram_room: RAM write with every entry in use");
 
   a_ram_read_nonempty :
-  assert property (@(posedge clk) disable iff (book_rst) ram_read |-> ram_count_reg != 0)
+  assert property (@(posedge clk) disable iff (checks_off) ram_read |-> ram_count_reg != 0)
   else $error("ob_outq_chk a_ram_read_nonempty: RAM read of an empty queue");
 
   a_head_room :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       arrive && !pop |-> head_count_reg < HeadEntries)
   else $error("ob_outq_chk a_head_room: record arrives at a full head");
 
   a_head_count :
-  assert property (@(posedge clk) disable iff (book_rst) head_count_reg <= HeadEntries)
+  assert property (@(posedge clk) disable iff (checks_off) head_count_reg <= HeadEntries)
   else $error("ob_outq_chk a_head_count: head count %0d", head_count_reg);
 
   // Records bypass the RAM only when nothing older waits behind the head.
   a_bypass_order :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       bypass |-> ram_count_reg == 0 && !inflight_reg)
   else $error("ob_outq_chk a_bypass_order: bypass past older records");
 
   // STREAM
   a_hold :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       m_tvalid && !m_tready |=> m_tvalid && $stable(
       m_tdata
   ))
   else $error("ob_outq_chk a_hold: record dropped or changed before the handshake");
 
   a_valid_known :
-  assert property (@(posedge clk) disable iff (book_rst) !$isunknown(m_tvalid))
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(m_tvalid))
   else $error("ob_outq_chk a_valid_known: tvalid is X");
 
   c_full :
-  cover property (@(posedge clk) disable iff (book_rst) occupancy == Depth);
+  cover property (@(posedge clk) disable iff (checks_off) occupancy == Depth);
   c_ram_path :
-  cover property (@(posedge clk) disable iff (book_rst) ram_read && pop);
+  cover property (@(posedge clk) disable iff (checks_off) ram_read && pop);
   c_stall :
-  cover property (@(posedge clk) disable iff (book_rst) m_tvalid && !m_tready);
+  cover property (@(posedge clk) disable iff (checks_off) m_tvalid && !m_tready);
 
 endmodule
 

@@ -22,32 +22,39 @@ module ob_pub_chk (
     input logic                  init_done
 );
 
+  // Checks start once a reset has been seen, because book_rst is itself a
+  // register that holds an arbitrary value before the first clock edge.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
+  wire checks_off = book_rst || !reset_seen;
+
   localparam int CreditsEach = `OB_OUTQ;
 
   // INTAKE
   a_bbo_with_record :
-  assert property (@(posedge clk) disable iff (book_rst) res_bbo_valid |-> res_valid)
+  assert property (@(posedge clk) disable iff (checks_off) res_bbo_valid |-> res_valid)
   else $error("ob_pub_chk a_bbo_with_record: m_bbo record without its m_depth record");
 
   a_record_after_init :
-  assert property (@(posedge clk) disable iff (book_rst) res_valid |-> init_done)
+  assert property (@(posedge clk) disable iff (checks_off) res_valid |-> init_done)
   else $error("ob_pub_chk a_record_after_init: record before the BBO table is initialized");
 
   a_bbo_instrument :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       res_valid && res_bbo_valid |-> res_bbo[`OB_BREC_INST] < `OB_INST)
   else $error("ob_pub_chk a_bbo_instrument: record for instrument %0d", res_bbo[`OB_BREC_INST]);
 
   // OUTPUT STREAMS
   a_depth_hold :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       m_depth_tvalid && !m_depth_tready |=> m_depth_tvalid && $stable(
       m_depth_tdata
   ))
   else $error("ob_pub_chk a_depth_hold: m_depth record dropped or changed before the handshake");
 
   a_bbo_hold :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       m_bbo_tvalid && !m_bbo_tready |=> m_bbo_tvalid && $stable(
       m_bbo_tdata
   ))
@@ -65,11 +72,11 @@ module ob_pub_chk (
   // Each message returns exactly one BBO credit, so the returns of a cycle
   // never exceed one take and one message without a record.
   a_bbo_credit_range :
-  assert property (@(posedge clk) disable iff (book_rst) credit_bbo_ret <= 2)
+  assert property (@(posedge clk) disable iff (checks_off) credit_bbo_ret <= 2)
   else $error("ob_pub_chk a_bbo_credit_range: %0d BBO credits in one cycle", credit_bbo_ret);
 
   a_depth_credit :
-  assert property (@(posedge clk) disable iff (book_rst) credit_depth_ret |-> $past(
+  assert property (@(posedge clk) disable iff (checks_off) credit_depth_ret |-> $past(
       m_depth_tvalid && m_depth_tready
   ))
   else $error("ob_pub_chk a_depth_credit: depth credit without a take");
@@ -87,7 +94,7 @@ module ob_pub_chk (
   end
 
   a_credit_balance :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       outstanding_depth >= 0 && outstanding_depth <= CreditsEach + 1 &&
       outstanding_bbo >= 0 && outstanding_bbo <= CreditsEach + 1)
   else
@@ -107,7 +114,7 @@ module ob_pub_chk (
   end
 
   a_rd_latency :
-  assert property (@(posedge clk) disable iff (book_rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       rd_primed[1] |-> m_bbo_rd_valid == rd_pipe[1])
   else $error("ob_pub_chk a_rd_latency: answer not two cycles after its request");
 

@@ -1,0 +1,143 @@
+Design review
+=============
+
+The plan was worked through with concrete cases before the RTL was written:
+operations that meet on one bucket, row or instrument, full queues, and
+errors and resets in mid-operation. Each row gives the failing case, its
+severity, the fix that is now in the design, and the test or run that covers
+it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - At one message every two cycles every issue slot and both phases of
+       every single-port RAM carry a message. Nine CLEARs leave the purge
+       table full with no walk progress, and a later CLEAR holds the input
+       for a whole walk.
+     - serious
+     - One issue per cycle, order table and rows in two banks with opposite
+       read and write phases, walk visits in the slots messages leave, and a
+       visit that has waited 64 cycles goes ahead of the queue.
+     - ``rate_uniform``, ``rate_hot``, ``clear_reuse``
+   * - R2
+     - Eight CLEARs of one instrument within one walk wrap the 3-bit
+       incarnation onto a value still in the purge table, so old orders come
+       back live.
+     - serious
+     - A CLEAR or SNAP_BEGIN waits while its instrument would have eight
+       reserved incarnations.
+     - ``clear_reuse``, ob_rebuild checker
+   * - R3
+     - A gap recovered by a snapshot of every instrument of the channel
+       overflows a small purge table, and each further SNAP_BEGIN waits a
+       walk.
+     - serious
+     - One purge entry per instrument with a dead range, 64 entries,
+       reserved at the check stage.
+     - ``gap_recovery``, ``clear_inflight``
+   * - R4
+     - Stale cleared only at publish lets a message after SNAP_END read
+       stale, and a gapped message after SNAP_END lose its stale.
+     - serious
+     - Stale set and cleared at the check stage in stream order and carried
+       with the operation. The channel map is in flops. The read port ORs in
+       the live stale state.
+     - ``gap_recovery``, ``snap_inflight`` (read port polled every cycle)
+   * - R5
+     - A migration copy of a quiet instrument never gets an issue slot under
+       full-rate traffic.
+     - serious
+     - The copy issues first once the old path has drained. The in-flight
+       scoreboard is in ob_hzd.
+     - not yet covered: migration is not in this release
+   * - R6
+     - A MODIFY that moves an order between two existing levels needs two
+       level updates in one pass.
+     - serious
+     - Two update units per side, subtracting at the old level and adding at
+       the new one.
+     - ``modify_cross``, ob_side unit bench
+   * - R7
+     - A rescan that loses a level emptied at its boundary price, or a fill
+       that double-reduces the beyond counters.
+     - serious
+     - The boundary price rule and fills that read the refill array at their
+       own book stage.
+     - not yet covered: the rescan is not in this release
+   * - R8
+     - A tick test with two dependent multiplies adds cycles to the hot
+       path.
+     - serious
+     - The limit is computed at commit, so the test is one multiply and a
+       compare, split over two check stages.
+     - ``latency_cold``, ``make synth`` timing
+   * - R9
+     - The layout configuration with two engines of 64 levels is far past
+       40,000 cells.
+     - serious
+     - Per-cell logic kept to compare, shift and load. Output queues in RAM.
+       Layout unit by unit if still too large.
+     - ``make synth`` cell count of the pnr configuration
+   * - R10
+     - Two large ADDs at one price overflow a 32-bit level, and 65,536
+       orders overflow a 16-bit count.
+     - serious
+     - Pinned level, faulted side shown as stale, fault register and
+       interrupt.
+     - ``overflow_qty``, ``overflow_count``, ob_side unit bench
+   * - R11
+     - A walk visit frees several ways, and a following ADD on the bucket
+       writes the dead slots back.
+     - minor
+     - The whole bucket image is forwarded.
+     - ob_otab unit bench
+   * - R12
+     - SNAP_BEGIN during a rescan appends dead orders to the new book.
+     - minor
+     - CLEAR and SNAP_BEGIN abort the rescan.
+     - not yet covered: the rescan is not in this release
+   * - R13
+     - A directory flip at the check stage comes after a later message has
+       read the old entry.
+     - minor
+     - The flip happens when the marker passes the directory read.
+     - ``epoch_inflight``
+   * - R14
+     - A record issued after an EPOCH can leave before the marker's own
+       record.
+     - minor
+     - Every record carries its epoch.
+     - ``epoch_inflight`` (scoreboard compares the epoch of every record)
+   * - R15
+     - tready fell only when the FIFO was full, though the stages ahead of
+       it hold accepted beats.
+     - minor
+     - tready falls while the free entries are no more than the beats ahead
+       of the FIFO.
+     - ``fifo_fill``, ob_ingress checker
+   * - R16
+     - The hot budget had no cycle for the bank phase wait.
+     - minor
+     - Budget recounted with the wait.
+     - ``latency_cold``
+   * - R17
+     - Row forwarding three rows deep with the row read at issue.
+     - minor
+     - The row read is placed in T1 or T2 so that it finishes with the
+       lookup, and results are forwarded from T5 to T7.
+     - ``b2b_one_inst``, ob_cold unit bench
+   * - R18
+     - With strict in-order issue the average issue spacing is exactly two
+       cycles at the rated input, so any backlog in the FIFO never drains
+       and ``s_msg_tready`` eventually falls. Found by ``rate_uniform``.
+     - serious
+     - The issue stage takes the oldest issuable candidate of its queue and
+       lets it pass older operations of other instruments and buckets.
+     - ``rate_uniform``, ``rate_hot``, ob_hzd checker

@@ -1,0 +1,14 @@
++incdir+rtl
+dv/checkers/ob_top_chk.sv
+dv/checkers/ob_flow_chk.sv
+dv/checkers/ob_level_chk.sv
+dv/checkers/ob_book_chk.sv
+dv/checkers/ob_ingress_chk.sv
+dv/checkers/ob_idir_chk.sv
+dv/checkers/ob_hzd_chk.sv
+dv/checkers/ob_rebuild_chk.sv
+dv/checkers/ob_cold_chk.sv
+dv/checkers/ob_pub_chk.sv
+dv/checkers/ob_outq_chk.sv
+dv/checkers/ob_csr_chk.sv
+dv/checkers/ob_binds.sv

@@ -1,0 +1,103 @@
+// Bind list of every checker of the block.
+
+// TOP LEVEL
+bind ob_top ob_top_chk u_top_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .book_rst           (u_pub.book_rst),
+    .pub_init_done      (u_pub.init_done),
+    .intake_en          (u_ingress.cfg_intake_en),
+    .init_done_all      (u_ingress.init_done_all),
+    .s_msg_tvalid       (s_msg_tvalid),
+    .s_msg_tready       (s_msg_tready),
+    .s_msg_tdata        (s_msg_tdata),
+    .s_msg_tlast        (s_msg_tlast),
+    .m_depth_tvalid     (m_depth_tvalid),
+    .m_depth_tready     (m_depth_tready),
+    .m_depth_tdata      (m_depth_tdata),
+    .m_depth_tlast      (m_depth_tlast),
+    .m_bbo_tvalid       (m_bbo_tvalid),
+    .m_bbo_tready       (m_bbo_tready),
+    .m_bbo_tdata        (m_bbo_tdata),
+    .m_bbo_tlast        (m_bbo_tlast),
+    .s_bbo_rd_valid     (s_bbo_rd_valid),
+    .s_bbo_rd_instrument(s_bbo_rd_instrument),
+    .m_bbo_rd_valid     (m_bbo_rd_valid),
+    .m_bbo_rd_data      (m_bbo_rd_data),
+    .s_csr_awvalid      (s_csr_awvalid),
+    .s_csr_awready      (s_csr_awready),
+    .s_csr_awaddr       (s_csr_awaddr),
+    .s_csr_wvalid       (s_csr_wvalid),
+    .s_csr_wready       (s_csr_wready),
+    .s_csr_wdata        (s_csr_wdata),
+    .s_csr_wstrb        (s_csr_wstrb),
+    .s_csr_bvalid       (s_csr_bvalid),
+    .s_csr_bready       (s_csr_bready),
+    .s_csr_bresp        (s_csr_bresp),
+    .s_csr_arvalid      (s_csr_arvalid),
+    .s_csr_arready      (s_csr_arready),
+    .s_csr_araddr       (s_csr_araddr),
+    .s_csr_rvalid       (s_csr_rvalid),
+    .s_csr_rready       (s_csr_rready),
+    .s_csr_rdata        (s_csr_rdata),
+    .s_csr_rresp        (s_csr_rresp),
+    .irq                (irq)
+);
+
+bind ob_top ob_flow_chk u_flow_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .book_rst      (u_hzd.book_rst),
+    .phase         (u_hzd.phase),
+    .iss_valid     (u_hzd.iss_valid),
+    .iss_op        (u_hzd.iss_op),
+    .dec_valid     (u_otab.dec_valid),
+    .dec_op        (u_otab.dec_op),
+    .res_valid     (u_cold.res_valid),
+    .res_depth     (u_cold.res_depth),
+    .res_bbo_valid (u_cold.res_bbo_valid),
+    .s_msg_tvalid  (s_msg_tvalid),
+    .s_msg_tready  (s_msg_tready),
+    .m_depth_tvalid(m_depth_tvalid),
+    .m_depth_tready(m_depth_tready),
+    .m_bbo_tvalid  (m_bbo_tvalid),
+    .m_bbo_tready  (m_bbo_tready)
+);
+
+bind ob_top ob_level_chk u_level_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .book_rst   (u_otab.book_rst),
+    .dec_valid  (u_otab.dec_valid),
+    .dec_op     (u_otab.dec_op),
+    .dec_info   (u_otab.dec_info),
+    .res_valid  (u_cold.res_valid),
+    .res_depth  (u_cold.res_depth),
+    .fault_valid(u_cold.fault_valid),
+    .fault_inst (u_cold.fault_inst)
+);
+
+// BOOK PATH
+bind ob_side ob_book_chk u_book_chk (
+    .clk       (clk),
+    .book_rst  (book_rst),
+    .in_valid  (in_valid),
+    .in_side   (in_side),
+    .in_clear  (in_clear),
+    .in_row    (in_row),
+    .in_state  (in_state),
+    .in_sub_v  (in_sub_v),
+    .in_sub_qty(in_sub_qty),
+    .in_sub_cnt(in_sub_cnt),
+    .in_add_v  (in_add_v),
+    .in_add_qty(in_add_qty),
+    .in_add_cnt(in_add_cnt),
+    .out_valid (out_valid),
+    .out_row   (out_row),
+    .out_state (out_state),
+    .out_kept  (out_kept),
+    .out_fault (out_fault)
+);
+
+// UNIT CHECKERS WITHOUT A BIND OF THEIR OWN
+bind ob_cold ob_cold_chk u_cold_chk (.*);

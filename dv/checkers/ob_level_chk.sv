@@ -1,0 +1,296 @@
+// Level conservation checker, bound at the top level.
+`include "ob_defs.vh"
+
+// A checker watches whole buses and reads only the fields it checks.
+/* verilator lint_off UNUSEDSIGNAL */
+
+module ob_level_chk (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  book_rst,
+    // decision of ob_otab
+    input logic                  dec_valid,
+    input logic [  `OB_OP_W-1:0] dec_op,
+    input logic [ `OB_DEC_W-1:0] dec_info,
+    // results of the book path
+    input logic                  res_valid,
+    input logic [`OB_DREC_W-1:0] res_depth,
+    input logic                  fault_valid,
+    input logic [          15:0] fault_inst
+);
+
+  localparam int KeyW = 16 + 1 + 32;  // instrument, side, price
+  localparam int Changes = 3;
+
+  typedef logic [KeyW-1:0] key_t;
+
+  typedef struct {
+    logic [15:0]          inst;
+    logic [31:0]          seq;
+    logic [3:0]           msg_type;
+    logic [3:0]           reason;
+    logic [`OB_DEC_W-1:0] info;
+  } decision_t;
+
+  wire              rst = !rst_n || book_rst;
+
+  // MODEL STATE
+  // Sums of the live orders per (instrument, side, price), applied in the
+  // cycle a message's record leaves the book path, so later decisions of the
+  // same instrument that are still in flight are not yet counted.
+  decision_t        pending                  [    $];
+  longint           level_qty                [key_t];
+  longint           level_count              [key_t];
+  bit               faulted                  [logic   [15:0]];
+
+  // Results of the last record, held for one cycle for the assertions
+  bit               orphan_bad;
+  bit               pair_bad;
+  bit               kind_bad;
+  bit               side_bad;
+  bit               sum_bad;
+  bit               level_bad;
+  logic      [15:0] bad_inst;
+  logic      [31:0] bad_seq;
+  logic      [31:0] bad_price;
+  longint           bad_expected_qty;
+  longint           bad_expected_count;
+  longint           bad_seen_qty;
+  longint           bad_seen_count;
+
+  function automatic key_t make_key(input logic [15:0] inst, input logic side,
+                                    input logic [31:0] price);
+    return {inst, side, price};
+  endfunction
+
+  function automatic logic is_clear(input logic [3:0] msg_type);
+    return msg_type == `OB_T_CLEAR || msg_type == `OB_T_SNAP_BEGIN;
+  endfunction
+
+  // MODEL UPDATES
+  // The first key of the instrument is inserted before the walk, because
+  // next() finds nothing from a key that is not in the array.
+  task automatic empty_instrument(input logic [15:0] inst);
+    key_t key;
+    key_t doomed[$];
+    key = make_key(inst, 1'b0, 32'd0);
+    if (!level_count.exists(key)) level_count[key] = 0;
+    do begin
+      if (key[KeyW-1-:16] != inst) break;
+      doomed.push_back(key);
+    end while (level_count.next(
+        key
+    ) != 0);
+    foreach (doomed[n]) begin
+      level_count.delete(doomed[n]);
+      if (level_qty.exists(doomed[n])) level_qty.delete(doomed[n]);
+    end
+    faulted.delete(inst);
+  endtask
+
+  task automatic add_to_level(input key_t key, input longint count, input longint qty);
+    if (!level_count.exists(key)) begin
+      level_count[key] = 0;
+      level_qty[key]   = 0;
+    end
+    level_count[key] += count;
+    level_qty[key] += qty;
+  endtask
+
+  // A level whose count and quantity disagree on being empty, or either
+  // below zero, shows decisions that do not add up.
+  task automatic settle_level(input key_t key, input logic [15:0] inst);
+    if (!level_count.exists(key)) return;
+    if (!faulted.exists(
+            inst
+        ) && (level_count[key] < 0 || level_qty[key] < 0 ||
+              (level_count[key] == 0) != (level_qty[key] == 0))) begin
+      sum_bad = 1'b1;
+      bad_price = key[31:0];
+      bad_seen_count = level_count[key];
+      bad_seen_qty = level_qty[key];
+    end
+    if (level_count[key] <= 0) begin
+      level_count.delete(key);
+      level_qty.delete(key);
+    end
+  endtask
+
+  task automatic apply_decision(input decision_t d);
+    key_t sub_key;
+    key_t add_key;
+    logic side;
+    side = d.info[`OB_DEC_SIDE];
+    if (d.info[`OB_DEC_FAULT]) faulted[d.inst] = 1'b1;
+    if (d.reason != `OB_R_NONE) return;
+    if (is_clear(d.msg_type)) begin
+      empty_instrument(d.inst);
+      return;
+    end
+    sub_key = make_key(d.inst, side, d.info[`OB_DEC_SUB_PRICE]);
+    add_key = make_key(d.inst, side, d.info[`OB_DEC_ADD_PRICE]);
+    if (d.info[`OB_DEC_SUB_V])
+      add_to_level(sub_key, -longint'(d.info[`OB_DEC_SUB_CNT]), -longint'(d.info[`OB_DEC_SUB_QTY]));
+    if (d.info[`OB_DEC_ADD_V])
+      add_to_level(add_key, longint'(d.info[`OB_DEC_ADD_CNT]), longint'(d.info[`OB_DEC_ADD_QTY]));
+    if (d.info[`OB_DEC_SUB_V]) settle_level(sub_key, d.inst);
+    if (d.info[`OB_DEC_ADD_V]) settle_level(add_key, d.inst);
+  endtask
+
+  task automatic compare_changes(input decision_t d);
+    logic [`OB_CHG_W-1:0] change;
+    logic side;
+    key_t key;
+    longint expected_qty;
+    longint expected_count;
+    side = res_depth[`OB_DREC_SIDE];
+    if ((d.info[`OB_DEC_SUB_V] || d.info[`OB_DEC_ADD_V]) && side != d.info[`OB_DEC_SIDE])
+      side_bad = 1'b1;
+    for (int c = 0; c < Changes; c++) begin
+      change = res_depth[`OB_DREC_CHG0+c*`OB_CHG_W+:`OB_CHG_W];
+      if (change[`OB_CHG_OP] != `OB_CHG_NONE) begin
+        key = make_key(d.inst, side, change[`OB_CHG_PRICE]);
+        expected_qty = level_qty.exists(key) ? level_qty[key] : 0;
+        expected_count = level_count.exists(key) ? level_count[key] : 0;
+        if (change[`OB_CHG_OP] == `OB_CHG_DELETE ?
+            (expected_count != 0 || change[`OB_CHG_COUNT] != '0 || change[`OB_CHG_QTY] != '0) :
+            (expected_count == 0 || longint'(change[`OB_CHG_COUNT]) != expected_count ||
+             longint'(change[`OB_CHG_QTY]) != expected_qty)) begin
+          level_bad = 1'b1;
+          bad_price = change[`OB_CHG_PRICE];
+          bad_expected_qty = expected_qty;
+          bad_expected_count = expected_count;
+          bad_seen_qty = longint'(change[`OB_CHG_QTY]);
+          bad_seen_count = longint'(change[`OB_CHG_COUNT]);
+        end
+      end
+    end
+  endtask
+
+  // verilator lint_off BLKSEQ
+  // The model is procedural testbench code updated in clock order, so its
+  // state is written with blocking assignments.
+  always @(posedge clk) begin
+    decision_t d;
+    bit trusted;
+    orphan_bad = 1'b0;
+    pair_bad = 1'b0;
+    kind_bad = 1'b0;
+    side_bad = 1'b0;
+    sum_bad = 1'b0;
+    level_bad = 1'b0;
+    if (rst) begin
+      pending.delete();
+      level_qty.delete();
+      level_count.delete();
+      faulted.delete();
+    end else begin
+      if (res_valid) begin
+        if (pending.size() == 0) begin
+          orphan_bad = 1'b1;
+          bad_inst = res_depth[`OB_DREC_INST];
+          bad_seq = res_depth[`OB_DREC_SEQ];
+        end else begin
+          d = pending.pop_front();
+          bad_inst = d.inst;
+          bad_seq = d.seq;
+          if (res_depth[`OB_DREC_INST] != d.inst || res_depth[`OB_DREC_SEQ] != d.seq)
+            pair_bad = 1'b1;
+          if ((res_depth[`OB_DREC_KIND] == `OB_KIND_REJECT) != (d.reason != `OB_R_NONE) ||
+              res_depth[`OB_DREC_REASON] != d.reason)
+            kind_bad = 1'b1;
+          if (fault_valid) faulted[fault_inst] = 1'b1;
+          apply_decision(d);
+          trusted = !pair_bad && !faulted.exists(d.inst);
+          if (trusted && res_depth[`OB_DREC_KIND] == `OB_KIND_LEVEL) begin
+            compare_changes(d);
+          end
+        end
+      end
+      if (dec_valid && dec_op[`OB_OP_IS_MSG]) begin
+        d.inst = dec_op[`OB_OP_INST];
+        d.seq = dec_op[`OB_OP_SEQ];
+        d.msg_type = dec_op[`OB_OP_TYPE];
+        d.reason = (dec_info[`OB_DEC_REJ] != `OB_R_NONE) ? dec_info[`OB_DEC_REJ] :
+            dec_op[`OB_OP_REJ];
+        d.info = dec_info;
+        pending.push_back(d);
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  // ASSERTIONS
+  a_level_orphan :
+  assert property (@(posedge clk) disable iff (rst) !orphan_bad)
+  else
+    $error(
+        "ob_level_chk a_level_orphan: record for instrument %0d seq %0d has no decision",
+        bad_inst,
+        bad_seq
+    );
+
+  a_level_pair :
+  assert property (@(posedge clk) disable iff (rst) !pair_bad)
+  else
+    $error(
+        "ob_level_chk a_level_pair: record out of decision order at instrument %0d seq %0d",
+        bad_inst,
+        bad_seq
+    );
+
+  a_level_kind :
+  assert property (@(posedge clk) disable iff (rst) !kind_bad)
+  else
+    $error(
+        "ob_level_chk a_level_kind: kind or reason differs from the decision, inst %0d seq %0d",
+        bad_inst,
+        bad_seq
+    );
+
+  a_level_side :
+  assert property (@(posedge clk) disable iff (rst) !side_bad)
+  else
+    $error(
+        "ob_level_chk a_level_side: record side differs from the order, inst %0d seq %0d",
+        bad_inst,
+        bad_seq
+    );
+
+  a_level_sum :
+  assert property (@(posedge clk) disable iff (rst) !sum_bad)
+  else
+    $error(
+        "ob_level_chk a_level_sum: decisions take price %0d of instrument %0d to count %0d qty %0d",
+        bad_price,
+        bad_inst,
+        bad_seen_count,
+        bad_seen_qty
+    );
+
+  a_level_value :
+  assert property (@(posedge clk) disable iff (rst) !level_bad)
+  else
+    $error(
+        "ob_level_chk a_level_value: inst %0d seq %0d price %0d qty %0d count %0d, live %0d and %0d",
+        bad_inst,
+        bad_seq,
+        bad_price,
+        bad_seen_qty,
+        bad_seen_count,
+        bad_expected_qty,
+        bad_expected_count
+    );
+
+  // COVERAGE
+  c_level_record :
+  cover property (@(posedge clk) disable iff (rst)
+      res_valid && res_depth[`OB_DREC_KIND] == `OB_KIND_LEVEL &&
+      res_depth[`OB_DREC_CHG0+:2] != `OB_CHG_NONE);
+  c_level_clear :
+  cover property (@(posedge clk) disable iff (rst)
+      res_valid && res_depth[`OB_DREC_KIND] == `OB_KIND_CLEAR);
+
+endmodule
+
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,134 @@
+#!/usr/bin/env bash
+# Usage: dv/checkers/run_faults.sh <build-dir> [fault id ...]
+set -u
+
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+build="${1:?usage: run_faults.sh <build-dir> [fault id ...]}"
+shift
+only=" $* "
+mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+table="$root/dv/checkers/faults.tsv"
+
+# SCRATCH TREE
+# Each run gets its own copy of rtl/ and dv/. The copy's test list lets an
+# assertion failure continue, so every checker that fires is logged and not
+# only the first one.
+prepare() {
+  local work="$1"
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -r "$root/rtl" "$root/dv" "$work/"
+  awk 'BEGIN { OFS = "  " }
+       /^#/ || NF < 4 { print; next }
+       { $3 = ($3 == "-") ? "+verilator+error+limit+100000" : $3 ",+verilator+error+limit+100000"; print }' \
+    "$root/dv/tb/tests.txt" >"$work/dv/tb/tests.txt"
+}
+
+patch_line() {
+  python3 - "$1" "$2" "$3" <<'EOF'
+import sys
+path, old, new = sys.argv[1], sys.argv[2].strip(), sys.argv[3].strip()
+with open(path) as f:
+    lines = f.read().split("\n")
+hits = [n for n, line in enumerate(lines) if line.strip() == old]
+if len(hits) != 1:
+    print("old text found %d times" % len(hits))
+    sys.exit(1)
+n = hits[0]
+lines[n] = lines[n][: len(lines[n]) - len(lines[n].lstrip())] + new
+with open(path, "w") as f:
+    f.write("\n".join(lines))
+EOF
+}
+
+fired() {
+  local logs="$1" assertion="$2"
+  cat $logs 2>/dev/null | grep -q "Assertion failed in [^ ]*\.${assertion}:"
+}
+
+fired_names() {
+  cat $1 2>/dev/null | grep -o "Assertion failed in [^ ]*:" | sed 's/.*\.\([^.]*\):$/\1/' | sort -u
+}
+
+# Assertions that fire with the fault and not on the unchanged tree
+new_names() {
+  comm -23 <(fired_names "$1") <(fired_names "$2") | tr '\n' ' '
+}
+
+# Scratch builds compile the model without C++ optimization, because the
+# planted-fault tests are short and the compile time dominates.
+export MAKEFLAGS="${MAKEFLAGS:-} OPT_FAST=-O0 OPT_GLOBAL=-O0"
+
+# BASELINE
+# The tests of the table also run on the unchanged tree, beside the faults.
+# An assertion that fails there proves nothing about its fault.
+run_baseline() {
+  local tests
+  tests=$(grep -v '^#' "$table" | awk -F'\t' 'NF >= 7 && $1 != "id" { print $7 }' | sort -u)
+  prepare "$base"
+  # shellcheck disable=SC2086
+  (cd "$base" && bash dv/tb/run_tests.sh "$base/build" dv/checkers/checkers.f $tests) \
+    >"$base/run.log" 2>&1
+  rm -rf "$base/build/obj"
+}
+
+# FAULTS
+run_fault() {
+  local id="$1" file="$2" old="$3" new="$4" test="$5"
+  local work="$build/$id"
+  prepare "$work"
+  if ! patch_line "$work/$file" "$old" "$new" >"$work/patch.log" 2>&1; then
+    echo "not applied: $(cat "$work/patch.log")" >"$work/result"
+  else
+    (cd "$work" && bash dv/tb/run_tests.sh "$work/build" dv/checkers/checkers.f "$test") \
+      >"$work/run.log" 2>&1
+    echo "ran" >"$work/result"
+  fi
+  rm -rf "$work/build/obj"
+}
+
+# Faults and the baseline build and run in parallel, FAULT_JOBS at a time.
+base="$build/baseline"
+run_baseline &
+ids=()
+while IFS=$'\t' read -r id checker assertion file old new test; do
+  case "$id" in \#* | "" | id) continue ;; esac
+  if [ "$only" != "  " ] && [[ "$only" != *" $id "* ]]; then continue; fi
+  ids+=("$id")
+  while [ "$(jobs -rp | wc -l)" -ge "${FAULT_JOBS:-2}" ]; do wait -n; done
+  run_fault "$id" "$file" "$old" "$new" "$test" &
+done <"$table"
+wait
+
+# RESULTS
+if grep -q "SUMMARY build failed" "$base/run.log"; then
+  echo "baseline build failed, see $base/build/build.log"
+  exit 1
+fi
+shown=0
+for id in "${ids[@]}"; do
+  IFS=$'\t' read -r checker assertion test < <(awk -F'\t' -v id="$id" \
+    '$1 == id { print $2 "\t" $3 "\t" $7 }' "$table")
+  work="$build/$id"
+  logs="$work/build/$test.*.log"
+  status=$(cat "$work/result" 2>/dev/null || echo "no result")
+  if [ "$status" != ran ]; then
+    result="not fired, $status"
+  elif grep -q "SUMMARY build failed" "$work/run.log"; then
+    result="not fired, build failed"
+  elif ! ls $logs >/dev/null 2>&1; then
+    result="not fired, test $test did not run"
+  elif fired "$base/build/$test.*.log" "$assertion"; then
+    result="not shown, fires without the fault"
+  elif fired "$logs" "$assertion"; then
+    result="fired, also: $(new_names "$logs" "$base/build/$test.*.log")"
+    shown=$((shown + 1))
+  else
+    result="not fired, fired instead: $(new_names "$logs" "$base/build/$test.*.log")"
+  fi
+  printf '%-4s %-12s %-18s %-18s %s\n' "$id" "$checker" "$assertion" "$test" "$result"
+done
+
+echo "SUMMARY faults fired $shown of ${#ids[@]}"
+[ "${#ids[@]}" -gt 0 ] && [ "$shown" -eq "${#ids[@]}" ]

@@ -1,0 +1,4 @@
+interface ob_clk_if (
+    input bit clk
+);
+endinterface

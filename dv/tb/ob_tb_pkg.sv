@@ -1,0 +1,1579 @@
+package ob_tb_pkg;
+
+  `include "ob_defs.vh"
+
+  // SIZES
+  localparam int INSTS = `OB_INST;
+  localparam int LEVELS = `OB_LEVELS;
+  localparam int PUB = `OB_PUB;
+  localparam int BUCKETS = `OB_BUCKETS;
+  localparam int WAYS = `OB_WAYS;
+  localparam int CAM = `OB_CAM;
+  localparam int CHANNELS = `OB_CHANNELS;
+  localparam int REASONS = `OB_REASONS;
+  localparam int KEY_EPOCH = -1;
+
+  localparam longint QTY_MAX = 64'h0000_0000_FFFF_FFFF;
+  localparam longint COUNT_MAX = 65535;
+  localparam longint BCNT_MAX = (64'd1 << `OB_BCNT_W) - 1;
+  localparam longint BQTY_MAX = (64'd1 << `OB_BQTY_W) - 1;
+
+  typedef bit [`OB_MSG_W-1:0] beat_t;
+  typedef bit [`OB_DREC_W-1:0] drec_t;
+  typedef bit [`OB_BREC_W-1:0] brec_t;
+  typedef bit [`OB_CHG_W-1:0] chg_t;
+
+  typedef struct packed {
+    bit [31:0] price;
+    bit [31:0] qty;
+    bit [15:0] count;
+  } level_t;
+
+  typedef struct packed {
+    bit        en;
+    bit        hot;
+    bit [3:0]  chan;
+    bit [31:0] lo;
+    bit [31:0] hi;
+    bit [31:0] tick;
+  } dir_t;
+
+  typedef struct {
+    bit        side;
+    bit [31:0] price;
+    bit [31:0] qty;
+    bit        in_cam;
+    int        bucket;
+    int        pidx;
+  } order_t;
+
+  typedef struct {
+    longint pos;
+    bit     value;
+  } ls_event_t;
+
+  // Outcome of one message
+  typedef struct {
+    drec_t     drec;
+    bit        bbo_v;
+    brec_t     brec;
+    int        key;
+    bit [15:0] inst;
+    longint    pos;
+    bit        sig_v;
+    bit [63:0] sig_bid;
+    bit [63:0] sig_ask;
+  } result_t;
+
+  // HELPERS
+  // Helpers live in a class so that the simulator calls them rather than inlining them.
+  class ob_util;
+    static function bit [63:0] rotl64(bit [63:0] x, int n);
+      int s = n % 64;
+      if (s == 0) return x;
+      return (x << s) | (x >> (64 - s));
+    endfunction
+
+    static function bit [63:0] ob_hash(bit [127:0] key, bit [15:0] inst, bit [63:0] id);
+      bit [63:0] ka = key[63:0];
+      bit [63:0] kb = key[127:64];
+      bit [63:0] l = id ^ ka;
+      bit [63:0] r = {48'b0, inst} ^ kb;
+      bit [63:0] f;
+      bit [63:0] k;
+      bit [63:0] t;
+      for (int round = 0; round < 12; round++) begin
+        f = (rotl64(l, 1) & rotl64(l, 8)) ^ rotl64(l, 2);
+        k = rotl64((((round % 2) == 0) ? ka : kb) ^ 64'h9E3779B97F4A7C15, round);
+        t = r ^ f ^ k;
+        r = l;
+        l = t;
+      end
+      return l ^ r;
+    endfunction
+
+    static function int bucket_of(bit [127:0] key, bit [15:0] inst, bit [63:0] id);
+      bit [63:0] h = ob_hash(key, inst, id);
+      return int'(h[`OB_BUCKET_W-1:0]);
+    endfunction
+
+    static function bit [63:0] sig_step(bit [63:0] s, int k, level_t lv);
+      bit [63:0] x = {lv.price, lv.qty} ^ {lv.count, 16'h0, 24'h0, k[7:0]};
+      return (s ^ x) * 64'h0000_0100_0000_01B3 + 64'h9E37;
+    endfunction
+
+    static function chg_t mk_chg(bit [1:0] op, int index, level_t lv);
+      chg_t c = '0;
+      if (op == `OB_CHG_NONE) return c;
+      c[`OB_CHG_OP] = op;
+      c[`OB_CHG_INDEX] = index[7:0];
+      c[`OB_CHG_PRICE] = lv.price;
+      c[`OB_CHG_QTY] = lv.qty;
+      c[`OB_CHG_COUNT] = lv.count;
+      return c;
+    endfunction
+
+    static function string type_name(bit [3:0] t);
+      case (t)
+        `OB_T_ADD: return "ADD";
+        `OB_T_MODIFY: return "MODIFY";
+        `OB_T_EXECUTE: return "EXECUTE";
+        `OB_T_CANCEL: return "CANCEL";
+        `OB_T_DELETE: return "DELETE";
+        `OB_T_CLEAR: return "CLEAR";
+        `OB_T_SNAP_BEGIN: return "SNAP_BEGIN";
+        `OB_T_SNAP_LEVEL: return "SNAP_LEVEL";
+        `OB_T_SNAP_END: return "SNAP_END";
+        `OB_T_EPOCH: return "EPOCH";
+        default: return $sformatf("T%0d", t);
+      endcase
+    endfunction
+
+    static function string chg_str(chg_t c);
+      return $sformatf(
+          "op%0d idx%0d p%0d q%0d c%0d",
+          c[`OB_CHG_OP],
+          c[`OB_CHG_INDEX],
+          c[`OB_CHG_PRICE],
+          c[`OB_CHG_QTY],
+          c[`OB_CHG_COUNT]
+      );
+    endfunction
+
+    static function string drec_str(drec_t r);
+      return $sformatf(
+          "kind%0d side%0d rsn%0d %s ch%0d inst%0d ep%0d seq%0d | %s | %s | %s",
+          r[`OB_DREC_KIND],
+          r[`OB_DREC_SIDE],
+          r[`OB_DREC_REASON],
+          type_name(
+              r[`OB_DREC_TYPE]
+          ),
+          r[`OB_DREC_CHAN],
+          r[`OB_DREC_INST],
+          r[`OB_DREC_EPOCH],
+          r[`OB_DREC_SEQ],
+          chg_str(
+              r[`OB_DREC_CHG0+:`OB_CHG_W]
+          ),
+          chg_str(
+              r[`OB_DREC_CHG0+`OB_CHG_W+:`OB_CHG_W]
+          ),
+          chg_str(
+              r[`OB_DREC_CHG0+2*`OB_CHG_W+:`OB_CHG_W]
+          )
+      );
+    endfunction
+
+    static function string brec_str(brec_t b);
+      return $sformatf(
+          "inst%0d ep%0d ch%0d seq%0d st%0d x%0d lk%0d di%0d bid%0d:%0d@%0d ask%0d:%0d@%0d",
+          b[`OB_BREC_INST],
+          b[`OB_BREC_EPOCH],
+          b[`OB_BREC_CHAN],
+          b[`OB_BREC_SEQ],
+          b[`OB_BREC_STALE],
+          b[`OB_BREC_CROSSED],
+          b[`OB_BREC_LOCKED],
+          b[`OB_BREC_DINC],
+          b[`OB_BREC_BID_V],
+          b[`OB_BREC_BID_QTY],
+          b[`OB_BREC_BID_PRICE],
+          b[`OB_BREC_ASK_V],
+          b[`OB_BREC_ASK_QTY],
+          b[`OB_BREC_ASK_PRICE]
+      );
+    endfunction
+
+    static function beat_t mk_beat(bit [3:0] typ, bit [3:0] chan, bit [31:0] seq, bit [15:0] inst,
+                                   bit side, bit [63:0] id, bit [31:0] price, bit [31:0] qty,
+                                   bit [15:0] epoch);
+      beat_t d = '0;
+      d[`OB_MSG_TYPE] = typ;
+      d[`OB_MSG_CHAN] = chan;
+      d[`OB_MSG_SEQ] = seq;
+      d[`OB_MSG_INST] = inst;
+      d[`OB_MSG_SIDE] = side;
+      d[`OB_MSG_ID] = id;
+      d[`OB_MSG_PRICE] = price;
+      d[`OB_MSG_QTY] = qty;
+      d[`OB_MSG_EPOCH] = epoch;
+      return d;
+    endfunction
+
+    static function brec_t bbo_state_mask();
+      brec_t m = '0;
+      m[41:36]  = '1;
+      m[207:80] = '1;
+      return m;
+    endfunction
+
+  endclass
+
+  function automatic bit [63:0] rotl64(bit [63:0] x, int n);
+    return ob_util::rotl64(x, n);
+  endfunction
+
+  function automatic bit [63:0] ob_hash(bit [127:0] key, bit [15:0] inst, bit [63:0] id);
+    return ob_util::ob_hash(key, inst, id);
+  endfunction
+
+  function automatic int bucket_of(bit [127:0] key, bit [15:0] inst, bit [63:0] id);
+    return ob_util::bucket_of(key, inst, id);
+  endfunction
+
+  function automatic bit [63:0] sig_step(bit [63:0] s, int k, level_t lv);
+    return ob_util::sig_step(s, k, lv);
+  endfunction
+
+  function automatic chg_t mk_chg(bit [1:0] op, int index, level_t lv);
+    return ob_util::mk_chg(op, index, lv);
+  endfunction
+
+  function automatic string type_name(bit [3:0] t);
+    return ob_util::type_name(t);
+  endfunction
+
+  function automatic string chg_str(chg_t c);
+    return ob_util::chg_str(c);
+  endfunction
+
+  function automatic string drec_str(drec_t r);
+    return ob_util::drec_str(r);
+  endfunction
+
+  function automatic string brec_str(brec_t b);
+    return ob_util::brec_str(b);
+  endfunction
+
+  function automatic beat_t mk_beat(bit [3:0] typ, bit [3:0] chan, bit [31:0] seq, bit [15:0] inst,
+                                    bit side, bit [63:0] id, bit [31:0] price, bit [31:0] qty,
+                                    bit [15:0] epoch);
+    return ob_util::mk_beat(typ, chan, seq, inst, side, id, price, qty, epoch);
+  endfunction
+
+  function automatic brec_t bbo_state_mask();
+    return ob_util::bbo_state_mask();
+  endfunction
+
+  // ONE SIDE OF A BOOK
+  class ob_book_side;
+    level_t lv[$];
+    bit [`OB_BCNT_W-1:0] bcnt;
+    bit [`OB_BQTY_W-1:0] bqty;
+    bit fault;
+    bit is_ask;
+
+    function new(bit ask);
+      is_ask = ask;
+      clear();
+    endfunction
+
+    function void clear();
+      lv.delete();
+      bcnt  = '0;
+      bqty  = '0;
+      fault = 0;
+    endfunction
+
+    function bit better(bit [31:0] a, bit [31:0] b);
+      return is_ask ? (a < b) : (a > b);
+    endfunction
+
+    function int find(bit [31:0] price);
+      foreach (lv[k]) if (lv[k].price == price) return k;
+      return -1;
+    endfunction
+
+    function bit [63:0] sig();
+      bit [63:0] s = 64'h1234_5678;
+      for (int k = 0; k < lv.size() && k < PUB; k++) s = sig_step(s, k, lv[k]);
+      return s;
+    endfunction
+
+    function bit incomplete();
+      return (lv.size() < PUB) && (bcnt != 0);
+    endfunction
+  endclass
+
+  // SATURATING ARITHMETIC
+  function automatic longint sat(longint value, longint delta, longint limit, ref bit f);
+    longint r = value + delta;
+    if (r > limit) begin
+      f = 1;
+      return limit;
+    end
+    if (r < 0) begin
+      f = 1;
+      return 0;
+    end
+    return r;
+  endfunction
+
+  // REFERENCE MODEL
+  class ob_model;
+    // Registers
+    bit intake_en;
+    bit book_rst;
+    bit [15:0] inst_count;
+    bit [127:0] hash_key;
+    bit [15:0] dir_index;
+    bit [31:0] stg_ctrl;
+    bit [31:0] stg_lo;
+    bit [31:0] stg_hi;
+    bit [31:0] stg_tick;
+    bit [3:0] dir_error;
+    bit [31:0] rb_ctrl;
+    bit [31:0] rb_lo;
+    bit [31:0] rb_hi;
+    bit [31:0] rb_tick;
+    bit irq_enable;
+
+    // Directory and instrument state
+    dir_t active[INSTS];
+    dir_t shadow[INSTS];
+    bit pend[INSTS];
+    bit stale[INSTS];
+    bit snap_open[INSTS];
+    bit [31:0] last_seq[CHANNELS];
+    bit sync[CHANNELS];
+    bit [15:0] epoch;
+
+    // Books
+    ob_book_side book[INSTS][2];
+    brec_t last_bbo[INSTS];
+
+    // Order table
+    order_t orders[bit [79:0]];
+    bit [63:0] pool[INSTS][$];
+    int bucket_used[BUCKETS];
+    int cam_used;
+    int cam_high;
+
+    // Status
+    bit [31:0] rej_count[REASONS+1];
+    bit fault_valid;
+    bit [15:0] fault_inst;
+    bit irq_status;
+    longint faults;
+
+    // Stream position and live stale history for the read port
+    longint pos;
+    longint reset_pos;
+    ls_event_t ls_hist[INSTS][$];
+
+    // Statistics
+    longint accepted;
+    longint rejected;
+    longint pushouts;
+    longint beyond_adds;
+
+    function new();
+      for (int i = 0; i < INSTS; i++) begin
+        book[i][0] = new(0);
+        book[i][1] = new(1);
+      end
+      pos = 0;
+      hard_reset();
+    endfunction
+
+    // RESETS
+    function void hard_reset();
+      intake_en = 0;
+      book_rst = 0;
+      inst_count = INSTS;
+      hash_key = '0;
+      dir_index = '0;
+      stg_ctrl = '0;
+      stg_lo = '0;
+      stg_hi = '0;
+      stg_tick = 1;
+      dir_error = '0;
+      rb_ctrl = '0;
+      rb_lo = '0;
+      rb_hi = '0;
+      rb_tick = '0;
+      irq_enable = 0;
+      book_state_reset();
+    endfunction
+
+    function void book_state_reset();
+      dir_t d = '{en: 0, hot: 0, chan: 0, lo: 0, hi: 0, tick: 1};
+      for (int i = 0; i < INSTS; i++) begin
+        active[i] = d;
+        shadow[i] = d;
+        pend[i] = 0;
+        stale[i] = 0;
+        snap_open[i] = 0;
+        book[i][0].clear();
+        book[i][1].clear();
+        last_bbo[i] = '0;
+        pool[i].delete();
+        ls_hist[i].delete();
+      end
+      for (int c = 0; c < CHANNELS; c++) begin
+        last_seq[c] = '0;
+        sync[c] = 0;
+      end
+      epoch = '0;
+      orders.delete();
+      for (int b = 0; b < BUCKETS; b++) bucket_used[b] = 0;
+      cam_used = 0;
+      cam_high = 0;
+      for (int r = 0; r <= REASONS; r++) rej_count[r] = '0;
+      fault_valid = 0;
+      fault_inst  = '0;
+      irq_status  = 0;
+      reset_pos   = pos;
+    endfunction
+
+    // CSR MODEL
+    function int hot_count_except(int index);
+      int n = 0;
+      for (int i = 0; i < INSTS; i++) begin
+        if (i == index) continue;
+        if (pend[i] ? shadow[i].hot : active[i].hot) n++;
+      end
+      return n;
+    endfunction
+
+    function int pending_count();
+      int n = 0;
+      for (int i = 0; i < INSTS; i++) if (pend[i]) n++;
+      return n;
+    endfunction
+
+    function void apply_pending();
+      for (int i = 0; i < INSTS; i++) begin
+        if (pend[i]) begin
+          active[i] = shadow[i];
+          pend[i]   = 0;
+        end
+      end
+    endfunction
+
+    function void dir_command(bit [31:0] cmd);
+      case (cmd)
+        1: begin
+          dir_t e;
+          if (dir_index >= INSTS) dir_error = 4;
+          else if (stg_tick == 0) dir_error = 1;
+          else if (hot_count_except(dir_index) + int'(stg_ctrl[1]) > `OB_ENGINES) dir_error = 2;
+          else begin
+            e.en = stg_ctrl[0];
+            e.hot = stg_ctrl[1];
+            e.chan = stg_ctrl[7:4];
+            e.lo = stg_lo;
+            e.hi = stg_hi;
+            e.tick = stg_tick;
+            shadow[dir_index] = e;
+            pend[dir_index] = 1;
+            dir_error = 0;
+          end
+        end
+        2: begin
+          if (intake_en) dir_error = 3;
+          else begin
+            apply_pending();
+            dir_error = 0;
+          end
+        end
+        4: begin
+          if (dir_index >= INSTS) dir_error = 4;
+          else begin
+            dir_t e = active[dir_index];
+            rb_ctrl = {24'h0, e.chan, 2'b00, e.hot, e.en};
+            rb_lo = e.lo;
+            rb_hi = e.hi;
+            rb_tick = e.tick;
+            dir_error = 0;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void csr_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+      if (strb != 4'hf) return;
+      case (addr)
+        `OB_A_CONTROL: begin
+          bit was_rst = book_rst;
+          intake_en = data[0];
+          book_rst  = data[1];
+          if (book_rst && !was_rst) book_state_reset();
+        end
+        `OB_A_INST_COUNT: inst_count = (data[15:0] > INSTS) ? 16'(INSTS) : data[15:0];
+        `OB_A_HASH_KEY0: if (book_rst) hash_key[31:0] = data;
+        `OB_A_HASH_KEY1: if (book_rst) hash_key[63:32] = data;
+        `OB_A_HASH_KEY2: if (book_rst) hash_key[95:64] = data;
+        `OB_A_HASH_KEY3: if (book_rst) hash_key[127:96] = data;
+        `OB_A_DIR_INDEX: dir_index = data[15:0];
+        `OB_A_DIR_CTRL: stg_ctrl = data & 32'h0000_00F3;
+        `OB_A_DIR_BAND_LO: stg_lo = data;
+        `OB_A_DIR_BAND_HI: stg_hi = data;
+        `OB_A_DIR_TICK: stg_tick = data;
+        `OB_A_DIR_CMD: dir_command(data);
+        `OB_A_IRQ_STATUS:
+        if (data[0]) begin
+          irq_status  = 0;
+          fault_valid = 0;
+          fault_inst  = '0;
+        end
+        `OB_A_IRQ_ENABLE: irq_enable = data[0];
+        default: ;
+      endcase
+    endfunction
+
+    // Returns 0 in known when the value depends on timing
+    function bit [31:0] csr_read(bit [11:0] addr, output bit known);
+      known = 1;
+      case (addr)
+        `OB_A_ID: return `OB_ID_VALUE;
+        `OB_A_CONTROL: return {30'h0, book_rst, intake_en};
+        `OB_A_STATUS: begin
+          known = 0;
+          return 0;
+        end
+        `OB_A_INST_COUNT: return {16'h0, inst_count};
+        `OB_A_HASH_KEY0: return hash_key[31:0];
+        `OB_A_HASH_KEY1: return hash_key[63:32];
+        `OB_A_HASH_KEY2: return hash_key[95:64];
+        `OB_A_HASH_KEY3: return hash_key[127:96];
+        `OB_A_DIR_INDEX: return {16'h0, dir_index};
+        `OB_A_DIR_CTRL: return stg_ctrl;
+        `OB_A_DIR_BAND_LO: return stg_lo;
+        `OB_A_DIR_BAND_HI: return stg_hi;
+        `OB_A_DIR_TICK: return stg_tick;
+        `OB_A_DIR_CMD: begin
+          known = 0;
+          return 0;
+        end
+        `OB_A_DIR_STATUS:
+        return {23'h0, (dir_index < INSTS) ? pend[dir_index] : 1'b0, dir_error, 4'h0};
+        `OB_A_DIR_PENDING: return pending_count();
+        `OB_A_RB_CTRL: return rb_ctrl;
+        `OB_A_RB_BAND_LO: return rb_lo;
+        `OB_A_RB_BAND_HI: return rb_hi;
+        `OB_A_RB_TICK: return rb_tick;
+        `OB_A_EPOCH: return {16'h0, epoch};
+        `OB_A_FAULT: return {fault_valid, 15'h0, fault_inst};
+        `OB_A_IRQ_STATUS: return {31'h0, irq_status};
+        `OB_A_IRQ_ENABLE: return {31'h0, irq_enable};
+        `OB_A_SEQ_SYNC: begin
+          bit [31:0] v = '0;
+          for (int c = 0; c < CHANNELS; c++) v[c] = sync[c];
+          return v;
+        end
+        default: begin
+          if (addr >= `OB_A_REJ_BASE && addr < `OB_A_REJ_BASE + 4 * REASONS && addr[1:0] == 0)
+            return rej_count[((addr-`OB_A_REJ_BASE)>>2)+1];
+          if (addr >= `OB_A_SEQ_BASE && addr < `OB_A_SEQ_BASE + 4 * CHANNELS && addr[1:0] == 0)
+            return last_seq[(addr-`OB_A_SEQ_BASE)>>2];
+          return 0;
+        end
+      endcase
+    endfunction
+
+    function bit irq();
+      return irq_status & irq_enable;
+    endfunction
+
+    // LIVE STALE HISTORY
+    function bit live_stale(int inst);
+      return stale[inst] | snap_open[inst];
+    endfunction
+
+    function void note_live(int inst, bit was_live);
+      bit now = live_stale(inst);
+      if (now != was_live) begin
+        ls_hist[inst].push_back('{pos: pos, value: now});
+        if (ls_hist[inst].size() > 256) void'(ls_hist[inst].pop_front());
+      end
+    endfunction
+
+    // Values the live stale state of inst takes at stream positions a to b
+    function void live_range(int inst, longint a, longint b, output bit can0, output bit can1);
+      bit v = 0;
+      can0 = 0;
+      can1 = 0;
+      foreach (ls_hist[inst][k]) begin
+        if (ls_hist[inst][k].pos <= a) v = ls_hist[inst][k].value;
+      end
+      if (v) can1 = 1;
+      else can0 = 1;
+      foreach (ls_hist[inst][k]) begin
+        if (ls_hist[inst][k].pos > a && ls_hist[inst][k].pos <= b) begin
+          if (ls_hist[inst][k].value) can1 = 1;
+          else can0 = 1;
+        end
+      end
+    endfunction
+
+    // ORDER TABLE
+    function bit [79:0] okey(bit [15:0] inst, bit [63:0] id);
+      return {inst, id};
+    endfunction
+
+    function bit is_live(bit [15:0] inst, bit [63:0] id);
+      return orders.exists(okey(inst, id));
+    endfunction
+
+    function void table_insert(bit [15:0] inst, bit [63:0] id, bit side, bit [31:0] price,
+                               bit [31:0] qty);
+      order_t o;
+      o.side = side;
+      o.price = price;
+      o.qty = qty;
+      o.bucket = bucket_of(hash_key, inst, id);
+      o.in_cam = (bucket_used[o.bucket] >= WAYS);
+      if (o.in_cam) begin
+        cam_used++;
+        if (cam_used > cam_high) cam_high = cam_used;
+      end else bucket_used[o.bucket]++;
+      o.pidx = pool[inst].size();
+      pool[inst].push_back(id);
+      orders[okey(inst, id)] = o;
+    endfunction
+
+    function void table_remove(bit [15:0] inst, bit [63:0] id);
+      order_t o = orders[okey(inst, id)];
+      int last = pool[inst].size() - 1;
+      if (o.in_cam) cam_used--;
+      else bucket_used[o.bucket]--;
+      if (o.pidx != last) begin
+        bit [63:0] moved = pool[inst][last];
+        pool[inst][o.pidx] = moved;
+        orders[okey(inst, moved)].pidx = o.pidx;
+      end
+      void'(pool[inst].pop_back());
+      orders.delete(okey(inst, id));
+    endfunction
+
+    function void table_clear(bit [15:0] inst);
+      foreach (pool[inst][k]) begin
+        order_t o = orders[okey(inst, pool[inst][k])];
+        if (o.in_cam) cam_used--;
+        else bucket_used[o.bucket]--;
+        orders.delete(okey(inst, pool[inst][k]));
+      end
+      pool[inst].delete();
+    endfunction
+
+    function bit table_full(bit [15:0] inst, bit [63:0] id);
+      int b = bucket_of(hash_key, inst, id);
+      return (bucket_used[b] >= WAYS) && (cam_used >= CAM);
+    endfunction
+
+    // BOOK ARITHMETIC
+    function void raise_fault(int inst, ob_book_side s);
+      s.fault = 1;
+      faults++;
+      if (!fault_valid) begin
+        fault_valid = 1;
+        fault_inst  = inst[15:0];
+        irq_status  = 1;
+      end
+    endfunction
+
+    // Takes an order's quantity (and the order itself when remove is set) from its level
+    function void book_sub(int inst, ob_book_side s, bit [31:0] price, longint dq, bit remove,
+                           output int index, output bit deleted);
+      bit f = 0;
+      index   = s.find(price);
+      deleted = 0;
+      if (index >= 0) begin
+        s.lv[index].qty = 32'(sat(longint'(s.lv[index].qty), -dq, QTY_MAX, f));
+        if (remove) s.lv[index].count = 16'(sat(longint'(s.lv[index].count), -1, COUNT_MAX, f));
+        if (s.lv[index].count == 0) begin
+          s.lv.delete(index);
+          deleted = 1;
+        end
+      end else begin
+        s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), -dq, BQTY_MAX, f));
+        if (remove) s.bcnt = `OB_BCNT_W'(sat(longint'(s.bcnt), -1, BCNT_MAX, f));
+      end
+      if (f) raise_fault(inst, s);
+    endfunction
+
+    // Places a new order, giving its level index (-1 beyond) and whether the level is new
+    function void book_add(int inst, ob_book_side s, bit [31:0] price, longint q, output int index,
+                           output bit inserted);
+      bit f = 0;
+      int n = s.lv.size();
+      index = s.find(price);
+      inserted = 0;
+      if (index >= 0) begin
+        s.lv[index].qty   = 32'(sat(longint'(s.lv[index].qty), q, QTY_MAX, f));
+        s.lv[index].count = 16'(sat(longint'(s.lv[index].count), 1, COUNT_MAX, f));
+      end else if ((n > 0 && s.better(price, s.lv[n-1].price)) || (n < LEVELS && s.bcnt == 0)) begin
+        level_t nl;
+        int at = 0;
+        while (at < n && s.better(s.lv[at].price, price)) at++;
+        nl.price = price;
+        nl.qty   = 32'(q);
+        nl.count = 1;
+        s.lv.insert(at, nl);
+        index = at;
+        inserted = 1;
+        if (s.lv.size() > LEVELS) begin
+          level_t out = s.lv.pop_back();
+          pushouts++;
+          s.bcnt = `OB_BCNT_W'(sat(longint'(s.bcnt), longint'(out.count), BCNT_MAX, f));
+          s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), longint'(out.qty), BQTY_MAX, f));
+        end
+      end else begin
+        beyond_adds++;
+        s.bcnt = `OB_BCNT_W'(sat(longint'(s.bcnt), 1, BCNT_MAX, f));
+        s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), q, BQTY_MAX, f));
+      end
+      if (f) raise_fault(inst, s);
+    endfunction
+
+    // Quantity change in place (MODIFY at the same price): the old quantity
+    // is taken off and the new one added, each step pinned on its own
+    function void book_adjust(int inst, ob_book_side s, bit [31:0] price, longint old_qty,
+                              longint new_qty, output int index);
+      bit f = 0;
+      index = s.find(price);
+      if (index >= 0) begin
+        s.lv[index].qty = 32'(sat(longint'(s.lv[index].qty), -old_qty, QTY_MAX, f));
+        s.lv[index].qty = 32'(sat(longint'(s.lv[index].qty), new_qty, QTY_MAX, f));
+      end else begin
+        s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), -old_qty, BQTY_MAX, f));
+        s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), new_qty, BQTY_MAX, f));
+      end
+      if (f) raise_fault(inst, s);
+    endfunction
+
+    // BBO STATE
+    function brec_t bbo_state(int inst);
+      brec_t b = '0;
+      ob_book_side bid = book[inst][0];
+      ob_book_side ask = book[inst][1];
+      bit bv = bid.lv.size() > 0;
+      bit av = ask.lv.size() > 0;
+      b[`OB_BREC_STALE] = stale[inst] | snap_open[inst] | bid.fault | ask.fault;
+      b[`OB_BREC_BID_V] = bv;
+      b[`OB_BREC_ASK_V] = av;
+      if (bv) begin
+        b[`OB_BREC_BID_PRICE] = bid.lv[0].price;
+        b[`OB_BREC_BID_QTY]   = bid.lv[0].qty;
+      end
+      if (av) begin
+        b[`OB_BREC_ASK_PRICE] = ask.lv[0].price;
+        b[`OB_BREC_ASK_QTY]   = ask.lv[0].qty;
+      end
+      b[`OB_BREC_CROSSED] = bv && av && (bid.lv[0].price > ask.lv[0].price);
+      b[`OB_BREC_LOCKED] = bv && av && (bid.lv[0].price == ask.lv[0].price);
+      b[`OB_BREC_DINC] = bid.incomplete() | ask.incomplete();
+      return b;
+    endfunction
+
+    function void mark_gap(int chan);
+      for (int i = 0; i < INSTS; i++) begin
+        if (active[i].chan == chan && !stale[i]) begin
+          bit was_live = live_stale(i);
+          stale[i] = 1;
+          note_live(i, was_live);
+        end
+      end
+    endfunction
+
+    // Checks that come after the instrument checks, in table order
+    function bit [3:0] check_msg(bit [3:0] typ, bit [15:0] inst, bit [63:0] id, bit [31:0] price,
+                                 bit [31:0] qty);
+      dir_t e = active[inst];
+      bit priced = (typ == `OB_T_ADD) || (typ == `OB_T_MODIFY) || (typ == `OB_T_SNAP_LEVEL);
+      bit creates = (typ == `OB_T_ADD) || (typ == `OB_T_SNAP_LEVEL);
+      bit refers = (typ == `OB_T_MODIFY) || (typ == `OB_T_EXECUTE) || (typ == `OB_T_CANCEL) ||
+          (typ == `OB_T_DELETE);
+      bit reduces = (typ == `OB_T_EXECUTE) || (typ == `OB_T_CANCEL);
+      bit live = is_live(inst, id);
+      if ((typ == `OB_T_SNAP_LEVEL || typ == `OB_T_SNAP_END) && !snap_open[inst])
+        return `OB_R_SNAP_STATE;
+      if (priced && (price < e.lo || price > e.hi)) return `OB_R_PRICE_BAND;
+      if (priced && (price % e.tick) != 0) return `OB_R_TICK;
+      if ((priced || reduces) && qty == 0) return `OB_R_BAD_QTY;
+      if (creates && live) return `OB_R_DUP_ORDER;
+      if (refers && !live) return `OB_R_UNKNOWN;
+      if (reduces && qty > orders[okey(inst, id)].qty) return `OB_R_BAD_QTY;
+      if (creates && table_full(inst, id)) return `OB_R_TABLE_FULL;
+      return `OB_R_NONE;
+    endfunction
+
+    // MESSAGE
+    function result_t apply(beat_t d, bit tlast);
+      result_t res;
+      bit [3:0] typ = d[`OB_MSG_TYPE];
+      bit [3:0] ch = d[`OB_MSG_CHAN];
+      bit [31:0] seq = d[`OB_MSG_SEQ];
+      bit [15:0] inst = d[`OB_MSG_INST];
+      bit [63:0] id = d[`OB_MSG_ID];
+      bit [31:0] price = d[`OB_MSG_PRICE];
+      bit [31:0] qty = d[`OB_MSG_QTY];
+      int ci = int'(ch) % CHANNELS;
+      bit [3:0] rej = `OB_R_NONE;
+
+      pos++;
+      res.pos = pos;
+      res.inst = inst;
+      res.key = (typ == `OB_T_EPOCH) ? KEY_EPOCH : int'(inst);
+      res.bbo_v = 0;
+      res.brec = '0;
+      res.sig_v = 0;
+      res.sig_bid = '0;
+      res.sig_ask = '0;
+      res.drec = '0;
+      res.drec[`OB_DREC_TYPE] = typ;
+      res.drec[`OB_DREC_CHAN] = ch;
+      res.drec[`OB_DREC_INST] = inst;
+      res.drec[`OB_DREC_EPOCH] = epoch;
+      res.drec[`OB_DREC_SEQ] = seq;
+
+      // Type, sequence and instrument checks
+      if (typ == 0 || typ > `OB_T_EPOCH || !tlast) rej = `OB_R_BAD_TYPE;
+      else if (sync[ci] && seq <= last_seq[ci]) rej = `OB_R_SEQ_STALE;
+      else begin
+        bit gap = sync[ci] && ({1'b0, seq} > {1'b0, last_seq[ci]} + 33'd1);
+        sync[ci] = 1;
+        last_seq[ci] = seq;
+        // A marker with a gap applies the pending entries before the gap marks by channel
+        if (typ == `OB_T_EPOCH) apply_pending();
+        if (gap) mark_gap(ci);
+        if (typ != `OB_T_EPOCH) begin
+          if (inst >= inst_count) rej = `OB_R_BAD_INST;
+          else if (!active[inst].en) rej = `OB_R_DISABLED;
+          else rej = check_msg(typ, inst, id, price, qty);
+        end
+      end
+
+      if (rej != `OB_R_NONE) begin
+        res.drec[`OB_DREC_KIND]   = `OB_KIND_REJECT;
+        res.drec[`OB_DREC_REASON] = rej;
+        rej_count[rej]++;
+        rejected++;
+        return res;
+      end
+      accepted++;
+
+      if (typ == `OB_T_EPOCH) begin
+        epoch = d[`OB_MSG_EPOCH];
+        res.drec[`OB_DREC_EPOCH] = epoch;
+        res.drec[`OB_DREC_KIND] = `OB_KIND_INFO;
+        return res;
+      end
+
+      begin
+        bit before_live = live_stale(inst);
+        case (typ)
+          `OB_T_CLEAR, `OB_T_SNAP_BEGIN: begin
+            table_clear(inst);
+            book[inst][0].clear();
+            book[inst][1].clear();
+            if (typ == `OB_T_SNAP_BEGIN) snap_open[inst] = 1;
+            res.drec[`OB_DREC_KIND] = `OB_KIND_CLEAR;
+          end
+          `OB_T_SNAP_END: begin
+            snap_open[inst] = 0;
+            stale[inst] = 0;
+            res.drec[`OB_DREC_KIND] = `OB_KIND_INFO;
+          end
+          default: begin
+            apply_level(typ, inst, id, d[`OB_MSG_SIDE], price, qty, res);
+          end
+        endcase
+        note_live(inst, before_live);
+      end
+
+      res.sig_v   = 1;
+      res.sig_bid = book[inst][0].sig();
+      res.sig_ask = book[inst][1].sig();
+
+      // m_bbo emission rule
+      begin
+        brec_t st = bbo_state(inst);
+        brec_t m = bbo_state_mask();
+        if ((st & m) != (last_bbo[inst] & m)) begin
+          brec_t b = st;
+          b[`OB_BREC_INST] = inst;
+          b[`OB_BREC_EPOCH] = epoch;
+          b[`OB_BREC_CHAN] = ch;
+          b[`OB_BREC_SEQ] = seq;
+          last_bbo[inst] = b;
+          res.bbo_v = 1;
+          res.brec = b;
+        end
+      end
+      return res;
+    endfunction
+
+    // ADD, MODIFY, EXECUTE, CANCEL, DELETE and SNAP_LEVEL
+    function void apply_level(bit [3:0] typ, bit [15:0] inst, bit [63:0] id, bit beat_side,
+                              bit [31:0] price, bit [31:0] qty, ref result_t res);
+      bit side;
+      ob_book_side s;
+      int before_len;
+      int sub_index = -1;
+      bit sub_deleted = 0;
+      bit sub_done = 0;
+      bit [31:0] sub_price = '0;
+      int add_index = -1;
+      bit add_new = 0;
+      bit add_done = 0;
+      int list_len;
+      chg_t c0 = '0;
+      chg_t c1 = '0;
+      chg_t c2 = '0;
+      bit creates = (typ == `OB_T_ADD) || (typ == `OB_T_SNAP_LEVEL);
+
+      if (creates) side = beat_side;
+      else side = orders[okey(inst, id)].side;
+      s = book[inst][side];
+      before_len = (s.lv.size() < PUB) ? s.lv.size() : PUB;
+
+      if (creates) begin
+        book_add(inst, s, price, longint'(qty), add_index, add_new);
+        add_done = 1;
+        table_insert(inst, id, side, price, qty);
+      end else begin
+        order_t o = orders[okey(inst, id)];
+        sub_price = o.price;
+        case (typ)
+          `OB_T_EXECUTE, `OB_T_CANCEL: begin
+            bit remove = (qty == o.qty);
+            book_sub(inst, s, o.price, longint'(qty), remove, sub_index, sub_deleted);
+            sub_done = 1;
+            if (remove) table_remove(inst, id);
+            else orders[okey(inst, id)].qty = o.qty - qty;
+          end
+          `OB_T_DELETE: begin
+            book_sub(inst, s, o.price, longint'(o.qty), 1, sub_index, sub_deleted);
+            sub_done = 1;
+            table_remove(inst, id);
+          end
+          default: begin
+            if (price == o.price) begin
+              book_adjust(inst, s, o.price, longint'(o.qty), longint'(qty), sub_index);
+              sub_done = 1;
+            end else begin
+              book_sub(inst, s, o.price, longint'(o.qty), 1, sub_index, sub_deleted);
+              sub_done = 1;
+              book_add(inst, s, price, longint'(qty), add_index, add_new);
+              add_done = 1;
+            end
+            orders[okey(inst, id)].price = price;
+            orders[okey(inst, id)].qty   = qty;
+          end
+        endcase
+      end
+
+      // Change 0 at the old-price level, index before the message
+      list_len = before_len;
+      if (sub_done && sub_index >= 0 && sub_index < PUB) begin
+        if (sub_deleted) begin
+          // A delete carries the level price with zero quantity and count
+          level_t z;
+          z.price = sub_price;
+          z.qty = 0;
+          z.count = 0;
+          c0 = mk_chg(`OB_CHG_DELETE, sub_index, z);
+          list_len--;
+        end else begin
+          // The add of a MODIFY comes after the sub, so find the level again
+          int now = s.find(sub_price);
+          c0 = mk_chg(`OB_CHG_UPDATE, sub_index, s.lv[now]);
+        end
+      end
+
+      // Change 1 at the new-price level, index after the message. A kept level that the
+      // delete of change 0 pulls from index 32 to 31 has no list entry yet, so it is inserted.
+      if (add_done && add_index >= 0 && add_index < PUB) begin
+        int was_at = add_index;
+        bit enters;
+        if (!add_new && sub_deleted && sub_index >= 0 && sub_index <= add_index) was_at++;
+        enters = add_new || (was_at >= PUB);
+        c1 = mk_chg(enters ? `OB_CHG_INSERT : `OB_CHG_UPDATE, add_index, s.lv[add_index]);
+        if (enters && list_len < PUB) list_len++;
+      end
+
+      // Change 2 refills the last published index
+      if (list_len == PUB - 1 && s.lv.size() >= PUB)
+        c2 = mk_chg(`OB_CHG_INSERT, PUB - 1, s.lv[PUB-1]);
+
+      res.drec[`OB_DREC_KIND] = `OB_KIND_LEVEL;
+      res.drec[`OB_DREC_SIDE] = side;
+      res.drec[`OB_DREC_CHG0+:`OB_CHG_W] = c0;
+      res.drec[`OB_DREC_CHG0+`OB_CHG_W+:`OB_CHG_W] = c1;
+      res.drec[`OB_DREC_CHG0+2*`OB_CHG_W+:`OB_CHG_W] = c2;
+    endfunction
+
+    // Published levels of one side, for the consumer check
+    function int published_count(int inst, int side);
+      int n = book[inst][side].lv.size();
+      return (n < PUB) ? n : PUB;
+    endfunction
+
+    function level_t published(int inst, int side, int k);
+      return book[inst][side].lv[k];
+    endfunction
+  endclass
+
+  // STIMULUS
+  class ob_stim;
+    ob_model m;
+    int insts[$];
+    int disabled_insts[$];
+    int hot_inst;
+    int hot_pct;
+    int live_target;
+    int span;
+    int w_add;
+    int w_modify;
+    int w_execute;
+    int w_cancel;
+    int w_delete;
+    int w_clear;
+    int w_snap;
+    int w_epoch;
+    int p_error;  // per mille
+    int p_gap;  // per mille
+    int p_stale;  // per mille
+    int p_cross;  // percent
+    int clear_hot_ok;
+    int snap_max;
+    bit [31:0] next_seq[CHANNELS];
+    int snap_left[int];
+    bit [63:0] id_base;
+    bit [63:0] id_count;
+    bit [15:0] epoch_next;
+    longint made;
+    int errors_made[16];
+
+    function new(ob_model model);
+      m = model;
+      hot_inst = -1;
+      hot_pct = 0;
+      live_target = 20;
+      span = 40;
+      w_add = 40;
+      w_modify = 12;
+      w_execute = 12;
+      w_cancel = 8;
+      w_delete = 14;
+      w_clear = 0;
+      w_snap = 0;
+      w_epoch = 0;
+      p_error = 0;
+      p_gap = 0;
+      p_stale = 0;
+      p_cross = 3;
+      clear_hot_ok = 1;
+      snap_max = 12;
+      id_base = {$urandom(), 32'h0};
+      id_count = 0;
+      epoch_next = 1;
+      made = 0;
+      reset_seq();
+    endfunction
+
+    // Directed messages, sent ahead of generated ones
+    beat_t inj_data[$];
+    bit inj_last[$];
+
+    function void inject(beat_t d, bit last);
+      inj_data.push_back(d);
+      inj_last.push_back(last);
+    endfunction
+
+    function int chan_of(int inst);
+      return (inst < INSTS) ? int'(m.active[inst].chan) : 0;
+    endfunction
+
+    function bit [31:0] take_seq(int chan);
+      bit [31:0] s = next_seq[chan];
+      next_seq[chan]++;
+      return s;
+    endfunction
+
+    function void send_msg(bit [3:0] typ, int inst, bit side, bit [63:0] id, bit [31:0] price,
+                           bit [31:0] qty);
+      int c = chan_of(inst);
+      inject(mk_beat(typ, 4'(c), take_seq(c), 16'(inst), side, id, price, qty, 0), 1);
+    endfunction
+
+    function void send_epoch(int chan, bit [15:0] number);
+      inject(mk_beat(`OB_T_EPOCH, 4'(chan), take_seq(chan), 16'($urandom()), 0, 0, 0, 0, number),
+             1);
+    endfunction
+
+    function void reset_seq();
+      for (int c = 0; c < CHANNELS; c++) next_seq[c] = 1 + ($urandom() % 1000);
+      snap_left.delete();
+    endfunction
+
+    function bit [63:0] fresh_id();
+      id_count++;
+      return id_base ^ {id_count[31:0], $urandom()};
+    endfunction
+
+    function int pick(int n);
+      return (n <= 1) ? 0 : int'($urandom() % n);
+    endfunction
+
+    function bit [31:0] mid_price(int inst);
+      dir_t   e = m.active[inst];
+      longint t = (e.tick == 0) ? 1 : e.tick;
+      longint base = ((longint'(e.lo) + t - 1) / t) * t;
+      longint ticks = (longint'(e.hi) - base) / t;
+      return 32'(base + (ticks / 2) * t);
+    endfunction
+
+    function bit [31:0] price_for(int inst, bit side);
+      dir_t e = m.active[inst];
+      bit [31:0] mid = mid_price(inst);
+      int k = pick(span);
+      int shift = ((pick(100)) < p_cross) ? 1 + pick(3) : 0;
+      longint p;
+      if (side == 0) p = longint'(mid) - longint'(e.tick) * (1 + k - shift);
+      else p = longint'(mid) + longint'(e.tick) * (k - shift);
+      if (p < e.lo) p = mid;
+      if (p > e.hi) p = mid;
+      return 32'(p);
+    endfunction
+
+    function bit [31:0] qty_draw();
+      int r = pick(100);
+      if (r < 60) return 1 + pick(100);
+      if (r < 95) return 1 + pick(5000);
+      return 1 + pick(1000000);
+    endfunction
+
+    function bit [31:0] seq_for(int chan);
+      int r = pick(1000);
+      bit [31:0] s;
+      if (r < p_stale && m.sync[chan]) begin
+        s = m.last_seq[chan] - pick(3);
+        return s;
+      end
+      if (r >= p_stale && r < p_stale + p_gap) next_seq[chan] += 1 + pick(4);
+      s = next_seq[chan];
+      next_seq[chan]++;
+      return s;
+    endfunction
+
+    function int pick_inst();
+      if (hot_inst >= 0 && pick(100) < hot_pct) return hot_inst;
+      return insts[pick(insts.size())];
+    endfunction
+
+    // Next message, chosen from the model state after every message already taken
+    function void next(output beat_t d, output bit tlast);
+      int inst = pick_inst();
+      dir_t e = m.active[inst];
+      int chan = e.chan;
+      bit [3:0] typ;
+      bit side = pick(2);
+      bit [63:0] id = fresh_id();
+      bit [31:0] price;
+      bit [31:0] qty = qty_draw();
+      int live = m.pool[inst].size();
+      int total;
+      int r;
+      tlast = 1;
+      made++;
+
+      // Snapshot in progress for this instrument
+      if (snap_left.exists(inst)) begin
+        if (snap_left[inst] > 0) begin
+          snap_left[inst]--;
+          price = price_for(inst, side);
+          d = mk_beat(`OB_T_SNAP_LEVEL, 4'(chan), seq_for(chan), 16'(inst), side, id, price, qty,
+                      0);
+        end else begin
+          snap_left.delete(inst);
+          d = mk_beat(`OB_T_SNAP_END, 4'(chan), seq_for(chan), 16'(inst), 0, 0, 0, 0, 0);
+        end
+        return;
+      end
+
+      // Error injection
+      if (pick(1000) < p_error) begin
+        make_error(inst, d, tlast);
+        return;
+      end
+
+      total = w_add + w_modify + w_execute + w_cancel + w_delete + w_clear + w_snap + w_epoch;
+      r = pick(total);
+      if (live == 0 || (live < live_target / 2 && pick(2) == 0)) r = 0;
+      if (live > 2 * live_target && r < w_add) r = w_add;
+      if (r < w_add) typ = `OB_T_ADD;
+      else if ((r -= w_add) < w_modify) typ = `OB_T_MODIFY;
+      else if ((r -= w_modify) < w_execute) typ = `OB_T_EXECUTE;
+      else if ((r -= w_execute) < w_cancel) typ = `OB_T_CANCEL;
+      else if ((r -= w_cancel) < w_delete) typ = `OB_T_DELETE;
+      else if ((r -= w_delete) < w_clear) typ = `OB_T_CLEAR;
+      else if ((r -= w_clear) < w_snap) typ = `OB_T_SNAP_BEGIN;
+      else typ = `OB_T_EPOCH;
+
+      if ((typ == `OB_T_CLEAR || typ == `OB_T_SNAP_BEGIN) && inst == hot_inst && !clear_hot_ok)
+        typ = `OB_T_ADD;
+
+      case (typ)
+        `OB_T_ADD: begin
+          price = price_for(inst, side);
+          d = mk_beat(typ, 4'(chan), seq_for(chan), 16'(inst), side, id, price, qty, 0);
+        end
+        `OB_T_MODIFY, `OB_T_EXECUTE, `OB_T_CANCEL, `OB_T_DELETE: begin
+          bit [63:0] oid = m.pool[inst][pick(live)];
+          order_t o = m.orders[m.okey(16'(inst), oid)];
+          price = o.price;
+          if (typ == `OB_T_MODIFY) begin
+            int mr = pick(3);
+            if (mr != 1) price = price_for(inst, o.side);
+            if (mr == 2) qty = o.qty;
+          end else if (typ == `OB_T_EXECUTE || typ == `OB_T_CANCEL) begin
+            qty = (pick(3) == 0) ? o.qty : 1 + pick(int'(o.qty));
+            if (qty > o.qty) qty = o.qty;
+          end
+          d = mk_beat(typ, 4'(chan), seq_for(chan), 16'(inst), pick(2), oid, price, qty, 0);
+        end
+        `OB_T_SNAP_BEGIN: begin
+          snap_left[inst] = pick(snap_max + 1);
+          d = mk_beat(typ, 4'(chan), seq_for(chan), 16'(inst), 0, 0, 0, 0, 0);
+        end
+        `OB_T_EPOCH: begin
+          d = mk_beat(typ, 4'(chan), seq_for(chan), 16'(pick(65536)), 0, 0, 0, 0, epoch_next);
+          epoch_next++;
+        end
+        default: begin
+          d = mk_beat(typ, 4'(chan), seq_for(chan), 16'(inst), 0, 0, 0, 0, 0);
+        end
+      endcase
+    endfunction
+
+    function void make_error(int inst, output beat_t d, output bit tlast);
+      dir_t e = m.active[inst];
+      int chan = e.chan;
+      int kind = pick(14);
+      int live = m.pool[inst].size();
+      bit side = pick(2);
+      bit [31:0] price = price_for(inst, side);
+      bit [31:0] qty = qty_draw();
+      tlast = 1;
+      errors_made[kind]++;
+      case (kind)
+        0:
+        d = mk_beat(
+            4'(pick(
+                2
+            ) ? 0 : 11 + pick(
+                5
+            )),
+            4'(chan),
+            next_seq[chan],
+            16'(inst),
+            side,
+            fresh_id(),
+            price,
+            qty,
+            0
+        );
+        1: begin
+          d = mk_beat(`OB_T_ADD, 4'(chan), next_seq[chan], 16'(inst), side, fresh_id(), price, qty,
+                      0);
+          tlast = 0;
+        end
+        2:
+        d = mk_beat(
+            `OB_T_ADD,
+            4'(chan),
+            m.sync[chan] ? m.last_seq[chan] : seq_for(
+                chan
+            ),
+            16'(inst),
+            side,
+            fresh_id(),
+            price,
+            qty,
+            0
+        );
+        3:
+        d = mk_beat(
+            `OB_T_ADD,
+            4'(chan),
+            seq_for(
+                chan
+            ),
+            16'(INSTS + pick(
+                100
+            )),
+            side,
+            fresh_id(),
+            price,
+            qty,
+            0
+        );
+        4: begin
+          int di = (disabled_insts.size() > 0) ? disabled_insts[pick(disabled_insts.size())] : inst;
+          d = mk_beat(`OB_T_ADD, 4'(chan), seq_for(chan), 16'(di), side, fresh_id(), price, qty, 0);
+        end
+        5:
+        d = mk_beat(
+            `OB_T_ADD,
+            4'(chan),
+            seq_for(
+                chan
+            ),
+            16'(inst),
+            side,
+            fresh_id(),
+            (pick(
+                2
+            ) != 0) ? e.hi + 32'(1 + pick(
+                10
+            )) : e.lo - 32'(1 + pick(
+                10
+            )),
+            qty,
+            0
+        );
+        6:
+        d = mk_beat(
+            `OB_T_ADD,
+            4'(chan),
+            seq_for(
+                chan
+            ),
+            16'(inst),
+            side,
+            fresh_id(),
+            (e.tick > 1) ? price + 1 : e.hi + 1,
+            qty,
+            0
+        );
+        7:
+        d = mk_beat(`OB_T_ADD, 4'(chan), seq_for(chan), 16'(inst), side, fresh_id(), price, 0, 0);
+        8: begin
+          bit [63:0] oid = (live > 0) ? m.pool[inst][pick(live)] : fresh_id();
+          d = mk_beat(`OB_T_ADD, 4'(chan), seq_for(chan), 16'(inst), side, oid, price, qty, 0);
+        end
+        9:
+        d = mk_beat(
+            4'(`OB_T_MODIFY + pick(
+                4
+            )),
+            4'(chan),
+            seq_for(
+                chan
+            ),
+            16'(inst),
+            side,
+            fresh_id(),
+            price,
+            qty,
+            0
+        );
+        10: begin
+          if (live > 0) begin
+            bit [63:0] oid = m.pool[inst][pick(live)];
+            order_t o = m.orders[m.okey(16'(inst), oid)];
+            d = mk_beat(
+                pick(
+                    2
+                ) ? `OB_T_EXECUTE : `OB_T_CANCEL,
+                4'(chan),
+                seq_for(
+                    chan
+                ),
+                16'(inst),
+                side,
+                oid,
+                0,
+                o.qty + 32'(1 + pick(
+                    10
+                )),
+                0
+            );
+          end else
+            d = mk_beat(
+                `OB_T_EXECUTE, 4'(chan), seq_for(chan), 16'(inst), side, fresh_id(), 0, qty, 0
+            );
+        end
+        11:
+        d = mk_beat(
+            m.snap_open[inst] ? `OB_T_DELETE : `OB_T_SNAP_LEVEL,
+            4'(chan),
+            seq_for(
+                chan
+            ),
+            16'(inst),
+            side,
+            fresh_id(),
+            price,
+            qty,
+            0
+        );
+        12:
+        d = mk_beat(
+            m.snap_open[inst] ? `OB_T_DELETE : `OB_T_SNAP_END,
+            4'(chan),
+            seq_for(
+                chan
+            ),
+            16'(inst),
+            side,
+            fresh_id(),
+            price,
+            qty,
+            0
+        );
+        default: begin
+          // Zero quantity reduction
+          bit [63:0] oid = (live > 0) ? m.pool[inst][pick(live)] : fresh_id();
+          d = mk_beat(`OB_T_CANCEL, 4'(chan), seq_for(chan), 16'(inst), side, oid, 0, 0, 0);
+        end
+      endcase
+    endfunction
+  endclass
+
+  // SCOREBOARD ENTRIES
+  typedef struct {
+    drec_t     drec;
+    longint    hs;
+    longint    pos;
+    bit        sig_v;
+    bit [63:0] sig_bid;
+    bit [63:0] sig_ask;
+  } exp_depth_t;
+
+  typedef struct {
+    brec_t  brec;
+    longint hs;
+    longint pos;
+    longint present;
+  } exp_bbo_t;
+
+  // Expected records, presented history and rebuilt levels of one instrument
+  class ob_inst_track;
+    exp_depth_t dq[$];
+    exp_bbo_t bq[$];
+    exp_bbo_t hist[$];
+    level_t pub[2][$];
+
+    function void flush();
+      dq.delete();
+      bq.delete();
+      hist.delete();
+      pub[0].delete();
+      pub[1].delete();
+    endfunction
+
+    function bit [63:0] sig(int side);
+      bit [63:0] s = 64'h1234_5678;
+      foreach (pub[side][k]) s = sig_step(s, k, pub[side][k]);
+      return s;
+    endfunction
+  endclass
+
+  // CSR REQUESTS
+  typedef struct {
+    bit        write;
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [3:0]  strb;
+  } csr_req_t;
+
+  // Register access for the tests, served by the AXI4-Lite master process of the testbench
+  class ob_csr_ctl;
+    virtual ob_clk_if vif;
+    ob_model m;
+    csr_req_t queue[$];
+    longint issued;
+    longint done;
+    bit [31:0] result;
+    string errs[$];
+
+    function new(virtual ob_clk_if clock, ob_model model);
+      vif = clock;
+      m = model;
+      issued = 0;
+      done = 0;
+    endfunction
+
+    task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
+      longint id;
+      queue.push_back('{write: 1, addr: addr, data: data, strb: strb});
+      id = ++issued;
+      while (done < id) @(posedge vif.clk);
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data);
+      longint id;
+      queue.push_back('{write: 0, addr: addr, data: 0, strb: 0});
+      id = ++issued;
+      while (done < id) @(posedge vif.clk);
+      data = result;
+    endtask
+
+    task check(bit [11:0] addr);
+      bit [31:0] got;
+      bit known;
+      bit [31:0] want;
+      read(addr, got);
+      want = m.csr_read(addr, known);
+      if (known && got != want)
+        errs.push_back($sformatf("CSR 0x%03x read 0x%08x, expected 0x%08x", addr, got, want));
+    endtask
+
+    task wait_init();
+      bit [31:0] v;
+      int guard = 0;
+      do begin
+        read(`OB_A_STATUS, v);
+        if (++guard > 10000) begin
+          errs.push_back("INIT_DONE never rose");
+          return;
+        end
+      end while (!v[0]);
+    endtask
+
+    task wait_dir();
+      bit [31:0] v;
+      bit known;
+      bit [31:0] want;
+      int guard = 0;
+      do begin
+        read(`OB_A_DIR_STATUS, v);
+        if (++guard > 200) begin
+          errs.push_back("DIR_STATUS.BUSY never fell");
+          return;
+        end
+      end while (v[0]);
+      want = m.csr_read(`OB_A_DIR_STATUS, known);
+      if (v != want) errs.push_back($sformatf("DIR_STATUS 0x%03x, expected 0x%03x", v, want));
+    endtask
+
+    // Writes only the staging registers that change, then commits
+    task commit(int index, dir_t e);
+      bit [31:0] ctrl = {24'h0, e.chan, 2'b00, e.hot, e.en};
+      if (m.stg_ctrl != ctrl) write(`OB_A_DIR_CTRL, ctrl);
+      if (m.stg_lo != e.lo) write(`OB_A_DIR_BAND_LO, e.lo);
+      if (m.stg_hi != e.hi) write(`OB_A_DIR_BAND_HI, e.hi);
+      if (m.stg_tick != e.tick) write(`OB_A_DIR_TICK, e.tick);
+      if (m.dir_index != index) write(`OB_A_DIR_INDEX, index);
+      write(`OB_A_DIR_CMD, 1);
+      wait_dir();
+    endtask
+
+    task check_status();
+      check(`OB_A_EPOCH);
+      check(`OB_A_SEQ_SYNC);
+      check(`OB_A_FAULT);
+      check(`OB_A_IRQ_STATUS);
+      check(`OB_A_DIR_PENDING);
+      for (int r = 1; r <= REASONS; r++) check(12'(`OB_A_REJ_BASE + 4 * (r - 1)));
+      for (int c = 0; c < CHANNELS; c++) check(12'(`OB_A_SEQ_BASE + 4 * c));
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,1036 @@
+// TEST HELPERS
+function automatic bit [31:0] peek_seq(int chan);
+  return stim.next_seq[chan];
+endfunction
+
+function automatic void skip_seq(int chan, int n);
+  stim.next_seq[chan] += n;
+endfunction
+
+// Live order of a side at kept index k, or at no kept level when k is negative
+function automatic bit [63:0] order_at(int inst, int side, int k, output bit found);
+  ob_book_side s = model.book[inst][side];
+  found = 0;
+  foreach (model.pool[inst][n]) begin
+    bit [63:0] id = model.pool[inst][n];
+    order_t o = model.orders[model.okey(16'(inst), id)];
+    if (o.side != side) continue;
+    if (k >= 0 && k < s.lv.size() && o.price == s.lv[k].price) begin
+      found = 1;
+      return id;
+    end
+    if (k < 0 && s.find(o.price) < 0) begin
+      found = 1;
+      return id;
+    end
+  end
+  return 0;
+endfunction
+
+function automatic bit [31:0] level_price(int inst, int side, int k);
+  return model.book[inst][side].lv[k].price;
+endfunction
+
+function automatic void start_gen(longint n);
+  gen_left += n;
+endfunction
+
+task automatic wait_taken(longint n);
+  longint target = msgs_taken + n;
+  while (msgs_taken < target) @(posedge clk);
+endtask
+
+task automatic pause_feed();
+  drv_pause = 1;
+  while (s_msg_tvalid) @(posedge clk);
+endtask
+
+task automatic measure_start();
+  lat_on = 1;
+  for (int k = 0; k <= 64; k++) lat_hist[k] = 0;
+  lat_n   = 0;
+  lat_sum = 0;
+  lat_max = 0;
+endtask
+
+// Random directory edit of one entry, as software would do between markers
+task automatic random_edit(int limit);
+  int   inst = int'($urandom() % limit);
+  dir_t e = model.pend[inst] ? model.shadow[inst] : model.active[inst];
+  case ($urandom() % 5)
+    0: e.en = !e.en;
+    1: e.chan = 4'($urandom());
+    2: e.tick = default_tick(int'($urandom()));
+    3: begin
+      e.lo = 1000 + $urandom() % 400000;
+      e.hi = 600000 + $urandom() % 400000;
+    end
+    default: begin
+      e.lo = 1000;
+      e.hi = 1000000;
+      e.en = 1;
+    end
+  endcase
+  dir_commit(inst, e);
+endtask
+
+task automatic epoch_round(int edits, int limit);
+  int saved = stim.w_epoch;
+  stim.w_epoch = 0;
+  wait_epochs();
+  for (int k = 0; k < edits; k++) random_edit(limit);
+  csr_check(`OB_A_DIR_PENDING);
+  send_epoch(int'($urandom() % CHANNELS), 16'($urandom()));
+  wait_epochs();
+  csr_check(`OB_A_EPOCH);
+  stim.w_epoch = saved;
+endtask
+
+// TESTS
+task automatic t_smoke();
+  bringup(16);
+  rd_on = 1;
+  send_add(1, 0, 100, 5000, 10);
+  send_add(1, 1, 101, 5010, 20);
+  send_msg(`OB_T_EXECUTE, 1, 0, 100, 0, 4);
+  send_msg(`OB_T_DELETE, 1, 1, 101, 0, 0);
+  start_gen(2000);
+endtask
+
+task automatic t_msg_types();
+  bringup(16);
+  rd_on = 1;
+  drv_period = 1;
+  send_add(1, 0, 1, 5000, 10);
+  send_add(1, 0, 2, 5000, 5);
+  send_add(1, 0, 3, 4999, 7);
+  send_add(1, 1, 4, 5001, 8);
+  send_add(1, 1, 5, 5003, 9);
+  send_msg(`OB_T_MODIFY, 1, 0, 1, 5000, 20);
+  send_msg(`OB_T_MODIFY, 1, 1, 2, 4998, 5);
+  send_msg(`OB_T_MODIFY, 1, 0, 3, 5002, 1);
+  send_msg(`OB_T_EXECUTE, 1, 1, 1, 0, 5);
+  send_msg(`OB_T_EXECUTE, 1, 0, 1, 0, 15);
+  send_msg(`OB_T_CANCEL, 1, 0, 4, 0, 3);
+  send_msg(`OB_T_CANCEL, 1, 1, 4, 0, 5);
+  send_msg(`OB_T_DELETE, 1, 1, 5, 0, 77);
+  send_msg(`OB_T_MODIFY, 1, 0, 2, 4998, 5);
+  send_msg(`OB_T_CLEAR, 1, 0, 0, 0, 0);
+  send_add(1, 0, 1, 5000, 10);
+  send_msg(`OB_T_SNAP_BEGIN, 1, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, 1, 0, 10, 5000, 3);
+  send_msg(`OB_T_SNAP_LEVEL, 1, 0, 11, 5000, 4);
+  send_msg(`OB_T_SNAP_LEVEL, 1, 1, 12, 5005, 6);
+  send_add(1, 1, 13, 5004, 2);
+  send_msg(`OB_T_SNAP_BEGIN, 1, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, 1, 1, 12, 5005, 6);
+  send_msg(`OB_T_SNAP_END, 1, 0, 0, 0, 0);
+  send_add(1, 0, 14, 4990, 1);
+  send_epoch(2, 16'h0042);
+  send_add(3, 0, 20, 100000, 5);
+  send_add(3, 1, 21, 100005, 5);
+  send_msg(`OB_T_MODIFY, 3, 0, 20, 100005, 5);
+  send_msg(`OB_T_MODIFY, 3, 0, 20, 100005, 9);
+  send_msg(`OB_T_EXECUTE, 3, 0, 21, 0, 5);
+  send_msg(`OB_T_SNAP_END, 1, 0, 0, 0, 0);
+  wait_sent();
+  drv_period = 2;
+  start_gen(1500);
+endtask
+
+task automatic t_rejects();
+  int c1;
+  int c4;
+  int c5;
+  bringup(16);
+  rd_on = 1;
+  drv_period = 1;
+  c1 = chan_of(1);
+  c4 = chan_of(4);
+  c5 = chan_of(5);
+  send_add(1, 0, 1, 5000, 10);
+  send_add(5, 0, 1, 5000, 10);
+  send_add(5, 1, 2, 5100, 10);
+
+  // Type and framing
+  send(mk_beat(4'd0, 4'(c1), peek_seq(c1), 1, 0, 9, 5000, 1, 0));
+  send(mk_beat(4'd11, 4'(c1), peek_seq(c1), 1, 0, 9, 5000, 1, 0));
+  send(mk_beat(4'd15, 4'(c1), peek_seq(c1), 1, 0, 9, 5000, 1, 0));
+  send(mk_beat(`OB_T_ADD, 4'(c1), peek_seq(c1), 1, 0, 9, 5000, 1, 0), 0);
+  send(mk_beat(`OB_T_EPOCH, 4'(c1), peek_seq(c1), 1, 0, 9, 5000, 1, 7), 0);
+  send(mk_beat(4'd13, 4'(c1), peek_seq(c1) - 1, 1, 0, 9, 5000, 1, 0));
+
+  // Sequence
+  send(mk_beat(`OB_T_ADD, 4'(c1), peek_seq(c1) - 1, 1, 0, 9, 5000, 1, 0));
+  send(mk_beat(`OB_T_ADD, 4'(c1), peek_seq(c1) - 2, 1, 0, 9, 5000, 1, 0));
+  send(mk_beat(`OB_T_ADD, 4'(c1), peek_seq(c1) - 1, 3000, 0, 9, 5000, 1, 0));
+  send(mk_beat(`OB_T_EPOCH, 4'(c1), peek_seq(c1) - 1, 0, 0, 0, 0, 0, 9));
+
+  // Instrument
+  send_msg(`OB_T_ADD, 2048, 0, 9, 5000, 1);
+  send(mk_beat(`OB_T_ADD, 4'(c1), next_seq(c1), 16'hFFFF, 0, 9, 5000, 1, 0));
+  send(mk_beat(`OB_T_CLEAR, 4'(c1), next_seq(c1), 5000, 0, 0, 0, 0, 0));
+  send(mk_beat(`OB_T_EPOCH, 4'(c1), next_seq(c1), 16'd9999, 0, 0, 0, 0, 16'd3));
+  send_msg(`OB_T_ADD, 20, 0, 9, 5000, 1);
+  send_msg(`OB_T_SNAP_END, 20, 0, 0, 0, 0);
+  send_msg(`OB_T_CLEAR, 20, 0, 0, 0, 0);
+
+  // Snapshot state, band and tick
+  send_msg(`OB_T_SNAP_LEVEL, 1, 0, 9, 5, 1);
+  send_msg(`OB_T_SNAP_END, 1, 0, 0, 0, 0);
+  send_msg(`OB_T_ADD, 4, 0, 9, 995, 1);
+  send_msg(`OB_T_ADD, 4, 1, 9, 1000010, 1);
+  send_msg(`OB_T_ADD, 4, 0, 9, 999, 0);
+  send_msg(`OB_T_ADD, 4, 0, 30, 1000, 1);
+  send_msg(`OB_T_ADD, 4, 1, 31, 1000000, 1);
+  send_msg(`OB_T_ADD, 4, 0, 32, 1005, 0);
+  send_msg(`OB_T_ADD, 4, 0, 30, 1010, 1);
+  send_msg(`OB_T_MODIFY, 4, 0, 30, 1015, 1);
+  send_msg(`OB_T_MODIFY, 4, 0, 30, 990, 1);
+  send_msg(`OB_T_MODIFY, 4, 0, 99, 990, 1);
+
+  // Quantity, duplicates and unknown orders
+  send_msg(`OB_T_ADD, 1, 0, 1, 5000, 0);
+  send_msg(`OB_T_MODIFY, 1, 0, 77, 5000, 0);
+  send_msg(`OB_T_EXECUTE, 1, 0, 77, 0, 0);
+  send_msg(`OB_T_CANCEL, 1, 0, 1, 0, 0);
+  send_msg(`OB_T_ADD, 1, 1, 1, 5005, 3);
+  send_msg(`OB_T_ADD, 2, 1, 1, 5005, 3);
+  send_msg(`OB_T_MODIFY, 1, 0, 77, 5000, 5);
+  send_msg(`OB_T_EXECUTE, 1, 0, 77, 0, 5);
+  send_msg(`OB_T_CANCEL, 1, 0, 77, 0, 5);
+  send_msg(`OB_T_DELETE, 1, 0, 77, 0, 0);
+  send_msg(`OB_T_EXECUTE, 1, 0, 1, 0, 11);
+  send_msg(`OB_T_CANCEL, 1, 0, 1, 0, 11);
+  send_msg(`OB_T_EXECUTE, 1, 0, 1, 0, 10);
+  send_msg(`OB_T_EXECUTE, 1, 0, 1, 0, 1);
+  send_msg(`OB_T_SNAP_BEGIN, 2, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, 2, 0, 40, 5000, 3);
+  send_msg(`OB_T_SNAP_LEVEL, 2, 1, 40, 5002, 3);
+  send_msg(`OB_T_SNAP_LEVEL, 2, 1, 41, 5002, 0);
+  send_msg(`OB_T_SNAP_END, 2, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_END, 2, 0, 0, 0, 0);
+
+  // A gap carried by a rejected message still marks its channel
+  send(mk_beat(`OB_T_ADD, 4'(c5), peek_seq(c5) + 3, 3000, 0, 9, 5000, 1, 0));
+  skip_seq(c5, 4);
+  send_add(5, 0, 3, 5025, 1);
+  send(mk_beat(`OB_T_ADD, 4'(c5), peek_seq(c5) + 2, 20, 0, 9, 5000, 1, 0));
+  skip_seq(c5, 3);
+  send_msg(`OB_T_SNAP_BEGIN, 5, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_END, 5, 0, 0, 0, 0);
+  send(mk_beat(`OB_T_SNAP_END, 4'(c5), peek_seq(c5) + 1, 5, 0, 0, 0, 0, 0));
+  skip_seq(c5, 2);
+  wait_sent();
+  drain();
+  check_status();
+
+  // INST_COUNT limits the instrument index
+  csr_write(`OB_A_INST_COUNT, 10);
+  csr_check(`OB_A_INST_COUNT);
+  send_msg(`OB_T_ADD, 12, 0, 9, 5000, 1);
+  send_msg(`OB_T_ADD, 9, 0, 9, 5000, 1);
+  send_msg(`OB_T_CLEAR, 10, 0, 0, 0, 0);
+  drain();
+  csr_write(`OB_A_INST_COUNT, 5000);
+  csr_check(`OB_A_INST_COUNT);
+  send_msg(`OB_T_ADD, 12, 0, 9, 5000, 1);
+  drv_period   = 2;
+  stim.p_error = 200;
+  start_gen(3000);
+endtask
+
+task automatic t_exec_after_insert();
+  bringup(16);
+  rd_on = 1;
+  for (int spacing = 1; spacing <= 3; spacing++) begin
+    drv_period = spacing;
+    send_add(1, 0, 10 + spacing, 5000, 10);
+    send_add(1, 1, 20 + spacing, 5010, 10);
+    for (int k = 0; k < 4; k++) begin
+      bit [63:0] id = 64'(1000 * spacing + 10 * k);
+      send_add(1, 0, id, 5001 + k, 7);
+      send_msg(`OB_T_EXECUTE, 1, 0, id, 0, 7);
+      send_add(1, 1, id + 1, 5009 - k, 7);
+      send_msg(`OB_T_EXECUTE, 1, 1, id + 1, 0, 7);
+      send_add(1, 0, id + 2, 5002, 3);
+      send_msg(`OB_T_CANCEL, 1, 0, id + 2, 0, 3);
+      send_add(1, 0, id + 3, 5003, 3);
+      send_msg(`OB_T_DELETE, 1, 0, id + 3, 0, 0);
+      send_add(1, 0, id + 4, 5004, 3);
+      send_msg(`OB_T_MODIFY, 1, 0, id + 4, 4990, 3);
+      send_msg(`OB_T_EXECUTE, 1, 0, id + 4, 0, 1);
+      send_msg(`OB_T_EXECUTE, 1, 0, id + 4, 0, 2);
+      send_add(3, 0, id, 100000, 5);
+      send_msg(`OB_T_EXECUTE, 3, 0, id, 0, 5);
+    end
+    wait_sent();
+  end
+  drain();
+  drv_period = 1;
+  stim.insts = '{1};
+  stim.live_target = 6;
+  stim.span = 3;
+  start_gen(3000);
+endtask
+
+task automatic t_delete_unknown();
+  bringup(16);
+  rd_on = 1;
+  drv_period = 1;
+  send_add(1, 0, 5, 5000, 10);
+  send_msg(`OB_T_DELETE, 1, 0, 6, 0, 0);
+  send_msg(`OB_T_DELETE, 2, 0, 5, 0, 0);
+  send_msg(`OB_T_DELETE, 1, 0, 5, 0, 0);
+  send_msg(`OB_T_DELETE, 1, 0, 5, 0, 0);
+  send_add(1, 0, 7, 5000, 10);
+  send_msg(`OB_T_CLEAR, 1, 0, 0, 0, 0);
+  send_msg(`OB_T_DELETE, 1, 0, 7, 0, 0);
+  send_msg(`OB_T_DELETE, 1, 0, 64'hFFFF_FFFF_FFFF_FFFF, 0, 0);
+  send_msg(`OB_T_DELETE, 1, 0, 0, 0, 0);
+  wait_sent();
+  stim.p_error = 100;
+  start_gen(2000);
+endtask
+
+// Moves orders across published index 31 and kept index 63 on both sides
+task automatic t_modify_cross();
+  int moves[][3] = '{
+      '{5, 40, 1},
+      '{40, 5, 1},
+      '{10, 70, 1},
+      '{-1, 10, 1},
+      '{31, 33, 1},
+      '{33, 31, 1},
+      '{32, 0, 1},
+      '{0, 32, 1},
+      '{62, 64, 1},
+      '{-1, 63, 1},
+      '{20, 40, 0},
+      '{40, 20, 0},
+      '{31, 31, 0},
+      '{30, 50, 0},
+      '{63, 3, 1},
+      '{3, 63, 1},
+      '{1, -1, 1},
+      '{-1, 1, 0}
+  };
+  bringup(16);
+  rd_on = 1;
+  drv_period = 2;
+  for (int side = 0; side < 2; side++) begin
+    for (int k = 0; k < 72; k++) begin
+      bit [31:0] p = (side == 0) ? 32'(100000 - 3 * k) : 32'(100300 + 3 * k);
+      send_add(1, side[0], 64'(1000 * (side + 1) + k), p, 32'(10 + k));
+      if (k % 4 == 0) send_add(1, side[0], 64'(5000 * (side + 1) + k), p, 5);
+    end
+  end
+  wait_sent();
+  for (int round = 0; round < 3; round++) begin
+    for (int side = 0; side < 2; side++) begin
+      foreach (moves[m]) begin
+        bit found;
+        bit [63:0] id = order_at(1, side, moves[m][0], found);
+        ob_book_side s = model.book[1][side];
+        int dst = moves[m][1];
+        bit [31:0] p;
+        if (!found) continue;
+        if (dst < 0 || dst >= s.lv.size())
+          p = s.is_ask ? s.lv[s.lv.size()-1].price + 2 : s.lv[s.lv.size()-1].price - 2;
+        else if (moves[m][2] != 0) p = s.is_ask ? s.lv[dst].price - 1 : s.lv[dst].price + 1;
+        else p = s.lv[dst].price;
+        send_msg(`OB_T_MODIFY, 1, 0, id, p, 32'(1 + $urandom() % 50));
+        wait_sent();
+      end
+      // Deletes at the boundaries close the published window
+      foreach (moves[m]) begin
+        bit found;
+        bit [63:0] id = order_at(1, side, moves[m][0], found);
+        if (!found) continue;
+        send_msg(`OB_T_DELETE, 1, 0, id, 0, 0);
+        wait_sent();
+        send_add(1, side[0], id,
+                 model.book[1][side].is_ask ? 100300 + 3 * (m + 10) + 1 : 100000 - 3 * (m + 10) - 1,
+                 4);
+        wait_sent();
+      end
+    end
+  end
+  drain();
+  stim.insts = '{1};
+  stim.live_target = 150;
+  stim.span = 90;
+  start_gen(4000);
+endtask
+
+task automatic t_crossed_locked();
+  bringup(16);
+  rd_on = 1;
+  drv_period = 1;
+  send_add(1, 0, 1, 5000, 10);
+  send_add(1, 1, 2, 5002, 10);
+  send_add(1, 0, 3, 5002, 4);
+  send_add(1, 0, 4, 5003, 4);
+  send_msg(`OB_T_DELETE, 1, 0, 4, 0, 0);
+  send_msg(`OB_T_DELETE, 1, 0, 3, 0, 0);
+  send_add(1, 1, 5, 4990, 1);
+  send_msg(`OB_T_MODIFY, 1, 0, 5, 5000, 1);
+  send_msg(`OB_T_MODIFY, 1, 0, 5, 5001, 1);
+  send_msg(`OB_T_EXECUTE, 1, 0, 1, 0, 10);
+  send_add(1, 0, 6, 5001, 2);
+  send_msg(`OB_T_CLEAR, 1, 0, 0, 0, 0);
+  send_add(1, 1, 7, 5000, 2);
+  send_add(1, 0, 8, 5000, 2);
+  send_add(1, 0, 9, 5001, 2);
+  wait_sent();
+  stim.insts = '{1, 2, 3};
+  stim.p_cross = 40;
+  stim.span = 4;
+  start_gen(3000);
+endtask
+
+// Fills one bucket and the CAM with keys found under the model's hash
+task automatic t_table_full();
+  bit [127:0] key = {$urandom(), $urandom(), $urandom(), $urandom()};
+  bit [63:0] ids[$];
+  bit [63:0] probe;
+  int target;
+  int inst = 6;
+  wait_init();
+  book_reset(key);
+  bringup(16);
+  rd_on = 1;
+  csr_write(`OB_A_HASH_KEY0, ~key[31:0]);
+  csr_check(`OB_A_HASH_KEY0);
+  probe  = {$urandom(), $urandom()};
+  target = bucket_of(key, 16'(inst), probe);
+  while (ids.size() < WAYS + CAM + 8) begin
+    if (bucket_of(key, 16'(inst), probe) == target) ids.push_back(probe);
+    probe++;
+  end
+  $display("NOTE bucket %0d, %0d colliding keys found", target, ids.size());
+  drv_period = 1;
+  for (int n = 0; n <= WAYS + CAM; n++)
+    send_add(inst, n[0], ids[n], 32'(400000 + 100 * (n % 40)), 32'(1 + n));
+  send_add(inst, 0, ids[0], 400000, 5);
+  send_add(inst, 0, ids[WAYS+CAM+1], 400000, 0);
+  send_add(inst, 0, ids[WAYS+CAM+1], 400000, 5);
+  send_add(inst, 0, probe + 12345, 400100, 5);
+  send_add(2, 0, ids[WAYS+CAM+1], 500000, 5);
+  send_msg(`OB_T_DELETE, inst, 0, ids[WAYS+20], 0, 0);
+  send_add(inst, 1, ids[WAYS+CAM], 400500, 6);
+  send_add(inst, 1, ids[WAYS+CAM+1], 400500, 6);
+  send_msg(`OB_T_DELETE, inst, 0, ids[3], 0, 0);
+  send_add(inst, 1, ids[WAYS+CAM+1], 400500, 6);
+  send_add(inst, 1, ids[WAYS+CAM+2], 400500, 6);
+  send_msg(`OB_T_EXECUTE, inst, 0, ids[WAYS+100], 0, 32'(WAYS + 101));
+  send_msg(`OB_T_MODIFY, inst, 0, ids[WAYS+101], 401000, 9);
+  send_add(inst, 1, ids[WAYS+CAM+2], 400500, 6);
+  send_add(inst, 1, ids[WAYS+CAM+3], 400500, 6);
+  send_msg(`OB_T_CLEAR, inst, 0, 0, 0, 0);
+  for (int n = 0; n < WAYS + 4; n++) send_add(inst, 0, ids[WAYS+CAM+7-n], 400000, 1);
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  for (int n = 0; n <= WAYS + CAM; n++)
+    send_msg(`OB_T_SNAP_LEVEL, inst, n[0], ids[n], 32'(400000 + 100 * (n % 40)), 1);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  wait_sent();
+  drain();
+  if (model.rej_count[`OB_R_TABLE_FULL] < 4)
+    error($sformatf("only %0d TABLE_FULL predicted", model.rej_count[`OB_R_TABLE_FULL]));
+  drv_period = 2;
+  start_gen(1000);
+endtask
+
+// Snapshots of one instrument with its own and other messages in flight
+task automatic t_snap_inflight();
+  bringup(16);
+  rd_on = 1;
+  drv_period = 1;
+  stim.insts = '{0, 1, 2, 4, 5, 6, 7};
+  start_gen(1000);
+  wait_sent();
+  start_gen(100000);
+  for (int round = 0; round < 6; round++) begin
+    bit [63:0] base = 64'(round * 100);
+    for (int k = 0; k < 6; k++) send_add(3, k[0], base + k, 32'(500000 + 10 * k), 5);
+    send_msg(`OB_T_EXECUTE, 3, 0, base + 1, 0, 2);
+    send_msg(`OB_T_SNAP_BEGIN, 3, 0, 0, 0, 0);
+    send_msg(`OB_T_EXECUTE, 3, 0, base + 2, 0, 2);
+    send_add(2, 0, base + 50, 500000, 5);
+    for (int k = 0; k < 8; k++) begin
+      send_msg(`OB_T_SNAP_LEVEL, 3, k[0], base + 10 + k, 32'(500000 + 10 * k), 3);
+      if (k == 3) send_add(3, 0, base + 30, 499900, 2);
+      if (k == 4) send_msg(`OB_T_DELETE, 3, 0, base + 12, 0, 0);
+      if (k == 5) send_add(1, 1, base + 51, 500020, 5);
+    end
+    if (round % 2 == 0) send_msg(`OB_T_SNAP_BEGIN, 3, 0, 0, 0, 0);
+    send_msg(`OB_T_SNAP_LEVEL, 3, 0, base + 40, 500000, 1);
+    send_msg(`OB_T_SNAP_END, 3, 0, 0, 0, 0);
+    send_msg(`OB_T_EXECUTE, 3, 0, base + 40, 0, 1);
+    wait_taken(300);
+  end
+  gen_left = 0;
+endtask
+
+// Directory edits taking effect at a marker with traffic on both sides
+task automatic t_epoch_inflight();
+  dir_t e;
+  bringup(16);
+  rd_on = 1;
+  drv_period = 1;
+  stim.insts = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
+  start_gen(2000);
+  wait_sent();
+  start_gen(1000000);
+  for (int round = 0; round < 3; round++) begin
+    e = default_entry(1);
+    e.lo = 500400;
+    e.hi = 500600;
+    dir_commit(1, e);
+    e = default_entry(2);
+    e.tick = (round == 1) ? 2 : 7;
+    dir_commit(2, e);
+    e = default_entry(3);
+    e.en = (round == 1);
+    dir_commit(3, e);
+    e = default_entry(20);
+    e.chan = 2;
+    e.en = (round != 1);
+    dir_commit(20, e);
+    e = default_entry(5);
+    e.chan = (round == 1) ? 5 : 9;
+    dir_commit(5, e);
+    e = default_entry(6);
+    e.hot = 1;
+    dir_commit(6, e);
+    e.lo = 2000;
+    dir_commit(6, e);
+    csr_check(`OB_A_DIR_PENDING);
+    csr_write(`OB_A_DIR_INDEX, 6);
+    csr_check(`OB_A_DIR_STATUS);
+
+    // Messages on both sides of the marker
+    send_add(1, 0, 64'(9000 + round), 500300, 1);
+    send_add(2, 0, 64'(9100 + round), 500002, 1);
+    send_add(2, 0, 64'(9200 + round), 500010, 1);
+    send_add(3, 0, 64'(9300 + round), 500000, 1);
+    send_add(20, 0, 64'(9400 + round), 500000, 1);
+    send_add(6, 0, 64'(9500 + round), 1500, 1);
+    if (round == 0) send_epoch(7, 16'(100 + round));
+    else begin
+      // Markers with a gap on the channel that instrument 5 joins or leaves
+      send(mk_beat(`OB_T_EPOCH, 4'd9, peek_seq(9) + 2, 0, 0, 0, 0, 0, 16'(100 + round)));
+      skip_seq(9, 3);
+    end
+    send_add(1, 0, 64'(9010 + round), 500300, 1);
+    send_add(1, 0, 64'(9020 + round), 500500, 1);
+    send_add(2, 0, 64'(9110 + round), 500002, 1);
+    send_add(2, 0, 64'(9210 + round), 500010, 1);
+    send_add(3, 0, 64'(9310 + round), 500000, 1);
+    send_add(20, 0, 64'(9410 + round), 500000, 1);
+    send_add(6, 0, 64'(9510 + round), 1500, 1);
+    send(mk_beat(`OB_T_ADD, 4'd9, peek_seq(9) + 2, 5, 0, 64'(9600 + round), 500000, 1, 0));
+    skip_seq(9, 3);
+    send(mk_beat(`OB_T_ADD, 4'd5, peek_seq(5) + 2, 5, 0, 64'(9700 + round), 500000, 1, 0));
+    skip_seq(5, 3);
+    send_msg(`OB_T_SNAP_BEGIN, 5, 0, 0, 0, 0);
+    send_msg(`OB_T_SNAP_END, 5, 0, 0, 0, 0);
+    wait_epochs();
+    csr_check(`OB_A_EPOCH);
+    csr_check(`OB_A_DIR_PENDING);
+    csr_write(`OB_A_DIR_INDEX, 1);
+    csr_write(`OB_A_DIR_CMD, 4);
+    wait_dir();
+    csr_check(`OB_A_RB_CTRL);
+    csr_check(`OB_A_RB_BAND_LO);
+    csr_check(`OB_A_RB_BAND_HI);
+    csr_check(`OB_A_RB_TICK);
+    wait_taken(500);
+    for (int k = 0; k < 20; k++) stim.insts.push_back(20);
+  end
+
+  // A rejected marker applies nothing
+  e = default_entry(3);
+  dir_commit(3, e);
+  send(mk_beat(`OB_T_EPOCH, 4'd7, peek_seq(7) - 1, 0, 0, 0, 0, 0, 16'h0BAD));
+  send_add(3, 0, 9800, 500000, 1);
+  wait_epochs();
+  csr_check(`OB_A_DIR_PENDING);
+  csr_check(`OB_A_EPOCH);
+  send_epoch(7, 16'h00AA);
+  send_add(3, 0, 9801, 500000, 1);
+  wait_epochs();
+  csr_check(`OB_A_DIR_PENDING);
+  gen_left = 0;
+endtask
+
+task automatic t_clear_inflight();
+  bringup(16);
+  rd_on = 1;
+  drv_period = 1;
+  for (int round = 0; round < 8; round++) begin
+    drv_period = 1 + round % 3;
+    for (int k = 0; k < 10; k++) send_add(1, k[0], 64'(k), 32'(5000 + k), 5);
+    send_add(2, 0, 64'(round), 5000, 5);
+    send_msg(`OB_T_EXECUTE, 1, 0, 3, 0, 2);
+    send_msg((round % 2) ? `OB_T_SNAP_BEGIN : `OB_T_CLEAR, 1, 0, 0, 0, 0);
+    send_add(1, 0, 3, 5003, 7);
+    send_msg(`OB_T_EXECUTE, 1, 0, 4, 0, 1);
+    send_msg(`OB_T_EXECUTE, 1, 0, 3, 0, 1);
+    send_add(2, 1, 64'(100 + round), 5100, 5);
+    send_msg(`OB_T_CLEAR, 2, 0, 0, 0, 0);
+    send_msg(`OB_T_DELETE, 2, 0, 64'(round), 0, 0);
+    send_msg(`OB_T_DELETE, 1, 0, 3, 0, 0);
+    if (round % 2) send_msg(`OB_T_SNAP_END, 1, 0, 0, 0, 0);
+    send_msg(`OB_T_CLEAR, 1, 0, 0, 0, 0);
+    wait_sent();
+  end
+  drv_period   = 2;
+  stim.w_clear = 3;
+  start_gen(2000);
+endtask
+
+// More CLEARs of one instrument than incarnations within one table walk
+task automatic t_clear_reuse();
+  longint stall_before;
+  bringup(16);
+  rd_on = 1;
+  drv_period = 1;
+  for (int round = 0; round < 12; round++) begin
+    for (int k = 0; k < 16; k++) send_add(1, k[0], 64'(k), 32'(5000 + (k % 5)), 32'(1 + k));
+    send_add(1, 0, 64'(100 + round), 4990, 9);
+    if (round > 0) send_msg(`OB_T_EXECUTE, 1, 0, 64'(100 + round - 1), 0, 1);
+    send_msg(`OB_T_EXECUTE, 1, 0, 64'(100 + round), 0, 1);
+    send_add(2, 0, 64'(round), 5000, 1);
+    send_msg(`OB_T_CLEAR, 1, 0, 0, 0, 0);
+  end
+  for (int k = 0; k < 16; k++) send_msg(`OB_T_EXECUTE, 1, 0, 64'(k), 0, 1);
+  for (int k = 0; k < 16; k++) send_add(1, k[0], 64'(k), 32'(5000 + (k % 5)), 3);
+  stall_before = input_stall;
+  wait_sent();
+  $display("NOTE clear_reuse input stall %0d cycles", input_stall - stall_before);
+  start_gen(1000);
+endtask
+
+// A gap on a channel of 128 instruments, recovered by a snapshot of each
+task automatic t_gap_recovery();
+  longint stall_before;
+  longint cycle_before;
+  wait_init();
+  for (int c = 0; c < CHANNELS; c++) begin
+    for (int i = c; i < 256; i += CHANNELS) begin
+      dir_t e = default_entry(i);
+      if (i < 128) continue;
+      if (e.chan == 3) e.chan = 4;
+      dir_commit(i, e);
+    end
+  end
+  for (int i = 0; i < 128; i++) begin
+    dir_t e = default_entry(i);
+    e.chan = 3;
+    e.tick = 1;
+    dir_commit(i, e);
+  end
+  csr_write(`OB_A_DIR_CMD, 2);
+  wait_dir();
+  for (int i = 0; i < 256; i++) stim.insts.push_back(i);
+  open_intake();
+  rd_on = 1;
+  drv_period = 2;
+  start_gen(4000);
+  wait_sent();
+  send(mk_beat(`OB_T_ADD, 4'd3, peek_seq(3) + 5, 0, 0, 64'hABC, 500000, 1, 0));
+  skip_seq(3, 6);
+  for (int i = 0; i < 128; i++) begin
+    bit [3:0] t = (i % 3 == 0) ? `OB_T_ADD : `OB_T_DELETE;
+    send_msg(t, i, 0, 64'hABD, 500000, 1);
+  end
+  stall_before = input_stall;
+  cycle_before = cyc;
+  for (int i = 0; i < 128; i++) begin
+    send_msg(`OB_T_SNAP_BEGIN, i, 0, 0, 0, 0);
+    for (int k = 0; k < 3; k++) send_msg(`OB_T_SNAP_LEVEL, i, k[0], 64'(k), 32'(500000 + k), 2);
+    send_msg(`OB_T_SNAP_END, i, 0, 0, 0, 0);
+  end
+  wait_sent();
+  $display("NOTE gap_recovery: 640 messages in %0d cycles, input stall %0d cycles",
+           cyc - cycle_before, input_stall - stall_before);
+  start_gen(2000);
+endtask
+
+task automatic t_overflow_qty();
+  bringup(16);
+  rd_on = 1;
+  csr_write(`OB_A_IRQ_ENABLE, 1);
+  drv_period = 2;
+  send_add(7, 0, 1, 5000, 32'hFFFF_FFFF);
+  send_add(7, 0, 2, 5000, 5);
+  send_add(7, 1, 9, 5100, 5);
+  drain();
+  check_status();
+  if (!model.fault_valid || irq !== 1) error("overflow raised no fault or interrupt");
+  send_add(7, 0, 3, 5000, 7);
+  send_msg(`OB_T_DELETE, 7, 0, 1, 0, 0);
+  send_msg(`OB_T_DELETE, 7, 0, 2, 0, 0);
+  send_msg(`OB_T_DELETE, 7, 0, 3, 0, 0);
+  send_add(7, 0, 4, 4999, 5);
+  send_add(8, 1, 1, 6000, 32'hFFFF_FFF0);
+  send_add(8, 1, 2, 6000, 32'h20);
+  drain();
+  check_status();
+  csr_write(`OB_A_IRQ_STATUS, 1);
+  csr_check(`OB_A_FAULT);
+  csr_check(`OB_A_IRQ_STATUS);
+  wait_cycles(4);
+  if (irq !== 0) error("irq still high after IRQ_STATUS was cleared");
+  send_add(9, 0, 1, 5000, 32'hFFFF_FFF0);
+  send_add(9, 0, 2, 5000, 10);
+  send_add(9, 0, 3, 4000, 10);
+  drain();
+  check_status();
+  send_msg(`OB_T_CLEAR, 7, 0, 0, 0, 0);
+  send_msg(`OB_T_CLEAR, 9, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_BEGIN, 8, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_END, 8, 0, 0, 0, 0);
+  send_add(7, 0, 1, 5000, 1);
+  send_add(8, 0, 1, 5000, 1);
+  csr_write(`OB_A_IRQ_ENABLE, 0);
+  start_gen(1000);
+endtask
+
+// A quantity change of a level already pinned at its limit
+task automatic t_overflow_modify();
+  bringup(16);
+  rd_on = 1;
+  drv_period = 2;
+  send_add(9, 0, 1, 5000, 32'hFFFF_FFF0);
+  send_add(9, 0, 2, 5000, 10);
+  send_msg(`OB_T_MODIFY, 9, 0, 2, 5000, 100);
+  send_msg(`OB_T_DELETE, 9, 0, 2, 0, 0);
+  send_msg(`OB_T_MODIFY, 9, 0, 1, 5000, 31);
+  send_msg(`OB_T_MODIFY, 9, 0, 1, 5000, 32'hFFFF_FF00);
+  send_add(9, 1, 3, 6000, 32'hFFFF_FFFF);
+  send_add(9, 1, 4, 6000, 32'hFFFF_FFFF);
+  send_msg(`OB_T_MODIFY, 9, 0, 4, 6000, 5);
+  drain();
+  check_status();
+endtask
+
+task automatic t_overflow_count();
+  int n = 65536 + 4;
+  bringup(16);
+  rd_on = 1;
+  csr_write(`OB_A_IRQ_ENABLE, 1);
+  drv_period = 2;
+  for (int k = 0; k < n; k++) send_add(11, 0, 64'(k) * 64'h9E37_79B9 + 1, 5000, 1);
+  send_add(11, 0, 64'hF00D, 5001, 3);
+  for (int k = 0; k < 10; k++) send_msg(`OB_T_DELETE, 11, 0, 64'(k) * 64'h9E37_79B9 + 1, 0, 0);
+  send_add(11, 0, 64'hF00E, 5000, 3);
+  drain();
+  check_status();
+  if (model.fault_inst != 11 || irq !== 1) error("count overflow raised no fault");
+  send_msg(`OB_T_CLEAR, 11, 0, 0, 0, 0);
+  send_add(11, 0, 1, 5000, 1);
+  start_gen(500);
+endtask
+
+task automatic t_book_reset();
+  bringup(32);
+  rd_on = 1;
+  stim.p_error = 20;
+  drv_period = 1;
+  drv_idle_pct = 30;
+  bp_depth_mode = 2;
+  bp_bbo_mode = 2;
+  start_gen(100000);
+  wait_taken(3000);
+  pause_feed();
+  book_reset({$urandom(), $urandom(), $urandom(), $urandom()});
+  csr_check(`OB_A_EPOCH);
+  csr_check(`OB_A_FAULT);
+  csr_check(`OB_A_SEQ_SYNC);
+  csr_check(12'(`OB_A_REJ_BASE));
+  gen_left = 0;
+  bringup(48);
+  drv_pause = 0;
+  start_gen(4000);
+endtask
+
+task automatic t_rand_reset();
+  for (int round = 0; round < 3; round++) begin
+    bringup(32 + 8 * round);
+    rd_on = 1;
+    stim.p_error = 20;
+    stim.p_gap = 5;
+    drv_period = 1;
+    drv_idle_pct = 40;
+    bp_depth_mode = 2;
+    bp_bbo_mode = 1;
+    drv_pause = 0;
+    start_gen(100000);
+    wait_taken(1500 + $urandom() % 2000);
+    if (round == 2) break;
+    drv_pause = 1;
+    gen_left  = 0;
+    hard_reset(3 + $urandom() % 10);
+  end
+  gen_left = 1000;
+endtask
+
+task automatic t_rand_mix();
+  bringup(64);
+  rd_on = 1;
+  stim.live_target = 60;
+  stim.span = 90;
+  stim.w_clear = 1;
+  stim.w_snap = 1;
+  stim.w_epoch = 1;
+  stim.p_error = 30;
+  stim.p_gap = 3;
+  stim.p_stale = 3;
+  drv_period = 1;
+  drv_idle_pct = 30;
+  burst_len = 20;
+  burst_gap = 30;
+  bp_depth_mode = 2;
+  bp_bbo_mode = 2;
+  for (int round = 0; round < 6; round++) begin
+    start_gen(3000);
+    wait_taken(2500);
+    epoch_round(1 + round % 3, 72);
+    bp_depth_mode = (round % 3 == 2) ? 1 : 2;
+    bp_bbo_mode   = (round % 2 == 1) ? 1 : 2;
+  end
+endtask
+
+task automatic t_csr_regs();
+  bit [31:0] v;
+  dir_t e;
+  wait_init();
+  csr_check(`OB_A_ID);
+  csr_check(`OB_A_CONTROL);
+  csr_check(`OB_A_INST_COUNT);
+  csr_check(`OB_A_DIR_TICK);
+  csr_check(`OB_A_DIR_STATUS);
+  csr_check(`OB_A_EPOCH);
+  csr_check(`OB_A_SEQ_SYNC);
+  csr_write(`OB_A_INST_COUNT, 5000);
+  csr_check(`OB_A_INST_COUNT);
+  csr_write(`OB_A_INST_COUNT, 100);
+  csr_check(`OB_A_INST_COUNT);
+  csr_write(`OB_A_INST_COUNT, 2048);
+  csr_write(`OB_A_HASH_KEY1, 32'h1234_5678);
+  csr_check(`OB_A_HASH_KEY1);
+  csr_write(`OB_A_IRQ_ENABLE, 1, 4'b0011);
+  csr_check(`OB_A_IRQ_ENABLE);
+  csr_write(`OB_A_IRQ_ENABLE, 1);
+  csr_check(`OB_A_IRQ_ENABLE);
+  csr_write(`OB_A_DIR_BAND_LO, 32'hDEAD_BEEF);
+  csr_check(`OB_A_DIR_BAND_LO);
+  csr_write(`OB_A_DIR_BAND_HI, 32'hCAFE_F00D);
+  csr_check(`OB_A_DIR_BAND_HI);
+  csr_write(`OB_A_DIR_CTRL, 32'h0000_0053);
+  csr_check(`OB_A_DIR_CTRL);
+  for (int k = 0; k < 9; k++) begin
+    bit [11:0] unlisted[9] = '{
+        12'h054,
+        12'h058,
+        12'h06C,
+        12'h074,
+        12'h0AC,
+        12'h0FC,
+        12'h140,
+        12'h200,
+        12'hFFC
+    };
+    csr_write(unlisted[k], 32'hFFFF_FFFF);
+    csr_check(unlisted[k]);
+  end
+
+  // Directory command errors
+  csr_write(`OB_A_DIR_TICK, 0);
+  csr_write(`OB_A_DIR_INDEX, 3);
+  csr_write(`OB_A_DIR_CMD, 1);
+  wait_dir();
+  csr_write(`OB_A_DIR_TICK, 10);
+  csr_write(`OB_A_DIR_INDEX, 2048);
+  csr_write(`OB_A_DIR_CMD, 1);
+  wait_dir();
+  csr_check(`OB_A_DIR_PENDING);
+  for (int i = 0; i < 10; i++) begin
+    e = default_entry(i);
+    e.hot = (i < 9);
+    dir_commit(i, e);
+  end
+  csr_check(`OB_A_DIR_PENDING);
+  csr_write(`OB_A_DIR_INDEX, 8);
+  csr_check(`OB_A_DIR_STATUS);
+  csr_write(`OB_A_DIR_INDEX, 4);
+  csr_check(`OB_A_DIR_STATUS);
+  e = default_entry(4);
+  e.hot = 0;
+  dir_commit(4, e);
+  e = default_entry(8);
+  e.hot = 1;
+  dir_commit(8, e);
+  csr_write(`OB_A_DIR_INDEX, 1);
+  csr_write(`OB_A_DIR_CMD, 4);
+  wait_dir();
+  csr_check(`OB_A_RB_CTRL);
+  csr_check(`OB_A_RB_TICK);
+  csr_write(`OB_A_CONTROL, 1);
+  intake_ok = 1;
+  csr_write(`OB_A_DIR_CMD, 2);
+  wait_dir();
+  csr_check(`OB_A_DIR_PENDING);
+  csr_write(`OB_A_CONTROL, 0);
+  intake_ok = 0;
+  csr_write(`OB_A_DIR_CMD, 2);
+  wait_dir();
+  csr_check(`OB_A_DIR_PENDING);
+  csr_write(`OB_A_DIR_INDEX, 1);
+  csr_write(`OB_A_DIR_CMD, 4);
+  wait_dir();
+  csr_check(`OB_A_RB_CTRL);
+  csr_check(`OB_A_RB_BAND_LO);
+  csr_check(`OB_A_RB_BAND_HI);
+  csr_check(`OB_A_RB_TICK);
+  for (int i = 0; i < 10; i++) stim.insts.push_back(i);
+  open_intake();
+  rd_on = 1;
+  start_gen(500);
+  drain();
+  check_status();
+  csr_check(`OB_A_CONTROL);
+  csr_check(`OB_A_DIR_CTRL);
+  csr_read(`OB_A_STATUS, v);
+  if (!v[0]) error("STATUS.INIT_DONE low after init");
+endtask
+
+// Target (a) at one message every two cycles with the outputs always ready
+task automatic t_rate(int hot_pct, bit check_latency);
+  bringup(INSTS);
+  rd_on = 1;
+  drv_period = 2;
+  stim.w_add = 400;
+  stim.w_modify = 120;
+  stim.w_execute = 120;
+  stim.w_cancel = 80;
+  stim.w_delete = 140;
+  stim.w_clear = 1;
+  stim.w_snap = 1;
+  stim.live_target = 16;
+  stim.span = 60;
+  stim.snap_max = 8;
+  if (hot_pct > 0) begin
+    stim.hot_inst = 0;
+    stim.hot_pct = hot_pct;
+    stim.clear_hot_ok = 0;
+  end
+  watch_tready = 1;
+  tready_low   = 0;
+  measure_start();
+  start_gen(200000);
+  wait_sent();
+  watch_tready = 0;
+  $display("NOTE rate: s_msg_tready low in %0d cycles after init", tready_low);
+  if (tready_low != 0) error($sformatf("s_msg_tready fell in %0d cycles", tready_low));
+  drain();
+  if (check_latency && lat_max > 24)
+    error($sformatf("cold-path latency %0d cycles, limit 24", lat_max));
+endtask
+
+task automatic t_latency(bit hot);
+  bringup(64);
+  if (hot) begin
+    dir_t e = default_entry(0);
+    e.hot = 1;
+    dir_commit(0, e);
+    send_epoch(0, 1);
+    wait_epochs();
+    stim.hot_inst = 0;
+    stim.hot_pct = 60;
+    lat_inst = 0;
+  end
+  rd_on = 1;
+  drv_period = 2;
+  measure_start();
+  start_gen(20000);
+  drain();
+  if (hot && lat_max > 14) error($sformatf("hot-path latency %0d cycles, limit 14", lat_max));
+  if (!hot && lat_max > 24) error($sformatf("cold-path latency %0d cycles, limit 24", lat_max));
+endtask
+
+// The input FIFO fills behind stalled outputs
+task automatic t_fifo_fill();
+  bringup(16);
+  rd_on = 1;
+  drv_period = 1;
+  start_gen(100000);
+  bp_depth_mode = 3;
+  wait_cycles(3000);
+  if (input_stall == 0) error("s_msg never stalled behind a stopped m_depth");
+  bp_depth_mode = 0;
+  wait_cycles(2000);
+  bp_bbo_mode = 3;
+  wait_cycles(3000);
+  bp_bbo_mode = 0;
+  wait_cycles(1000);
+  bp_depth_mode = 1;
+  bp_bbo_mode = 1;
+  bp_pct = 30;
+  wait_cycles(4000);
+  gen_left = 0;
+endtask
+
+task automatic t_b2b_one_inst();
+  bringup(4);
+  rd_on = 1;
+  drv_period = 1;
+  stim.insts = '{1};
+  stim.live_target = 30;
+  stim.span = 20;
+  stim.p_error = 20;
+  start_gen(6000);
+  wait_sent();
+  stim.insts = '{2, 3};
+  start_gen(3000);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "smoke": t_smoke();
+    "msg_types": t_msg_types();
+    "rejects": t_rejects();
+    "exec_after_insert": t_exec_after_insert();
+    "delete_unknown": t_delete_unknown();
+    "modify_cross": t_modify_cross();
+    "crossed_locked": t_crossed_locked();
+    "table_full": t_table_full();
+    "snap_inflight": t_snap_inflight();
+    "epoch_inflight": t_epoch_inflight();
+    "clear_inflight": t_clear_inflight();
+    "clear_reuse": t_clear_reuse();
+    "gap_recovery": t_gap_recovery();
+    "overflow_qty": t_overflow_qty();
+    "overflow_modify": t_overflow_modify();
+    "overflow_count": t_overflow_count();
+    "book_reset": t_book_reset();
+    "rand_reset": t_rand_reset();
+    "rand_mix": t_rand_mix();
+    "csr_regs": t_csr_regs();
+    "rate_uniform": t_rate(0, 0);
+    "rate_uniform_latency": t_rate(0, 1);
+    "rate_hot": t_rate(60, 0);
+    "rate_hot_latency": t_rate(60, 1);
+    "latency_cold": t_latency(0);
+    "latency_hot": t_latency(1);
+    "fifo_fill": t_fifo_fill();
+    "b2b_one_inst": t_b2b_one_inst();
+    default: begin
+      $display("TEST FAIL %s: no such test", name);
+      $fatal(1, "no such test");
+    end
+  endcase
+  end_test();
+endtask

@@ -1,0 +1,888 @@
+`timescale 1ns / 1ps
+module tb_top;
+  import ob_tb_pkg::*;
+
+  // CLOCK AND RESET
+  bit clk = 0;
+  always #1 clk = ~clk;
+  logic                  rst_n = 0;
+
+  // DUT PORTS
+  logic                  s_msg_tvalid = 0;
+  wire                   s_msg_tready;
+  logic [ `OB_MSG_W-1:0] s_msg_tdata = '0;
+  logic                  s_msg_tlast = 0;
+  wire                   m_depth_tvalid;
+  logic                  m_depth_tready = 0;
+  wire  [`OB_DREC_W-1:0] m_depth_tdata;
+  wire                   m_depth_tlast;
+  wire                   m_bbo_tvalid;
+  logic                  m_bbo_tready = 0;
+  wire  [`OB_BREC_W-1:0] m_bbo_tdata;
+  wire                   m_bbo_tlast;
+  logic                  s_bbo_rd_valid = 0;
+  logic [          15:0] s_bbo_rd_instrument = '0;
+  wire                   m_bbo_rd_valid;
+  wire  [`OB_BREC_W-1:0] m_bbo_rd_data;
+  logic                  s_csr_awvalid = 0;
+  wire                   s_csr_awready;
+  logic [`OB_CSR_AW-1:0] s_csr_awaddr = '0;
+  logic                  s_csr_wvalid = 0;
+  wire                   s_csr_wready;
+  logic [          31:0] s_csr_wdata = '0;
+  logic [           3:0] s_csr_wstrb = '0;
+  wire                   s_csr_bvalid;
+  logic                  s_csr_bready = 0;
+  wire  [           1:0] s_csr_bresp;
+  logic                  s_csr_arvalid = 0;
+  wire                   s_csr_arready;
+  logic [`OB_CSR_AW-1:0] s_csr_araddr = '0;
+  wire                   s_csr_rvalid;
+  logic                  s_csr_rready = 0;
+  wire  [          31:0] s_csr_rdata;
+  wire  [           1:0] s_csr_rresp;
+  wire                   irq;
+
+  ob_top dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_msg_tvalid       (s_msg_tvalid),
+      .s_msg_tready       (s_msg_tready),
+      .s_msg_tdata        (s_msg_tdata),
+      .s_msg_tlast        (s_msg_tlast),
+      .m_depth_tvalid     (m_depth_tvalid),
+      .m_depth_tready     (m_depth_tready),
+      .m_depth_tdata      (m_depth_tdata),
+      .m_depth_tlast      (m_depth_tlast),
+      .m_bbo_tvalid       (m_bbo_tvalid),
+      .m_bbo_tready       (m_bbo_tready),
+      .m_bbo_tdata        (m_bbo_tdata),
+      .m_bbo_tlast        (m_bbo_tlast),
+      .s_bbo_rd_valid     (s_bbo_rd_valid),
+      .s_bbo_rd_instrument(s_bbo_rd_instrument),
+      .m_bbo_rd_valid     (m_bbo_rd_valid),
+      .m_bbo_rd_data      (m_bbo_rd_data),
+      .s_csr_awvalid      (s_csr_awvalid),
+      .s_csr_awready      (s_csr_awready),
+      .s_csr_awaddr       (s_csr_awaddr),
+      .s_csr_wvalid       (s_csr_wvalid),
+      .s_csr_wready       (s_csr_wready),
+      .s_csr_wdata        (s_csr_wdata),
+      .s_csr_wstrb        (s_csr_wstrb),
+      .s_csr_bvalid       (s_csr_bvalid),
+      .s_csr_bready       (s_csr_bready),
+      .s_csr_bresp        (s_csr_bresp),
+      .s_csr_arvalid      (s_csr_arvalid),
+      .s_csr_arready      (s_csr_arready),
+      .s_csr_araddr       (s_csr_araddr),
+      .s_csr_rvalid       (s_csr_rvalid),
+      .s_csr_rready       (s_csr_rready),
+      .s_csr_rdata        (s_csr_rdata),
+      .s_csr_rresp        (s_csr_rresp),
+      .irq                (irq)
+  );
+
+  // TESTBENCH STATE
+  ob_clk_if clock_if (.clk(clk));
+  ob_model model;
+  ob_stim stim;
+  ob_csr_ctl ctl;
+  ob_inst_track track[int];
+  string test_name;
+  int seed;
+  longint cyc = 0;
+  longint max_cycles;
+  int errors = 0;
+  int max_errors = 20;
+
+  // Feed driver
+  longint gen_left = 0;
+  bit drv_pause = 0;
+  int drv_period = 2;
+  int drv_idle_pct = 0;
+  int burst_len = 0;
+  int burst_gap = 0;
+  int burst_count = 0;
+  longint hold_until = 0;
+  longint last_hs = -10;
+  longint msgs_taken = 0;
+
+  // Risk gate
+  int bp_depth_mode = 0;
+  int bp_bbo_mode = 0;
+  int bp_pct = 70;
+  int bp_off_max = 40;
+  int run_depth = 0;
+  int run_bbo = 0;
+  bit rd_on = 0;
+  int rd_pct = 100;
+  bit rd_check = 0;
+  int rd_sweep[$];
+  bit rd_ring_v[8];
+  bit [15:0] rd_ring_inst[8];
+  longint rd_checked = 0;
+  longint rd_stale_seen = 0;
+
+  // Monitors
+  bit intake_ok = 0;
+  bit quiet_outputs = 0;
+  bit depth_hold = 0;
+  drec_t depth_hold_data;
+  bit bbo_hold = 0;
+  brec_t bbo_hold_data;
+  longint outstanding_depth = 0;
+  longint outstanding_bbo = 0;
+  longint depth_taken = 0;
+  longint bbo_taken = 0;
+  bit watch_tready = 0;
+  longint tready_low = 0;
+  longint input_stall = 0;
+
+  // Latency, handshake to the first cycle the record is presented on m_bbo
+  bit lat_on = 0;
+  int lat_inst = -1;
+  longint lat_hist[65];
+  longint lat_n = 0;
+  longint lat_sum = 0;
+  longint lat_max = 0;
+  longint dlat_max = 0;
+
+  // REPORTING
+  function automatic void error(string text);
+    errors++;
+    $display("ERROR cycle %0d: %s", cyc, text);
+    if (errors >= max_errors) begin
+      $display("TEST FAIL %s: too many errors", test_name);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  function automatic ob_inst_track get_track(int key);
+    if (!track.exists(key)) track[key] = new();
+    return track[key];
+  endfunction
+
+  function automatic void flush_tracks();
+    foreach (track[k]) track[k].flush();
+    outstanding_depth = 0;
+    outstanding_bbo = 0;
+    depth_hold = 0;
+    bbo_hold = 0;
+  endfunction
+
+  // CONSUMER
+  // Rebuilds the published levels of every instrument from m_depth alone.
+  function automatic void consumer_apply(drec_t r, exp_depth_t e);
+    int inst = int'(r[`OB_DREC_INST]);
+    int side = int'(r[`OB_DREC_SIDE]);
+    bit [2:0] kind = r[`OB_DREC_KIND];
+    ob_inst_track t;
+    if (r[`OB_DREC_TYPE] == `OB_T_EPOCH || inst >= INSTS) return;
+    t = get_track(inst);
+    if (kind == `OB_KIND_CLEAR) begin
+      t.pub[0].delete();
+      t.pub[1].delete();
+    end else if (kind == `OB_KIND_LEVEL || kind == `OB_KIND_FILL) begin
+      for (int n = 0; n < 3; n++) begin
+        chg_t c = r[`OB_DREC_CHG0+n*`OB_CHG_W+:`OB_CHG_W];
+        int index = int'(c[`OB_CHG_INDEX]);
+        level_t lv;
+        lv.price = c[`OB_CHG_PRICE];
+        lv.qty   = c[`OB_CHG_QTY];
+        lv.count = c[`OB_CHG_COUNT];
+        case (c[`OB_CHG_OP])
+          `OB_CHG_INSERT: begin
+            if (index > t.pub[side].size() || index >= PUB)
+              error($sformatf(
+                    "consumer: insert at %0d into %0d levels, inst %0d",
+                    index,
+                    t.pub[side].size(),
+                    inst
+                    ));
+            else begin
+              t.pub[side].insert(index, lv);
+              if (t.pub[side].size() > PUB) void'(t.pub[side].pop_back());
+            end
+          end
+          `OB_CHG_UPDATE: begin
+            if (index < t.pub[side].size()) begin
+              t.pub[side][index].qty   = lv.qty;
+              t.pub[side][index].count = lv.count;
+              if (t.pub[side][index].price != lv.price)
+                error($sformatf(
+                      "consumer: update price %0d at %0d holds %0d, inst %0d",
+                      lv.price,
+                      index,
+                      t.pub[side][index].price,
+                      inst
+                      ));
+            end else
+              error(
+                  $sformatf(
+                  "consumer: update at %0d of %0d levels, inst %0d", index, t.pub[side].size(), inst
+                  ));
+          end
+          `OB_CHG_DELETE: begin
+            if (index >= t.pub[side].size())
+              error(
+                  $sformatf(
+                  "consumer: delete at %0d of %0d levels, inst %0d", index, t.pub[side].size(), inst
+                  ));
+            else t.pub[side].delete(index);
+          end
+          default: ;
+        endcase
+      end
+    end
+    if (e.sig_v && (t.sig(0) != e.sig_bid || t.sig(1) != e.sig_ask))
+      error(
+          $sformatf(
+          "consumer: published levels of inst %0d differ from the model after %s", inst, drec_str(r)
+          ));
+  endfunction
+
+  // MONITORS
+  function automatic void monitor_depth();
+    if (depth_hold && !quiet_outputs) begin
+      if (!m_depth_tvalid || m_depth_tdata != depth_hold_data)
+        error("m_depth changed or dropped tvalid before the handshake");
+    end
+    if (m_depth_tvalid && !m_depth_tlast) error("m_depth_tlast low");
+    if (m_depth_tvalid && m_depth_tready) begin
+      drec_t r = m_depth_tdata;
+      int key = (r[`OB_DREC_TYPE] == `OB_T_EPOCH) ? KEY_EPOCH : int'(r[`OB_DREC_INST]);
+      ob_inst_track t = get_track(key);
+      depth_taken++;
+      if (t.dq.size() == 0) error($sformatf("unexpected m_depth record %s", drec_str(r)));
+      else begin
+        exp_depth_t e = t.dq.pop_front();
+        outstanding_depth--;
+        if (cyc - e.hs > dlat_max) dlat_max = cyc - e.hs;
+        if (r != e.drec)
+          error($sformatf(
+                "m_depth mismatch key %0d\n  expected %s\n  got      %s",
+                key,
+                drec_str(
+                    e.drec
+                ),
+                drec_str(
+                    r
+                )
+                ));
+        consumer_apply(r, e);
+      end
+    end
+    depth_hold = m_depth_tvalid && !m_depth_tready;
+    depth_hold_data = m_depth_tdata;
+  endfunction
+
+  function automatic void monitor_bbo();
+    if (bbo_hold && !quiet_outputs) begin
+      if (!m_bbo_tvalid || m_bbo_tdata != bbo_hold_data)
+        error("m_bbo changed or dropped tvalid before the handshake");
+    end
+    if (m_bbo_tvalid && !m_bbo_tlast) error("m_bbo_tlast low");
+    if (m_bbo_tvalid && !bbo_hold) begin
+      brec_t b = m_bbo_tdata;
+      int inst = int'(b[`OB_BREC_INST]);
+      ob_inst_track t = get_track(inst);
+      if (t.bq.size() == 0) error($sformatf("unexpected m_bbo record %s", brec_str(b)));
+      else begin
+        exp_bbo_t e = t.bq.pop_front();
+        longint   lat = cyc - e.hs;
+        outstanding_bbo--;
+        e.present = cyc;
+        if (b != e.brec)
+          error($sformatf(
+                "m_bbo mismatch inst %0d\n  expected %s\n  got      %s",
+                inst,
+                brec_str(
+                    e.brec
+                ),
+                brec_str(
+                    b
+                )
+                ));
+        t.hist.push_back(e);
+        while (t.hist.size() > 1 && t.hist[1].present < cyc - 8) void'(t.hist.pop_front());
+        if (lat_on && (lat_inst < 0 || lat_inst == inst)) begin
+          lat_hist[(lat>64)?64 : lat]++;
+          lat_n++;
+          lat_sum += lat;
+          if (lat > lat_max) lat_max = lat;
+        end
+      end
+    end
+    if (m_bbo_tvalid && m_bbo_tready) bbo_taken++;
+    bbo_hold = m_bbo_tvalid && !m_bbo_tready;
+    bbo_hold_data = m_bbo_tdata;
+  endfunction
+
+  // Read-port answer for a request sampled at cycle t
+  function automatic void check_read(longint t, bit [15:0] inst, brec_t ans);
+    ob_inst_track tr;
+    exp_bbo_t cand[$];
+    int base = -1;
+    brec_t nostale = ~(brec_t'(1) << `OB_BREC_STALE);
+    bit ok = 0;
+    rd_checked++;
+    if (ans[`OB_BREC_STALE]) rd_stale_seen++;
+    if (inst >= INSTS) begin
+      if (ans != '0) error($sformatf("read of inst %0d answered %s", inst, brec_str(ans)));
+      return;
+    end
+    tr = get_track(int'(inst));
+    foreach (tr.hist[k]) if (tr.hist[k].present <= t - 1) base = k;
+    if (base < 0) begin
+      exp_bbo_t z;
+      z.brec = '0;
+      z.brec[`OB_BREC_INST] = inst;
+      z.pos = model.reset_pos;
+      z.hs = 0;
+      cand.push_back(z);
+      foreach (tr.hist[k]) if (tr.hist[k].hs <= t - 1) cand.push_back(tr.hist[k]);
+    end else begin
+      for (int k = base; k < tr.hist.size(); k++)
+      if (k == base || tr.hist[k].hs <= t - 1) cand.push_back(tr.hist[k]);
+    end
+    foreach (tr.bq[k]) if (tr.bq[k].hs <= t - 1) cand.push_back(tr.bq[k]);
+    foreach (cand[k]) begin
+      if ((cand[k].brec & nostale) == (ans & nostale)) begin
+        if (cand[k].brec[`OB_BREC_STALE]) ok = ans[`OB_BREC_STALE];
+        else begin
+          bit can0;
+          bit can1;
+          model.live_range(int'(inst), cand[k].pos, model.pos, can0, can1);
+          ok = ans[`OB_BREC_STALE] ? can1 : can0;
+        end
+        if (ok) break;
+      end
+    end
+    if (!ok) begin
+      error($sformatf(
+            "read port inst %0d at %0d answered %s, %0d candidates",
+            inst,
+            t,
+            brec_str(
+                ans
+            ),
+            cand.size()
+            ));
+      foreach (cand[k]) $display("  candidate %s", brec_str(cand[k].brec));
+    end
+  endfunction
+
+  function automatic void take_message();
+    result_t res;
+    ob_inst_track t;
+    exp_depth_t e;
+    res = model.apply(s_msg_tdata, s_msg_tlast);
+    msgs_taken++;
+    last_hs = cyc;
+    t = get_track(res.key);
+    e.drec = res.drec;
+    e.hs = cyc;
+    e.pos = res.pos;
+    e.sig_v = res.sig_v && (res.key >= 0) && (res.key < INSTS);
+    e.sig_bid = res.sig_bid;
+    e.sig_ask = res.sig_ask;
+    t.dq.push_back(e);
+    outstanding_depth++;
+    if (res.bbo_v) begin
+      exp_bbo_t b;
+      b.brec = res.brec;
+      b.hs = cyc;
+      b.pos = res.pos;
+      b.present = -1;
+      get_track(int'(res.inst)).bq.push_back(b);
+      outstanding_bbo++;
+    end
+  endfunction
+
+  // DRIVERS
+  function automatic bit ready_draw(int mode, ref int run);
+    case (mode)
+      0: return 1;
+      1: return ($urandom() % 100) < bp_pct;
+      2: begin
+        if (run == 0)
+          run = ($urandom() % 2) ? int'(1 + $urandom() % 40) : -int'(1 + $urandom() % bp_off_max);
+        if (run > 0) begin
+          run--;
+          return 1;
+        end
+        run++;
+        return 0;
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic void drive_message();
+    bit busy = s_msg_tvalid && !s_msg_tready;
+    if (busy) return;
+    if (!drv_pause && cyc >= last_hs + drv_period - 1 && cyc >= hold_until &&
+        (stim.inj_data.size() > 0 || gen_left > 0) && (($urandom() % 100) >= drv_idle_pct)) begin
+      beat_t d;
+      bit last;
+      if (stim.inj_data.size() > 0) begin
+        d = stim.inj_data.pop_front();
+        last = stim.inj_last.pop_front();
+      end else begin
+        stim.next(d, last);
+        gen_left--;
+      end
+      s_msg_tvalid <= 1;
+      s_msg_tdata  <= d;
+      s_msg_tlast  <= last;
+      if (burst_len > 0 && ++burst_count >= burst_len) begin
+        burst_count = 0;
+        hold_until  = cyc + 1 + $urandom() % (burst_gap + 1);
+      end
+    end else begin
+      s_msg_tvalid <= 0;
+    end
+  endfunction
+
+  function automatic void drive_read();
+    bit [15:0] inst;
+    if (rd_sweep.size() > 0) begin
+      s_bbo_rd_valid <= 1;
+      s_bbo_rd_instrument <= 16'(rd_sweep.pop_front());
+      return;
+    end
+    if (!rd_on || ($urandom() % 100) >= rd_pct) begin
+      s_bbo_rd_valid <= 0;
+      s_bbo_rd_instrument <= 16'($urandom());
+      return;
+    end
+    case ($urandom() % 20)
+      0: inst = 16'(INSTS + $urandom() % 4000);
+      1, 2: inst = 16'($urandom() % INSTS);
+      3, 4, 5, 6: inst = s_msg_tdata[`OB_MSG_INST];
+      default: inst = (stim.insts.size() > 0) ? 16'(stim.insts[$urandom()%stim.insts.size()]) : 0;
+    endcase
+    s_bbo_rd_valid <= 1;
+    s_bbo_rd_instrument <= inst;
+  endfunction
+
+  always @(posedge clk) begin
+    cyc++;
+    if (ctl != null) while (ctl.errs.size() > 0) error(ctl.errs.pop_front());
+    if (!rst_n) begin
+      s_msg_tvalid   <= 0;
+      s_bbo_rd_valid <= 0;
+      depth_hold = 0;
+      bbo_hold   = 0;
+      for (int k = 0; k < 8; k++) rd_ring_v[k] = 0;
+    end else begin
+      if (s_msg_tready && !intake_ok) error("s_msg_tready high before INIT_DONE and INTAKE_EN");
+      if (quiet_outputs && (m_depth_tvalid || m_bbo_tvalid || s_msg_tready))
+        error("stream valid or s_msg_tready high while the book is held in reset");
+      if (watch_tready && !s_msg_tready) tready_low++;
+      if (s_msg_tvalid && !s_msg_tready && intake_ok) input_stall++;
+
+      monitor_depth();
+      monitor_bbo();
+
+      // Read port
+      begin
+        int old;
+        old = int'((cyc - 2) % 8);
+        if (rd_check) begin
+          if (rd_ring_v[old]) begin
+            if (!m_bbo_rd_valid) error("m_bbo_rd_valid low two cycles after a request");
+            else check_read(cyc - 2, rd_ring_inst[old], m_bbo_rd_data);
+          end else if (m_bbo_rd_valid) error("m_bbo_rd_valid high without a request");
+        end
+        rd_ring_v[cyc%8] = s_bbo_rd_valid;
+        rd_ring_inst[cyc%8] = s_bbo_rd_instrument;
+      end
+
+      if (s_msg_tvalid && s_msg_tready) take_message();
+      drive_message();
+      m_depth_tready <= ready_draw(bp_depth_mode, run_depth);
+      m_bbo_tready   <= ready_draw(bp_bbo_mode, run_bbo);
+      drive_read();
+    end
+  end
+
+  // WATCHDOG
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (cyc > max_cycles) begin
+        $display("TEST FAIL %s: watchdog at %0d cycles", test_name, cyc);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
+  // CSR MASTER
+  // One process drives the AXI4-Lite port, and test tasks queue requests to it.
+  initial begin : csr_master
+    csr_req_t req;
+    int skew;
+    bit aw_done;
+    bit w_done;
+    int guard;
+    forever begin
+      @(posedge clk);
+      if (ctl == null || ctl.queue.size() == 0) continue;
+      req   = ctl.queue.pop_front();
+      guard = 0;
+      if (req.write) begin
+        skew = int'($urandom() % 3);
+        aw_done = 0;
+        w_done = 0;
+        s_csr_awvalid <= 1;
+        s_csr_awaddr  <= req.addr;
+        if (skew == 0) begin
+          s_csr_wvalid <= 1;
+          s_csr_wdata  <= req.data;
+          s_csr_wstrb  <= req.strb;
+        end
+        s_csr_bready <= ($urandom() % 2);
+        while (!(aw_done && w_done) && guard <= 2000) begin
+          @(posedge clk);
+          guard++;
+          if (s_csr_awvalid && s_csr_awready) begin
+            aw_done = 1;
+            s_csr_awvalid <= 0;
+          end
+          if (s_csr_wvalid && s_csr_wready) begin
+            w_done = 1;
+            s_csr_wvalid <= 0;
+          end else if (!s_csr_wvalid && guard >= skew && !w_done) begin
+            s_csr_wvalid <= 1;
+            s_csr_wdata  <= req.data;
+            s_csr_wstrb  <= req.strb;
+          end
+          if (s_csr_bvalid && !(aw_done && w_done)) error("bvalid before the write was accepted");
+        end
+        if (guard > 2000) error($sformatf("CSR write 0x%03x not accepted", req.addr));
+        s_csr_bready <= 1;
+        guard = 0;
+        do begin
+          @(posedge clk);
+          guard++;
+        end while (!(s_csr_bvalid && s_csr_bready) && guard <= 2000);
+        s_csr_bready <= 0;
+        if (guard > 2000) error($sformatf("CSR write 0x%03x got no response", req.addr));
+        else if (s_csr_bresp != 2'b00)
+          error($sformatf("CSR write 0x%03x bresp %0d", req.addr, s_csr_bresp));
+        model.csr_write(req.addr, req.data, req.strb);
+        ctl.result = 0;
+      end else begin
+        s_csr_arvalid <= 1;
+        s_csr_araddr  <= req.addr;
+        s_csr_rready  <= 1;
+        do begin
+          @(posedge clk);
+          guard++;
+        end while (!s_csr_arready && guard <= 2000);
+        s_csr_arvalid <= 0;
+        while (!s_csr_rvalid && guard <= 4000) begin
+          @(posedge clk);
+          guard++;
+        end
+        ctl.result = s_csr_rdata;
+        s_csr_rready <= 0;
+        if (guard > 2000) error($sformatf("CSR read 0x%03x got no answer", req.addr));
+        else if (s_csr_rresp != 2'b00)
+          error($sformatf("CSR read 0x%03x rresp %0d", req.addr, s_csr_rresp));
+      end
+      ctl.done++;
+    end
+  end
+
+  task automatic csr_write(input bit [11:0] addr, input bit [31:0] data,
+                           input bit [3:0] strb = 4'hf);
+    ctl.write(addr, data, strb);
+  endtask
+
+  task automatic csr_read(input bit [11:0] addr, output bit [31:0] data);
+    ctl.read(addr, data);
+  endtask
+
+  task automatic csr_check(input bit [11:0] addr);
+    ctl.check(addr);
+  endtask
+
+  // BRING-UP
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_init();
+    ctl.wait_init();
+    rd_check = 1;
+  endtask
+
+  task automatic wait_dir();
+    ctl.wait_dir();
+  endtask
+
+  function automatic dir_t entry(bit en, int chan, bit [31:0] lo, bit [31:0] hi, bit [31:0] tick);
+    dir_t e;
+    e.en   = en;
+    e.hot  = 0;
+    e.chan = 4'(chan);
+    e.lo   = lo;
+    e.hi   = hi;
+    e.tick = tick;
+    return e;
+  endfunction
+
+  function automatic bit [31:0] default_tick(int inst);
+    case (inst % 8)
+      2: return 2;
+      3: return 5;
+      4: return 10;
+      5: return 25;
+      6: return 100;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic dir_t default_entry(int inst);
+    return entry(1, inst % CHANNELS, 1000, 1000000, default_tick(inst));
+  endfunction
+
+  task automatic dir_commit(input int index, input dir_t e);
+    ctl.commit(index, e);
+  endtask
+
+  // Programs instruments 0 to n-1 with the default entries, applies them and opens intake
+  task automatic bringup(input int n);
+    wait_init();
+    for (int c = 0; c < CHANNELS; c++)
+      for (int i = c; i < n; i += CHANNELS) dir_commit(i, default_entry(i));
+    csr_write(`OB_A_DIR_CMD, 2);
+    wait_dir();
+    stim.insts.delete();
+    stim.disabled_insts.delete();
+    for (int i = 0; i < n; i++) stim.insts.push_back(i);
+    for (int i = n; i < n + 8 && i < INSTS; i++) stim.disabled_insts.push_back(i);
+    open_intake();
+  endtask
+
+  task automatic open_intake();
+    intake_ok = 1;
+    csr_write(`OB_A_CONTROL, 1);
+  endtask
+
+  task automatic hard_reset(input int cycles);
+    rst_n <= 0;
+    rd_check = 0;
+    stim.inj_data.delete();
+    stim.inj_last.delete();
+    wait_cycles(cycles);
+    intake_ok = 0;
+    model.hard_reset();
+    flush_tracks();
+    stim.reset_seq();
+    rst_n <= 1;
+    wait_cycles(2);
+  endtask
+
+  // Book reset with the hash key given, then init
+  task automatic book_reset(input bit [127:0] key);
+    bit held;
+    rd_check = 0;
+    csr_write(`OB_A_CONTROL, 2);
+    wait_cycles(8);
+    intake_ok = 0;
+    quiet_outputs = 1;
+    flush_tracks();
+    stim.reset_seq();
+    csr_write(`OB_A_HASH_KEY0, key[31:0]);
+    csr_write(`OB_A_HASH_KEY1, key[63:32]);
+    csr_write(`OB_A_HASH_KEY2, key[95:64]);
+    csr_write(`OB_A_HASH_KEY3, key[127:96]);
+    csr_check(`OB_A_HASH_KEY0);
+    csr_check(`OB_A_HASH_KEY3);
+    csr_check(`OB_A_CONTROL);
+    wait_cycles(20);
+    quiet_outputs = 0;
+    csr_write(`OB_A_CONTROL, 0);
+    wait_cycles(2);
+  endtask
+
+  // STREAM HELPERS
+  function automatic int chan_of(int inst);
+    return stim.chan_of(inst);
+  endfunction
+
+  function automatic bit [31:0] next_seq(int chan);
+    return stim.take_seq(chan);
+  endfunction
+
+  function automatic void send(beat_t d, bit last = 1);
+    stim.inject(d, last);
+  endfunction
+
+  function automatic void send_msg(bit [3:0] typ, int inst, bit side, bit [63:0] id,
+                                   bit [31:0] price, bit [31:0] qty);
+    stim.send_msg(typ, inst, side, id, price, qty);
+  endfunction
+
+  function automatic void send_add(int inst, bit side, bit [63:0] id, bit [31:0] price,
+                                   bit [31:0] qty);
+    stim.send_msg(`OB_T_ADD, inst, side, id, price, qty);
+  endfunction
+
+  function automatic void send_epoch(int chan, bit [15:0] number);
+    stim.send_epoch(chan, number);
+  endfunction
+
+  task automatic wait_sent();
+    int guard = 0;
+    while (stim.inj_data.size() > 0 || gen_left > 0 || s_msg_tvalid) begin
+      @(posedge clk);
+      if (++guard > 5000000) begin
+        error("feed never drained");
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_records();
+    int guard = 0;
+    while (outstanding_depth > 0 || outstanding_bbo > 0) begin
+      @(posedge clk);
+      if (++guard > 200000) begin
+        error($sformatf(
+              "records missing: %0d m_depth, %0d m_bbo", outstanding_depth, outstanding_bbo));
+        foreach (track[k]) begin
+          if (track[k].dq.size() > 0)
+            $display("  key %0d waits for %s", k, drec_str(track[k].dq[0].drec));
+          if (track[k].bq.size() > 0)
+            $display("  key %0d waits for %s", k, brec_str(track[k].bq[0].brec));
+        end
+        flush_tracks();
+        return;
+      end
+    end
+  endtask
+
+  task automatic drain();
+    wait_sent();
+    wait_records();
+    wait_cycles(40);
+  endtask
+
+  // Waits until every EPOCH queued so far has left m_depth
+  function automatic bit epoch_queued();
+    foreach (stim.inj_data[k]) if (stim.inj_data[k][`OB_MSG_TYPE] == `OB_T_EPOCH) return 1;
+    return s_msg_tvalid && s_msg_tdata[`OB_MSG_TYPE] == `OB_T_EPOCH;
+  endfunction
+
+  task automatic wait_epochs();
+    int guard = 0;
+    while (get_track(
+        KEY_EPOCH
+    ).dq.size() > 0 || epoch_queued()) begin
+      @(posedge clk);
+      if (++guard > 100000) begin
+        error("EPOCH record never left");
+        return;
+      end
+    end
+  endtask
+
+  // FINAL CHECKS
+  task automatic check_status();
+    ctl.check_status();
+    if (irq !== model.irq()) error($sformatf("irq %0d, expected %0d", irq, model.irq()));
+  endtask
+
+  task automatic check_books();
+    foreach (track[k]) begin
+      if (k < 0 || k >= INSTS) continue;
+      for (int s = 0; s < 2; s++) begin
+        int n = model.published_count(k, s);
+        if (track[k].pub[s].size() != n)
+          error($sformatf(
+                "consumer: inst %0d side %0d has %0d levels, model %0d",
+                k,
+                s,
+                track[k].pub[s].size(),
+                n
+                ));
+        else
+          for (int j = 0; j < n; j++)
+          if (track[k].pub[s][j] != model.published(k, s, j))
+            error($sformatf("consumer: inst %0d side %0d level %0d differs", k, s, j));
+      end
+    end
+  endtask
+
+  task automatic read_sweep();
+    foreach (track[k]) if (k >= 0 && k < INSTS) rd_sweep.push_back(k);
+    rd_sweep.push_back(INSTS);
+    rd_sweep.push_back(16'hFFFF);
+    while (rd_sweep.size() > 0) @(posedge clk);
+    wait_cycles(4);
+  endtask
+
+  task automatic end_test();
+    drain();
+    bp_depth_mode = 0;
+    bp_bbo_mode   = 0;
+    wait_records();
+    wait_cycles(100);
+    check_status();
+    check_books();
+    read_sweep();
+    report_latency();
+    $display(
+        "STATS msgs %0d accepted %0d rejected %0d depth %0d bbo %0d reads %0d pushouts %0d beyond %0d cam_high %0d stall %0d",
+        msgs_taken, model.accepted, model.rejected, depth_taken, bbo_taken, rd_checked,
+        model.pushouts, model.beyond_adds, model.cam_high, input_stall);
+    if (errors == 0) begin
+      $display("TEST PASS %s seed %0d cycles %0d", test_name, seed, cyc);
+      $finish;
+    end else begin
+      $display("TEST FAIL %s: %0d errors", test_name, errors);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  task automatic report_latency();
+    longint acc = 0;
+    longint p50 = -1;
+    longint p99 = -1;
+    if (lat_n == 0) return;
+    for (int k = 0; k <= 64; k++) begin
+      acc += lat_hist[k];
+      if (p50 < 0 && acc * 2 >= lat_n) p50 = k;
+      if (p99 < 0 && acc * 100 >= lat_n * 99) p99 = k;
+    end
+    $display("LATENCY m_bbo records %0d mean %0.2f p50 %0d p99 %0d max %0d (m_depth max %0d)",
+             lat_n, real'(lat_sum) / real'(lat_n), p50, p99, lat_max, dlat_max);
+    for (int k = 0; k <= 64; k++)
+      if (lat_hist[k] != 0) $display("LATENCY %0d cycles: %0d", k, lat_hist[k]);
+  endtask
+
+  // Includes the tests, one task per test
+  `include "tb_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 3000000;
+    void'($urandom(seed));
+    model = new();
+    stim  = new(model);
+    ctl   = new(clock_if, model);
+    for (int k = 0; k <= 64; k++) lat_hist[k] = 0;
+    $display("TEST START %s seed %0d", test_name, seed);
+    rst_n <= 0;
+    wait_cycles(10);
+    rst_n <= 1;
+    wait_cycles(2);
+    run_test(test_name);
+  end
+
+endmodule

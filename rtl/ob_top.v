@@ -1,0 +1,382 @@
+// Balsam-OBB order-book builder top level.
+`include "ob_defs.vh"
+
+module ob_top (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                 s_msg_tvalid,
+    output wire                 s_msg_tready,
+    input  wire [`OB_MSG_W-1:0] s_msg_tdata,
+    input  wire                 s_msg_tlast,
+
+    output wire                  m_depth_tvalid,
+    input  wire                  m_depth_tready,
+    output wire [`OB_DREC_W-1:0] m_depth_tdata,
+    output wire                  m_depth_tlast,
+
+    output wire                  m_bbo_tvalid,
+    input  wire                  m_bbo_tready,
+    output wire [`OB_BREC_W-1:0] m_bbo_tdata,
+    output wire                  m_bbo_tlast,
+
+    input  wire                  s_bbo_rd_valid,
+    input  wire [          15:0] s_bbo_rd_instrument,
+    output wire                  m_bbo_rd_valid,
+    output wire [`OB_BREC_W-1:0] m_bbo_rd_data,
+
+    input  wire                  s_csr_awvalid,
+    output wire                  s_csr_awready,
+    input  wire [`OB_CSR_AW-1:0] s_csr_awaddr,
+    input  wire                  s_csr_wvalid,
+    output wire                  s_csr_wready,
+    input  wire [          31:0] s_csr_wdata,
+    input  wire [           3:0] s_csr_wstrb,
+    output wire                  s_csr_bvalid,
+    input  wire                  s_csr_bready,
+    output wire [           1:0] s_csr_bresp,
+    input  wire                  s_csr_arvalid,
+    output wire                  s_csr_arready,
+    input  wire [`OB_CSR_AW-1:0] s_csr_araddr,
+    output wire                  s_csr_rvalid,
+    input  wire                  s_csr_rready,
+    output wire [          31:0] s_csr_rdata,
+    output wire [           1:0] s_csr_rresp,
+
+    output wire irq
+);
+
+  // CONFIGURATION AND CONTROL
+  wire                            book_rst;
+  wire                            cfg_intake_en;
+  wire [                    15:0] cfg_inst_count;
+  wire [                   127:0] cfg_hash_key;
+  wire [                    15:0] stg_index;
+  wire [                     7:0] stg_ctrl;
+  wire [                    31:0] stg_band_lo;
+  wire [                    31:0] stg_band_hi;
+  wire [                    31:0] stg_tick;
+  wire                            cmd_commit;
+  wire                            cmd_apply;
+  wire                            cmd_read;
+
+  // INIT
+  wire                            idir_init_done;
+  wire                            otab_init_done;
+  wire                            cold_init_done;
+  wire                            pub_init_done;
+  reg                             init_done_all_reg;
+
+  // DIRECTORY
+  wire                            dir_rd_valid;
+  wire [          `OB_INST_W-1:0] dir_rd_inst;
+  wire [           `OB_DIR_W-1:0] dir_rd_entry;
+  wire [           `OB_INC_W-1:0] st_inc;
+  wire                            st_stale;
+  wire                            st_snap_open;
+  wire                            epoch_flip;
+  wire                            st_upd_valid;
+  wire [          `OB_INST_W-1:0] st_upd_inst;
+  wire                            st_upd_open;
+  wire                            st_upd_close;
+  wire                            st_upd_adv_inc;
+  wire                            gap_valid;
+  wire [                     3:0] gap_chan;
+  wire [            `OB_INST-1:0] live_stale;
+  wire                            dir_busy;
+  wire [                     3:0] dir_error;
+  wire                            dir_pending_bit;
+  wire [                    15:0] dir_pending_count;
+  wire [                     7:0] rb_ctrl;
+  wire [                    31:0] rb_band_lo;
+  wire [                    31:0] rb_band_hi;
+  wire [                    31:0] rb_tick;
+
+  // CHECK STAGE
+  wire                            clr_req_valid;
+  wire [          `OB_INST_W-1:0] clr_req_inst;
+  wire [           `OB_INC_W-1:0] clr_req_inc;
+  wire                            clr_req_ready;
+  wire                            chk_valid;
+  wire [            `OB_OP_W-1:0] chk_op;
+  wire                            chk_ready;
+  wire [               16*32-1:0] seq_last;
+  wire [                    15:0] seq_sync;
+  wire [                    15:0] epoch_cur;
+
+  // ISSUE
+  wire [                     1:0] walk_req_valid;
+  wire [      `OB_BANK_ROW_W-1:0] walk_req_row0;
+  wire [      `OB_BANK_ROW_W-1:0] walk_req_row1;
+  wire [                     1:0] walk_req_ready;
+  wire                            credit_depth_ret;
+  wire [                     1:0] credit_bbo_ret;
+  wire                            iss_valid;
+  wire [            `OB_OP_W-1:0] iss_op;
+  wire                            phase;
+  wire [                     7:0] inflight;
+
+  // ORDER TABLE AND PURGE TABLE
+  wire [           `OB_PURGE-1:0] purge_valid;
+  wire [`OB_PURGE*`OB_INST_W-1:0] purge_inst;
+  wire [         `OB_PURGE*3-1:0] purge_base;
+  wire [         `OB_PURGE*3-1:0] purge_dead;
+  wire [           `OB_PURGE_W:0] purge_used;
+  wire                            dec_valid;
+  wire [            `OB_OP_W-1:0] dec_op;
+  wire [           `OB_DEC_W-1:0] dec_info;
+  wire [             `OB_CAM_W:0] cam_used;
+
+  // BOOK PATH RESULTS
+  wire                            res_valid;
+  wire [          `OB_DREC_W-1:0] res_depth;
+  wire                            res_bbo_valid;
+  wire [          `OB_BREC_W-1:0] res_bbo;
+  wire                            fault_valid;
+  wire [                    15:0] fault_inst;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      init_done_all_reg <= 1'b0;
+    end else begin
+      init_done_all_reg <= idir_init_done & otab_init_done & cold_init_done & pub_init_done;
+    end
+  end
+
+  // REGISTER FILE
+  ob_csr u_csr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_csr_awvalid    (s_csr_awvalid),
+      .s_csr_awready    (s_csr_awready),
+      .s_csr_awaddr     (s_csr_awaddr),
+      .s_csr_wvalid     (s_csr_wvalid),
+      .s_csr_wready     (s_csr_wready),
+      .s_csr_wdata      (s_csr_wdata),
+      .s_csr_wstrb      (s_csr_wstrb),
+      .s_csr_bvalid     (s_csr_bvalid),
+      .s_csr_bready     (s_csr_bready),
+      .s_csr_bresp      (s_csr_bresp),
+      .s_csr_arvalid    (s_csr_arvalid),
+      .s_csr_arready    (s_csr_arready),
+      .s_csr_araddr     (s_csr_araddr),
+      .s_csr_rvalid     (s_csr_rvalid),
+      .s_csr_rready     (s_csr_rready),
+      .s_csr_rdata      (s_csr_rdata),
+      .s_csr_rresp      (s_csr_rresp),
+      .irq              (irq),
+      .book_rst         (book_rst),
+      .cfg_intake_en    (cfg_intake_en),
+      .cfg_inst_count   (cfg_inst_count),
+      .cfg_hash_key     (cfg_hash_key),
+      .stg_index        (stg_index),
+      .stg_ctrl         (stg_ctrl),
+      .stg_band_lo      (stg_band_lo),
+      .stg_band_hi      (stg_band_hi),
+      .stg_tick         (stg_tick),
+      .cmd_commit       (cmd_commit),
+      .cmd_apply        (cmd_apply),
+      .cmd_read         (cmd_read),
+      .init_done_all    (init_done_all_reg),
+      .dir_busy         (dir_busy),
+      .dir_error        (dir_error),
+      .dir_pending_bit  (dir_pending_bit),
+      .dir_pending_count(dir_pending_count),
+      .rb_ctrl          (rb_ctrl),
+      .rb_band_lo       (rb_band_lo),
+      .rb_band_hi       (rb_band_hi),
+      .rb_tick          (rb_tick),
+      .epoch_cur        (epoch_cur),
+      .seq_last         (seq_last),
+      .seq_sync         (seq_sync),
+      .occ_cam          (cam_used),
+      .occ_purge        (purge_used),
+      .occ_inflight     (inflight),
+      .rec_valid        (res_valid),
+      .rec_kind         (res_depth[`OB_DREC_KIND]),
+      .rec_reason       (res_depth[`OB_DREC_REASON]),
+      .fault_valid      (fault_valid),
+      .fault_inst       (fault_inst)
+  );
+
+  // INGRESS AND CHECK STAGE
+  ob_ingress u_ingress (
+      .clk           (clk),
+      .book_rst      (book_rst),
+      .s_msg_tvalid  (s_msg_tvalid),
+      .s_msg_tready  (s_msg_tready),
+      .s_msg_tdata   (s_msg_tdata),
+      .s_msg_tlast   (s_msg_tlast),
+      .cfg_intake_en (cfg_intake_en),
+      .init_done_all (init_done_all_reg),
+      .cfg_inst_count(cfg_inst_count),
+      .cfg_hash_key  (cfg_hash_key),
+      .dir_rd_valid  (dir_rd_valid),
+      .dir_rd_inst   (dir_rd_inst),
+      .dir_rd_entry  (dir_rd_entry),
+      .st_inc        (st_inc),
+      .st_stale      (st_stale),
+      .st_snap_open  (st_snap_open),
+      .epoch_flip    (epoch_flip),
+      .st_upd_valid  (st_upd_valid),
+      .st_upd_inst   (st_upd_inst),
+      .st_upd_open   (st_upd_open),
+      .st_upd_close  (st_upd_close),
+      .st_upd_adv_inc(st_upd_adv_inc),
+      .gap_valid     (gap_valid),
+      .gap_chan      (gap_chan),
+      .clr_req_valid (clr_req_valid),
+      .clr_req_inst  (clr_req_inst),
+      .clr_req_inc   (clr_req_inc),
+      .clr_req_ready (clr_req_ready),
+      .chk_valid     (chk_valid),
+      .chk_op        (chk_op),
+      .chk_ready     (chk_ready),
+      .seq_last      (seq_last),
+      .seq_sync      (seq_sync),
+      .epoch_cur     (epoch_cur)
+  );
+
+  // INSTRUMENT DIRECTORY
+  ob_idir u_idir (
+      .clk              (clk),
+      .book_rst         (book_rst),
+      .dir_rd_valid     (dir_rd_valid),
+      .dir_rd_inst      (dir_rd_inst),
+      .dir_rd_entry     (dir_rd_entry),
+      .st_inc           (st_inc),
+      .st_stale         (st_stale),
+      .st_snap_open     (st_snap_open),
+      .epoch_flip       (epoch_flip),
+      .st_upd_valid     (st_upd_valid),
+      .st_upd_inst      (st_upd_inst),
+      .st_upd_open      (st_upd_open),
+      .st_upd_close     (st_upd_close),
+      .st_upd_adv_inc   (st_upd_adv_inc),
+      .gap_valid        (gap_valid),
+      .gap_chan         (gap_chan),
+      .live_stale       (live_stale),
+      .stg_index        (stg_index),
+      .stg_ctrl         (stg_ctrl),
+      .stg_band_lo      (stg_band_lo),
+      .stg_band_hi      (stg_band_hi),
+      .stg_tick         (stg_tick),
+      .cmd_commit       (cmd_commit),
+      .cmd_apply        (cmd_apply),
+      .cmd_read         (cmd_read),
+      .cfg_intake_en    (cfg_intake_en),
+      .dir_busy         (dir_busy),
+      .dir_error        (dir_error),
+      .dir_pending_bit  (dir_pending_bit),
+      .dir_pending_count(dir_pending_count),
+      .rb_ctrl          (rb_ctrl),
+      .rb_band_lo       (rb_band_lo),
+      .rb_band_hi       (rb_band_hi),
+      .rb_tick          (rb_tick),
+      .init_done        (idir_init_done)
+  );
+
+  // ISSUE
+  ob_hzd u_hzd (
+      .clk             (clk),
+      .book_rst        (book_rst),
+      .chk_valid       (chk_valid),
+      .chk_op          (chk_op),
+      .chk_ready       (chk_ready),
+      .walk_req_valid  (walk_req_valid),
+      .walk_req_row0   (walk_req_row0),
+      .walk_req_row1   (walk_req_row1),
+      .walk_req_ready  (walk_req_ready),
+      .credit_depth_ret(credit_depth_ret),
+      .credit_bbo_ret  (credit_bbo_ret),
+      .iss_valid       (iss_valid),
+      .iss_op          (iss_op),
+      .phase           (phase),
+      .inflight        (inflight)
+  );
+
+  // ORDER TABLE
+  ob_otab u_otab (
+      .clk        (clk),
+      .book_rst   (book_rst),
+      .iss_valid  (iss_valid),
+      .iss_op     (iss_op),
+      .purge_valid(purge_valid),
+      .purge_inst (purge_inst),
+      .purge_base (purge_base),
+      .purge_dead (purge_dead),
+      .dec_valid  (dec_valid),
+      .dec_op     (dec_op),
+      .dec_info   (dec_info),
+      .cam_used   (cam_used),
+      .init_done  (otab_init_done)
+  );
+
+  // PURGE TABLE AND WALK
+  ob_rebuild u_rebuild (
+      .clk           (clk),
+      .book_rst      (book_rst),
+      .clr_req_valid (clr_req_valid),
+      .clr_req_inst  (clr_req_inst),
+      .clr_req_inc   (clr_req_inc),
+      .clr_req_ready (clr_req_ready),
+      .dec_valid     (dec_valid),
+      .dec_op        (dec_op),
+      .dec_info      (dec_info),
+      .purge_valid   (purge_valid),
+      .purge_inst    (purge_inst),
+      .purge_base    (purge_base),
+      .purge_dead    (purge_dead),
+      .walk_req_valid(walk_req_valid),
+      .walk_req_row0 (walk_req_row0),
+      .walk_req_row1 (walk_req_row1),
+      .walk_req_ready(walk_req_ready),
+      .purge_used    (purge_used)
+  );
+
+  // COLD BOOK PATH
+  ob_cold u_cold (
+      .clk          (clk),
+      .book_rst     (book_rst),
+      .phase        (phase),
+      .iss_valid    (iss_valid),
+      .iss_op       (iss_op),
+      .dec_valid    (dec_valid),
+      .dec_op       (dec_op),
+      .dec_info     (dec_info),
+      .res_valid    (res_valid),
+      .res_depth    (res_depth),
+      .res_bbo_valid(res_bbo_valid),
+      .res_bbo      (res_bbo),
+      .fault_valid  (fault_valid),
+      .fault_inst   (fault_inst),
+      .init_done    (cold_init_done)
+  );
+
+  // PUBLISHER
+  ob_pub u_pub (
+      .clk                (clk),
+      .book_rst           (book_rst),
+      .res_valid          (res_valid),
+      .res_depth          (res_depth),
+      .res_bbo_valid      (res_bbo_valid),
+      .res_bbo            (res_bbo),
+      .m_depth_tvalid     (m_depth_tvalid),
+      .m_depth_tready     (m_depth_tready),
+      .m_depth_tdata      (m_depth_tdata),
+      .m_depth_tlast      (m_depth_tlast),
+      .m_bbo_tvalid       (m_bbo_tvalid),
+      .m_bbo_tready       (m_bbo_tready),
+      .m_bbo_tdata        (m_bbo_tdata),
+      .m_bbo_tlast        (m_bbo_tlast),
+      .s_bbo_rd_valid     (s_bbo_rd_valid),
+      .s_bbo_rd_instrument(s_bbo_rd_instrument),
+      .m_bbo_rd_valid     (m_bbo_rd_valid),
+      .m_bbo_rd_data      (m_bbo_rd_data),
+      .live_stale         (live_stale),
+      .credit_depth_ret   (credit_depth_ret),
+      .credit_bbo_ret     (credit_bbo_ret),
+      .init_done          (pub_init_done)
+  );
+
+endmodule

@@ -1,0 +1,57 @@
+# CONFIGURATION SELECT
+# OB_CFG=full (default) or OB_CFG=pnr, OB_RTL points at the RTL snapshot.
+OB_SYN := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+OB_CFG ?= full
+OB_RTL ?= $(abspath $(OB_SYN)/../rtl)
+
+export PLATFORM = asap7
+export DESIGN_NAME = ob_top
+export DESIGN_NICKNAME = ob_top_$(OB_CFG)
+
+# SOURCES
+OB_RTL_FILES := $(shell sed -n 's|^rtl/||p' $(OB_RTL)/ob.f)
+export VERILOG_FILES = $(sort $(addprefix $(OB_RTL)/,$(OB_RTL_FILES)) \
+                              $(wildcard $(OB_RTL)/ob_ram_tile_*.v))
+export VERILOG_INCLUDE_DIRS = $(OB_RTL)
+export SDC_FILE = $(OB_SYN)/ob_top.sdc
+
+ifeq ($(OB_CFG),pnr)
+export VERILOG_DEFINES = -D OB_CFG_PNR
+else
+export VERILOG_DEFINES =
+endif
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export TMPDIR = /tmp
+
+# The full-size overflow CAM (256 x 144 flops) is inferred as a memory and
+# then mapped to flops, so its size is allowed until ob_cam keeps it flat.
+ifeq ($(OB_CFG),full)
+export SYNTH_MEMORY_MAX_BITS = 36864
+endif
+
+# Hierarchical synthesis keeps every unit for the per-unit cell counts.
+export SYNTH_HIERARCHICAL ?= 0
+export SYNTH_MINIMUM_KEEP_SIZE ?= 0
+
+# MACROS
+OB_FAKERAM = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+             fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+             fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(OB_FAKERAM),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(OB_FAKERAM),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,21 @@
+set files [list]
+foreach line [split [read [open rtl/ob.f]] "\n"] {
+  if {[string match "rtl/*.v" $line]} {
+    lappend files $line
+  }
+}
+
+# Macro cells behind the RAM wrappers are read as black boxes
+yosys read_liberty -lib {*}[glob $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib]
+
+yosys read_slang -D SYNTHESIS -I rtl --top ob_top {*}$files
+yosys hierarchy -check -top ob_top
+yosys proc
+yosys opt_clean
+
+# No latch may come out of the processes
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+
+# Undriven and multiply driven nets and combinational loops fail the check
+yosys check -assert
+yosys stat -top ob_top

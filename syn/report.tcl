@@ -1,0 +1,139 @@
+set work $::env(OB_WORK)
+set cfg $::env(OB_CFG)
+set platform $::env(PLATFORM_DIR)
+set results $work/results/asap7/ob_top_$cfg/base
+set netlist $results/1_2_yosys.v
+if {![file exists $netlist]} {
+  puts "ERROR: no netlist at $netlist"
+  exit 1
+}
+
+# LIBRARIES AND DESIGN
+# Slow corner, RVT, plus every macro the wrappers can choose.
+foreach group {AO INVBUF OA SEQ SIMPLE} {
+  foreach lib [glob $platform/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*] {
+    read_liberty $lib
+  }
+}
+foreach lib [glob $platform/lib/NLDM/fake*.lib] {
+  read_liberty $lib
+}
+read_verilog $netlist
+link_design ob_top
+read_sdc $::env(SDC_FILE)
+
+# CELL COUNTS
+set leaf [dict create]
+foreach lib_cell [get_lib_cells */*] {
+  dict set leaf [get_name $lib_cell] [get_property $lib_cell area]
+}
+
+set units [dict create]
+set parts [dict create]
+set cells 0
+set macros 0
+set nested 0
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [get_cells -hierarchical *] {
+  set ref [get_property $inst ref_name]
+  if {![dict exists $leaf $ref]} {
+    continue
+  }
+  set name [get_full_name $inst]
+  if {[string first / $name] >= 0} {
+    incr nested
+  }
+  set unit [lindex [split $name "/."] 0]
+  if {![regexp {^u_} $unit]} {
+    set unit ob_top
+  }
+  if {![dict exists $units $unit]} {
+    dict set units $unit [list 0 0]
+  }
+  lassign [dict get $units $unit] unit_cells unit_macros
+  if {[string match fake* $ref]} {
+    incr macros
+    incr unit_macros
+    set macro_area [expr {$macro_area + [dict get $leaf $ref]}]
+  } else {
+    incr cells
+    incr unit_cells
+    set cell_area [expr {$cell_area + [dict get $leaf $ref]}]
+  }
+  dict set units $unit [list $unit_cells $unit_macros]
+
+  set path [split $name "/"]
+  if {[llength $path] > 2} {
+    set part [join [lrange $path 0 1] /]
+  } else {
+    set part "$unit (own)"
+  }
+  if {$unit != "ob_top" && [string match fake* $ref] == 0} {
+    dict incr parts $part
+  }
+}
+
+if {$cells == 0} {
+  puts "ERROR: netlist has no standard cells"
+  exit 1
+}
+
+puts "Configuration $cfg, netlist $netlist"
+puts ""
+puts [format "%-28s %12s" "standard cells" $cells]
+puts [format "%-28s %12s" "macros" $macros]
+puts [format "%-28s %12s" "cells including macros" [expr {$cells + $macros}]]
+puts [format "%-28s %12.0f" "standard-cell area (um2)" $cell_area]
+puts [format "%-28s %12.0f" "macro area (um2)" $macro_area]
+puts ""
+# Only a hierarchical netlist names the unit of every cell.
+if {$nested > 0} {
+  puts [format "%-16s %10s %8s" unit cells macros]
+  foreach unit [lsort [dict keys $units]] {
+    lassign [dict get $units $unit] unit_cells unit_macros
+    puts [format "%-16s %10d %8d" $unit $unit_cells $unit_macros]
+  }
+  puts ""
+  puts [format "%-40s %10s" "unit part" cells]
+  foreach part [lsort [dict keys $parts]] {
+    puts [format "%-40s %10d" $part [dict get $parts $part]]
+  }
+} else {
+  puts "Flat netlist, no per-unit split."
+}
+puts ""
+
+# SETUP PATHS
+# Before placement the reset net is one unbuffered net to every flop, so
+# paths from rst_n are left out here and timed after placement.
+set_false_path -from [get_ports rst_n]
+
+# Bits and tiles of one bus are folded, so each row is a distinct path.
+puts "Worst setup paths at the slow corner (ps), one per start and end group"
+puts [format "%9s %6s  %-60s %s" slack levels startpoint endpoint]
+set path_ends [find_timing_paths -path_delay max -group_path_count 5000 \
+                 -endpoint_path_count 1 -sort_by_slack]
+set seen [dict create]
+foreach path_end $path_ends {
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  set key "[regsub -all {\[[0-9]+\]} $start {[*]}] [regsub -all {\[[0-9]+\]} $end {[*]}]"
+  if {[dict exists $seen $key] || [dict size $seen] >= 40} {
+    continue
+  }
+  dict set seen $key 1
+  set levels -1
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] == "output"} {
+      incr levels
+    }
+  }
+  puts [format "%9.1f %6d  %-60s %s" [get_property $path_end slack] $levels $start $end]
+}
+puts ""
+report_tns
+report_wns
+puts ""
+report_checks -path_delay max -group_path_count 3 -fields {fanout cap slew} -digits 1

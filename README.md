@@ -1,0 +1,121 @@
+# Balsam-OBB
+
+Balsam-OBB is an order-by-order level-2 book builder for 2,048 instruments.
+It takes one normalized market-data message every two cycles at 533 MHz,
+keeps 64 price levels per side, publishes the best 32 on a level-change
+stream, and hands the best bid and offer to a risk gate on the same die, both
+as a stream and through a two-cycle read port.
+
+```
+            +-----------+   +--------+   +--------+   +---------+   +--------+
+ s_msg ---->| ob_ingress|-->| ob_hzd |-->| ob_otab|-->| ob_cold |-->| ob_pub |--> m_bbo
+            | seq check,|   | issue  |   | bucket |   | rows,   |   |        |--> m_depth
+            | hash, FIFO|   | queue, |   | RMW,   |   | ob_side,|   | queues,|<-> BBO read port
+            | checks    |   | credits|   | CAM    |   | ob_rank |   | table  |
+            +-----+-----+   +---+----+   +---+----+   +---------+   +--------+
+                  |             ^            ^
+            +-----+-----+   +---+------------+--+
+            | ob_idir   |   | ob_rebuild        |
+            | directory |   | purge table, walk |
+            +-----------+   +-------------------+
+ s_csr <--> ob_csr (configuration, status, reject counters, irq)
+```
+
+## Features
+
+- AXI4-Stream message input, 256-bit beats, with a per-channel sequence
+  check on 16 channels, a 512-entry FIFO and the reject checks of the
+  specification (reserved type, stale sequence, instrument, enable, price
+  band, tick size without a divider, quantity, snapshot state).
+- Order table of 16,384 buckets of 16 ways in two single-port banks, with a
+  keyed hash, whole-bucket forwarding and a 256-entry overflow CAM.
+- Cold book path with 64 levels per side in row RAM, a two-stage
+  compare-shift datapath with two update units, and row forwarding so that
+  back-to-back messages to one instrument never stall.
+- Level-change records that rebuild the published 32 levels exactly, BBO
+  records with stale, crossed, locked and depth-incomplete flags, and a BBO
+  read port that returns both sides of one update.
+- Shadow and active instrument directory switched by epoch markers in the
+  stream.
+- CLEAR and SNAP_BEGIN in constant time through incarnations and a purge
+  table, with a background walk of the order table.
+
+## Documents
+
+- `doc/interface.rst` is the specification of the ports, formats, rules and
+  registers.
+- `doc/architecture.rst` describes the pipeline and the internal interfaces.
+- `doc/design_review.rst` lists the faults found in the plan and the tests
+  that cover them.
+- `sw/ob_regs.h` is the register header for software.
+
+## Running
+
+The test command is `make ci`, which runs `lint`, `elab` and `test`.
+`.ci/run` calls it on a clean clone.
+
+| target | what it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the simulation view of the full, pnr and formal builds |
+| `make elab` | Yosys reads the whole design with the RAM macros as black boxes and checks for latches, loops, undriven and multiply driven nets |
+| `make test` | unit benches of ob_otab, ob_side and ob_cold, then the top-level tests of `dv/tb/tests.txt` with every bound checker |
+| `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 and an OpenSTA report (outside CI) |
+| `make synth-pnr` | the same for the layout configuration (outside CI) |
+
+Tools: Verilator 5.052, slang, Yosys with read_slang, a C++ compiler, and for
+synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform.
+
+## Configurations
+
+The configuration is chosen at build time by a define, and one `syn/config.mk`
+and one SDC (`syn/ob_top.sdc`) serve both synthesized configurations.
+
+| define | instruments | levels | buckets | CAM | purge table | use |
+|---|---|---|---|---|---|---|
+| none | 2,048 | 64 | 16,384 x 16 | 256 | 64 | product, `make synth`, top-level tests |
+| `OB_CFG_PNR` | 256 | 64 | 1,024 x 16 | 16 | 8 | layout (two hot engines), `make synth-pnr` |
+| `OB_CFG_FORMAL` | 2 | 4 | 4 x 4 | 2 | 2 | proofs and unit benches |
+
+The pnr configuration scales the CAM and the purge table with the bucket
+count. `make pnr` is not provided yet. The synthesized pnr configuration is
+already far above the 40,000 cells that one layout run can take (below), so
+layout will run unit by unit at reduced sizes from the same config and SDC.
+
+RAM arrays over 4,096 bits are mapped onto the PDK's fakeram7 and
+fakeregfile macros by the wrappers `ob_ram_1rw` and `ob_ram_1r1w`. Smaller
+arrays stay in flops.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| sustained rate, 200,000 messages uniform over 2,048 instruments, one every two cycles | no backpressure | RATE_UNIFORM | `make test` (`rate_uniform`) |
+| sustained rate, 60% of messages on one instrument | no backpressure | RATE_HOT | `make test` (`rate_hot`) |
+| cold path, last beat to `m_bbo_tvalid`, 200,000 uniform messages | at most 24 cycles | LAT_UNIFORM | `make test` (`rate_uniform_latency`) |
+| cold path, 20,000 messages on 64 instruments | at most 24 cycles | LAT_COLD | `make test` (`latency_cold`) |
+| hot path | at most 14 cycles | not built | `make test` (`latency_hot`) |
+| standard cells, layout configuration | | 305,413 | `make synth-pnr` |
+| macros, layout configuration | | 401 (224,964 um2) | `make synth-pnr` |
+| worst setup slack, layout configuration, slow corner, before placement | 0 ps or more | -1,345 ps | `make synth-pnr` |
+| standard cells and slack, full configuration | | not measured | `make synth` |
+
+Cell counts of the layout configuration by unit (`make synth-pnr`,
+hierarchical):
+
+| unit | cells | macros |
+|---|---|---|
+| ob_cold | 172,556 | 328 |
+| ob_otab | 58,940 | 36 |
+| ob_idir | 30,938 | 12 |
+| ob_ingress | 20,452 | 2 |
+| ob_pub | 8,763 | 23 |
+| ob_hzd | 6,479 | 0 |
+| ob_csr | 5,309 | 0 |
+| ob_rebuild | 1,973 | 0 |
+
+One side datapath (ob_side) is about 84,000 cells. A hot engine holds two
+sides with the same compare, shift and update logic, so the two engines of the
+layout configuration are estimated at about 336,000 cells more.
+
+## Known issues
+
