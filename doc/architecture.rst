@@ -212,7 +212,7 @@ decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
      - meaning
    * - ``chk_*``
      - in/out
-     - operations from ob_ingress into a four-entry issue queue
+     - operations from ob_ingress into a eight-entry issue queue
    * - ``walk_req_valid[1:0]``, ``walk_req_row0``, ``walk_req_row1``,
        ``walk_req_ready[1:0]``
      - in, out
@@ -353,7 +353,7 @@ decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
 Issue
 -----
 
-ob_hzd holds operations from the check stage in a four-entry queue and
+ob_hzd holds operations from the check stage in an eight-entry queue and
 issues at most one operation per cycle from the queue, from the operation
 arriving from C2, or from the walk. The oldest candidate that can issue goes
 first. A candidate may pass older ones of other instruments, but never an

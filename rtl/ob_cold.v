@@ -41,23 +41,10 @@ module ob_cold (
   localparam integer SRC_ASK1 = 6;
   localparam integer SRCS = 7;
 
-  // AND-OR PICKERS
-  function [ROW_W-1:0] pick_row;
-    input [SRCS-1:0] sel;
-    input [ROW_W-1:0] src0;
-    input [ROW_W-1:0] src1;
-    input [ROW_W-1:0] src2;
-    input [ROW_W-1:0] src3;
-    input [ROW_W-1:0] src4;
-    input [ROW_W-1:0] src5;
-    input [ROW_W-1:0] src6;
-    begin
-      pick_row = ({ROW_W{sel[0]}} & src0) | ({ROW_W{sel[1]}} & src1) |
-          ({ROW_W{sel[2]}} & src2) | ({ROW_W{sel[3]}} & src3) |
-          ({ROW_W{sel[4]}} & src4) | ({ROW_W{sel[5]}} & src5) | ({ROW_W{sel[6]}} & src6);
-    end
-  endfunction
+  localparam integer GROUP_LEVELS = 2;
+  localparam integer SEL_GROUPS = (`OB_LEVELS + GROUP_LEVELS - 1) / GROUP_LEVELS;
 
+  // AND-OR PICKERS
   function [LVL_W-1:0] pick_level;
     input [SRCS-1:0] sel;
     input [LVL_W-1:0] src0;
@@ -113,11 +100,17 @@ module ob_cold (
     t2_inst_reg <= t1_inst_reg;
   end
 
-  wire read_t1 = t1_use_reg && (phase == t1_inst_reg[0]);
-  wire read_t2 = t2_use_reg && (phase == t2_inst_reg[0]);
+  // The row ports are registered in ob_cold_rows, so the read is placed one
+  // cycle early for the next phase, which is always the inverse of this one.
+  wire phase_next = ~phase;
+  wire t1_use_next = iss_valid && iss_op[`OB_OP_USE_ROW];
+  wire [INST_W-1:0] t1_inst_next = iss_inst[INST_W-1:0];
 
-  wire rd_valid = read_t1 || read_t2;
-  wire [INST_W-1:0] rd_inst = read_t1 ? t1_inst_reg : t2_inst_reg;
+  wire read_t1_next = t1_use_next && (phase_next == t1_inst_next[0]);
+  wire read_t2_next = t1_use_reg && (phase_next == t1_inst_reg[0]);
+
+  wire rd_valid_next = read_t1_next || read_t2_next;
+  wire [INST_W-1:0] rd_inst_next = read_t1_next ? t1_inst_next : t1_inst_reg;
 
   // STAGE TAGS (T4 to T7)
   reg s4_use_reg;
@@ -202,10 +195,10 @@ module ob_cold (
   end
 
   // ROW STORE
-  wire                wr_valid;
-  wire [  INST_W-1:0] wr_inst;
-  wire                wr_bid_row_en;
-  wire                wr_ask_row_en;
+  wire                wr_valid_next;
+  wire [  INST_W-1:0] wr_inst_next;
+  wire                wr_bid_row_en_next;
+  wire                wr_ask_row_en_next;
   wire [   ROW_W-1:0] wr_row;
   wire [  SIDE_W-1:0] wr_bid_state;
   wire [  SIDE_W-1:0] wr_ask_state;
@@ -215,22 +208,22 @@ module ob_cold (
   wire [2*SIDE_W-1:0] rd_ask_state;
 
   ob_cold_rows u_rows (
-      .clk          (clk),
-      .book_rst     (book_rst),
-      .rd_valid     (rd_valid),
-      .rd_inst      (rd_inst),
-      .wr_valid     (wr_valid),
-      .wr_inst      (wr_inst),
-      .wr_bid_row_en(wr_bid_row_en),
-      .wr_ask_row_en(wr_ask_row_en),
-      .wr_row       (wr_row),
-      .wr_bid_state (wr_bid_state),
-      .wr_ask_state (wr_ask_state),
-      .rd_bid_row   (rd_bid_row),
-      .rd_ask_row   (rd_ask_row),
-      .rd_bid_state (rd_bid_state),
-      .rd_ask_state (rd_ask_state),
-      .init_done    (init_done)
+      .clk               (clk),
+      .book_rst          (book_rst),
+      .rd_valid_next     (rd_valid_next),
+      .rd_inst_next      (rd_inst_next),
+      .wr_valid_next     (wr_valid_next),
+      .wr_inst_next      (wr_inst_next),
+      .wr_bid_row_en_next(wr_bid_row_en_next),
+      .wr_ask_row_en_next(wr_ask_row_en_next),
+      .wr_row            (wr_row),
+      .wr_bid_state      (wr_bid_state),
+      .wr_ask_state      (wr_ask_state),
+      .rd_bid_row        (rd_bid_row),
+      .rd_ask_row        (rd_ask_row),
+      .rd_bid_state      (rd_bid_state),
+      .rd_ask_state      (rd_ask_state),
+      .init_done         (init_done)
   );
 
   // A row read in T1 is taken in T3 straight from the RAM output, which holds
@@ -263,11 +256,50 @@ module ob_cold (
   wire dec_clr = dec_accept && dec_clear_type;
   wire dec_act = dec_accept && !dec_clear_type && !dec_info_type;
 
-  wire [SRCS-1:0] act_sel = dec_side ? ask_sel_reg : bid_sel_reg;
+  // A1 ROW SELECT
+  // Every pair of levels has its own copy of the select flops, so the side
+  // mux and the AND-OR sit behind a small fan-out. The copies are marked keep
+  // because synthesis would merge them otherwise.
+  wire [ROW_W-1:0] act_row;
 
-  wire [ROW_W-1:0] act_row = pick_row(
-      act_sel, side_out_row, row_t6_reg, row_t7_reg, rd_bid0, rd_bid1, rd_ask0, rd_ask1
-  );
+  genvar group;
+  genvar level;
+  generate
+    for (group = 0; group < SEL_GROUPS; group = group + 1) begin : g_act_group
+      reg [SRCS-1:0] bid_sel_copy_reg;
+      reg [SRCS-1:0] ask_sel_copy_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (book_rst) begin
+          bid_sel_copy_reg <= {SRCS{1'b0}};
+          ask_sel_copy_reg <= {SRCS{1'b0}};
+        end else begin
+          bid_sel_copy_reg <= bid_sel_next;
+          ask_sel_copy_reg <= ask_sel_next;
+        end
+      end
+
+      wire [SRCS-1:0] act_sel = dec_side ? ask_sel_copy_reg : bid_sel_copy_reg;
+
+      for (
+          level = group * GROUP_LEVELS;
+          level < `OB_LEVELS && level < (group + 1) * GROUP_LEVELS;
+          level = level + 1
+      ) begin : g_act_level
+        assign act_row[level*LVL_W+:LVL_W] = pick_level(
+            act_sel,
+            side_out_row[level*LVL_W+:LVL_W],
+            row_t6_reg[level*LVL_W+:LVL_W],
+            row_t7_reg[level*LVL_W+:LVL_W],
+            rd_bid0[level*LVL_W+:LVL_W],
+            rd_bid1[level*LVL_W+:LVL_W],
+            rd_ask0[level*LVL_W+:LVL_W],
+            rd_ask1[level*LVL_W+:LVL_W]
+        );
+      end
+    end
+  endgenerate
 
   wire [LVL_W-1:0] bid_best_in = pick_level(
       bid_sel_reg,
@@ -583,13 +615,27 @@ module ob_cold (
   end
 
   // ROW WRITE (T5 or T6)
-  wire write_t5 = s5_use_reg && (phase != s5_inst_reg[0]);
-  wire write_t6 = s6_use_reg && (phase != s6_inst_reg[0]);
+  // Placed one cycle early like the read, from the operations about to enter T5 and T6.
+  wire write_t5_next = s4_use_reg && (phase_next != s4_inst_reg[0]);
+  wire write_t6_next = s5_use_reg && (phase_next != s5_inst_reg[0]);
 
-  assign wr_valid = write_t5 || write_t6;
-  assign wr_inst = write_t5 ? s5_inst_reg : s6_inst_reg;
-  assign wr_bid_row_en = write_t5 ? s5_mod_bid_reg : s6_mod_bid_reg;
-  assign wr_ask_row_en = write_t5 ? s5_mod_ask_reg : s6_mod_ask_reg;
+  assign wr_valid_next = write_t5_next || write_t6_next;
+  assign wr_inst_next = write_t5_next ? s4_inst_reg : s5_inst_reg;
+  assign wr_bid_row_en_next = write_t5_next ? s4_mod_bid_reg : s5_mod_bid_reg;
+  assign wr_ask_row_en_next = write_t5_next ? s4_mod_ask_reg : s5_mod_ask_reg;
+
+  reg write_t5_reg;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      write_t5_reg <= 1'b0;
+    end else begin
+      write_t5_reg <= write_t5_next;
+    end
+  end
+
+  wire write_t5 = write_t5_reg;
+
   assign wr_row = write_t5 ? (s5_clr_reg ? {ROW_W{1'b0}} : side_out_row) : row_t6_reg;
   assign wr_bid_state = write_t5 ? res_bid_state : s6_bid_state_reg;
   assign wr_ask_state = write_t5 ? res_ask_state : s6_ask_state_reg;

@@ -34,9 +34,9 @@ module ob_hzd (
   endfunction
 
   // SIZES AND FIELDS
-  localparam integer QUEUE_DEPTH = 4;
-  localparam integer QUEUE_W = 2;
-  localparam integer CAND_W = 3;  // index of the five candidates
+  localparam integer QUEUE_DEPTH = 8;
+  localparam integer QUEUE_W = 3;
+  localparam integer CAND_W = 4;  // index of the nine candidates
   localparam integer COUNT_W = QUEUE_W + 1;
   localparam integer CREDIT_W = `OB_OUTQ_W + 1;
   localparam integer WAIT_W = bits_for(`OB_STARVE);

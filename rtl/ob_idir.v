@@ -249,6 +249,7 @@ module ob_idir (
   );
 
   // INSTRUMENT STATE AND CHANNEL MAP
+  wire [INST-1:0] gap_hits;
   // A gap is marked with the active channel before the flip of this cycle,
   // then the message's own update is applied on top of it.
   genvar inst;
@@ -261,6 +262,8 @@ module ob_idir (
       wire [CHAN_W-1:0] chan_b = chan_b_reg[inst*CHAN_W+:CHAN_W];
       wire [CHAN_W-1:0] chan_active = select_reg[inst] ? chan_b : chan_a;
       wire gap_hit = gap_valid && (chan_active == gap_chan[CHAN_W-1:0]);
+
+      assign gap_hits[inst] = gap_hit;
       wire [INC_W-1:0] inc_now = inc_reg[inst*INC_W+:INC_W];
 
       assign stale_next[inst] = (stale_reg[inst] || gap_hit) && !(upd_hit && st_upd_close);
@@ -304,8 +307,15 @@ module ob_idir (
   end
 
   // C1 OUTPUTS
-  // The state is taken from the next-state values in C0, which equals the
-  // flops in C1 and keeps the wide mux out of the C1 decode path.
+  // The state is the next-state value of C0, which equals the flops in C1 and
+  // keeps the wide mux out of the C1 decode path. The update of this cycle is
+  // applied after the mux, because it is decoded late from the RAM entry.
+  wire [INC_W-1:0] rd_inc = inc_reg[dir_rd_inst*INC_W+:INC_W];
+  wire [INC_W-1:0] rd_inc_up = rd_inc + INC_ONE;
+  wire rd_stale_gap = stale_reg[dir_rd_inst] || gap_hits[dir_rd_inst];
+  wire rd_snap = snap_reg[dir_rd_inst];
+  wire rd_upd_hit = st_upd_valid && (st_upd_inst == dir_rd_inst);
+
   always @(posedge clk) begin
     if (book_rst) begin
       rd_copy_reg  <= 1'b0;
@@ -314,9 +324,9 @@ module ob_idir (
       st_snap_reg  <= 1'b0;
     end else if (dir_rd_valid) begin
       rd_copy_reg  <= rd_copy;
-      st_inc_reg   <= inc_next[dir_rd_inst*INC_W+:INC_W];
-      st_stale_reg <= stale_next[dir_rd_inst];
-      st_snap_reg  <= snap_next[dir_rd_inst];
+      st_inc_reg   <= (rd_upd_hit && st_upd_adv_inc) ? rd_inc_up : rd_inc;
+      st_stale_reg <= rd_stale_gap && !(rd_upd_hit && st_upd_close);
+      st_snap_reg  <= rd_upd_hit ? (st_upd_open || (rd_snap && !st_upd_close)) : rd_snap;
     end
   end
 

@@ -6,7 +6,11 @@ foreach line [split [read [open rtl/ob.f]] "\n"] {
 }
 
 # Macro cells behind the RAM wrappers are read as black boxes
-yosys read_liberty -lib {*}[glob $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib]
+set flow_home /opt/orfs/flow
+if {[info exists ::env(FLOW_HOME)]} {
+  set flow_home $::env(FLOW_HOME)
+}
+yosys read_liberty -lib {*}[glob $flow_home/platforms/asap7/lib/NLDM/fake*.lib]
 
 yosys read_slang -D SYNTHESIS -I rtl --top ob_top {*}$files
 yosys hierarchy -check -top ob_top

@@ -24,9 +24,9 @@ module ob_hzd_chk (
 
   // T0 to T6 of the pipeline
   localparam int TrackStages = 7;
-  localparam int QueueDepth = 4;
+  localparam int QueueDepth = 8;
   // Operations accepted and not yet presented: the queue and the issue register
-  localparam int PendingMax = 5;
+  localparam int PendingMax = 9;
   // Cycles a walk request can wait: the starvation limit and one phase slot
   localparam int WalkWaitMax = `OB_STARVE + 1;
 

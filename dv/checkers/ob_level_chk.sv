@@ -272,7 +272,7 @@ module ob_level_chk (
   assert property (@(posedge clk) disable iff (rst) !level_bad)
   else
     $error(
-        "ob_level_chk a_level_value: inst %0d seq %0d price %0d qty %0d count %0d, live %0d and %0d",
+        "ob_level_chk a_level_value: inst %0d seq %0d price %0d qty %0d count %0d, live %0d %0d",
         bad_inst,
         bad_seq,
         bad_price,
