@@ -89,18 +89,19 @@ arrays stay in flops.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| sustained rate, 200,000 messages uniform over 2,048 instruments, one every two cycles | no backpressure | RATE_UNIFORM | `make test` (`rate_uniform`) |
-| sustained rate, 60% of messages on one instrument | no backpressure | RATE_HOT | `make test` (`rate_hot`) |
-| cold path, last beat to `m_bbo_tvalid`, 200,000 uniform messages | at most 24 cycles | LAT_UNIFORM | `make test` (`rate_uniform_latency`) |
-| cold path, 20,000 messages on 64 instruments | at most 24 cycles | LAT_COLD | `make test` (`latency_cold`) |
+| sustained rate, 200,000 messages uniform over 2,048 instruments, one every two cycles | no backpressure | `s_msg_tready` low in 0 cycles | `make test` (`rate_uniform`) |
+| sustained rate, 60% of messages on one instrument | no backpressure | `s_msg_tready` low in 0 cycles, with a growing FIFO backlog | `make test` (`rate_hot`) |
+| cold path, last beat to `m_bbo_tvalid`, 200,000 uniform messages | at most 24 cycles | mean 15.4, 99th percentile 20, worst 29 cycles | `make test` (`rate_uniform_latency`) |
+| cold path, 20,000 messages on 64 instruments | at most 24 cycles | mean 15.4, 99th percentile 20, worst 25 cycles | `make test` (`latency_cold`) |
 | hot path | at most 14 cycles | not built | `make test` (`latency_hot`) |
 | standard cells, layout configuration | | 305,413 | `make synth-pnr` |
 | macros, layout configuration | | 401 (224,964 um2) | `make synth-pnr` |
-| worst setup slack, layout configuration, slow corner, before placement | 0 ps or more | -1,345 ps | `make synth-pnr` |
+| worst setup slack, layout configuration, slow corner, before placement | 0 ps or more | -1,345 ps, before the timing changes listed below | `make synth-pnr` |
 | standard cells and slack, full configuration | | not measured | `make synth` |
 
-Cell counts of the layout configuration by unit (`make synth-pnr`,
-hierarchical):
+The synthesis figures were taken on the RTL before the timing changes
+listed under known issues, which add a few hundred flops. Cell counts of the
+layout configuration by unit (`make synth-pnr`, hierarchical):
 
 | unit | cells | macros |
 |---|---|---|
@@ -119,3 +120,48 @@ layout configuration are estimated at about 336,000 cells more.
 
 ## Known issues
 
+Each line is a test listed as known in `dv/tb/tests.txt`, a missed target,
+a feature not yet built, or a weakness found by a run or by reasoning.
+
+- Hot engines (ob_hot), migration (ob_migr), the rebuild rescan with its
+  refill array and FILL records, and the CSR counters beyond the reject
+  counters are not built. The hot-request bit of the directory has no effect,
+  so `latency_hot` fails against the 14-cycle hot limit.
+- The cold-path latency exceeds 24 cycles now and then at the rated input:
+  `latency_cold` worst 25 cycles, `rate_uniform_latency` worst 29,
+  `rate_hot_latency` worst 597. The mean is about 15 cycles with uniform
+  traffic. For the uniform case the cause is
+  not yet confirmed. The check stage takes at most one message every two
+  cycles, so a short backlog ahead of it cannot drain while the input stays
+  at the rated rate, which is the likely source.
+- With 60% of the messages on one instrument, the cold path keeps
+  `s_msg_tready` high over 200,000 messages (`rate_hot`), but only because the
+  FIFO absorbs a backlog that grows through the run. That instrument's
+  messages are two or three cycles apart and keep its row bank busy. The plan
+  puts such an instrument on a hot engine, which is not built yet.
+- Synthesis of the layout configuration found three setup paths over the
+  clock before placement (`make synth-pnr`): -1,345 ps from the phase flop to
+  the row macro pins, -76 ps from the row forwarding select into the side
+  ranker, and -16 ps in the directory state read. All three are changed in
+  the RTL (registered macro enables and addresses, duplicated forwarding
+  selects, and the state read taken from the flops ahead of the late update),
+  and the first and third were measured clean at unit level. The whole
+  configuration has not been synthesized again since.
+- The full-size synthesis (`make synth`) did not finish within the run time
+  available, so no full-size cell count or slack is given.
+- `make pnr` does not exist yet, and the layout configuration is about
+  305,000 cells, so even one unit (ob_cold at 172,556) is past the 40,000
+  cells that one layout run can take.
+- The row and side-state RAMs are read in T1 and their data is used in T3,
+  so a macro must hold its read data between reads. The PDK's Verilog model
+  of the fakeram macros drives X instead, so the gate-level test of the
+  synthesized netlist needs its own macro models. That test has not been run.
+- `make lint` checks the simulation view. The synthesis view of the RAM
+  wrappers is read only by `make elab`.
+- The ob_otab checker is bound in the order-table unit bench only, because
+  it reaches internal signals.
+- Not tested at the top level: a directory commit that meets an EPOCH marker
+  at the directory read, DIR_STATUS error 5, and a CLEAR that waits for the
+  purge table (`clear_reuse` and `gap_recovery` saw no stall cycle).
+- Coverage, SymbiYosys proofs, Murphi models and the mutant table are not
+  yet in the project.
