@@ -163,5 +163,13 @@ a feature not yet built, or a weakness found by a run or by reasoning.
 - Not tested at the top level: a directory commit that meets an EPOCH marker
   at the directory read, DIR_STATUS error 5, and a CLEAR that waits for the
   purge table (`clear_reuse` and `gap_recovery` saw no stall cycle).
+- The planted-fault table of the checkers (`dv/checkers/faults.tsv`, run by
+  `dv/checkers/run_faults.sh`, outside CI) was last run before the final
+  timing and issue-queue changes, when all 23 faults fired their assertion.
+  Its old lines still match the current RTL once each, but it has not been
+  run again. Several assertions have no planted fault of their own yet, for
+  example the read-port instrument check and the result order checks, and
+  the stream and CSR hold rules of the masters are obligations of the
+  testbench that no RTL fault can show.
 - Coverage, SymbiYosys proofs, Murphi models and the mutant table are not
   yet in the project.
