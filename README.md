@@ -42,12 +42,13 @@ as a stream and through a two-cycle read port.
 
 ## Documents
 
-- `doc/interface.rst` is the specification of the ports, formats, rules and
-  registers.
-- `doc/architecture.rst` describes the pipeline and the internal interfaces.
-- `doc/design_review.rst` lists the faults found in the plan and the tests
-  that cover them.
-- `sw/ob_regs.h` is the register header for software.
+- The interface specification (in `doc/`) gives the ports, formats, rules and
+  registers, fully enough to verify from.
+- The microarchitecture notes describe the pipeline and the internal
+  interfaces.
+- The design review lists the faults found in the plan and the tests that
+  cover them.
+- The register header for software is in `sw/`.
 
 ## Running
 
