@@ -172,5 +172,8 @@ a feature not yet built, or a weakness found by a run or by reasoning.
   example the read-port instrument check and the result order checks, and
   the stream and CSR hold rules of the masters are obligations of the
   testbench that no RTL fault can show.
+- `.ci/run` took 19.5 minutes on a clean clone on a loaded machine, above
+  the 10-minute aim. About 9 minutes of it is the Verilator build of the
+  full-size top-level testbench.
 - Coverage, SymbiYosys proofs, Murphi models and the mutant table are not
   yet in the project.
