@@ -431,6 +431,133 @@ from the one before it, with the stale bit before it taken from the
 ``OB_SIDE_PSTALE`` bit of the bid side state, which holds the stale bit of
 the last published record.
 
+Hot path
+--------
+
+Eight hot engines (two in the pnr and formal configurations) each serve one
+instrument. Steering is by the ``OB_OP_PATH`` field of an operation, which is
+``OB_PATH_COLD`` (0) for the cold path and e+1 for engine e. The check stage
+sets it from the binding table of ob_migr. EPOCH and BAD_INSTRUMENT messages
+always take the cold path. A rejected message of a bound instrument travels
+its engine as a bubble so that its record stays in order. Hot messages do not
+use a row bank, so ``OB_OP_USE_ROW`` is 0 for them.
+
+Issue frames
+~~~~~~~~~~~~
+
+Every operation leaving the issue stage in cycle F has a frame F to F+1. Its
+order-table read is in F when ``phase`` equals its bank and in F+1 otherwise,
+and no bank is read twice in one cycle. Its book stage B0 is F+4 for every
+operation, so two operations of one instrument issued two cycles apart reach
+the book two cycles apart whatever their banks. One instrument can therefore
+take one message every two cycles. The book bus (``bk_valid``, ``bk_op``,
+``bk_info``) carries the operation and its order-table decision in B0, at
+most one per cycle, to ob_cold and ob_hot. ob_rebuild keeps the raw decision
+of the order table.
+
+.. list-table:: book stage timing
+   :header-rows: 1
+
+   * - cycle
+     - hot engine
+     - cold path
+   * - B0
+     - compare (A1)
+     - compare (A1), row from RAM or forwarding
+   * - B0+1
+     - update and shift (A2), engine written, records formed
+     - update and shift (A2)
+   * - B0+2
+     - result bus to ob_pub
+     - result row, records formed, row write
+   * - B0+3
+     -
+     - result bus to ob_pub
+
+.. list-table:: ob_hot
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - meaning
+   * - ``bk_valid``, ``bk_op``, ``bk_info``
+     - in
+     - B0 book bus. Engine e acts on operations with path e+1 that are
+       messages or COPY operations
+   * - ``load_valid``, ``load_engine``, ``load_bid_row``, ``load_ask_row``,
+       ``load_bid_state``, ``load_ask_state``
+     - in
+     - B0+1, both sides of a bound instrument from ob_cold, written into the
+       engine at the end of B0+1
+   * - ``unload_valid``, ``unload_bid_row``, ``unload_ask_row``,
+       ``unload_bid_state``, ``unload_ask_state``
+     - out
+     - B0+1, registered, both sides of the engine named by a COPY UNBIND
+       operation in B0
+   * - ``res_valid``, ``res_depth``, ``res_bbo_valid``, ``res_bbo``
+     - out
+     - B0+2, registered, records of every message on an engine
+   * - ``fault_valid``, ``fault_inst``
+     - out
+     - B0+2, integrity fault of that message
+
+A COPY operation has ``OB_OP_IS_MSG`` 0, kind ``OB_K_COPY``, the direction
+in its type field (``OB_COPY_BIND`` from the cold row to the engine,
+``OB_COPY_UNBIND`` back), the engine in its path field and
+``OB_OP_USE_ROW`` 1. It makes no record. For a bind, ob_cold reads both rows
+and side states of the instrument and drives ``load_*`` in B0+1. For an
+unbind, ob_cold writes ``unload_*`` into the instrument's rows and side
+states. The side state travels whole, including the fault bit and
+``OB_SIDE_PSTALE``, so the m_bbo rule (a record when the BBO state differs
+from the last published one) holds across a change of path.
+
+.. list-table:: ob_migr (binding)
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - meaning
+   * - ``hot_valid[E]``, ``hot_inst[E*OB_INST_W]``
+     - in
+     - active hot requests from ob_idir, at most one per engine, in no
+       particular order
+   * - ``hot_apply``
+     - in
+     - pulse from ob_idir when an APPLY has made its entries active
+   * - ``bind_valid[E]``, ``bind_inst[E*OB_INST_W]``
+     - out
+     - binding table, read by the check stage and the registers
+   * - ``bind_busy``
+     - out
+     - high from ``hot_apply`` until the last copy has been written; the
+       check stage takes no FIFO head and DIR_BUSY reads 1 while it is high
+   * - ``copy_req_valid``, ``copy_req_op``, ``copy_req_ready``
+     - out, in
+     - COPY operation to ob_hzd, which issues it ahead of every other
+       candidate when the frame rules allow
+
+Unbinds run first, then binds in rising instrument order, each taking the
+lowest free engine from a daisy chain. An entry of the binding table changes
+when its copy issues.
+
+.. list-table:: other new signals
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``fifo_level[9:0]``
+     - ob_ingress, ob_csr
+     - input FIFO entries now, for FIFO_LEVEL
+   * - ``hres_*``
+     - ob_hot, ob_pub
+     - the hot result bus beside the cold one; ob_pub merges at most one of
+       each per cycle, the hot one first
+   * - ``rec_valid``, ``rec_kind``, ``rec_reason``
+     - ob_pub, ob_csr
+     - the record handed to the m_depth queue, for the reject counters
+
+
 RAMs
 ----
 

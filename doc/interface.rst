@@ -177,7 +177,8 @@ A beat carries one message. Bits not listed are ignored.
      - one resting order of a snapshot, carried like an ADD
    * - 9
      - SNAP_END
-     - closes the snapshot and clears stale for the instrument
+     - closes the snapshot, and clears stale for the instrument when the
+       snapshot is clean
    * - 10
      - EPOCH
      - epoch marker, applies pending directory edits
@@ -217,16 +218,19 @@ Sequence numbers do not wrap.
 
 A gap marks every instrument whose active directory entry names the message's
 channel as stale, at the moment the gapped message is checked. The marking
-happens before the gapped message's own effect, so a SNAP_END with a gap
-clears stale for its own instrument only.
+happens before the gapped message's own effect. A SNAP_END with a gap
+therefore closes a snapshot that is not clean, and its instrument stays
+stale (below).
 
 Rejects
 ~~~~~~~
 
 The first reason that applies, in the order of the table, is reported. A
-rejected message changes no order, level, snapshot or stale state, and it
-produces exactly one REJECT record and no ``m_bbo`` record. A gap carried by
-a rejected message (reasons 3 and up) still marks its channel stale.
+rejected message changes no order, level or snapshot state, and it produces
+exactly one REJECT record and no ``m_bbo`` record. It changes no stale state
+either, with two exceptions. A gap carried by a rejected message (reasons 3
+and up) still marks its channel stale, and a message rejected as DISABLED
+marks its own instrument stale, because the book has missed an update.
 
 .. list-table::
    :header-rows: 1
@@ -352,11 +356,19 @@ fault register is cleared captures its instrument in ``FAULT`` and sets
 Stale and snapshots
 ~~~~~~~~~~~~~~~~~~~
 
-An instrument is stale from a gap on its channel until its next accepted
-SNAP_END. A snapshot is open from an accepted SNAP_BEGIN to the next accepted
+A snapshot is open from an accepted SNAP_BEGIN to the next accepted
 SNAP_END. A SNAP_BEGIN while a snapshot is open clears the book again and
 keeps it open. Messages of every type are processed normally while a
 snapshot is open.
+
+A snapshot is clean when no gap has marked its instrument stale since its
+latest SNAP_BEGIN, counting a gap carried by the SNAP_END itself and not one
+carried by the SNAP_BEGIN (whose marking comes before the book is cleared).
+An instrument becomes stale on a gap on its channel and on a message rejected
+as DISABLED. It stays stale until an accepted SNAP_END closes a clean
+snapshot. A SNAP_END of a snapshot that is not clean closes the snapshot and
+leaves the instrument stale, so a book that lost part of its snapshot is
+never shown as fresh.
 
 The stale flag of a record is set when the instrument is stale, or its
 snapshot is open, or either side is faulted, after the message's own effect.
@@ -377,7 +389,13 @@ force when its message was checked, and the marker's own record carries the
 new epoch. After reset and book reset the epoch in force is 0, and every
 entry is disabled with channel 0, band 0 to 0, tick size 1 and hot request 0.
 
-The hot-request bit has no effect on the records in this release.
+The hot-request bit asks for the instrument to be served by one of the 8
+hot engines instead of the shared cold path. The path changes latency and
+nothing else: every record is the same on either path. In this release the
+binding follows the hot requests of the active entries when an APPLY
+completes (below). A hot request made active by an EPOCH marker is kept in
+the entry and takes effect at the next APPLY; binding under traffic at the
+marker itself is not in this release.
 
 Records
 -------
@@ -562,11 +580,13 @@ record that ``m_bbo`` has not presented yet, never one older than the last
 record presented. A request that meets the queuing of a record of the same
 instrument in cycle t returns the older record. The stale bit of the answer
 is the record's stale bit, ORed with the instrument's live stale state
-(stale or snapshot open) in cycle t+1, which is set as soon as a gap or a
-SNAP_BEGIN is checked, ahead of the records. An instrument with no record
+(stale or snapshot open) in cycle t+1, which is set as soon as a gap, a
+DISABLED reject or a SNAP_BEGIN is checked, ahead of the records. An instrument with no record
 since reset reads as all zero except instrument, and an instrument at or
-above 2,048 reads as all zero. A request during reset or init returns an
-answer with undefined contents.
+above 2,048 reads as all zero. A request made in a cycle where ``rst_n``
+is low or BOOK_RESET is held gets no answer, and ``m_bbo_rd_valid`` is low
+two cycles later. A request during the init walk that follows is answered
+with undefined contents.
 
 Order table and hash
 --------------------
@@ -707,6 +727,13 @@ access gets an OKAY response.
      - 0
      - bits 8:0 valid CAM entries, bits 22:16 valid purge entries, bits
        31:24 operations between issue and the book result
+   * - 0x058
+     - FIFO_LEVEL
+     - RO, write clears
+     - 0
+     - bits 9:0 entries of the input FIFO now, bits 25:16 highest number
+       since reset or since the last write to this address (a write sets it
+       to the present number)
    * - 0x060
      - FAULT
      - RO
@@ -732,6 +759,12 @@ access gets an OKAY response.
      - RO
      - 0
      - REJECT records of reason r, r from 1 to 11, wrapping
+   * - 0x0C0 + 4e
+     - BIND e
+     - RO
+     - 0
+     - bit 31 BOUND, bits 15:0 instrument served by hot engine e, e from 0
+       to 7
    * - 0x100 + 4c
      - SEQ_LAST c
      - RO
@@ -745,7 +778,14 @@ access gets an OKAY response.
   complete (at most 100 cycles), and commands written while BUSY is high
   are ignored with ERROR 5.
 * APPLY makes every pending entry active at once. It is refused with ERROR 3
-  while INTAKE_EN is 1. It is meant for the initial load.
+  while INTAKE_EN is 1. It is meant for the initial load. It then unbinds
+  every engine whose instrument has no active hot request, and binds every
+  instrument with an active hot request and no engine to the lowest free
+  engine, in rising instrument order. Each unbind and bind copies both sides
+  of the book, with their beyond counters and fault bits, between the cold
+  path and the engine. BUSY stays high until every copy is complete (at most
+  100 cycles after the command at full size), and messages taken meanwhile
+  wait in the FIFO.
 * READ copies the active copy of entry ``DIR_INDEX`` to the read-back
   registers.
 
@@ -806,13 +846,18 @@ Latency and rate
 ----------------
 
 ``s_msg`` takes one beat per cycle into a 512-entry FIFO and the block
-sustains one message every two cycles. ``s_msg_tready`` falls only when the
-FIFO is close to full, which does not happen at one message every two cycles
-with the outputs ready, and while CLEAR or SNAP_BEGIN wait for the purge
-table (at most 8 CLEARs of one instrument, or 64 instruments with recent
-CLEARs, within one table walk of about 32,768 cycles). From the handshake of a
-message to ``m_bbo_tvalid`` of its record the latency is at most 24 cycles
-when no queue is backed up.
+sustains one message every two cycles, whatever the mix of instruments, also
+when every message is for one instrument. ``s_msg_tready`` falls only when
+the FIFO is close to full, which does not happen at one message every two
+cycles with the outputs ready, and while CLEAR or SNAP_BEGIN wait for the
+purge table (at most 8 CLEARs of one instrument, or 64 instruments with
+recent CLEARs, within one table walk of about 32,768 cycles). A backlog left
+in the FIFO by a stall drains while the input runs at the rated rate.
+
+From the handshake of a message to ``m_bbo_tvalid`` of its record, with the
+outputs ready and the input at no more than the rated rate, the latency is at
+most 14 cycles for an instrument bound to a hot engine and at most 24 cycles
+on the cold path.
 
 Configurations
 --------------

@@ -163,6 +163,13 @@
 `define OB_K_FILL      2'd1
 `define OB_K_COPY      2'd2
 
+// Path field: 0 is the cold path, e+1 is hot engine e
+`define OB_PATH_COLD   4'd0
+
+// Copy direction, in the type field of a COPY operation
+`define OB_COPY_BIND   4'd0
+`define OB_COPY_UNBIND 4'd1
+
 // ORDER-TABLE DECISION (otab to book path, beside the operation)
 `define OB_DEC_W       138
 `define OB_DEC_REJ     3:0
@@ -285,11 +292,13 @@
 `define OB_A_RB_TICK   12'h04C
 `define OB_A_EPOCH     12'h050
 `define OB_A_OCCUPANCY 12'h054
+`define OB_A_FIFO_LEVEL 12'h058
 `define OB_A_FAULT     12'h060
 `define OB_A_IRQ_STATUS 12'h064
 `define OB_A_IRQ_ENABLE 12'h068
 `define OB_A_SEQ_SYNC  12'h070
 `define OB_A_REJ_BASE  12'h080
+`define OB_A_BIND_BASE 12'h0C0
 `define OB_A_SEQ_BASE  12'h100
 
 `define OB_ID_VALUE    32'h4F42_0100
