@@ -22,6 +22,7 @@ rtl/ob_side.v
 rtl/ob_cold_rows.v
 rtl/ob_cold_record.v
 rtl/ob_cold.v
+rtl/ob_migr.v
 rtl/ob_outq.v
 rtl/ob_pub.v
 rtl/ob_csr.v
