@@ -1,14 +1,20 @@
-// Publisher with the m_depth and m_bbo queues, the BBO table and its read port.
+// Publisher with the result merge, the m_depth and m_bbo queues, the BBO table and its read port.
 `include "ob_defs.vh"
 
 module ob_pub (
     input wire clk,
     input wire book_rst,
+    input wire reset_hold,
 
     input wire                  res_valid,
     input wire [`OB_DREC_W-1:0] res_depth,
     input wire                  res_bbo_valid,
     input wire [`OB_BREC_W-1:0] res_bbo,
+
+    input wire                  hres_valid,
+    input wire [`OB_DREC_W-1:0] hres_depth,
+    input wire                  hres_bbo_valid,
+    input wire [`OB_BREC_W-1:0] hres_bbo,
 
     output wire                  m_depth_tvalid,
     input  wire                  m_depth_tready,
@@ -27,6 +33,10 @@ module ob_pub (
 
     input wire [`OB_INST-1:0] live_stale,
 
+    output wire       rec_valid,
+    output wire [2:0] rec_kind,
+    output wire [3:0] rec_reason,
+
     output wire       credit_depth_ret,
     output wire [1:0] credit_bbo_ret,
     output wire       init_done
@@ -34,21 +44,85 @@ module ob_pub (
 
   localparam integer INST = `OB_INST;
   localparam integer INST_W = `OB_INST_W;
+  localparam integer DREC_W = `OB_DREC_W;
   localparam integer BREC_W = `OB_BREC_W;
   localparam [15:0] INST_LIMIT = `OB_INST;
   localparam [INST_W-1:0] LAST_INDEX = {INST_W{1'b1}};
   localparam [INST_W-1:0] INDEX_ONE = 1;
 
-  // OUTPUT QUEUES
-  wire push_bbo = res_valid && res_bbo_valid;
+  // RESULT MERGE
+  // The skid entry is older than both buses, and the hot bus goes ahead of
+  // the cold one in the same cycle. Results come from at most one issue per
+  // cycle over two fixed latencies, so n cycles bring at most n+1 of them
+  // and one skid entry always has room.
+  reg               skid_valid_reg;
+  reg  [DREC_W-1:0] skid_depth_reg;
+  reg               skid_bbo_valid_reg;
+  reg  [BREC_W-1:0] skid_bbo_reg;
 
+  wire              push_valid = skid_valid_reg || hres_valid || res_valid;
+  wire              push_from_hot = !skid_valid_reg && hres_valid;
+
+  reg  [DREC_W-1:0] push_depth;
+  reg               push_bbo_valid;
+  reg  [BREC_W-1:0] push_bbo;
+
+  always @* begin
+    if (skid_valid_reg) begin
+      push_depth     = skid_depth_reg;
+      push_bbo_valid = skid_bbo_valid_reg;
+      push_bbo       = skid_bbo_reg;
+    end else if (push_from_hot) begin
+      push_depth     = hres_depth;
+      push_bbo_valid = hres_bbo_valid;
+      push_bbo       = hres_bbo;
+    end else begin
+      push_depth     = res_depth;
+      push_bbo_valid = res_bbo_valid;
+      push_bbo       = res_bbo;
+    end
+  end
+
+  wire skid_load = skid_valid_reg ? (hres_valid || res_valid) : (hres_valid && res_valid);
+  wire skid_take_hot = skid_valid_reg && hres_valid;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      skid_valid_reg <= 1'b0;
+    end else begin
+      skid_valid_reg <= skid_load;
+    end
+  end
+
+  // Skid data needs no reset, because skid_valid guards it.
+  always @(posedge clk) begin
+    if (skid_load) begin
+      if (skid_take_hot) begin
+        skid_depth_reg     <= hres_depth;
+        skid_bbo_valid_reg <= hres_bbo_valid;
+        skid_bbo_reg       <= hres_bbo;
+      end else begin
+        skid_depth_reg     <= res_depth;
+        skid_bbo_valid_reg <= res_bbo_valid;
+        skid_bbo_reg       <= res_bbo;
+      end
+    end
+  end
+
+  wire push_bbo_rec = push_valid && push_bbo_valid;
+
+  assign rec_valid  = push_valid;
+  assign rec_kind   = push_depth[`OB_DREC_KIND];
+  assign rec_reason = push_depth[`OB_DREC_REASON];
+
+  // OUTPUT QUEUES
   ob_outq #(
-      .WIDTH(`OB_DREC_W)
+      .WIDTH(DREC_W)
   ) u_depth_q (
       .clk     (clk),
       .book_rst(book_rst),
-      .in_valid(res_valid),
-      .in_data (res_depth),
+      .in_valid(push_valid),
+      .in_data (push_depth),
       .m_tvalid(m_depth_tvalid),
       .m_tready(m_depth_tready),
       .m_tdata (m_depth_tdata)
@@ -59,8 +133,8 @@ module ob_pub (
   ) u_bbo_q (
       .clk     (clk),
       .book_rst(book_rst),
-      .in_valid(push_bbo),
-      .in_data (res_bbo),
+      .in_valid(push_bbo_rec),
+      .in_data (push_bbo),
       .m_tvalid(m_bbo_tvalid),
       .m_tready(m_bbo_tready),
       .m_tdata (m_bbo_tdata)
@@ -79,7 +153,7 @@ module ob_pub (
       credit_bbo_reg   <= 2'd0;
     end else begin
       credit_depth_reg <= m_depth_tvalid && m_depth_tready;
-      credit_bbo_reg <= {1'b0, m_bbo_tvalid && m_bbo_tready} + {1'b0, res_valid && !res_bbo_valid};
+      credit_bbo_reg <= {1'b0, m_bbo_tvalid && m_bbo_tready} + {1'b0, push_valid && !push_bbo_valid};
     end
   end
 
@@ -105,6 +179,8 @@ module ob_pub (
   assign init_done = init_done_reg;
 
   // BBO TABLE
+  // The table is written as a record enters the m_bbo queue, so it follows
+  // m_bbo order on both paths.
   reg [BREC_W-1:0] init_entry;
   always @* begin
     init_entry = {BREC_W{1'b0}};
@@ -113,11 +189,11 @@ module ob_pub (
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The record instrument is below OB_INST, so only its low bits address the table.
-  wire [      15:0] bbo_inst = res_bbo[`OB_BREC_INST];
+  wire [      15:0] bbo_inst = push_bbo[`OB_BREC_INST];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire              table_wr_en = !init_done_reg || push_bbo;
+  wire              table_wr_en = !init_done_reg || push_bbo_rec;
   wire [INST_W-1:0] table_wr_addr = init_done_reg ? bbo_inst[INST_W-1:0] : init_index_reg;
-  wire [BREC_W-1:0] table_wr_data = init_done_reg ? res_bbo : init_entry;
+  wire [BREC_W-1:0] table_wr_data = init_done_reg ? push_bbo : init_entry;
   wire [BREC_W-1:0] table_rd_data;
 
   ob_ram_1r1w #(
@@ -135,8 +211,11 @@ module ob_pub (
   );
 
   // READ PORT
-  // The answer pipeline is not reset, because a request made during reset
-  // or init must still be answered two cycles later.
+  // The request flop resets on reset_hold, the unregistered form of
+  // book_rst, because a request in the first cycle after rst_n rises must
+  // still be answered while book_rst is high for one more cycle. The answer
+  // flop resets on book_rst, which then tells whether the request's own
+  // cycle was held in reset.
   reg              rd_valid_reg;
   reg              rd_in_range_reg;
   reg [INST_W-1:0] rd_slot_reg;
@@ -153,10 +232,24 @@ module ob_pub (
   end
 
   always @(posedge clk) begin
-    rd_valid_reg <= s_bbo_rd_valid;
+    if (reset_hold) begin
+      rd_valid_reg <= 1'b0;
+    end else begin
+      rd_valid_reg <= s_bbo_rd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      answer_valid_reg <= 1'b0;
+    end else begin
+      answer_valid_reg <= rd_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
     rd_in_range_reg <= s_bbo_rd_instrument < INST_LIMIT;
     rd_slot_reg <= s_bbo_rd_instrument[INST_W-1:0];
-    answer_valid_reg <= rd_valid_reg;
     if (rd_valid_reg) begin
       answer_reg <= answer_next;
     end

@@ -1,0 +1,30 @@
+#!/bin/sh
+set -e
+build=${1:?usage: run.sh BUILD_DIR [SEED...]}
+shift
+seeds=${*:-1 2 3}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+jobs=$(nproc)
+
+for config in FULL PNR; do
+  dir="$build/$config"
+  mkdir -p "$dir"
+  define=""
+  [ "$config" = FULL ] || define="+define+OB_CFG_$config"
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -j "$jobs" -O2 --top-module tb_pub $define -I"$root/rtl" \
+    -Mdir "$dir/obj" -o tb_pub \
+    "$root/rtl/ob_ram_1r1w.v" "$root/rtl/ob_outq.v" "$root/rtl/ob_pub.v" \
+    "$root/dv/checkers/ob_outq_chk.sv" "$root/dv/checkers/ob_pub_chk.sv" \
+    "$root/dv/unit/pub/tb_pub.sv" > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
+  for seed in $seeds; do
+    log="$dir/seed$seed.log"
+    if "$dir/obj/tb_pub" +seed="$seed" > "$log" 2>&1 && grep -q "^PASS tb_pub" "$log"; then
+      echo "PASS $config seed $seed: $(grep '^PASS tb_pub' "$log")"
+    else
+      tail -30 "$log"
+      echo "FAIL $config seed $seed"
+      exit 1
+    fi
+  done
+done
