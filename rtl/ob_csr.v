@@ -28,6 +28,7 @@ module ob_csr (
     output wire                  irq,
 
     output wire         book_rst,
+    output wire         reset_hold,
     output wire         cfg_intake_en,
     output wire [ 15:0] cfg_inst_count,
     output wire [127:0] cfg_hash_key,
@@ -58,16 +59,25 @@ module ob_csr (
     input wire [`OB_CAM_W:0] occ_cam,
     input wire [`OB_PURGE_W:0] occ_purge,
     input wire [7:0] occ_inflight,
+    input wire [9:0] fifo_level,
+
+    input wire [           `OB_ENGINES-1:0] bind_valid,
+    input wire [`OB_ENGINES*`OB_INST_W-1:0] bind_inst,
+    input wire                              bind_busy,
 
     input wire        rec_valid,
     input wire [ 2:0] rec_kind,
     input wire [ 3:0] rec_reason,
     input wire        fault_valid,
-    input wire [15:0] fault_inst
+    input wire [15:0] fault_inst,
+    input wire        hfault_valid,
+    input wire [15:0] hfault_inst
 );
 
   localparam integer AW = `OB_CSR_AW;
   localparam integer REASONS = `OB_REASONS;
+  localparam integer ENGINES = `OB_ENGINES;
+  localparam integer INST_W = `OB_INST_W;
   localparam [15:0] INST_LIMIT = `OB_INST;
   localparam [1:0] RESP_OKAY = 2'b00;
 
@@ -83,7 +93,9 @@ module ob_csr (
   // Counter windows
   localparam [AW-1:0] REJ_BASE = `OB_A_REJ_BASE;
   localparam [AW-1:0] SEQ_BASE = `OB_A_SEQ_BASE;
+  localparam [AW-1:0] BIND_BASE = `OB_A_BIND_BASE;
   localparam [AW-3:0] REJ_WORDS = `OB_REASONS;
+  localparam [AW-3:0] BIND_WORDS = `OB_ENGINES;
   localparam [AW-3:0] SEQ_WORDS = 16;  // SEQ_LAST covers 16 channels in every configuration
   localparam [31:0] COUNT_ONE = 1;
 
@@ -191,12 +203,14 @@ module ob_csr (
   end
 
   // BOOK RESET
-  reg book_rst_reg;
+  reg  book_rst_reg;
+  wire book_rst_next = !rst_n || book_reset_reg;
   always @(posedge clk) begin
-    book_rst_reg <= !rst_n || book_reset_reg;
+    book_rst_reg <= book_rst_next;
   end
 
   assign book_rst = book_rst_reg;
+  assign reset_hold = book_rst_next;
   assign cfg_intake_en = intake_en_reg;
   assign cfg_inst_count = inst_count_reg;
   assign cfg_hash_key = hash_key_reg;
@@ -219,14 +233,18 @@ module ob_csr (
   reg [15:0] fault_inst_reg;
   reg [REASONS*32-1:0] rej_count_reg;
 
-  // A fault in the cycle of a clear is captured, to avoid losing it.
+  // A fault in the cycle of a clear is captured, to avoid losing it. The
+  // cold path wins when both paths fault in one cycle.
+  wire any_fault = fault_valid || hfault_valid;
+  wire [15:0] any_fault_inst = fault_valid ? fault_inst : hfault_inst;
+
   always @(posedge clk) begin
     if (clear_stats) begin
       fault_held_reg <= 1'b0;
       fault_inst_reg <= 16'd0;
-    end else if (fault_valid && (!fault_held_reg || irq_clear)) begin
+    end else if (any_fault && (!fault_held_reg || irq_clear)) begin
       fault_held_reg <= 1'b1;
-      fault_inst_reg <= fault_inst;
+      fault_inst_reg <= any_fault_inst;
     end else if (irq_clear) begin
       fault_held_reg <= 1'b0;
       fault_inst_reg <= 16'd0;
@@ -250,27 +268,67 @@ module ob_csr (
 
   assign irq = fault_held_reg && irq_enable_reg;
 
-  // READ CHANNEL
-  reg           rvalid_reg;
-  reg  [  31:0] rdata_reg;
-  reg  [  31:0] rdata_next;
+  // FIFO LEVEL
+  // The level is registered once, and a write sets the high mark to it.
+  wire fifo_mark_write = write_ok && (waddr == `OB_A_FIFO_LEVEL);
+  reg [9:0] fifo_level_reg;
+  reg [9:0] fifo_high_reg;
 
-  wire [AW-1:0] raddr = {s_csr_araddr[AW-1:2], 2'b00};
-  wire [AW-3:0] rword = raddr[AW-1:2];
-  wire [AW-3:0] rej_word = rword - REJ_BASE[AW-1:2];
-  wire [AW-3:0] seq_word = rword - SEQ_BASE[AW-1:2];
-  wire [   3:0] rej_slot = rej_word[3:0];
-  wire [   3:0] seq_slot = seq_word[3:0];
-  wire          in_rej = (rword >= REJ_BASE[AW-1:2]) && (rej_word < REJ_WORDS);
-  wire          in_seq = (rword >= SEQ_BASE[AW-1:2]) && (seq_word < SEQ_WORDS);
-  wire          init_done_status = init_done_all && !book_reset_reg && !book_rst_reg;
+  always @(posedge clk) begin
+    if (clear_stats) begin
+      fifo_level_reg <= 10'd0;
+    end else begin
+      fifo_level_reg <= fifo_level;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_high_reg <= 10'd0;
+    end else if (fifo_mark_write || (fifo_level_reg > fifo_high_reg)) begin
+      fifo_high_reg <= fifo_level_reg;
+    end
+  end
+
+  // ENGINE BINDING
+  reg [ENGINES*32-1:0] bind_words;
+  integer engine;
+  always @* begin
+    bind_words = {(ENGINES * 32) {1'b0}};
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin
+      if (bind_valid[engine]) begin
+        bind_words[engine*32+31] = 1'b1;
+        bind_words[engine*32+:INST_W] = bind_inst[engine*INST_W+:INST_W];
+      end
+    end
+  end
+
+  wire                    dir_busy_any = dir_busy || bind_busy;
+
+  // READ CHANNEL
+  reg                     rvalid_reg;
+  reg  [            31:0] rdata_reg;
+  reg  [            31:0] rdata_next;
+
+  wire [          AW-1:0] raddr = {s_csr_araddr[AW-1:2], 2'b00};
+  wire [          AW-3:0] rword = raddr[AW-1:2];
+  wire [          AW-3:0] rej_word = rword - REJ_BASE[AW-1:2];
+  wire [          AW-3:0] seq_word = rword - SEQ_BASE[AW-1:2];
+  wire [          AW-3:0] bind_word = rword - BIND_BASE[AW-1:2];
+  wire [             3:0] rej_slot = rej_word[3:0];
+  wire [             3:0] seq_slot = seq_word[3:0];
+  wire [`OB_ENGINE_W-1:0] bind_slot = bind_word[`OB_ENGINE_W-1:0];
+  wire                    in_rej = (rword >= REJ_BASE[AW-1:2]) && (rej_word < REJ_WORDS);
+  wire                    in_seq = (rword >= SEQ_BASE[AW-1:2]) && (seq_word < SEQ_WORDS);
+  wire                    in_bind = (rword >= BIND_BASE[AW-1:2]) && (bind_word < BIND_WORDS);
+  wire                    init_done_status = init_done_all && !book_reset_reg && !book_rst_reg;
 
   always @* begin
     rdata_next = 32'd0;
     case (raddr)
       `OB_A_ID: rdata_next = `OB_ID_VALUE;
       `OB_A_CONTROL: rdata_next = {30'd0, book_reset_reg, intake_en_reg};
-      `OB_A_STATUS: rdata_next = {30'd0, dir_busy, init_done_status};
+      `OB_A_STATUS: rdata_next = {30'd0, dir_busy_any, init_done_status};
       `OB_A_INST_COUNT: rdata_next = {16'd0, inst_count_reg};
       `OB_A_HASH_KEY0: rdata_next = hash_key_reg[31:0];
       `OB_A_HASH_KEY1: rdata_next = hash_key_reg[63:32];
@@ -281,7 +339,7 @@ module ob_csr (
       `OB_A_DIR_BAND_LO: rdata_next = dir_band_lo_reg;
       `OB_A_DIR_BAND_HI: rdata_next = dir_band_hi_reg;
       `OB_A_DIR_TICK: rdata_next = dir_tick_reg;
-      `OB_A_DIR_STATUS: rdata_next = {23'd0, dir_pending_bit, dir_error, 3'd0, dir_busy};
+      `OB_A_DIR_STATUS: rdata_next = {23'd0, dir_pending_bit, dir_error, 3'd0, dir_busy_any};
       `OB_A_DIR_PENDING: rdata_next = {16'd0, dir_pending_count};
       `OB_A_RB_CTRL: rdata_next = {24'd0, rb_ctrl};
       `OB_A_RB_BAND_LO: rdata_next = rb_band_lo;
@@ -293,6 +351,7 @@ module ob_csr (
         rdata_next[16+:`OB_PURGE_W+1] = occ_purge;
         rdata_next[31:24] = occ_inflight;
       end
+      `OB_A_FIFO_LEVEL: rdata_next = {6'd0, fifo_high_reg, 6'd0, fifo_level_reg};
       `OB_A_FAULT: rdata_next = {fault_held_reg, 15'd0, fault_inst_reg};
       `OB_A_IRQ_STATUS: rdata_next = {31'd0, fault_held_reg};
       `OB_A_IRQ_ENABLE: rdata_next = {31'd0, irq_enable_reg};
@@ -302,6 +361,8 @@ module ob_csr (
           rdata_next = rej_count_reg[rej_slot*32+:32];
         end else if (in_seq) begin
           rdata_next = seq_last[seq_slot*32+:32];
+        end else if (in_bind) begin
+          rdata_next = bind_words[bind_slot*32+:32];
         end
       end
     endcase

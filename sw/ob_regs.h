@@ -25,11 +25,13 @@
 #define OB_REG_RB_TICK       0x04Cu
 #define OB_REG_EPOCH         0x050u
 #define OB_REG_OCCUPANCY     0x054u
+#define OB_REG_FIFO_LEVEL    0x058u
 #define OB_REG_FAULT         0x060u
 #define OB_REG_IRQ_STATUS    0x064u
 #define OB_REG_IRQ_ENABLE    0x068u
 #define OB_REG_SEQ_SYNC      0x070u
 #define OB_REG_REJ_COUNT(r)  (0x080u + 4u * ((r) - 1u))  /* r from 1 to 11 */
+#define OB_REG_BIND(e)       (0x0C0u + 4u * (e))         /* e from 0 to 7 */
 #define OB_REG_SEQ_LAST(c)   (0x100u + 4u * (c))         /* c from 0 to 15 */
 
 #define OB_ID_VALUE          0x4F420100u
@@ -91,6 +93,12 @@
 #define OB_OCCUPANCY_INFLIGHT_SHIFT  24u
 #define OB_OCCUPANCY_INFLIGHT_MASK   0xFF000000u
 
+/* FIFO_LEVEL (a write of any value sets HIGH to the present level) */
+#define OB_FIFO_LEVEL_NOW_SHIFT      0u
+#define OB_FIFO_LEVEL_NOW_MASK       0x000003FFu
+#define OB_FIFO_LEVEL_HIGH_SHIFT     16u
+#define OB_FIFO_LEVEL_HIGH_MASK      0x03FF0000u
+
 /* FAULT */
 #define OB_FAULT_INST_SHIFT          0
 #define OB_FAULT_INST_MASK           0x0000FFFFu
@@ -100,6 +108,13 @@
 /* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
 #define OB_IRQ_INTEGRITY_SHIFT       0
 #define OB_IRQ_INTEGRITY_MASK        0x00000001u
+
+/* BIND */
+#define OB_BIND_INST_SHIFT           0
+#define OB_BIND_INST_MASK            0x0000FFFFu
+#define OB_BIND_BOUND_SHIFT          31
+#define OB_BIND_BOUND_MASK           0x80000000u
+#define OB_HOT_ENGINES               8u  /* full configuration */
 
 /* SEQ_SYNC */
 #define OB_SEQ_SYNC_MASK             0x0000FFFFu

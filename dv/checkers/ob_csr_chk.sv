@@ -24,7 +24,17 @@ module ob_csr_chk (
     input logic        fault_held_reg,
     input logic        irq_enable_reg,
     input logic        aw_held_reg,
-    input logic        w_held_reg
+    input logic        w_held_reg,
+    input logic        clear_stats,
+    input logic        irq_clear,
+    input logic        fault_valid,
+    input logic [15:0] fault_inst,
+    input logic        hfault_valid,
+    input logic [15:0] hfault_inst,
+    input logic [15:0] fault_inst_reg,
+    input logic        fifo_mark_write,
+    input logic [ 9:0] fifo_level_reg,
+    input logic [ 9:0] fifo_high_reg
 );
 
   wire aw_take = s_csr_awvalid && s_csr_awready;
@@ -81,6 +91,41 @@ module ob_csr_chk (
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == (fault_held_reg && irq_enable_reg))
   else $error("ob_csr_chk a_irq: irq differs from IRQ_STATUS & IRQ_ENABLE");
+
+  // FAULT CAPTURE
+  // The first fault after a clear is held, and the cold one when both
+  // paths fault in one cycle.
+  wire [15:0] fault_first = fault_valid ? fault_inst : hfault_inst;
+
+  a_fault_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear_stats && (fault_valid || hfault_valid) && (!fault_held_reg || irq_clear) |=>
+      fault_held_reg && fault_inst_reg == $past(
+      fault_first
+  ))
+  else $error("ob_csr_chk a_fault_capture: fault not captured or wrong instrument");
+
+  a_fault_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_held_reg && !irq_clear && !clear_stats |=> fault_held_reg && $stable(
+      fault_inst_reg
+  ))
+  else $error("ob_csr_chk a_fault_kept: held fault changed before a clear");
+
+  // FIFO HIGH MARK
+  a_fifo_high :
+  assert property (@(posedge clk) disable iff (!rst_n) !fifo_mark_write |=> fifo_high_reg >= $past(
+      fifo_high_reg
+  ) && fifo_high_reg >= $past(
+      fifo_level_reg
+  ))
+  else $error("ob_csr_chk a_fifo_high: FIFO high mark below a level it has seen");
+
+  a_fifo_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_mark_write |=> fifo_high_reg == $past(
+      fifo_level_reg
+  ))
+  else $error("ob_csr_chk a_fifo_mark: FIFO_LEVEL write did not set the high mark to the level");
 
 endmodule
 
