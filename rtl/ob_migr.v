@@ -23,9 +23,9 @@ module ob_migr (
   localparam integer INST_W = `OB_INST_W;
   localparam integer OP_W = `OB_OP_W;
 
-  // A copy is written in B0+3, seven cycles after its issue. The count
-  // starts at the handshake and allows one more cycle in case ready is given
-  // in the cycle before the issue bus shows the copy, plus one of margin.
+  // A copy is written in B0+3, seven cycles after it issues. Busy is held
+  // nine cycles past the handshake, which also covers a ready given one
+  // cycle before the issue bus shows the copy.
   localparam integer DRAIN_W = 4;
   localparam [DRAIN_W-1:0] COPY_WRITTEN = 4'd9;
   localparam [DRAIN_W-1:0] DRAIN_ONE = 1;

@@ -48,6 +48,7 @@ module ob_top (
 
   // CONFIGURATION AND CONTROL
   wire                            book_rst;
+  wire                            reset_hold;
   wire                            cfg_intake_en;
   wire [                    15:0] cfg_inst_count;
   wire [                   127:0] cfg_hash_key;
@@ -143,6 +144,48 @@ module ob_top (
     end
   end
 
+  // HOT PATH AND BINDING
+  wire                              hres_valid;
+  wire [            `OB_DREC_W-1:0] hres_depth;
+  wire                              hres_bbo_valid;
+  wire [            `OB_BREC_W-1:0] hres_bbo;
+  wire                              hfault_valid;
+  wire [                      15:0] hfault_inst;
+  wire [           `OB_ENGINES-1:0] hot_valid;
+  wire [`OB_ENGINES*`OB_INST_W-1:0] hot_inst;
+  wire                              hot_apply;
+  wire [           `OB_ENGINES-1:0] bind_valid;
+  wire [`OB_ENGINES*`OB_INST_W-1:0] bind_inst;
+  wire                              bind_busy;
+  wire                              copy_req_valid;
+  wire [              `OB_OP_W-1:0] copy_req_op;
+  wire                              copy_req_ready;
+  wire [                       9:0] fifo_level;
+
+  // PUBLISHED RECORDS
+  wire                              rec_valid;
+  wire [                       2:0] rec_kind;
+  wire [                       3:0] rec_reason;
+
+  // HOT PATH TIE-OFFS
+  // The engines, the hot list of the directory, the copy port of the issue
+  // stage and the FIFO level of the ingress are tied here until those units
+  // drive them. The copy request has no reader yet.
+  assign hres_valid     = 1'b0;
+  assign hres_depth     = {`OB_DREC_W{1'b0}};
+  assign hres_bbo_valid = 1'b0;
+  assign hres_bbo       = {`OB_BREC_W{1'b0}};
+  assign hfault_valid   = 1'b0;
+  assign hfault_inst    = 16'd0;
+  assign hot_valid      = {`OB_ENGINES{1'b0}};
+  assign hot_inst       = {(`OB_ENGINES * `OB_INST_W) {1'b0}};
+  assign hot_apply      = 1'b0;
+  assign copy_req_ready = 1'b0;
+  assign fifo_level     = 10'd0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire copy_req_unread = copy_req_valid | (|copy_req_op);
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // REGISTER FILE
   ob_csr u_csr (
       .clk              (clk),
@@ -166,6 +209,7 @@ module ob_top (
       .s_csr_rresp      (s_csr_rresp),
       .irq              (irq),
       .book_rst         (book_rst),
+      .reset_hold       (reset_hold),
       .cfg_intake_en    (cfg_intake_en),
       .cfg_inst_count   (cfg_inst_count),
       .cfg_hash_key     (cfg_hash_key),
@@ -192,11 +236,17 @@ module ob_top (
       .occ_cam          (cam_used),
       .occ_purge        (purge_used),
       .occ_inflight     (inflight),
-      .rec_valid        (res_valid),
-      .rec_kind         (res_depth[`OB_DREC_KIND]),
-      .rec_reason       (res_depth[`OB_DREC_REASON]),
+      .fifo_level       (fifo_level),
+      .bind_valid       (bind_valid),
+      .bind_inst        (bind_inst),
+      .bind_busy        (bind_busy),
+      .rec_valid        (rec_valid),
+      .rec_kind         (rec_kind),
+      .rec_reason       (rec_reason),
       .fault_valid      (fault_valid),
-      .fault_inst       (fault_inst)
+      .fault_inst       (fault_inst),
+      .hfault_valid     (hfault_valid),
+      .hfault_inst      (hfault_inst)
   );
 
   // INGRESS AND CHECK STAGE
@@ -353,14 +403,34 @@ module ob_top (
       .init_done    (cold_init_done)
   );
 
+  // BINDING
+  ob_migr u_migr (
+      .clk           (clk),
+      .book_rst      (book_rst),
+      .hot_valid     (hot_valid),
+      .hot_inst      (hot_inst),
+      .hot_apply     (hot_apply),
+      .bind_valid    (bind_valid),
+      .bind_inst     (bind_inst),
+      .bind_busy     (bind_busy),
+      .copy_req_valid(copy_req_valid),
+      .copy_req_op   (copy_req_op),
+      .copy_req_ready(copy_req_ready)
+  );
+
   // PUBLISHER
   ob_pub u_pub (
       .clk                (clk),
       .book_rst           (book_rst),
+      .reset_hold         (reset_hold),
       .res_valid          (res_valid),
       .res_depth          (res_depth),
       .res_bbo_valid      (res_bbo_valid),
       .res_bbo            (res_bbo),
+      .hres_valid         (hres_valid),
+      .hres_depth         (hres_depth),
+      .hres_bbo_valid     (hres_bbo_valid),
+      .hres_bbo           (hres_bbo),
       .m_depth_tvalid     (m_depth_tvalid),
       .m_depth_tready     (m_depth_tready),
       .m_depth_tdata      (m_depth_tdata),
@@ -374,6 +444,9 @@ module ob_top (
       .m_bbo_rd_valid     (m_bbo_rd_valid),
       .m_bbo_rd_data      (m_bbo_rd_data),
       .live_stale         (live_stale),
+      .rec_valid          (rec_valid),
+      .rec_kind           (rec_kind),
+      .rec_reason         (rec_reason),
       .credit_depth_ret   (credit_depth_ret),
       .credit_bbo_ret     (credit_bbo_ret),
       .init_done          (pub_init_done)

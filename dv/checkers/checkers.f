@@ -10,5 +10,6 @@ dv/checkers/ob_rebuild_chk.sv
 dv/checkers/ob_cold_chk.sv
 dv/checkers/ob_pub_chk.sv
 dv/checkers/ob_outq_chk.sv
+dv/checkers/ob_migr_chk.sv
 dv/checkers/ob_csr_chk.sv
 dv/checkers/ob_binds.sv

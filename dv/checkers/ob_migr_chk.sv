@@ -40,7 +40,7 @@ module ob_migr_chk (
   wire [3:0] copy_type = copy_req_op[`OB_OP_TYPE];
   wire [15:0] copy_inst = copy_req_op[`OB_OP_INST];
   wire copy_is_bind = copy_type == `OB_COPY_BIND;
-  wire [3:0] copy_engine = copy_path - 4'd1;
+  wire [`OB_ENGINE_W-1:0] copy_engine = copy_path[`OB_ENGINE_W-1:0] - 1'b1;
 
   function automatic logic [InstW-1:0] inst_of(input logic [Engines*InstW-1:0] list, input int k);
     return list[k*InstW+:InstW];
@@ -74,7 +74,7 @@ module ob_migr_chk (
   assert property (@(posedge clk) disable iff (checks_off)
       copy_fire && !copy_is_bind |->
       bind_valid[copy_engine] && inst_of(
-      bind_inst, copy_engine
+      bind_inst, int'(copy_engine)
   ) == copy_inst[InstW-1:0])
   else
     $error(
@@ -163,6 +163,7 @@ module ob_migr_chk (
   logic table_matches;
   always_comb begin
     logic found;
+    found = 1'b0;
     table_matches = 1'b1;
     for (int e = 0; e < Engines; e++) begin
       if (bind_valid[e]) begin
