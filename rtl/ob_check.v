@@ -2,60 +2,67 @@
 `include "ob_defs.vh"
 
 module ob_check (
-    input  wire                    clk,
-    input  wire                    book_rst,
-    input  wire [            15:0] cfg_inst_count,
+    input  wire                              clk,
+    input  wire                              book_rst,
+    input  wire [                      15:0] cfg_inst_count,
     // FIFO head
-    input  wire                    head_valid,
-    output wire                    head_ready,
-    input  wire [             3:0] head_type,
-    input  wire [             3:0] head_chan,
-    input  wire [            31:0] head_seq,
-    input  wire [            15:0] head_inst,
-    input  wire                    head_side,
-    input  wire [            63:0] head_id,
-    input  wire [            31:0] head_price,
-    input  wire [            31:0] head_qty,
-    input  wire [            15:0] head_epoch,
-    input  wire [`OB_BUCKET_W-1:0] head_bucket,
-    input  wire                    head_gap,
-    input  wire [             3:0] head_rej,
+    input  wire                              head_valid,
+    output wire                              head_ready,
+    input  wire [                       3:0] head_type,
+    input  wire [                       3:0] head_chan,
+    input  wire [                      31:0] head_seq,
+    input  wire [                      15:0] head_inst,
+    input  wire                              head_side,
+    input  wire [                      63:0] head_id,
+    input  wire [                      31:0] head_price,
+    input  wire [                      31:0] head_qty,
+    input  wire [                      15:0] head_epoch,
+    input  wire [          `OB_BUCKET_W-1:0] head_bucket,
+    input  wire                              head_gap,
+    input  wire [                       3:0] head_rej,
     // directory and instrument state
-    output wire                    dir_rd_valid,
-    output wire [  `OB_INST_W-1:0] dir_rd_inst,
+    output wire                              dir_rd_valid,
+    output wire [            `OB_INST_W-1:0] dir_rd_inst,
     // The tick size itself and the hot bit are not needed by the checks.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [   `OB_DIR_W-1:0] dir_rd_entry,
+    input  wire [             `OB_DIR_W-1:0] dir_rd_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [   `OB_INC_W-1:0] st_inc,
-    input  wire                    st_stale,
-    input  wire                    st_snap_open,
-    output wire                    epoch_flip,
-    output wire                    st_upd_valid,
-    output wire [  `OB_INST_W-1:0] st_upd_inst,
-    output wire                    st_upd_open,
-    output wire                    st_upd_close,
-    output wire                    st_upd_adv_inc,
-    output wire                    gap_valid,
-    output wire [             3:0] gap_chan,
+    input  wire [             `OB_INC_W-1:0] st_inc,
+    input  wire                              st_stale,
+    input  wire                              st_snap_open,
+    input  wire                              st_dirty,
+    input  wire                              dir_rd_hold,
+    output wire                              epoch_flip,
+    output wire                              st_upd_valid,
+    output wire [            `OB_INST_W-1:0] st_upd_inst,
+    output wire                              st_upd_open,
+    output wire                              st_upd_close,
+    output wire                              st_upd_adv_inc,
+    output wire                              st_upd_mark,
+    output wire                              st_upd_fresh,
+    output wire                              gap_valid,
+    output wire [                       3:0] gap_chan,
     // purge reservation
-    output wire                    clr_req_valid,
-    output wire [  `OB_INST_W-1:0] clr_req_inst,
-    output wire [   `OB_INC_W-1:0] clr_req_inc,
-    input  wire                    clr_req_ready,
+    output wire                              clr_req_valid,
+    output wire [            `OB_INST_W-1:0] clr_req_inst,
+    output wire [             `OB_INC_W-1:0] clr_req_inc,
+    input  wire                              clr_req_ready,
+    // engine binding
+    input  wire [           `OB_ENGINES-1:0] bind_valid,
+    input  wire [`OB_ENGINES*`OB_INST_W-1:0] bind_inst,
+    input  wire                              bind_busy,
     // issue queue
-    output wire                    chk_valid,
-    output wire [    `OB_OP_W-1:0] chk_op,
-    input  wire                    chk_ready,
-    output wire [            15:0] epoch_cur
+    output wire                              chk_valid,
+    output wire [              `OB_OP_W-1:0] chk_op,
+    input  wire                              chk_ready,
+    output wire [                      15:0] epoch_cur
 );
 
   localparam [`OB_INC_W-1:0] INC_ONE = {{(`OB_INC_W - 1) {1'b0}}, 1'b1};
-  localparam integer HOLD_W = 1 + 4 + 32 + 32 + 5 + 32 + 32 + `OB_INC_W + 2;
+  localparam integer HOLD_W = 1 + 4 + 32 + 32 + 5 + 32 + 32 + `OB_INC_W + 3;
 
   // C0: FIFO READ AND DIRECTORY READ
   reg                     c0_valid_reg;
-  reg                     c0_pop_reg;  // head taken last cycle
   reg  [             3:0] c0_type_reg;
   reg  [             3:0] c0_chan_reg;
   reg  [            31:0] c0_seq_reg;
@@ -71,12 +78,16 @@ module ob_check (
   reg  [            15:0] epoch_cur_reg;
 
   reg                     c1_valid_reg;
+  wire                    c1_leave;
 
-  // The head moves at most every other cycle and only into an empty C1. The
-  // next message then reads the state written by the one leaving C1 without
-  // forwarding.
-  wire                    c0_advance = c0_valid_reg && !c1_valid_reg;
-  assign head_ready = (!c0_valid_reg || c0_advance) && !c0_pop_reg;
+  // The head moves every cycle that C1 moves. The message behind reads the
+  // directory and its state in the cycle the one ahead leaves C1, and ob_idir
+  // applies the update of that cycle to the read, so back-to-back messages of
+  // one instrument need no bubble. A command of the directory that needs a
+  // RAM port holds the read for one cycle.
+  wire                    c1_free = !c1_valid_reg || c1_leave;
+  wire                    c0_advance = c0_valid_reg && c1_free && !dir_rd_hold;
+  assign head_ready = (!c0_valid_reg || c0_advance) && !bind_busy;
   wire c0_load = head_valid && head_ready;
 
   wire c0_is_epoch = c0_type_reg == `OB_T_EPOCH;
@@ -92,8 +103,7 @@ module ob_check (
 
   always @(posedge clk) begin
     if (book_rst) begin
-      c0_valid_reg <= 1'b0;
-      c0_pop_reg <= 1'b0;
+      c0_valid_reg  <= 1'b0;
       epoch_cur_reg <= 16'd0;
     end else begin
       if (c0_load) begin
@@ -101,7 +111,6 @@ module ob_check (
       end else if (c0_advance) begin
         c0_valid_reg <= 1'b0;
       end
-      c0_pop_reg <= c0_load;
       if (epoch_flip) begin
         epoch_cur_reg <= c0_epoch_reg;
       end
@@ -156,7 +165,8 @@ module ob_check (
     dir_rd_entry[`OB_DIR_LIMIT],
     st_inc,
     st_stale,
-    st_snap_open
+    st_snap_open,
+    st_dirty
   };
   wire [HOLD_W-1:0] c1_view = c1_first_reg ? c1_live : c1_hold_reg;
 
@@ -173,9 +183,10 @@ module ob_check (
   wire [`OB_INC_W-1:0] c1_inc;
   wire c1_stale_now;
   wire c1_snap_now;
+  wire c1_dirty_now;  // gap since the latest SNAP_BEGIN
 
   assign {c1_enable, c1_dir_chan, c1_band_lo, c1_band_hi, c1_shift, c1_inverse, c1_limit,
-          c1_inc, c1_stale_now, c1_snap_now} = c1_view;
+          c1_inc, c1_stale_now, c1_snap_now, c1_dirty_now} = c1_view;
 
   // type decode
   wire c1_is_add = c1_type_reg == `OB_T_ADD;
@@ -218,17 +229,25 @@ module ob_check (
   end
 
   // Acceptance of CLEAR, SNAP_BEGIN and SNAP_END is final here because no
-  // later check applies to them.
-  wire c1_ok = c1_rej == `OB_R_NONE;
-  wire c1_take_clear = c1_ok && (c1_is_clear || c1_is_begin);
-  wire c1_take_end = c1_ok && c1_is_end;
-
-  // stale and incarnation after the message
+  // later check applies to them. They are decoded apart from the priority
+  // chain to keep the band compares off the state update.
   wire c1_uses_state = !c1_is_epoch && !c1_range_reg;
+  wire c1_early_ok = (c1_rej_reg == `OB_R_NONE) && c1_uses_state;
+  wire c1_take_clear = c1_early_ok && c1_enable && (c1_is_clear || c1_is_begin);
+  wire c1_take_begin = c1_early_ok && c1_enable && c1_is_begin;
+  wire c1_take_end = c1_early_ok && c1_enable && c1_is_end && c1_snap_now;
+  wire c1_mark = c1_early_ok && !c1_enable;
+
+  // STALE AND SNAPSHOT AFTER THE MESSAGE
+  // The gap of the message marks before its own effect, so a gap carried by
+  // a SNAP_END makes its snapshot unclean and one carried by a SNAP_BEGIN
+  // does not.
   wire c1_gap_self = c1_gap_reg && (c1_dir_chan[`OB_CHAN_W-1:0] == c1_chan_reg[`OB_CHAN_W-1:0]);
-  wire c1_stale_before = c1_stale_now || c1_snap_now || c1_gap_self;
-  wire c1_op_stale = c1_uses_state && !c1_take_end &&
-                     (c1_stale_before || (c1_take_clear && c1_is_begin));
+  wire c1_clean = !c1_dirty_now && !c1_gap_self;
+  wire c1_fresh = c1_take_end && c1_clean;
+  wire c1_stale_after = (c1_stale_now || c1_gap_self || c1_mark) && !c1_fresh;
+  wire c1_snap_after = c1_take_begin || (c1_snap_now && !c1_take_end);
+  wire c1_op_stale = c1_uses_state && (c1_stale_after || c1_snap_after);
   wire [`OB_INC_W-1:0] c1_op_inc = !c1_uses_state ? {`OB_INC_W{1'b0}} :
                                    c1_take_clear ? c1_inc + INC_ONE : c1_inc;
 
@@ -241,24 +260,38 @@ module ob_check (
   wire [15:0] c1_term2 = c1_reduced[15:0] * {8'd0, c1_inverse[23:16]};
   wire [7:0] c1_term3 = c1_reduced[7:0] * c1_inverse[31:24];
 
-  // C1 exit and state update
+  // C1 EXIT AND STATE UPDATE
+  // A CLEAR or SNAP_BEGIN reserves its purge entry while it sits in C1 and
+  // leaves once reserved and C2 is free, so the request never drops.
+  reg c1_reserved_reg;
   wire c2_free = !c2_valid_reg || chk_ready;
   wire c1_need_clear = c1_valid_reg && c1_take_clear;
-  wire c1_leave = c1_valid_reg && (c1_need_clear ? (clr_req_ready && !c2_valid_reg) : c2_free);
+  assign c1_leave = c1_valid_reg && c2_free && (!c1_take_clear || c1_reserved_reg || clr_req_ready);
 
-  // The reservation waits for an empty C2 and cannot drop once raised.
-  assign clr_req_valid = c1_need_clear && !c2_valid_reg;
+  assign clr_req_valid = c1_need_clear && !c1_reserved_reg;
   assign clr_req_inst = c1_inst_reg[`OB_INST_W-1:0];
   assign clr_req_inc = c1_inc;
 
-  assign st_upd_valid = c1_leave && (c1_take_clear || c1_take_end);
+  assign st_upd_valid = c1_leave && (c1_take_clear || c1_take_end || c1_mark);
   assign st_upd_inst = c1_inst_reg[`OB_INST_W-1:0];
-  assign st_upd_open = st_upd_valid && c1_is_begin;
-  assign st_upd_close = st_upd_valid && c1_is_end;
+  assign st_upd_open = st_upd_valid && c1_take_begin;
+  assign st_upd_close = st_upd_valid && c1_take_end;
   assign st_upd_adv_inc = st_upd_valid && c1_take_clear;
+  assign st_upd_mark = st_upd_valid && c1_mark;
+  assign st_upd_fresh = st_upd_valid && c1_fresh;
 
   assign gap_valid = c1_leave && c1_gap_reg;
   assign gap_chan = c1_chan_reg;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      c1_reserved_reg <= 1'b0;
+    end else if (c1_leave) begin
+      c1_reserved_reg <= 1'b0;
+    end else if (clr_req_valid && clr_req_ready) begin
+      c1_reserved_reg <= 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (book_rst) begin
@@ -312,6 +345,7 @@ module ob_check (
   reg                    c2_qty_zero_reg;
   reg                    c2_otab_type_reg;
   reg                    c2_row_type_reg;
+  reg                    c2_range_reg;
   reg                    c2_tick_low_reg;
   reg [            31:0] c2_limit_reg;
   reg [            31:0] c2_term0_reg;
@@ -349,6 +383,7 @@ module ob_check (
       c2_qty_zero_reg <= c1_qty_checked && (c1_qty_reg == 32'd0);
       c2_otab_type_reg <= c1_otab_type;
       c2_row_type_reg <= c1_row_type;
+      c2_range_reg <= c1_range_reg;
       c2_tick_low_reg <= c1_tick_low;
       c2_limit_reg <= c1_limit;
       c2_term0_reg <= c1_term0;
@@ -387,7 +422,27 @@ module ob_check (
 
   wire c2_ok = c2_rej == `OB_R_NONE;
 
-  // Kind and path stay zero for a message.
+  // PATH
+  // Taken from the binding table in the cycle the operation leaves C2, so a
+  // binding changed by a copy ahead of it is seen.
+  reg [3:0] c2_path;
+  integer engine;
+  always @* begin
+    c2_path = `OB_PATH_COLD;
+    for (engine = `OB_ENGINES - 1; engine >= 0; engine = engine - 1) begin
+      if (bind_valid[engine] && (bind_inst[engine*`OB_INST_W+:`OB_INST_W] ==
+                                 c2_inst_reg[`OB_INST_W-1:0])) begin
+        c2_path = engine[3:0] + 4'd1;
+      end
+    end
+    if (c2_range_reg || (c2_type_reg == `OB_T_EPOCH)) begin
+      c2_path = `OB_PATH_COLD;
+    end
+  end
+
+  wire c2_cold = c2_path == `OB_PATH_COLD;
+
+  // Kind stays zero for a message.
   reg [`OB_OP_W-1:0] c2_op;
   always @* begin
     c2_op = {`OB_OP_W{1'b0}};
@@ -400,8 +455,9 @@ module ob_check (
     c2_op[`OB_OP_INST] = c2_inst_reg;
     c2_op[`OB_OP_BUCKET] = {{(16 - `OB_BUCKET_W) {1'b0}}, c2_bucket_reg};
     c2_op[`OB_OP_CHAN] = c2_chan_reg;
+    c2_op[`OB_OP_PATH] = c2_path;
     c2_op[`OB_OP_USE_OTAB] = c2_ok && c2_otab_type_reg;
-    c2_op[`OB_OP_USE_ROW] = c2_ok && c2_row_type_reg;
+    c2_op[`OB_OP_USE_ROW] = c2_ok && c2_row_type_reg && c2_cold;
     c2_op[`OB_OP_GAP] = c2_gap_reg;
     c2_op[`OB_OP_EPOCH] = c2_epoch_reg;
     c2_op[`OB_OP_SEQ] = c2_seq_reg;

@@ -11,6 +11,8 @@ module ob_idir (
     output wire [ `OB_INC_W-1:0] st_inc,
     output wire                  st_stale,
     output wire                  st_snap_open,
+    output wire                  st_dirty,
+    output wire                  dir_rd_hold,
     input  wire                  epoch_flip,
 
     input wire                  st_upd_valid,
@@ -18,6 +20,8 @@ module ob_idir (
     input wire                  st_upd_open,
     input wire                  st_upd_close,
     input wire                  st_upd_adv_inc,
+    input wire                  st_upd_mark,
+    input wire                  st_upd_fresh,
     input wire                  gap_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the low OB_CHAN_W bits name a channel in the smaller configurations.
@@ -25,6 +29,10 @@ module ob_idir (
     /* verilator lint_on UNUSEDSIGNAL */
 
     output wire [`OB_INST-1:0] live_stale,
+
+    output wire [           `OB_ENGINES-1:0] hot_valid,
+    output wire [`OB_ENGINES*`OB_INST_W-1:0] hot_inst,
+    output wire                              hot_apply,
 
     input wire [15:0] stg_index,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -55,6 +63,7 @@ module ob_idir (
   localparam integer INC_W = `OB_INC_W;
   localparam integer CHAN_W = `OB_CHAN_W;
   localparam integer DIR_W = `OB_DIR_W;
+  localparam integer ENGINE_COUNT = `OB_ENGINES;
   localparam [INST_W:0] ENGINES = `OB_ENGINES;
   localparam [INST_W-1:0] LAST_INDEX = {INST_W{1'b1}};
   localparam [15:0] INST_LIMIT = `OB_INST;
@@ -93,6 +102,8 @@ module ob_idir (
   wire [INST-1:0] stale_next;
   reg [INST-1:0] snap_reg;
   wire [INST-1:0] snap_next;
+  reg [INST-1:0] dirty_reg;  // gap since the latest SNAP_BEGIN
+  wire [INST-1:0] dirty_next;
   reg [INST*INC_W-1:0] inc_reg;
   wire [INST*INC_W-1:0] inc_next;
   reg [INST*CHAN_W-1:0] chan_a_reg;
@@ -141,6 +152,7 @@ module ob_idir (
   reg [INC_W-1:0] st_inc_reg;
   reg st_stale_reg;
   reg st_snap_reg;
+  reg st_dirty_reg;
 
   // RAM PORTS
   wire [DIR_W-1:0] ram_a_rdata;
@@ -162,14 +174,14 @@ module ob_idir (
   wire apply_flip = idle && cmd_apply && !cfg_intake_en;
   wire flip = epoch_flip || apply_flip;
 
-  // The commit write goes to the copy that is not active. It yields to a C0
-  // read of the same RAM, and it waits out an EPOCH flip so that the flip
-  // cannot retarget or clear it.
+  // The commit write and the read-back go to their RAM while the check stage
+  // holds its directory read, which also keeps EPOCH flips out of that cycle.
   wire shadow_copy = !select_reg[cmd_index_reg];
-  wire                 commit_write = (state_reg == S_WRITE) && !epoch_flip &&
-                                      !(dir_rd_valid && (rd_copy == shadow_copy));
+  wire commit_write = state_reg == S_WRITE;
   wire cmd_copy = select_reg[cmd_index_reg];
-  wire cmd_read_go = (state_reg == S_READ) && !(dir_rd_valid && (rd_copy == cmd_copy));
+  wire cmd_read_go = state_reg == S_READ;
+
+  assign dir_rd_hold = commit_write || cmd_read_go;
 
   // TICK CONSTANTS
   wire calc_done;
@@ -249,7 +261,6 @@ module ob_idir (
   );
 
   // INSTRUMENT STATE AND CHANNEL MAP
-  wire [INST-1:0] gap_hits;
   // A gap is marked with the active channel before the flip of this cycle,
   // then the message's own update is applied on top of it.
   genvar inst;
@@ -263,10 +274,13 @@ module ob_idir (
       wire [CHAN_W-1:0] chan_active = select_reg[inst] ? chan_b : chan_a;
       wire gap_hit = gap_valid && (chan_active == gap_chan[CHAN_W-1:0]);
 
-      assign gap_hits[inst] = gap_hit;
       wire [INC_W-1:0] inc_now = inc_reg[inst*INC_W+:INC_W];
 
-      assign stale_next[inst] = (stale_reg[inst] || gap_hit) && !(upd_hit && st_upd_close);
+      // A gap marks before the message's own update, so a clean close never
+      // comes with a gap on its instrument.
+      assign stale_next[inst] = (stale_reg[inst] || gap_hit || (upd_hit && st_upd_mark)) &&
+                                !(upd_hit && st_upd_fresh);
+      assign dirty_next[inst] = !(upd_hit && st_upd_open) && (dirty_reg[inst] || gap_hit);
       assign snap_next[inst] = upd_hit ? (st_upd_open || (snap_reg[inst] && !st_upd_close)) :
                                          snap_reg[inst];
       assign inc_next[inst*INC_W+:INC_W] = (upd_hit && st_upd_adv_inc) ? inc_now + INC_ONE :
@@ -291,6 +305,7 @@ module ob_idir (
       hot_reg <= {INST{1'b0}};
       stale_reg <= {INST{1'b0}};
       snap_reg <= {INST{1'b0}};
+      dirty_reg <= {INST{1'b0}};
       inc_reg <= {(INST * INC_W) {1'b0}};
       chan_a_reg <= {(INST * CHAN_W) {1'b0}};
       chan_b_reg <= {(INST * CHAN_W) {1'b0}};
@@ -300,6 +315,7 @@ module ob_idir (
       hot_reg <= hot_next;
       stale_reg <= stale_next;
       snap_reg <= snap_next;
+      dirty_reg <= dirty_next;
       inc_reg <= inc_next;
       chan_a_reg <= chan_a_next;
       chan_b_reg <= chan_b_next;
@@ -312,8 +328,15 @@ module ob_idir (
   // applied after the mux, because it is decoded late from the RAM entry.
   wire [INC_W-1:0] rd_inc = inc_reg[dir_rd_inst*INC_W+:INC_W];
   wire [INC_W-1:0] rd_inc_up = rd_inc + INC_ONE;
-  wire rd_stale_gap = stale_reg[dir_rd_inst] || gap_hits[dir_rd_inst];
+  // The gap test of the read is formed from the channel map so that the late
+  // gap_valid enters last, not through the 2,048-way mux.
+  wire [CHAN_W-1:0] rd_chan_a = chan_a_reg[dir_rd_inst*CHAN_W+:CHAN_W];
+  wire [CHAN_W-1:0] rd_chan_b = chan_b_reg[dir_rd_inst*CHAN_W+:CHAN_W];
+  wire [CHAN_W-1:0] rd_chan = rd_copy ? rd_chan_b : rd_chan_a;
+  wire rd_gap = gap_valid && (rd_chan == gap_chan[CHAN_W-1:0]);
+  wire rd_stale = stale_reg[dir_rd_inst];
   wire rd_snap = snap_reg[dir_rd_inst];
+  wire rd_dirty = dirty_reg[dir_rd_inst];
   wire rd_upd_hit = st_upd_valid && (st_upd_inst == dir_rd_inst);
 
   always @(posedge clk) begin
@@ -322,11 +345,14 @@ module ob_idir (
       st_inc_reg   <= {INC_W{1'b0}};
       st_stale_reg <= 1'b0;
       st_snap_reg  <= 1'b0;
+      st_dirty_reg <= 1'b0;
     end else if (dir_rd_valid) begin
-      rd_copy_reg  <= rd_copy;
-      st_inc_reg   <= (rd_upd_hit && st_upd_adv_inc) ? rd_inc_up : rd_inc;
-      st_stale_reg <= rd_stale_gap && !(rd_upd_hit && st_upd_close);
-      st_snap_reg  <= rd_upd_hit ? (st_upd_open || (rd_snap && !st_upd_close)) : rd_snap;
+      rd_copy_reg <= rd_copy;
+      st_inc_reg <= (rd_upd_hit && st_upd_adv_inc) ? rd_inc_up : rd_inc;
+      st_stale_reg <= (rd_stale || rd_gap || (rd_upd_hit && st_upd_mark)) &&
+                      !(rd_upd_hit && st_upd_fresh);
+      st_snap_reg <= rd_upd_hit ? (st_upd_open || (rd_snap && !st_upd_close)) : rd_snap;
+      st_dirty_reg <= !(rd_upd_hit && st_upd_open) && (rd_dirty || rd_gap);
     end
   end
 
@@ -334,6 +360,85 @@ module ob_idir (
   assign st_inc = st_inc_reg;
   assign st_stale = st_stale_reg;
   assign st_snap_open = st_snap_reg;
+  assign st_dirty = st_dirty_reg;
+
+  // HOT LISTS
+  // The next list holds the instruments whose pending copy, or active copy
+  // when not pending, requests an engine. It changes with each commit write,
+  // and every flip makes it the active list. The commit refuses more hot
+  // requests than engines, so an added instrument always finds a free slot.
+  reg     [       ENGINE_COUNT-1:0] next_valid_reg;
+  reg     [ENGINE_COUNT*INST_W-1:0] next_inst_reg;
+  reg     [       ENGINE_COUNT-1:0] act_valid_reg;
+  reg     [ENGINE_COUNT*INST_W-1:0] act_inst_reg;
+  reg                               hot_apply_reg;
+  reg     [       ENGINE_COUNT-1:0] next_match;
+  wire    [       ENGINE_COUNT-1:0] next_free;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The slot is taken from the one-hot grant.
+  wire    [       `OB_ENGINE_W-1:0] next_free_index;
+  wire                              next_free_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer                           slot;
+
+  always @* begin
+    for (slot = 0; slot < ENGINE_COUNT; slot = slot + 1) begin
+      next_match[slot] = next_valid_reg[slot] &&
+                         (next_inst_reg[slot*INST_W+:INST_W] == cmd_index_reg);
+    end
+  end
+
+  ob_daisy #(
+      .WIDTH  (ENGINE_COUNT),
+      .INDEX_W(`OB_ENGINE_W)
+  ) u_hot_free (
+      .req  (~next_valid_reg),
+      .grant(next_free),
+      .index(next_free_index),
+      .any  (next_free_any)
+  );
+
+  wire hot_was = hot_reg[cmd_index_reg];
+  wire hot_add = commit_write && cmd_hot_reg && !hot_was;
+  wire hot_drop = commit_write && !cmd_hot_reg && hot_was;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      next_valid_reg <= {ENGINE_COUNT{1'b0}};
+      act_valid_reg  <= {ENGINE_COUNT{1'b0}};
+      hot_apply_reg  <= 1'b0;
+    end else begin
+      if (hot_add) begin
+        next_valid_reg <= next_valid_reg | next_free;
+      end else if (hot_drop) begin
+        next_valid_reg <= next_valid_reg & ~next_match;
+      end
+      if (flip) begin
+        act_valid_reg <= next_valid_reg;
+      end
+      hot_apply_reg <= apply_flip;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      next_inst_reg <= {(ENGINE_COUNT * INST_W) {1'b0}};
+      act_inst_reg  <= {(ENGINE_COUNT * INST_W) {1'b0}};
+    end else begin
+      for (slot = 0; slot < ENGINE_COUNT; slot = slot + 1) begin
+        if (hot_add && next_free[slot]) begin
+          next_inst_reg[slot*INST_W+:INST_W] <= cmd_index_reg;
+        end
+      end
+      if (flip) begin
+        act_inst_reg <= next_inst_reg;
+      end
+    end
+  end
+
+  assign hot_valid = act_valid_reg;
+  assign hot_inst  = act_inst_reg;
+  assign hot_apply = hot_apply_reg;
 
   // COMMANDS
   always @* begin
@@ -431,7 +536,8 @@ module ob_idir (
       end
     endcase
 
-    // A flip and a commit write never meet, because the write waits.
+    // A flip and a commit write never meet, because the read hold keeps the
+    // EPOCH in C0.
     if (flip) begin
       pending_count_next = {(INST_W + 1) {1'b0}};
     end else if (commit_write && !pending_reg[cmd_index_reg]) begin

@@ -2,49 +2,58 @@
 `include "ob_defs.vh"
 
 module ob_ingress (
-    input  wire                  clk,
-    input  wire                  book_rst,
+    input  wire                              clk,
+    input  wire                              book_rst,
     // message stream
-    input  wire                  s_msg_tvalid,
-    output wire                  s_msg_tready,
+    input  wire                              s_msg_tvalid,
+    output wire                              s_msg_tready,
     // Bits 63:57 and 255:208 of a beat carry no field.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ `OB_MSG_W-1:0] s_msg_tdata,
+    input  wire [             `OB_MSG_W-1:0] s_msg_tdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                  s_msg_tlast,
+    input  wire                              s_msg_tlast,
     // configuration
-    input  wire                  cfg_intake_en,
-    input  wire                  init_done_all,
-    input  wire [          15:0] cfg_inst_count,
-    input  wire [         127:0] cfg_hash_key,
+    input  wire                              cfg_intake_en,
+    input  wire                              init_done_all,
+    input  wire [                      15:0] cfg_inst_count,
+    input  wire [                     127:0] cfg_hash_key,
     // directory and instrument state
-    output wire                  dir_rd_valid,
-    output wire [`OB_INST_W-1:0] dir_rd_inst,
-    input  wire [ `OB_DIR_W-1:0] dir_rd_entry,
-    input  wire [ `OB_INC_W-1:0] st_inc,
-    input  wire                  st_stale,
-    input  wire                  st_snap_open,
-    output wire                  epoch_flip,
-    output wire                  st_upd_valid,
-    output wire [`OB_INST_W-1:0] st_upd_inst,
-    output wire                  st_upd_open,
-    output wire                  st_upd_close,
-    output wire                  st_upd_adv_inc,
-    output wire                  gap_valid,
-    output wire [           3:0] gap_chan,
+    output wire                              dir_rd_valid,
+    output wire [            `OB_INST_W-1:0] dir_rd_inst,
+    input  wire [             `OB_DIR_W-1:0] dir_rd_entry,
+    input  wire [             `OB_INC_W-1:0] st_inc,
+    input  wire                              st_stale,
+    input  wire                              st_snap_open,
+    input  wire                              st_dirty,
+    input  wire                              dir_rd_hold,
+    output wire                              epoch_flip,
+    output wire                              st_upd_valid,
+    output wire [            `OB_INST_W-1:0] st_upd_inst,
+    output wire                              st_upd_open,
+    output wire                              st_upd_close,
+    output wire                              st_upd_adv_inc,
+    output wire                              st_upd_mark,
+    output wire                              st_upd_fresh,
+    output wire                              gap_valid,
+    output wire [                       3:0] gap_chan,
     // purge reservation
-    output wire                  clr_req_valid,
-    output wire [`OB_INST_W-1:0] clr_req_inst,
-    output wire [ `OB_INC_W-1:0] clr_req_inc,
-    input  wire                  clr_req_ready,
+    output wire                              clr_req_valid,
+    output wire [            `OB_INST_W-1:0] clr_req_inst,
+    output wire [             `OB_INC_W-1:0] clr_req_inc,
+    input  wire                              clr_req_ready,
+    // engine binding
+    input  wire [           `OB_ENGINES-1:0] bind_valid,
+    input  wire [`OB_ENGINES*`OB_INST_W-1:0] bind_inst,
+    input  wire                              bind_busy,
     // issue queue
-    output wire                  chk_valid,
-    output wire [  `OB_OP_W-1:0] chk_op,
-    input  wire                  chk_ready,
+    output wire                              chk_valid,
+    output wire [              `OB_OP_W-1:0] chk_op,
+    input  wire                              chk_ready,
     // status
-    output wire [     16*32-1:0] seq_last,
-    output wire [          15:0] seq_sync,
-    output wire [          15:0] epoch_cur
+    output wire [                 16*32-1:0] seq_last,
+    output wire [                      15:0] seq_sync,
+    output wire [                      15:0] epoch_cur,
+    output wire [                       9:0] fifo_level
 );
 
   // BEAT AND FIFO ENTRY LAYOUT
@@ -115,7 +124,19 @@ module ob_ingress (
     end
   end
 
-  // I1: SEQUENCE CHECK AND HASH ROUNDS 0 TO 5
+  // I1: SEQUENCE CHECK, HASH AND FIFO WRITE
+  // Handshake to issue is I0, I1, C0, C1, C2 and then the issue register.
+  // Estimated longest paths at the slow corner, of 1,876 ps:
+  //   I0  input register only
+  //   I1  twelve hash rounds of AND, XOR and fixed rotations (about 24 gate
+  //       levels, 1.0 to 1.3 ns) into the FIFO bank data pins or through the
+  //       bypass mux into C0, beside the sequence compare (16-to-1 channel
+  //       mux and a 32-bit compare, about 1.3 ns)
+  //   C0  directory RAM address and the per-instrument state mux with the
+  //       forwarded update of the message leaving C1 (about 0.9 ns)
+  //   C1  RAM clock-to-output, tick shift and 32x8 partial products (about
+  //       1.6 ns), beside the band compares
+  //   C2  carry-save levels, 32-bit adder and limit compare (about 1.4 ns)
   reg i1_valid_reg;
   reg i1_last_reg;
   reg [BEAT_W-1:0] i1_beat_reg;
@@ -148,19 +169,24 @@ module ob_ingress (
     end
   end
 
+  // Only the bucket bits of the final halves are used.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [63:0] i1_hash_l;
   wire [63:0] i1_hash_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ob_hash #(
       .FIRST_ROUND(0),
-      .ROUNDS     (6)
-  ) u_hash_first (
+      .ROUNDS     (12)
+  ) u_hash (
       .key  (cfg_hash_key),
       .l_in (i1_id ^ cfg_hash_key[63:0]),
       .r_in ({48'd0, i1_inst} ^ cfg_hash_key[127:64]),
       .l_out(i1_hash_l),
       .r_out(i1_hash_r)
   );
+
+  wire [`OB_BUCKET_W-1:0] i1_bucket = i1_hash_l[`OB_BUCKET_W-1:0] ^ i1_hash_r[`OB_BUCKET_W-1:0];
 
   always @(posedge clk) begin
     if (book_rst) begin
@@ -177,56 +203,12 @@ module ob_ingress (
     end
   end
 
-  // I2: HASH ROUNDS 6 TO 11 AND FIFO WRITE
-  reg               i2_valid_reg;
-  reg  [BEAT_W-1:0] i2_beat_reg;
-  reg               i2_gap_reg;
-  reg  [       3:0] i2_rej_reg;
-  reg  [      63:0] i2_hash_l_reg;
-  reg  [      63:0] i2_hash_r_reg;
-
-  // Only the bucket bits of the final halves are used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [      63:0] i2_hash_l;
-  wire [      63:0] i2_hash_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ob_hash #(
-      .FIRST_ROUND(6),
-      .ROUNDS     (6)
-  ) u_hash_second (
-      .key  (cfg_hash_key),
-      .l_in (i2_hash_l_reg),
-      .r_in (i2_hash_r_reg),
-      .l_out(i2_hash_l),
-      .r_out(i2_hash_r)
-  );
-
-  wire [`OB_BUCKET_W-1:0] i2_bucket = i2_hash_l[`OB_BUCKET_W-1:0] ^ i2_hash_r[`OB_BUCKET_W-1:0];
-
-  always @(posedge clk) begin
-    if (book_rst) begin
-      i2_valid_reg <= 1'b0;
-    end else begin
-      i2_valid_reg <= i1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (i1_valid_reg) begin
-      i2_beat_reg <= i1_beat_reg;
-      i2_gap_reg <= i1_gap;
-      i2_rej_reg <= i1_rej;
-      i2_hash_l_reg <= i1_hash_l;
-      i2_hash_r_reg <= i1_hash_r;
-    end
-  end
-
   // FIFO
-  wire                head_valid;
-  wire                head_ready;
-  wire [ ENTRY_W-1:0] head_entry;
-  wire [`OB_FIFO_W:0] fifo_free;
+  wire                  head_valid;
+  wire                  head_ready;
+  wire [   ENTRY_W-1:0] head_entry;
+  wire [  `OB_FIFO_W:0] fifo_free;
+  wire [`OB_FIFO_W+1:0] fifo_count;
 
   ob_msg_fifo #(
       .ADDR_W(`OB_FIFO_W),
@@ -234,21 +216,33 @@ module ob_ingress (
   ) u_fifo (
       .clk     (clk),
       .book_rst(book_rst),
-      .wr_valid(i2_valid_reg),
-      .wr_data ({i2_rej_reg, i2_gap_reg, i2_bucket, i2_beat_reg}),
+      .wr_valid(i1_valid_reg),
+      .wr_data ({i1_rej, i1_gap, i1_bucket, i1_beat_reg}),
       .rd_valid(head_valid),
       .rd_ready(head_ready),
       .rd_data (head_entry),
-      .free    (fifo_free)
+      .free    (fifo_free),
+      .level   (fifo_count)
   );
 
+  generate
+    if (`OB_FIFO_W + 2 >= 10) begin : g_level_wide
+      // The count never exceeds the FIFO size plus the prefetch queue.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`OB_FIFO_W+1:0] level_full = fifo_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign fifo_level = level_full[9:0];
+    end else begin : g_level_narrow
+      assign fifo_level = {{(10 - `OB_FIFO_W - 2) {1'b0}}, fifo_count};
+    end
+  endgenerate
+
   // INTAKE MARGIN
-  // Registered one cycle ahead: the beat written by I2 in this cycle still
+  // Registered one cycle ahead: the beat written by I1 in this cycle still
   // counts against the free entries, and pops of this cycle are ignored.
   wire [`OB_FIFO_W:0] beats_ahead = (msg_take ? BEAT_ONE : BEAT_NONE) +
                                     (i0_valid_reg ? BEAT_ONE : BEAT_NONE) +
-                                    (i1_valid_reg ? BEAT_ONE : BEAT_NONE) +
-                                    (i2_valid_reg ? BEAT_ONE : BEAT_NONE);
+                                    (i1_valid_reg ? BEAT_ONE : BEAT_NONE);
 
   always @(posedge clk) begin
     if (book_rst) begin
@@ -285,18 +279,25 @@ module ob_ingress (
       .st_inc        (st_inc),
       .st_stale      (st_stale),
       .st_snap_open  (st_snap_open),
+      .st_dirty      (st_dirty),
+      .dir_rd_hold   (dir_rd_hold),
       .epoch_flip    (epoch_flip),
       .st_upd_valid  (st_upd_valid),
       .st_upd_inst   (st_upd_inst),
       .st_upd_open   (st_upd_open),
       .st_upd_close  (st_upd_close),
       .st_upd_adv_inc(st_upd_adv_inc),
+      .st_upd_mark   (st_upd_mark),
+      .st_upd_fresh  (st_upd_fresh),
       .gap_valid     (gap_valid),
       .gap_chan      (gap_chan),
       .clr_req_valid (clr_req_valid),
       .clr_req_inst  (clr_req_inst),
       .clr_req_inc   (clr_req_inc),
       .clr_req_ready (clr_req_ready),
+      .bind_valid    (bind_valid),
+      .bind_inst     (bind_inst),
+      .bind_busy     (bind_busy),
       .chk_valid     (chk_valid),
       .chk_op        (chk_op),
       .chk_ready     (chk_ready),

@@ -47,93 +47,110 @@ module ob_top (
 );
 
   // CONFIGURATION AND CONTROL
-  wire                            book_rst;
-  wire                            cfg_intake_en;
-  wire [                    15:0] cfg_inst_count;
-  wire [                   127:0] cfg_hash_key;
-  wire [                    15:0] stg_index;
-  wire [                     7:0] stg_ctrl;
-  wire [                    31:0] stg_band_lo;
-  wire [                    31:0] stg_band_hi;
-  wire [                    31:0] stg_tick;
-  wire                            cmd_commit;
-  wire                            cmd_apply;
-  wire                            cmd_read;
+  wire                              book_rst;
+  wire                              cfg_intake_en;
+  wire [                      15:0] cfg_inst_count;
+  wire [                     127:0] cfg_hash_key;
+  wire [                      15:0] stg_index;
+  wire [                       7:0] stg_ctrl;
+  wire [                      31:0] stg_band_lo;
+  wire [                      31:0] stg_band_hi;
+  wire [                      31:0] stg_tick;
+  wire                              cmd_commit;
+  wire                              cmd_apply;
+  wire                              cmd_read;
 
   // INIT
-  wire                            idir_init_done;
-  wire                            otab_init_done;
-  wire                            cold_init_done;
-  wire                            pub_init_done;
-  reg                             init_done_all_reg;
+  wire                              idir_init_done;
+  wire                              otab_init_done;
+  wire                              cold_init_done;
+  wire                              pub_init_done;
+  reg                               init_done_all_reg;
 
   // DIRECTORY
-  wire                            dir_rd_valid;
-  wire [          `OB_INST_W-1:0] dir_rd_inst;
-  wire [           `OB_DIR_W-1:0] dir_rd_entry;
-  wire [           `OB_INC_W-1:0] st_inc;
-  wire                            st_stale;
-  wire                            st_snap_open;
-  wire                            epoch_flip;
-  wire                            st_upd_valid;
-  wire [          `OB_INST_W-1:0] st_upd_inst;
-  wire                            st_upd_open;
-  wire                            st_upd_close;
-  wire                            st_upd_adv_inc;
-  wire                            gap_valid;
-  wire [                     3:0] gap_chan;
-  wire [            `OB_INST-1:0] live_stale;
-  wire                            dir_busy;
-  wire [                     3:0] dir_error;
-  wire                            dir_pending_bit;
-  wire [                    15:0] dir_pending_count;
-  wire [                     7:0] rb_ctrl;
-  wire [                    31:0] rb_band_lo;
-  wire [                    31:0] rb_band_hi;
-  wire [                    31:0] rb_tick;
+  wire                              dir_rd_valid;
+  wire [            `OB_INST_W-1:0] dir_rd_inst;
+  wire [             `OB_DIR_W-1:0] dir_rd_entry;
+  wire [             `OB_INC_W-1:0] st_inc;
+  wire                              st_stale;
+  wire                              st_snap_open;
+  wire                              st_dirty;
+  wire                              dir_rd_hold;
+  wire                              epoch_flip;
+  wire                              st_upd_valid;
+  wire [            `OB_INST_W-1:0] st_upd_inst;
+  wire                              st_upd_open;
+  wire                              st_upd_close;
+  wire                              st_upd_adv_inc;
+  wire                              st_upd_mark;
+  wire                              st_upd_fresh;
+  wire                              gap_valid;
+  wire [                       3:0] gap_chan;
+  wire [              `OB_INST-1:0] live_stale;
+  wire                              dir_busy;
+  wire [                       3:0] dir_error;
+  wire                              dir_pending_bit;
+  wire [                      15:0] dir_pending_count;
+  wire [                       7:0] rb_ctrl;
+  wire [                      31:0] rb_band_lo;
+  wire [                      31:0] rb_band_hi;
+  wire [                      31:0] rb_tick;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           `OB_ENGINES-1:0] hot_valid;
+  wire [`OB_ENGINES*`OB_INST_W-1:0] hot_inst;
+  wire                              hot_apply;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CHECK STAGE
-  wire                            clr_req_valid;
-  wire [          `OB_INST_W-1:0] clr_req_inst;
-  wire [           `OB_INC_W-1:0] clr_req_inc;
-  wire                            clr_req_ready;
-  wire                            chk_valid;
-  wire [            `OB_OP_W-1:0] chk_op;
-  wire                            chk_ready;
-  wire [               16*32-1:0] seq_last;
-  wire [                    15:0] seq_sync;
-  wire [                    15:0] epoch_cur;
+  wire                              clr_req_valid;
+  wire [            `OB_INST_W-1:0] clr_req_inst;
+  wire [             `OB_INC_W-1:0] clr_req_inc;
+  wire                              clr_req_ready;
+  wire                              chk_valid;
+  wire [              `OB_OP_W-1:0] chk_op;
+  wire                              chk_ready;
+  wire [                 16*32-1:0] seq_last;
+  wire [                      15:0] seq_sync;
+  wire [                      15:0] epoch_cur;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                       9:0] fifo_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ENGINE BINDING
+  wire [           `OB_ENGINES-1:0] bind_valid = {`OB_ENGINES{1'b0}};
+  wire [`OB_ENGINES*`OB_INST_W-1:0] bind_inst = {(`OB_ENGINES * `OB_INST_W) {1'b0}};
+  wire                              bind_busy = 1'b0;
 
   // ISSUE
-  wire [                     1:0] walk_req_valid;
-  wire [      `OB_BANK_ROW_W-1:0] walk_req_row0;
-  wire [      `OB_BANK_ROW_W-1:0] walk_req_row1;
-  wire [                     1:0] walk_req_ready;
-  wire                            credit_depth_ret;
-  wire [                     1:0] credit_bbo_ret;
-  wire                            iss_valid;
-  wire [            `OB_OP_W-1:0] iss_op;
-  wire                            phase;
-  wire [                     7:0] inflight;
+  wire [                       1:0] walk_req_valid;
+  wire [        `OB_BANK_ROW_W-1:0] walk_req_row0;
+  wire [        `OB_BANK_ROW_W-1:0] walk_req_row1;
+  wire [                       1:0] walk_req_ready;
+  wire                              credit_depth_ret;
+  wire [                       1:0] credit_bbo_ret;
+  wire                              iss_valid;
+  wire [              `OB_OP_W-1:0] iss_op;
+  wire                              phase;
+  wire [                       7:0] inflight;
 
   // ORDER TABLE AND PURGE TABLE
-  wire [           `OB_PURGE-1:0] purge_valid;
-  wire [`OB_PURGE*`OB_INST_W-1:0] purge_inst;
-  wire [         `OB_PURGE*3-1:0] purge_base;
-  wire [         `OB_PURGE*3-1:0] purge_dead;
-  wire [           `OB_PURGE_W:0] purge_used;
-  wire                            dec_valid;
-  wire [            `OB_OP_W-1:0] dec_op;
-  wire [           `OB_DEC_W-1:0] dec_info;
-  wire [             `OB_CAM_W:0] cam_used;
+  wire [             `OB_PURGE-1:0] purge_valid;
+  wire [  `OB_PURGE*`OB_INST_W-1:0] purge_inst;
+  wire [           `OB_PURGE*3-1:0] purge_base;
+  wire [           `OB_PURGE*3-1:0] purge_dead;
+  wire [             `OB_PURGE_W:0] purge_used;
+  wire                              dec_valid;
+  wire [              `OB_OP_W-1:0] dec_op;
+  wire [             `OB_DEC_W-1:0] dec_info;
+  wire [               `OB_CAM_W:0] cam_used;
 
   // BOOK PATH RESULTS
-  wire                            res_valid;
-  wire [          `OB_DREC_W-1:0] res_depth;
-  wire                            res_bbo_valid;
-  wire [          `OB_BREC_W-1:0] res_bbo;
-  wire                            fault_valid;
-  wire [                    15:0] fault_inst;
+  wire                              res_valid;
+  wire [            `OB_DREC_W-1:0] res_depth;
+  wire                              res_bbo_valid;
+  wire [            `OB_BREC_W-1:0] res_bbo;
+  wire                              fault_valid;
+  wire [                      15:0] fault_inst;
 
   always @(posedge clk) begin
     if (book_rst) begin
@@ -217,24 +234,32 @@ module ob_top (
       .st_inc        (st_inc),
       .st_stale      (st_stale),
       .st_snap_open  (st_snap_open),
+      .st_dirty      (st_dirty),
+      .dir_rd_hold   (dir_rd_hold),
       .epoch_flip    (epoch_flip),
       .st_upd_valid  (st_upd_valid),
       .st_upd_inst   (st_upd_inst),
       .st_upd_open   (st_upd_open),
       .st_upd_close  (st_upd_close),
       .st_upd_adv_inc(st_upd_adv_inc),
+      .st_upd_mark   (st_upd_mark),
+      .st_upd_fresh  (st_upd_fresh),
       .gap_valid     (gap_valid),
       .gap_chan      (gap_chan),
       .clr_req_valid (clr_req_valid),
       .clr_req_inst  (clr_req_inst),
       .clr_req_inc   (clr_req_inc),
       .clr_req_ready (clr_req_ready),
+      .bind_valid    (bind_valid),
+      .bind_inst     (bind_inst),
+      .bind_busy     (bind_busy),
       .chk_valid     (chk_valid),
       .chk_op        (chk_op),
       .chk_ready     (chk_ready),
       .seq_last      (seq_last),
       .seq_sync      (seq_sync),
-      .epoch_cur     (epoch_cur)
+      .epoch_cur     (epoch_cur),
+      .fifo_level    (fifo_level)
   );
 
   // INSTRUMENT DIRECTORY
@@ -247,15 +272,22 @@ module ob_top (
       .st_inc           (st_inc),
       .st_stale         (st_stale),
       .st_snap_open     (st_snap_open),
+      .st_dirty         (st_dirty),
+      .dir_rd_hold      (dir_rd_hold),
       .epoch_flip       (epoch_flip),
       .st_upd_valid     (st_upd_valid),
       .st_upd_inst      (st_upd_inst),
       .st_upd_open      (st_upd_open),
       .st_upd_close     (st_upd_close),
       .st_upd_adv_inc   (st_upd_adv_inc),
+      .st_upd_mark      (st_upd_mark),
+      .st_upd_fresh     (st_upd_fresh),
       .gap_valid        (gap_valid),
       .gap_chan         (gap_chan),
       .live_stale       (live_stale),
+      .hot_valid        (hot_valid),
+      .hot_inst         (hot_inst),
+      .hot_apply        (hot_apply),
       .stg_index        (stg_index),
       .stg_ctrl         (stg_ctrl),
       .stg_band_lo      (stg_band_lo),
