@@ -4,41 +4,74 @@
 // A checker watches whole buses and reads only the fields it checks.
 /* verilator lint_off UNUSEDSIGNAL */
 
-module ob_ingress_chk (
-    input logic                  clk,
-    input logic                  book_rst,
-    input logic                  s_msg_tvalid,
-    input logic                  s_msg_tready,
-    input logic [ `OB_MSG_W-1:0] s_msg_tdata,
-    input logic                  s_msg_tlast,
-    input logic                  cfg_intake_en,
-    input logic                  init_done_all,
-    input logic [          15:0] cfg_inst_count,
-    input logic [         127:0] cfg_hash_key,
-    input logic                  dir_rd_valid,
-    input logic [`OB_INST_W-1:0] dir_rd_inst,
-    input logic [ `OB_DIR_W-1:0] dir_rd_entry,
-    input logic [ `OB_INC_W-1:0] st_inc,
-    input logic                  st_stale,
-    input logic                  st_snap_open,
-    input logic                  epoch_flip,
-    input logic                  st_upd_valid,
-    input logic [`OB_INST_W-1:0] st_upd_inst,
-    input logic                  st_upd_open,
-    input logic                  st_upd_close,
-    input logic                  st_upd_adv_inc,
-    input logic                  gap_valid,
-    input logic [           3:0] gap_chan,
-    input logic                  clr_req_valid,
-    input logic [`OB_INST_W-1:0] clr_req_inst,
-    input logic [ `OB_INC_W-1:0] clr_req_inc,
-    input logic                  clr_req_ready,
-    input logic                  chk_valid,
-    input logic [  `OB_OP_W-1:0] chk_op,
-    input logic                  chk_ready,
-    input logic [     16*32-1:0] seq_last,
-    input logic [          15:0] seq_sync,
-    input logic [          15:0] epoch_cur
+module ob_ingress_chk #(
+    parameter int EntryW = 220
+) (
+    input logic                              clk,
+    input logic                              book_rst,
+    input logic                              s_msg_tvalid,
+    input logic                              s_msg_tready,
+    input logic [             `OB_MSG_W-1:0] s_msg_tdata,
+    input logic                              s_msg_tlast,
+    input logic                              cfg_intake_en,
+    input logic                              init_done_all,
+    input logic [                      15:0] cfg_inst_count,
+    input logic [                     127:0] cfg_hash_key,
+    input logic                              dir_rd_valid,
+    input logic [            `OB_INST_W-1:0] dir_rd_inst,
+    input logic [             `OB_DIR_W-1:0] dir_rd_entry,
+    input logic [             `OB_INC_W-1:0] st_inc,
+    input logic                              st_stale,
+    input logic                              st_snap_open,
+    input logic                              st_dirty,
+    input logic                              dir_rd_hold,
+    input logic                              epoch_flip,
+    input logic                              st_upd_valid,
+    input logic [            `OB_INST_W-1:0] st_upd_inst,
+    input logic                              st_upd_open,
+    input logic                              st_upd_close,
+    input logic                              st_upd_adv_inc,
+    input logic                              st_upd_mark,
+    input logic                              st_upd_fresh,
+    input logic                              gap_valid,
+    input logic [                       3:0] gap_chan,
+    input logic                              clr_req_valid,
+    input logic [            `OB_INST_W-1:0] clr_req_inst,
+    input logic [             `OB_INC_W-1:0] clr_req_inc,
+    input logic                              clr_req_ready,
+    input logic [           `OB_ENGINES-1:0] bind_valid,
+    input logic [`OB_ENGINES*`OB_INST_W-1:0] bind_inst,
+    input logic                              bind_busy,
+    input logic                              chk_valid,
+    input logic [              `OB_OP_W-1:0] chk_op,
+    input logic                              chk_ready,
+    input logic [                 16*32-1:0] seq_last,
+    input logic [                      15:0] seq_sync,
+    input logic [                      15:0] epoch_cur,
+    input logic [                       9:0] fifo_level,
+    // message FIFO
+    input logic                              fifo_wr_valid,
+    input logic [                EntryW-1:0] fifo_wr_data,
+    input logic                              fifo_rd_valid,
+    input logic                              fifo_rd_ready,
+    input logic [                EntryW-1:0] fifo_rd_data,
+    input logic [              `OB_FIFO_W:0] fifo_count,
+    input logic                              fifo_fetch,
+    input logic                              fifo_store_bank,
+    input logic [            `OB_FIFO_W-1:0] fifo_wr_ptr,
+    input logic [            `OB_FIFO_W-1:0] fifo_rd_ptr,
+    input logic [                       1:0] fifo_stash_valid,
+    // check stage
+    input logic                              c0_valid,
+    input logic                              c1_valid,
+    input logic                              c1_first,
+    input logic                              c1_leave,
+    input logic                              c1_reserved,
+    input logic                              c1_uses_state,
+    input logic                              c1_take_clear,
+    input logic [                      15:0] c1_inst,
+    input logic [             `OB_INC_W-1:0] c1_op_inc,
+    input logic                              c1_snap_after
 );
 
   // Checks start once a reset has been seen, because book_rst is itself a
@@ -48,11 +81,14 @@ module ob_ingress_chk (
   always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
   wire checks_off = book_rst || !reset_seen;
 
-  // Beats the unit can hold: the stages ahead of the FIFO, the FIFO with its
-  // two prefetch registers, and C0 to C2.
-  localparam int Capacity = `OB_PRE_FIFO + `OB_FIFO + 2 + 3;
+  // Beats the unit can hold: the two stages ahead of the FIFO, the FIFO with
+  // its read in flight and three prefetch entries, and C0 to C2.
+  localparam int PreFifo = 2;
+  localparam int Capacity = PreFifo + `OB_FIFO + 1 + 3 + 3;
   localparam int TrackDepth = 1024;
   localparam int TrackW = 10;
+  localparam int Engines = `OB_ENGINES;
+  localparam int InstW = `OB_INST_W;
 
   // ACCEPTED BEATS IN ORDER
   typedef struct packed {
@@ -125,23 +161,77 @@ module ob_ingress_chk (
   assert property (@(posedge clk) disable iff (checks_off) chk_valid |-> oldest_match);
 
   // CHECK HANDSHAKE
+  // The path follows the binding table of the cycle, so it may change while
+  // the operation waits when the table changes under it.
+  logic [`OB_OP_W-1:0] path_bits;
+  always_comb begin
+    path_bits = '0;
+    path_bits[`OB_OP_PATH] = '1;
+    path_bits[`OB_OP_USE_ROW] = 1'b1;
+  end
+
   a_chk_hold :
   assert property (@(posedge clk) disable iff (checks_off)
-      (chk_valid && !chk_ready) |=> (chk_valid && $stable(
+      (chk_valid && !chk_ready) |=> (chk_valid && (chk_op & ~path_bits) == $past(
+      chk_op & ~path_bits
+  ) && (chk_op == $past(
       chk_op
-  )));
+  ) || !$stable(
+      {bind_valid, bind_inst}
+  ))));
 
   a_chk_message :
   assert property (@(posedge clk) disable iff (checks_off)
-      chk_valid |-> (chk_op[`OB_OP_IS_MSG] && (chk_op[`OB_OP_KIND] == 2'd0) &&
-                     (chk_op[`OB_OP_PATH] == 4'd0)));
+      chk_valid |-> (chk_op[`OB_OP_IS_MSG] && (chk_op[`OB_OP_KIND] == 2'd0)));
 
   a_chk_reject_unused :
   assert property (@(posedge clk) disable iff (checks_off)
       (chk_valid && (chk_op[`OB_OP_REJ] != `OB_R_NONE)) |->
       (!chk_op[`OB_OP_USE_OTAB] && !chk_op[`OB_OP_USE_ROW]));
 
+  // STEERING
+  logic [3:0] expect_path;
+  logic       path_fixed_cold;
+  always_comb begin
+    logic [15:0] op_inst;
+    op_inst = chk_op[`OB_OP_INST];
+    path_fixed_cold = (chk_op[`OB_OP_TYPE] == `OB_T_EPOCH) || (op_inst >= cfg_inst_count) ||
+        (op_inst >= `OB_INST);
+    expect_path = `OB_PATH_COLD;
+    if (!path_fixed_cold) begin
+      for (int engine = Engines - 1; engine >= 0; engine--) begin
+        if (bind_valid[engine] && bind_inst[engine*InstW+:InstW] == op_inst[InstW-1:0])
+          expect_path = 4'(engine + 1);
+      end
+    end
+  end
+
+  a_chk_path :
+  assert property (@(posedge clk) disable iff (checks_off)
+      chk_valid |-> chk_op[`OB_OP_PATH] == expect_path)
+  else
+    $error(
+        "ob_ingress_chk a_chk_path: path %0d, binding gives %0d", chk_op[`OB_OP_PATH], expect_path
+    );
+
+  a_hot_no_row :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (chk_valid && chk_op[`OB_OP_PATH] != `OB_PATH_COLD) |-> !chk_op[`OB_OP_USE_ROW]);
+
+  a_bind_busy_holds_head :
+  assert property (@(posedge clk) disable iff (checks_off) bind_busy |-> !(fifo_rd_valid &&
+                                                                           fifo_rd_ready));
+
   // PURGE RESERVATION
+  // A CLEAR or SNAP_BEGIN reserves exactly once while in C1 and advances the
+  // incarnation when it leaves.
+  logic reserve_held;
+  always_ff @(posedge clk) begin
+    if (book_rst) reserve_held <= 1'b0;
+    else if (st_upd_adv_inc) reserve_held <= 1'b0;
+    else if (clr_take) reserve_held <= 1'b1;
+  end
+
   a_clr_hold :
   assert property (@(posedge clk) disable iff (checks_off)
       (clr_req_valid && !clr_req_ready) |=>
@@ -151,28 +241,151 @@ module ob_ingress_chk (
       clr_req_inc
   )));
 
-  a_clr_with_update :
-  assert property (@(posedge clk) disable iff (checks_off)
-      clr_take |-> (st_upd_valid && st_upd_adv_inc && (st_upd_inst == clr_req_inst)));
+  a_clr_once :
+  assert property (@(posedge clk) disable iff (checks_off) clr_take |-> !reserve_held);
 
   a_advance_needs_clr :
-  assert property (@(posedge clk) disable iff (checks_off) st_upd_adv_inc |-> clr_take);
+  assert property (@(posedge clk) disable iff (checks_off)
+      st_upd_adv_inc |-> (clr_take || reserve_held));
+
+  a_reserved_matches :
+  assert property (@(posedge clk) disable iff (checks_off) c1_reserved == reserve_held);
+
+  a_clr_with_update :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (clr_req_valid || c1_reserved) |-> (c1_valid && c1_take_clear &&
+                                         (c1_inst[`OB_INST_W-1:0] == clr_req_inst)));
 
   // STATE UPDATE
   a_update_kind :
   assert property (@(posedge clk) disable iff (checks_off)
-      st_upd_valid |-> ((st_upd_open || st_upd_close || st_upd_adv_inc) &&
+      st_upd_valid |-> ((st_upd_open || st_upd_close || st_upd_adv_inc || st_upd_mark) &&
                         !(st_upd_open && st_upd_close) &&
                         !(st_upd_close && st_upd_adv_inc) &&
-                        (!st_upd_open || st_upd_adv_inc)));
+                        (!st_upd_open || st_upd_adv_inc) &&
+                        (!st_upd_mark || !(st_upd_open || st_upd_close || st_upd_adv_inc)) &&
+                        (!st_upd_fresh || st_upd_close)));
 
   a_update_flags_gated :
   assert property (@(posedge clk) disable iff (checks_off)
-      !st_upd_valid |-> !(st_upd_open || st_upd_close || st_upd_adv_inc));
+      !st_upd_valid |-> !(st_upd_open || st_upd_close || st_upd_adv_inc || st_upd_mark ||
+                          st_upd_fresh));
+
+  a_update_on_leave :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (st_upd_valid || gap_valid) |-> c1_leave);
+
+  // FORWARDING
+  // Incarnation and snapshot state change only with messages of their own
+  // instrument, so each message must read exactly what the one before it on
+  // the instrument left, whatever their spacing.
+  logic [`OB_INC_W-1:0] left_inc                     [`OB_INST];
+  logic                 left_snap                    [`OB_INST];
+  wire  [    InstW-1:0] c1_slot = c1_inst[InstW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (book_rst) begin
+      for (int inst = 0; inst < `OB_INST; inst++) begin
+        left_inc[inst]  <= '0;
+        left_snap[inst] <= 1'b0;
+      end
+    end else if (c1_leave && c1_uses_state) begin
+      left_inc[c1_slot]  <= c1_op_inc;
+      left_snap[c1_slot] <= c1_snap_after;
+    end
+  end
+
+  wire [`OB_INC_W-1:0] expect_inc = left_inc[c1_slot];
+  wire expect_snap = left_snap[c1_slot];
+
+  a_forward_inc :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (c1_valid && c1_first && c1_uses_state) |-> st_inc == expect_inc)
+  else
+    $error(
+        "ob_ingress_chk a_forward_inc: instrument %0d read incarnation %0d, left %0d",
+        c1_inst,
+        st_inc,
+        expect_inc
+    );
+
+  a_forward_snap :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (c1_valid && c1_first && c1_uses_state) |-> st_snap_open == expect_snap)
+  else
+    $error(
+        "ob_ingress_chk a_forward_snap: instrument %0d read snapshot %0d, left %0d",
+        c1_inst,
+        st_snap_open,
+        expect_snap
+    );
+
+  c_back_to_back_same :
+  cover property (@(posedge clk) disable iff (checks_off)
+      c1_leave && c1_uses_state && c0_valid && dir_rd_valid &&
+      dir_rd_inst == c1_inst[`OB_INST_W-1:0]);
+
+  // MESSAGE FIFO
+  // Every entry written leaves in order with its data, the level is the
+  // number held, and the banks never take more than the FIFO size.
+  logic [EntryW-1:0] fifo_model[$];
+  wire fifo_pop = fifo_rd_valid && fifo_rd_ready;
+
+  always_ff @(posedge clk) begin
+    if (book_rst) begin
+      fifo_model.delete();
+    end else begin
+      if (fifo_wr_valid) fifo_model.push_back(fifo_wr_data);
+      if (fifo_pop && (fifo_model.size() > 0 || fifo_wr_valid)) void'(fifo_model.pop_front());
+    end
+  end
+
+  logic [EntryW-1:0] fifo_expect;
+  int fifo_held;
+  always_comb begin
+    fifo_held   = fifo_model.size();
+    fifo_expect = (fifo_held > 0) ? fifo_model[0] : fifo_wr_data;
+  end
+
+  a_fifo_no_underflow :
+  assert property (@(posedge clk) disable iff (checks_off)
+      fifo_pop |-> (fifo_held > 0 || fifo_wr_valid));
+
+  a_fifo_order :
+  assert property (@(posedge clk) disable iff (checks_off) fifo_pop |-> fifo_rd_data == fifo_expect)
+  else $error("ob_ingress_chk a_fifo_order: head differs from the oldest entry written");
+
+  a_fifo_level :
+  assert property (@(posedge clk) disable iff (checks_off) int'(fifo_level) == fifo_held)
+  else $error("ob_ingress_chk a_fifo_level: level %0d, entries held %0d", fifo_level, fifo_held);
+
+  a_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (fifo_count <= `OB_FIFO) &&
+      !(fifo_store_bank && !fifo_fetch && (fifo_count == `OB_FIFO)));
+
+  a_fifo_fetch_held :
+  assert property (@(posedge clk) disable iff (checks_off) fifo_fetch |-> fifo_count != '0);
+
+  // A stash drains in the cycle after it fills, never against a read or a
+  // write of its own bank.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_stash
+    a_stash_free :
+    assert property (@(posedge clk) disable iff (checks_off)
+        fifo_stash_valid[bank] |-> !(fifo_fetch && fifo_rd_ptr[0] == bank) &&
+                                   !(fifo_store_bank && fifo_wr_ptr[0] == bank));
+  end
+
+  c_fifo_stash :
+  cover property (@(posedge clk) disable iff (checks_off) fifo_stash_valid != 2'b00);
+
+  c_fifo_full_rate :
+  cover property (@(posedge clk) disable iff (checks_off)
+      fifo_pop && fifo_held > 4 ##1 fifo_pop ##1 fifo_pop);
 
   // DIRECTORY READ AND EPOCH
-  a_read_spacing :
-  assert property (@(posedge clk) disable iff (checks_off) dir_rd_valid |=> !dir_rd_valid);
+  a_read_held :
+  assert property (@(posedge clk) disable iff (checks_off) dir_rd_hold |-> !dir_rd_valid);
 
   a_flip_without_read :
   assert property (@(posedge clk) disable iff (checks_off) epoch_flip |-> !dir_rd_valid);
@@ -189,39 +402,70 @@ module ob_ingress_chk (
 
 endmodule
 
-bind ob_ingress ob_ingress_chk u_ingress_chk (
-    .clk           (clk),
-    .book_rst      (book_rst),
-    .s_msg_tvalid  (s_msg_tvalid),
-    .s_msg_tready  (s_msg_tready),
-    .s_msg_tdata   (s_msg_tdata),
-    .s_msg_tlast   (s_msg_tlast),
-    .cfg_intake_en (cfg_intake_en),
-    .init_done_all (init_done_all),
-    .cfg_inst_count(cfg_inst_count),
-    .cfg_hash_key  (cfg_hash_key),
-    .dir_rd_valid  (dir_rd_valid),
-    .dir_rd_inst   (dir_rd_inst),
-    .dir_rd_entry  (dir_rd_entry),
-    .st_inc        (st_inc),
-    .st_stale      (st_stale),
-    .st_snap_open  (st_snap_open),
-    .epoch_flip    (epoch_flip),
-    .st_upd_valid  (st_upd_valid),
-    .st_upd_inst   (st_upd_inst),
-    .st_upd_open   (st_upd_open),
-    .st_upd_close  (st_upd_close),
-    .st_upd_adv_inc(st_upd_adv_inc),
-    .gap_valid     (gap_valid),
-    .gap_chan      (gap_chan),
-    .clr_req_valid (clr_req_valid),
-    .clr_req_inst  (clr_req_inst),
-    .clr_req_inc   (clr_req_inc),
-    .clr_req_ready (clr_req_ready),
-    .chk_valid     (chk_valid),
-    .chk_op        (chk_op),
-    .chk_ready     (chk_ready),
-    .seq_last      (seq_last),
-    .seq_sync      (seq_sync),
-    .epoch_cur     (epoch_cur)
+bind ob_ingress ob_ingress_chk #(
+    .EntryW(ENTRY_W)
+) u_ingress_chk (
+    .clk             (clk),
+    .book_rst        (book_rst),
+    .s_msg_tvalid    (s_msg_tvalid),
+    .s_msg_tready    (s_msg_tready),
+    .s_msg_tdata     (s_msg_tdata),
+    .s_msg_tlast     (s_msg_tlast),
+    .cfg_intake_en   (cfg_intake_en),
+    .init_done_all   (init_done_all),
+    .cfg_inst_count  (cfg_inst_count),
+    .cfg_hash_key    (cfg_hash_key),
+    .dir_rd_valid    (dir_rd_valid),
+    .dir_rd_inst     (dir_rd_inst),
+    .dir_rd_entry    (dir_rd_entry),
+    .st_inc          (st_inc),
+    .st_stale        (st_stale),
+    .st_snap_open    (st_snap_open),
+    .st_dirty        (st_dirty),
+    .dir_rd_hold     (dir_rd_hold),
+    .epoch_flip      (epoch_flip),
+    .st_upd_valid    (st_upd_valid),
+    .st_upd_inst     (st_upd_inst),
+    .st_upd_open     (st_upd_open),
+    .st_upd_close    (st_upd_close),
+    .st_upd_adv_inc  (st_upd_adv_inc),
+    .st_upd_mark     (st_upd_mark),
+    .st_upd_fresh    (st_upd_fresh),
+    .gap_valid       (gap_valid),
+    .gap_chan        (gap_chan),
+    .clr_req_valid   (clr_req_valid),
+    .clr_req_inst    (clr_req_inst),
+    .clr_req_inc     (clr_req_inc),
+    .clr_req_ready   (clr_req_ready),
+    .bind_valid      (bind_valid),
+    .bind_inst       (bind_inst),
+    .bind_busy       (bind_busy),
+    .chk_valid       (chk_valid),
+    .chk_op          (chk_op),
+    .chk_ready       (chk_ready),
+    .seq_last        (seq_last),
+    .seq_sync        (seq_sync),
+    .epoch_cur       (epoch_cur),
+    .fifo_level      (fifo_level),
+    .fifo_wr_valid   (u_fifo.wr_valid),
+    .fifo_wr_data    (u_fifo.wr_data),
+    .fifo_rd_valid   (u_fifo.rd_valid),
+    .fifo_rd_ready   (u_fifo.rd_ready),
+    .fifo_rd_data    (u_fifo.rd_data),
+    .fifo_count      (u_fifo.count_reg),
+    .fifo_fetch      (u_fifo.fetch),
+    .fifo_store_bank (u_fifo.store_bank),
+    .fifo_wr_ptr     (u_fifo.wr_ptr_reg),
+    .fifo_rd_ptr     (u_fifo.rd_ptr_reg),
+    .fifo_stash_valid(u_fifo.stash_valid_reg),
+    .c0_valid        (u_check.c0_valid_reg),
+    .c1_valid        (u_check.c1_valid_reg),
+    .c1_first        (u_check.c1_first_reg),
+    .c1_leave        (u_check.c1_leave),
+    .c1_reserved     (u_check.c1_reserved_reg),
+    .c1_uses_state   (u_check.c1_uses_state),
+    .c1_take_clear   (u_check.c1_take_clear),
+    .c1_inst         (u_check.c1_inst_reg),
+    .c1_op_inc       (u_check.c1_op_inc),
+    .c1_snap_after   (u_check.c1_snap_after)
 );
