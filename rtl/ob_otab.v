@@ -8,6 +8,7 @@
 module ob_otab (
     input  wire                            clk,
     input  wire                            book_rst,
+    input  wire                            phase,
     input  wire                            iss_valid,
     input  wire [            `OB_OP_W-1:0] iss_op,
     input  wire [           `OB_PURGE-1:0] purge_valid,
@@ -17,6 +18,9 @@ module ob_otab (
     output wire                            dec_valid,
     output wire [            `OB_OP_W-1:0] dec_op,
     output wire [           `OB_DEC_W-1:0] dec_info,
+    output wire                            bk_valid,
+    output wire [            `OB_OP_W-1:0] bk_op,
+    output wire [           `OB_DEC_W-1:0] bk_info,
     output wire [             `OB_CAM_W:0] cam_used,
     output wire                            init_done
 );
@@ -41,15 +45,46 @@ module ob_otab (
   integer image_way;
   integer value;
 
-  // ISSUE (T0)
-  wire iss_touch;
-  wire iss_bank;
-  wire [ROW_W-1:0] iss_row;
+  // ISSUE FRAME (F)
+  // A table operation reads its bank in F when phase equals the bank and in
+  // F+1 otherwise. Any other operation takes F unless the late operation of
+  // the previous frame holds it, so one operation at most enters the lookup
+  // (T0) in a cycle and the lookup keeps issue order.
+  wire iss_table;
+  wire iss_late;
+  reg late_valid_reg;
+  reg [`OB_OP_W-1:0] late_op_reg;
 
-  assign iss_touch = iss_valid && iss_op[`OB_OP_USE_OTAB] &&
-      (iss_op[`OB_OP_IS_MSG] || (iss_op[`OB_OP_KIND] == `OB_K_WALK));
-  assign iss_bank = iss_op[`OB_OP_BANK];
-  assign iss_row = iss_op[ROW_LSB+:ROW_W];
+  assign iss_table = iss_op[`OB_OP_USE_OTAB];
+  assign iss_late = iss_valid && (iss_table ? (iss_op[`OB_OP_BANK] != phase) : late_valid_reg);
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      late_valid_reg <= 1'b0;
+    end else begin
+      late_valid_reg <= iss_late;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (iss_late) begin
+      late_op_reg <= iss_op;
+    end
+  end
+
+  // LOOKUP ENTRY (T0)
+  wire rd_valid;
+  wire [`OB_OP_W-1:0] rd_op;
+  wire rd_touch;
+  wire rd_bank;
+  wire [ROW_W-1:0] rd_row;
+
+  assign rd_valid = late_valid_reg || (iss_valid && !iss_late);
+  assign rd_op = late_valid_reg ? late_op_reg : iss_op;
+  assign rd_touch = rd_valid && rd_op[`OB_OP_USE_OTAB] &&
+      (rd_op[`OB_OP_IS_MSG] || (rd_op[`OB_OP_KIND] == `OB_K_WALK));
+  assign rd_bank = rd_op[`OB_OP_BANK];
+  assign rd_row = rd_op[ROW_LSB+:ROW_W];
 
   // INIT WALK
   reg init_busy_reg;
@@ -74,10 +109,12 @@ module ob_otab (
 
   // PIPELINE REGISTERS
   reg t1_valid_reg;
+  reg t1_late_reg;
   reg t1_touch_reg;
   reg [`OB_OP_W-1:0] t1_op_reg;
 
   reg t2_valid_reg;
+  reg t2_late_reg;
   reg t2_touch_reg;
   reg t2_commit_reg;
   reg [`OB_OP_W-1:0] t2_op_reg;
@@ -91,6 +128,7 @@ module ob_otab (
   reg [SLOT_W-1:0] t2_hit_slot_reg;
 
   reg dec_valid_reg;
+  reg dec_late_reg;
   reg [`OB_OP_W-1:0] dec_op_reg;
   reg [`OB_DEC_W-1:0] dec_info_reg;
   reg t3_commit_reg;
@@ -115,11 +153,11 @@ module ob_otab (
       wire [ROW_W-1:0] ram_addr;
       wire [BUCKET_BITS-1:0] ram_wdata;
 
-      assign read_en = iss_touch && (iss_bank == bank);
+      assign read_en = rd_touch && (rd_bank == bank);
       assign write_en = t3_we_reg && (t3_bank_reg == bank);
       assign ram_en = init_busy_reg || read_en || write_en;
       assign ram_we = init_busy_reg || write_en;
-      assign ram_addr = init_busy_reg ? init_row_reg : (write_en ? t3_row_reg : iss_row);
+      assign ram_addr = init_busy_reg ? init_row_reg : (write_en ? t3_row_reg : rd_row);
       assign ram_wdata = init_busy_reg ? {BUCKET_BITS{1'b0}} : t3_image_reg;
 
       ob_ram_1rw #(
@@ -138,8 +176,8 @@ module ob_otab (
   endgenerate
 
   // T1 BUCKET AND FORWARD
-  // Only the op in T3 can hold a newer image than the RAM. Ops of one bank
-  // issue an even number of cycles apart, so the op in T2 uses the other bank
+  // Only the op in T3 can hold a newer image than the RAM. Reads of one bank
+  // are an even number of cycles apart, so the op in T2 uses the other bank
   // and every older op of this bank wrote before the read in T0.
   wire t1_bank;
   wire [ROW_W-1:0] t1_row;
@@ -254,21 +292,25 @@ module ob_otab (
   always @(posedge clk) begin
     if (book_rst) begin
       t1_valid_reg  <= 1'b0;
+      t1_late_reg   <= 1'b0;
       t1_touch_reg  <= 1'b0;
       t2_valid_reg  <= 1'b0;
+      t2_late_reg   <= 1'b0;
       t2_touch_reg  <= 1'b0;
       t2_commit_reg <= 1'b0;
     end else begin
-      t1_valid_reg  <= iss_valid;
-      t1_touch_reg  <= iss_touch;
+      t1_valid_reg  <= rd_valid;
+      t1_late_reg   <= late_valid_reg;
+      t1_touch_reg  <= rd_touch;
       t2_valid_reg  <= t1_valid_reg;
+      t2_late_reg   <= t1_late_reg;
       t2_touch_reg  <= t1_touch_reg;
       t2_commit_reg <= t2_commit_next;
     end
   end
 
   always @(posedge clk) begin
-    t1_op_reg        <= iss_op;
+    t1_op_reg        <= rd_op;
     t2_op_reg        <= t1_op_reg;
     t2_bucket_reg    <= t1_bucket;
     t2_free_reg      <= way_free;
@@ -450,11 +492,13 @@ module ob_otab (
   always @(posedge clk) begin
     if (book_rst) begin
       dec_valid_reg <= 1'b0;
+      dec_late_reg  <= 1'b0;
       t3_commit_reg <= 1'b0;
       t3_we_reg     <= 1'b0;
       t3_cam_we_reg <= 1'b0;
     end else begin
       dec_valid_reg <= t2_valid_reg;
+      dec_late_reg  <= t2_late_reg;
       t3_commit_reg <= t2_commit_reg;
       t3_we_reg     <= bucket_we_next;
       t3_cam_we_reg <= cam_we_next;
@@ -474,6 +518,32 @@ module ob_otab (
   assign dec_valid = dec_valid_reg;
   assign dec_op = dec_op_reg;
   assign dec_info = dec_info_reg;
+
+  // BOOK BUS (B0 = F+4)
+  // An operation read in F leaves the decision register one cycle before
+  // B0 and takes one more register here. A late one is still deciding in
+  // T2 then, and both never meet because each frame carries one operation.
+  reg bk_valid_reg;
+  reg [`OB_OP_W-1:0] bk_op_reg;
+  reg [`OB_DEC_W-1:0] bk_info_reg;
+  wire bk_from_t2 = t2_valid_reg && t2_late_reg;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      bk_valid_reg <= 1'b0;
+    end else begin
+      bk_valid_reg <= bk_from_t2 || (dec_valid_reg && !dec_late_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    bk_op_reg   <= bk_from_t2 ? t2_op_reg : dec_op_reg;
+    bk_info_reg <= bk_from_t2 ? dec_info_next : dec_info_reg;
+  end
+
+  assign bk_valid = bk_valid_reg;
+  assign bk_op = bk_op_reg;
+  assign bk_info = bk_info_reg;
 
 endmodule
 

@@ -7,15 +7,27 @@
 module ob_otab_chk (
     input logic                       clk,
     input logic                       book_rst,
+    input logic                       phase,
     input logic                       iss_valid,
     input logic [       `OB_OP_W-1:0] iss_op,
     input logic                       dec_valid,
     input logic [       `OB_OP_W-1:0] dec_op,
     input logic [      `OB_DEC_W-1:0] dec_info,
+    input logic                       bk_valid,
+    input logic [       `OB_OP_W-1:0] bk_op,
+    input logic [      `OB_DEC_W-1:0] bk_info,
     input logic [         `OB_CAM_W:0] cam_used,
     input logic                       init_done,
     // internal state
+    input logic                       late_valid,
+    input logic                       iss_late,
+    input logic                       read_valid,
     input logic                       read_touch,
+    input logic                       read_bank,
+    input logic                       bk_from_t2,
+    input logic                       dec_late,
+    input logic                       forward,
+    input logic                       lookup_late,
     input logic                       write_valid,
     input logic                       write_bank,
     input logic                       lookup_valid,
@@ -40,30 +52,42 @@ module ob_otab_chk (
   always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
   wire checks_off = book_rst || !reset_seen;
 
-  // Decision latency in cycles
+  // Lookup to decision and frame to book bus, in cycles
   localparam int Latency = 3;
+  localparam int FrameToBook = 4;
+
+  // The operation that takes the lookup is the held late one, else the one
+  // on the issue bus.
+  logic [`OB_OP_W-1:0] late_op_model;
+  always_ff @(posedge clk) if (iss_late) late_op_model <= iss_op;
 
   // PHASE MODEL
   // The phase is rebuilt here from book_rst, as ob_hzd defines it.
-  logic phase;
+  logic phase_model;
   logic [Latency-1:0] valid_pipe;
   logic [`OB_OP_W-1:0] op_pipe[Latency];
-  logic last_table;  // previous cycle issued a table operation
+  logic [FrameToBook-1:0] frame_pipe;
+  logic [`OB_OP_W-1:0] frame_op_pipe[FrameToBook];
+  logic last_table;  // previous cycle read the table
   logic last_bank;
 
   always_ff @(posedge clk) begin
     if (book_rst) begin
-      phase <= 1'b0;
+      phase_model <= 1'b0;
       valid_pipe <= '0;
+      frame_pipe <= '0;
       last_table <= 1'b0;
     end else begin
-      phase <= !phase;
-      valid_pipe <= {valid_pipe[Latency-2:0], iss_valid};
-      last_table <= iss_valid && iss_op[`OB_OP_USE_OTAB];
+      phase_model <= !phase_model;
+      valid_pipe <= {valid_pipe[Latency-2:0], read_valid};
+      frame_pipe <= {frame_pipe[FrameToBook-2:0], iss_valid};
+      last_table <= read_touch;
     end
-    last_bank <= iss_op[`OB_OP_BANK];
-    op_pipe[0] <= iss_op;
+    last_bank <= read_bank;
+    op_pipe[0] <= late_valid ? late_op_model : iss_op;
     for (int stage = 1; stage < Latency; stage++) op_pipe[stage] <= op_pipe[stage-1];
+    frame_op_pipe[0] <= iss_op;
+    for (int stage = 1; stage < FrameToBook; stage++) frame_op_pipe[stage] <= frame_op_pipe[stage-1];
   end
 
   wire table_op = iss_valid && iss_op[`OB_OP_USE_OTAB];
@@ -72,16 +96,29 @@ module ob_otab_chk (
   wire dec_order = dec_valid && dec_op[`OB_OP_USE_OTAB] && dec_op[`OB_OP_IS_MSG] &&
       (dec_op[`OB_OP_REJ] == `OB_R_NONE);
 
-  // ISSUE RULES
-  a_read_phase :
+  // ISSUE FRAMES
+  a_phase :
+  assert property (@(posedge clk) disable iff (checks_off) phase == phase_model)
+  else $error("ob_otab_chk a_phase: phase input differs from the phase after book_rst");
+
+  a_one_lookup :
   assert property (@(posedge clk) disable iff (checks_off)
-      table_op |-> iss_op[`OB_OP_BANK] == phase)
-  else $error("ob_otab_chk a_read_phase: bank %0d read in phase %0d", iss_op[`OB_OP_BANK], phase);
+      late_valid |-> !(iss_valid && !iss_late))
+  else $error("ob_otab_chk a_one_lookup: two operations take the lookup of one cycle");
+
+  a_late_rule :
+  assert property (@(posedge clk) disable iff (checks_off)
+      iss_valid |-> iss_late == (iss_op[`OB_OP_USE_OTAB] ? iss_op[`OB_OP_BANK] != phase : late_valid))
+  else $error("ob_otab_chk a_late_rule: operation read in the wrong cycle of its frame");
+
+  a_read_phase :
+  assert property (@(posedge clk) disable iff (checks_off) read_touch |-> read_bank == phase)
+  else $error("ob_otab_chk a_read_phase: bank %0d read in phase %0d", read_bank, phase);
 
   a_bank_spacing :
   assert property (@(posedge clk) disable iff (checks_off)
-      table_op && last_table |-> iss_op[`OB_OP_BANK] != last_bank)
-  else $error("ob_otab_chk a_bank_spacing: bank %0d used in consecutive cycles", last_bank);
+      read_touch && last_table |-> read_bank != last_bank)
+  else $error("ob_otab_chk a_bank_spacing: bank %0d read in consecutive cycles", last_bank);
 
   a_after_init :
   assert property (@(posedge clk) disable iff (checks_off) table_op |-> init_done)
@@ -89,7 +126,7 @@ module ob_otab_chk (
 
   a_no_collision :
   assert property (@(posedge clk) disable iff (checks_off)
-      read_touch && write_valid |-> iss_op[`OB_OP_BANK] != write_bank)
+      read_touch && write_valid |-> read_bank != write_bank)
   else $error("ob_otab_chk a_no_collision: read and write of bank %0d in one cycle", write_bank);
 
   a_write_phase :
@@ -100,14 +137,15 @@ module ob_otab_chk (
   assert property (@(posedge clk) disable iff (checks_off) init_done |=> init_done)
   else $error("ob_otab_chk a_init_hold: init_done fell without book_rst");
 
-  // DECISION BUS
+  // RAW DECISION
   a_latency :
   assert property (@(posedge clk) disable iff (checks_off) dec_valid == valid_pipe[Latency-1])
-  else $error("ob_otab_chk a_latency: dec_valid %0d, issued %0d", dec_valid, valid_pipe[Latency-1]);
+  else $error("ob_otab_chk a_latency: dec_valid %0d, looked up %0d", dec_valid,
+              valid_pipe[Latency-1]);
 
   a_op_kept :
   assert property (@(posedge clk) disable iff (checks_off) dec_valid |-> dec_op == op_pipe[Latency-1])
-  else $error("ob_otab_chk a_op_kept: dec_op differs from the issued operation");
+  else $error("ob_otab_chk a_op_kept: dec_op differs from the looked-up operation");
 
   a_pass_through :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -125,6 +163,35 @@ module ob_otab_chk (
   a_no_double_key :
   assert property (@(posedge clk) disable iff (checks_off) dec_valid |-> !dec_info[`OB_DEC_FAULT])
   else $error("ob_otab_chk a_no_double_key: key held in a way and in the CAM");
+
+  // BOOK BUS
+  a_bk_one :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(bk_from_t2 && dec_valid && !dec_late))
+  else $error("ob_otab_chk a_bk_one: two operations for the book bus in one cycle");
+
+  a_bk_timing :
+  assert property (@(posedge clk) disable iff (checks_off) bk_valid == frame_pipe[FrameToBook-1])
+  else $error("ob_otab_chk a_bk_timing: bk_valid %0d, issued four cycles before %0d", bk_valid,
+              frame_pipe[FrameToBook-1]);
+
+  a_bk_op :
+  assert property (@(posedge clk) disable iff (checks_off)
+      bk_valid |-> bk_op == frame_op_pipe[FrameToBook-1])
+  else $error("ob_otab_chk a_bk_op: book bus carries another operation");
+
+  // The book bus repeats the raw decision of the same operation.
+  logic [`OB_DEC_W-1:0] dec_info_last;
+  logic dec_early_last;
+  always_ff @(posedge clk) begin
+    dec_info_last  <= dec_info;
+    dec_early_last <= !book_rst && dec_valid && !dec_late;
+  end
+
+  a_bk_info :
+  assert property (@(posedge clk) disable iff (checks_off)
+      bk_valid |-> bk_info == (dec_early_last ? dec_info_last : dec_info))
+  else $error("ob_otab_chk a_bk_info: book bus decision differs from the raw decision");
 
   // TABLE INVARIANTS
   a_way_hit_onehot :
@@ -155,10 +222,13 @@ module ob_otab_chk (
   else $error("ob_otab_chk a_hit_not_cleared: T2 hit a slot of the instrument cleared in T3");
 
   // COVERAGE
-  c_forward_order :
+  c_forward_frames :
   cover property (@(posedge clk) disable iff (checks_off) table_op ##2 table_op && $past(
       iss_op[`OB_OP_BUCKET], 2
   ) == iss_op[`OB_OP_BUCKET]);
+
+  c_forward_late :
+  cover property (@(posedge clk) disable iff (checks_off) forward && lookup_late);
 
   c_cam_full :
   cover property (@(posedge clk) disable iff (checks_off) cam_used == `OB_CAM);

@@ -480,11 +480,15 @@ module tb_otab;
   localparam int IncW = `OB_INC_W;
   localparam int BankRows = `OB_BANK_ROWS;
   localparam int BucketBits = `OB_WAYS * `OB_SLOT_W;
-  // Cycles from an issue to the cam_used change it causes
+  // Cycles from the lookup to the cam_used change it causes
   localparam longint CamUsedLag = 5;
+  // Lookup to raw decision, and frame to book bus
+  localparam longint LookupToDecision = 3;
+  localparam longint FrameToBook = 4;
 
   typedef struct {
-    longint cycle;
+    longint cycle;  // frame F
+    longint read;   // lookup cycle, F or F+1
     op_t    op;
     info_t  info;
   } expect_t;
@@ -494,6 +498,7 @@ module tb_otab;
   always #1 clk = !clk;
 
   logic book_rst = 1'b1;
+  logic phase = 1'b0;
   logic iss_valid = 1'b0;
   op_t iss_op = '0;
   logic [Purge-1:0] purge_valid = '0;
@@ -503,12 +508,16 @@ module tb_otab;
   wire dec_valid;
   op_t dec_op;
   info_t dec_info;
+  wire bk_valid;
+  op_t bk_op;
+  info_t bk_info;
   wire [`OB_CAM_W:0] cam_used;
   wire init_done;
 
   ob_otab dut (
       .clk        (clk),
       .book_rst   (book_rst),
+      .phase      (phase),
       .iss_valid  (iss_valid),
       .iss_op     (iss_op),
       .purge_valid(purge_valid),
@@ -518,6 +527,9 @@ module tb_otab;
       .dec_valid  (dec_valid),
       .dec_op     (dec_op),
       .dec_info   (dec_info),
+      .bk_valid   (bk_valid),
+      .bk_op      (bk_op),
+      .bk_info    (bk_info),
       .cam_used   (cam_used),
       .init_done  (init_done)
   );
@@ -528,28 +540,53 @@ module tb_otab;
   longint release_cycle = 0;
   longint watchdog_limit = 0;
   bit cur_phase = 1'b0;
+  bit late_last = 1'b0;  // the operation of the previous frame reads in this cycle
   bit fill_mode = 1'b0;
+  int late_reads = 0;
   int errors = 0;
   int checked = 0;
+  int checked_bk = 0;
   int forwards = 0;
   int t1_commit_cases = 0;
   int t2_commit_cases = 0;
   int reject_count[int];
   expect_t expected[$];
+  expect_t expected_bk[$];
   int cam_level[longint];
 
   // DRIVER
+  // The frame rules: a table operation reads its bank in F when the phase
+  // equals the bank and in F+1 otherwise, and any other operation takes F+1
+  // only behind a late one.
+  function automatic bit frame_late(op_t op);
+    return op[`OB_OP_USE_OTAB] ? (op[`OB_OP_BANK] != cur_phase) : late_last;
+  endfunction
+
+  function automatic bit frame_ok(op_t op);
+    return !(op[`OB_OP_USE_OTAB] && op[`OB_OP_BANK] == cur_phase && late_last);
+  endfunction
+
   // Called at a rising edge, drives one cycle and waits for the next edge.
   task automatic drive(bit valid, op_t op);
+    longint read;
+    int live_before;
+    bit late;
+    expect_t want;
     m.purge_tick(cycle);
+    late = valid && frame_late(op);
+    read = late ? cycle + 1 : cycle;
+    live_before = m.cam_live;
     if (valid) begin
-      if (op[`OB_OP_USE_OTAB] && op[`OB_OP_BANK] != cur_phase) begin
-        $error("tb_otab: bench broke the phase rule");
+      if (!frame_ok(op)) begin
+        $error("tb_otab: bench broke the frame rule");
         errors++;
       end
-      m.purge_issue(op, cycle);
+      if (late && op[`OB_OP_USE_OTAB]) late_reads++;
+      m.purge_issue(op, read);
       m.pack_purge();
-      expected.push_back('{cycle: cycle, op: op, info: m.predict(op)});
+      want = '{cycle: cycle, read: read, op: op, info: m.predict(op)};
+      expected.push_back(want);
+      expected_bk.push_back(want);
     end
     purge_valid <= m.purge_valid;
     purge_inst <= m.purge_inst;
@@ -557,15 +594,17 @@ module tb_otab;
     purge_dead <= m.purge_dead;
     iss_valid <= valid;
     iss_op <= op;
-    cam_level[cycle] = m.cam_live;
+    phase <= cur_phase;
+    cam_level[cycle] = late ? live_before : m.cam_live;
     cur_phase = !cur_phase;
+    late_last = late;
     @(posedge clk);
     cycle++;
   endtask
 
-  // Issue one operation at the first cycle the phase allows.
+  // Issue one operation at the first cycle the frame rules allow.
   task automatic send(op_t op);
-    while (op[`OB_OP_USE_OTAB] && op[`OB_OP_BANK] != cur_phase) begin
+    while (!frame_ok(op)) begin
       drive(fill_mode, m.filler_op());
     end
     drive(1'b1, op);
@@ -575,16 +614,19 @@ module tb_otab;
     repeat (count) drive(1'b0, '0);
   endtask
 
+  // The next frame has the given phase and a free lookup.
   task automatic align(bit phase);
-    while (cur_phase != phase) drive(1'b0, '0);
+    while (cur_phase != phase || late_last) drive(1'b0, '0);
   endtask
 
   task automatic drain();
-    idle(6);
-    if (expected.size() != 0) begin
-      $error("tb_otab: %0d decisions missing after drain", expected.size());
+    idle(7);
+    if (expected.size() != 0 || expected_bk.size() != 0) begin
+      $error("tb_otab: %0d decisions and %0d book-bus operations missing after drain",
+             expected.size(), expected_bk.size());
       errors++;
       expected.delete();
+      expected_bk.delete();
     end
   endtask
 
@@ -620,12 +662,14 @@ module tb_otab;
       cycle++;
     end
     expected.delete();
+    expected_bk.delete();
     cam_level.delete();
     m.reset();
     purge_valid <= m.purge_valid;
     book_rst <= 1'b0;
     release_cycle = cycle;
     cur_phase = 1'b0;
+    late_last = 1'b0;
     while (!init_done) drive(1'b0, '0);
   endtask
 
@@ -665,7 +709,7 @@ module tb_otab;
         shadow[int'(dut.t3_row_reg)*2+int'(dut.t3_bank_reg)] = dut.t3_image_reg;
       end
 
-      // decisions
+      // raw decisions, in lookup order
       if (dec_valid) begin
         if (expected.size() == 0) begin
           $error("tb_otab: unexpected decision at cycle %0d", cycle);
@@ -673,16 +717,17 @@ module tb_otab;
         end else begin
           want = expected.pop_front();
           checked++;
-          if (want.cycle + 3 != cycle) begin
-            $error("tb_otab: decision of cycle %0d arrived at %0d", want.cycle, cycle);
+          if (want.read + LookupToDecision != cycle) begin
+            $error("tb_otab: decision of frame %0d (lookup %0d) arrived at %0d", want.cycle,
+                   want.read, cycle);
             errors++;
           end
           if (dec_op !== want.op) begin
-            $error("tb_otab: dec_op differs for the op of cycle %0d", want.cycle);
+            $error("tb_otab: dec_op differs for the op of frame %0d", want.cycle);
             errors++;
           end
           if (dec_info !== want.info) begin
-            $error("tb_otab: op of cycle %0d type %0d id %0h: dec_info %h, expected %h",
+            $error("tb_otab: op of frame %0d type %0d id %0h: dec_info %h, expected %h",
                    want.cycle, want.op[`OB_OP_TYPE], want.op[`OB_OP_ID], dec_info, want.info);
             errors++;
           end
@@ -691,10 +736,35 @@ module tb_otab;
           reject_count[int'(dec_info[`OB_DEC_REJ])]++;
         end
       end
-      if (expected.size() > 0 && expected[0].cycle + 3 < cycle) begin
-        $error("tb_otab: decision of cycle %0d missing", expected[0].cycle);
+      if (expected.size() > 0 && expected[0].read + LookupToDecision < cycle) begin
+        $error("tb_otab: decision of frame %0d missing", expected[0].cycle);
         errors++;
         void'(expected.pop_front());
+      end
+
+      // book bus, in frame order at F+4
+      if (bk_valid) begin
+        if (expected_bk.size() == 0) begin
+          $error("tb_otab: unexpected book-bus operation at cycle %0d", cycle);
+          errors++;
+        end else begin
+          want = expected_bk.pop_front();
+          checked_bk++;
+          if (want.cycle + FrameToBook != cycle) begin
+            $error("tb_otab: book bus of frame %0d arrived at %0d", want.cycle, cycle);
+            errors++;
+          end
+          if (bk_op !== want.op || bk_info !== want.info) begin
+            $error("tb_otab: book bus of frame %0d: info %h, expected %h", want.cycle, bk_info,
+                   want.info);
+            errors++;
+          end
+        end
+      end
+      if (expected_bk.size() > 0 && expected_bk[0].cycle + FrameToBook < cycle) begin
+        $error("tb_otab: book bus of frame %0d missing", expected_bk[0].cycle);
+        errors++;
+        void'(expected_bk.pop_front());
       end
 
       // occupancy
@@ -924,7 +994,8 @@ module tb_otab;
     bit valid;
     op_t op;
     while (sent < ops) begin
-      op = m.random_cycle(int'(cur_phase), valid);
+      // Any bank may go in a frame, except the phase bank behind a late read.
+      op = m.random_cycle(late_last ? int'(!cur_phase) : m.rnd_below(2), valid);
       if (valid) sent++;
       drive(valid, op);
     end
@@ -967,8 +1038,14 @@ module tb_otab;
     end
 
     errors += m.errors;
-    $display("tb_otab: %0d decisions checked, %0d forwarded images, %0d errors", checked,
-             forwards, errors);
+    $display("tb_otab: %0d decisions and %0d book-bus operations checked, %0d late reads",
+             checked, checked_bk, late_reads);
+    $display("tb_otab: %0d forwarded images, %0d errors", forwards, errors);
+    if (late_reads == 0 || checked_bk != checked) begin
+      $error("tb_otab: %0d late reads, %0d book-bus operations for %0d decisions", late_reads,
+             checked_bk, checked);
+      errors++;
+    end
     foreach (reject_count[code]) $display("tb_otab:   reason %0d: %0d", code, reject_count[code]);
     if (checked == 0) $fatal(1, "tb_otab: FAIL, nothing was checked");
     if (errors != 0) $fatal(1, "tb_otab: FAIL");
@@ -981,14 +1058,26 @@ endmodule
 bind ob_otab ob_otab_chk u_otab_chk (
     .clk             (clk),
     .book_rst        (book_rst),
+    .phase           (phase),
     .iss_valid       (iss_valid),
     .iss_op          (iss_op),
     .dec_valid       (dec_valid),
     .dec_op          (dec_op),
     .dec_info        (dec_info),
+    .bk_valid        (bk_valid),
+    .bk_op           (bk_op),
+    .bk_info         (bk_info),
     .cam_used        (cam_used),
     .init_done       (init_done),
-    .read_touch      (iss_touch),
+    .late_valid      (late_valid_reg),
+    .iss_late        (iss_late),
+    .read_valid      (rd_valid),
+    .read_touch      (rd_touch),
+    .read_bank       (rd_bank),
+    .bk_from_t2      (bk_from_t2),
+    .dec_late        (dec_late_reg),
+    .forward         (t1_forward),
+    .lookup_late     (t1_late_reg),
     .write_valid     (t3_we_reg),
     .write_bank      (t3_bank_reg),
     .lookup_valid    (t1_touch_reg),
