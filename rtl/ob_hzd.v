@@ -1,4 +1,4 @@
-// Issue stage with its queue, walk interleave, phase bit and output credits.
+// Issue stage with its queue, issue frames, walk interleave, copies and output credits.
 `include "ob_defs.vh"
 
 // Low bit of a field range from the shared definitions
@@ -14,6 +14,9 @@ module ob_hzd (
     input  wire [`OB_BANK_ROW_W-1:0] walk_req_row0,
     input  wire [`OB_BANK_ROW_W-1:0] walk_req_row1,
     output wire [               1:0] walk_req_ready,
+    input  wire                      copy_req_valid,
+    input  wire [      `OB_OP_W-1:0] copy_req_op,
+    output wire                      copy_req_ready,
     input  wire                      credit_depth_ret,
     input  wire [               1:0] credit_bbo_ret,
     output wire                      iss_valid,
@@ -40,7 +43,7 @@ module ob_hzd (
   localparam integer COUNT_W = QUEUE_W + 1;
   localparam integer CREDIT_W = `OB_OUTQ_W + 1;
   localparam integer WAIT_W = bits_for(`OB_STARVE);
-  localparam integer TRACK_LAST = 6;  // T6, the last stage counted in flight
+  localparam integer TRACK_LAST = 7;  // F+7 (B0+3), the last cycle counted in flight
   localparam integer INFLIGHT_W = 8;
   localparam integer INST_LSB = `OB_HZD_LOW(`OB_OP_INST);
   localparam integer BUCKET_W = `OB_BUCKET_W;
@@ -54,6 +57,7 @@ module ob_hzd (
   reg [  `OB_OP_W-1:0] queue_reg        [0:QUEUE_DEPTH-1];
   reg [   COUNT_W-1:0] count_reg;
   reg                  iss_valid_reg;
+  reg                  iss_late_reg;  // the operation on the bus reads in F+1
   reg [  `OB_OP_W-1:0] iss_op_reg;
   reg [  CREDIT_W-1:0] credit_depth_reg;
   reg [  CREDIT_W-1:0] credit_bbo_reg;
@@ -62,10 +66,11 @@ module ob_hzd (
   reg [  TRACK_LAST:1] track_valid_reg;
   reg [  TRACK_LAST:1] track_owner_reg;
   reg [`OB_INST_W-1:0] track_inst_reg   [   1:TRACK_LAST];
+  reg [  TRACK_LAST:1] track_copy_reg;
 
   // CANDIDATES
   // Entry 0 is the oldest queued operation and the incoming one is the
-  // youngest candidate, so C2 can be followed by T0 without a queue cycle.
+  // youngest candidate, so C2 can be followed by F without a queue cycle.
   localparam integer CANDIDATES = QUEUE_DEPTH + 1;
 
   wire queue_full = (count_reg == QUEUE_FULL);
@@ -85,19 +90,65 @@ module ob_hzd (
     cand_op[QUEUE_DEPTH]    = chk_op;
   end
 
-  // ISSUE RULES
-  // The choice made now is presented in the next cycle, so every phase test
-  // uses the phase that cycle will have.
+  // OPERATION ON THE BUS (FRAME F-1)
+  // The choice made now is presented in the next cycle, frame F, so every
+  // phase test uses the phase that cycle will have.
   wire issue_phase = ~phase_reg;
-  wire credit_any = (credit_depth_reg != {CREDIT_W{1'b0}}) && (credit_bbo_reg != {CREDIT_W{1'b0}});
+  wire slot_held = iss_valid_reg && iss_late_reg;
   wire last_row_busy = iss_valid_reg && iss_op_reg[`OB_OP_USE_ROW];
   wire last_row_bank = iss_op_reg[INST_LSB];
+  wire iss_owner = iss_op_reg[`OB_OP_IS_MSG] || (iss_op_reg[`OB_OP_KIND] != `OB_K_WALK);
+  wire iss_copy = !iss_op_reg[`OB_OP_IS_MSG] && (iss_op_reg[`OB_OP_KIND] == `OB_K_COPY);
+  wire last_owner = iss_valid_reg && iss_owner;
+  wire [`OB_INST_W-1:0] last_inst = iss_op_reg[INST_LSB+:`OB_INST_W];
+  wire credit_any = (credit_depth_reg != {CREDIT_W{1'b0}}) && (credit_bbo_reg != {CREDIT_W{1'b0}});
+
+  // COPY IN FLIGHT
+  // One copy is in flight at a time. Its instrument issues nothing else
+  // until the copy has written the row or the engine, because the row
+  // forwarding carries one side and a copy writes both.
+  reg [`OB_INST_W-1:0] copy_inst;
+  wire copy_busy = (iss_valid_reg && iss_copy) || (|track_copy_reg);
+  integer copy_stage;
+
+  always @* begin
+    copy_inst = (iss_valid_reg && iss_copy) ? last_inst : {`OB_INST_W{1'b0}};
+    for (copy_stage = 1; copy_stage <= TRACK_LAST; copy_stage = copy_stage + 1) begin
+      if (track_copy_reg[copy_stage]) begin
+        copy_inst = copy_inst | track_inst_reg[copy_stage];
+      end
+    end
+  end
+
+  // FRAME RULES
+  // The rules read a few fields of whole operations.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // A table operation whose bank is the phase of F reads in F, which the
+  // late operation of frame F-1 may already hold. Every other operation has
+  // a free read cycle in F or F+1. One instrument issues at most every other
+  // frame, and one row bank never in two frames in a row.
+  function frame_ok;
+    input [`OB_OP_W-1:0] op;
+    begin
+      frame_ok = !(op[`OB_OP_USE_OTAB] && (op[`OB_OP_BANK] == issue_phase) && slot_held) &&
+          !(op[`OB_OP_USE_ROW] && last_row_busy && (op[INST_LSB] == last_row_bank)) &&
+          !(last_owner && (op[INST_LSB+:`OB_INST_W] == last_inst)) &&
+          !(copy_busy && (op[INST_LSB+:`OB_INST_W] == copy_inst)) &&
+          (!op[`OB_OP_IS_MSG] || credit_any);
+    end
+  endfunction
+
+  function frame_late;
+    input [`OB_OP_W-1:0] op;
+    begin
+      frame_late = op[`OB_OP_USE_OTAB] ? (op[`OB_OP_BANK] != issue_phase) : slot_held;
+    end
+  endfunction
 
   // An operation may pass an older one of another instrument. It never passes
   // one of its own instrument, one on its bucket or an older epoch marker, so
   // each instrument, each bucket and the markers keep stream order.
-  // The test reads a few fields of whole operations.
-  /* verilator lint_off UNUSEDSIGNAL */
   function conflict;
     input [`OB_OP_W-1:0] older;
     input [`OB_OP_W-1:0] younger;
@@ -109,6 +160,7 @@ module ob_hzd (
            (older[`OB_OP_TYPE] == `OB_T_EPOCH) && (younger[`OB_OP_TYPE] == `OB_T_EPOCH));
     end
   endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg     [CANDIDATES-1:0] cand_ok;
@@ -117,11 +169,7 @@ module ob_hzd (
 
   always @* begin
     for (young = 0; young < CANDIDATES; young = young + 1) begin
-      cand_ok[young] = cand_valid[young] &&
-          (!cand_op[young][`OB_OP_USE_OTAB] || (cand_op[young][`OB_OP_BANK] == issue_phase)) &&
-          (!cand_op[young][`OB_OP_USE_ROW] || !last_row_busy ||
-           (cand_op[young][INST_LSB] != last_row_bank)) &&
-          (!cand_op[young][`OB_OP_IS_MSG] || credit_any);
+      cand_ok[young] = cand_valid[young] && frame_ok(cand_op[young]);
       for (old = 0; old < young; old = old + 1) begin
         if (cand_valid[old] && conflict(cand_op[old], cand_op[young])) begin
           cand_ok[young] = 1'b0;
@@ -147,30 +195,77 @@ module ob_hzd (
 
   wire [`OB_OP_W-1:0] head_op = cand_op[pick_index];
 
-  // WALK CANDIDATE
-  wire walk_valid = issue_phase ? walk_req_valid[1] : walk_req_valid[0];
-  wire [WAIT_W-1:0] walk_wait = issue_phase ? wait1_reg : wait0_reg;
-  wire walk_urgent = (walk_wait == STARVE_LIMIT);
-  wire [`OB_BANK_ROW_W-1:0] walk_row = issue_phase ? walk_req_row1 : walk_req_row0;
-  wire [BUCKET_W-1:0] walk_bucket = {walk_row, issue_phase};
-
-  reg [`OB_OP_W-1:0] walk_op;
+  // WALK CANDIDATES
+  // A visit of either bank can go in any frame, the one of the phase bank
+  // reading in F and the other in F+1.
+  reg [`OB_OP_W-1:0] walk_op0;
+  reg [`OB_OP_W-1:0] walk_op1;
   always @* begin
-    walk_op = {`OB_OP_W{1'b0}};
-    walk_op[`OB_OP_IS_MSG] = 1'b0;
-    walk_op[`OB_OP_KIND] = `OB_K_WALK;
-    walk_op[`OB_OP_USE_OTAB] = 1'b1;
-    walk_op[`OB_OP_USE_ROW] = 1'b0;
-    walk_op = walk_op | ({{(`OB_OP_W - BUCKET_W) {1'b0}}, walk_bucket} << `OB_OP_BANK);
+    walk_op0 = {`OB_OP_W{1'b0}};
+    walk_op0[`OB_OP_IS_MSG] = 1'b0;
+    walk_op0[`OB_OP_KIND] = `OB_K_WALK;
+    walk_op0[`OB_OP_USE_OTAB] = 1'b1;
+    walk_op0[`OB_OP_USE_ROW] = 1'b0;
+    walk_op1 = walk_op0;
+    walk_op0 = walk_op0 | ({{(`OB_OP_W - BUCKET_W) {1'b0}}, walk_req_row0, 1'b0} << `OB_OP_BANK);
+    walk_op1 = walk_op1 | ({{(`OB_OP_W - BUCKET_W) {1'b0}}, walk_req_row1, 1'b1} << `OB_OP_BANK);
   end
 
+  wire walk_ok0 = walk_req_valid[0] && !((issue_phase == 1'b0) && slot_held);
+  wire walk_ok1 = walk_req_valid[1] && !((issue_phase == 1'b1) && slot_held);
+  wire urgent0 = walk_ok0 && (wait0_reg == STARVE_LIMIT);
+  wire urgent1 = walk_ok1 && (wait1_reg == STARVE_LIMIT);
+  wire walk_urgent = urgent0 || urgent1;
+  wire walk_any = walk_ok0 || walk_ok1;
+
+  // Urgent first, then the visit that reads in F, then the other one
+  wire walk_bank = walk_urgent ? !urgent0 : (walk_ok0 && walk_ok1) ? issue_phase : !walk_ok0;
+  wire [`OB_OP_W-1:0] walk_op = walk_bank ? walk_op1 : walk_op0;
+
+  // COPY CANDIDATE
+  // A copy waits until no operation of its instrument is queued, arriving,
+  // on the bus or in flight down to the end of its path.
+  wire [`OB_INST_W-1:0] copy_req_inst = copy_req_op[INST_LSB+:`OB_INST_W];
+  reg [TRACK_LAST:0] copy_inst_busy;
+  reg [CANDIDATES-1:0] copy_inst_queued;
+  integer busy_stage;
+  integer queued;
+
+  always @* begin
+    copy_inst_busy[0] = last_owner && (last_inst == copy_req_inst);
+    for (busy_stage = 1; busy_stage <= TRACK_LAST; busy_stage = busy_stage + 1) begin
+      copy_inst_busy[busy_stage] = track_owner_reg[busy_stage] &&
+          (track_inst_reg[busy_stage] == copy_req_inst);
+    end
+    for (queued = 0; queued < CANDIDATES; queued = queued + 1) begin
+      copy_inst_queued[queued] = cand_valid[queued] &&
+          (cand_op[queued][INST_LSB+:`OB_INST_W] == copy_req_inst);
+    end
+  end
+
+  wire copy_ok = copy_req_valid && !copy_busy && (copy_inst_busy == {(TRACK_LAST + 1) {1'b0}}) &&
+      (copy_inst_queued == {CANDIDATES{1'b0}}) && frame_ok(copy_req_op);
+
   // SELECTION
-  wire take_walk = !book_rst && walk_valid && (walk_urgent || !head_ok);
-  wire take_head = !book_rst && head_ok && !take_walk;
+  wire take_copy = !book_rst && copy_ok;
+  wire take_walk = !book_rst && !copy_ok && walk_any && (walk_urgent || !head_ok);
+  wire take_head = !book_rst && !copy_ok && head_ok && !take_walk;
   wire take_msg = take_head && head_op[`OB_OP_IS_MSG];
 
-  assign walk_req_ready[0] = take_walk && !issue_phase;
-  assign walk_req_ready[1] = take_walk && issue_phase;
+  assign walk_req_ready[0] = take_walk && !walk_bank;
+  assign walk_req_ready[1] = take_walk && walk_bank;
+  assign copy_req_ready = take_copy;
+
+  reg [`OB_OP_W-1:0] take_op;
+  always @* begin
+    if (take_copy) begin
+      take_op = copy_req_op;
+    end else if (take_walk) begin
+      take_op = walk_op;
+    end else begin
+      take_op = head_op;
+    end
+  end
 
   // Taken queue entry, and whether the incoming operation is taken directly
   wire [QUEUE_DEPTH-1:0] take_entry = take_head ? pick_grant[QUEUE_DEPTH-1:0] : {QUEUE_DEPTH{1'b0}};
@@ -221,16 +316,18 @@ module ob_hzd (
   end
 
   // ISSUE REGISTER
+  wire take_any = take_copy || take_walk || take_head;
+
   always @(posedge clk) begin
     if (book_rst) begin
       iss_valid_reg <= 1'b0;
+      iss_late_reg  <= 1'b0;
       iss_op_reg    <= {`OB_OP_W{1'b0}};
     end else begin
-      iss_valid_reg <= take_walk || take_head;
-      if (take_walk) begin
-        iss_op_reg <= walk_op;
-      end else if (take_head) begin
-        iss_op_reg <= head_op;
+      iss_valid_reg <= take_any;
+      iss_late_reg  <= take_any && frame_late(take_op);
+      if (take_any) begin
+        iss_op_reg <= take_op;
       end
     end
   end
@@ -272,44 +369,27 @@ module ob_hzd (
   end
 
   // IN-FLIGHT SCOREBOARD
-  // Stage 0 is the issue register itself, stages 1 to 6 follow it down to T6.
-  // The owner bit marks operations that belong to an instrument.
-  wire iss_owner = iss_op_reg[`OB_OP_IS_MSG] || (iss_op_reg[`OB_OP_KIND] != `OB_K_WALK);
+  // Stage 0 is the issue register itself, stages 1 to 7 follow it down to
+  // F+7. The owner bit marks operations that belong to an instrument.
   integer shift_stage;
-  integer busy_stage;
   integer count_stage;
 
   always @(posedge clk) begin
     if (book_rst) begin
       track_valid_reg <= {TRACK_LAST{1'b0}};
       track_owner_reg <= {TRACK_LAST{1'b0}};
+      track_copy_reg  <= {TRACK_LAST{1'b0}};
     end else begin
       track_valid_reg <= {track_valid_reg[TRACK_LAST-1:1], iss_valid_reg};
-      track_owner_reg <= {track_owner_reg[TRACK_LAST-1:1], iss_valid_reg && iss_owner};
+      track_owner_reg <= {track_owner_reg[TRACK_LAST-1:1], last_owner};
+      track_copy_reg  <= {track_copy_reg[TRACK_LAST-1:1], iss_valid_reg && iss_copy};
     end
   end
 
   always @(posedge clk) begin
-    track_inst_reg[1] <= iss_op_reg[INST_LSB+:`OB_INST_W];
+    track_inst_reg[1] <= last_inst;
     for (shift_stage = 2; shift_stage <= TRACK_LAST; shift_stage = shift_stage + 1) begin
       track_inst_reg[shift_stage] <= track_inst_reg[shift_stage-1];
-    end
-  end
-
-  // Drain lookup for the head instrument, one bit per stage from T0 to T6. It
-  // is held ready for the migration copy, which issues once the old path holds
-  // nothing of its instrument.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg  [  TRACK_LAST:0] head_inst_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [`OB_INST_W-1:0] head_inst = head_op[INST_LSB+:`OB_INST_W];
-
-  always @* begin
-    head_inst_busy[0] = iss_valid_reg && iss_owner &&
-        (iss_op_reg[INST_LSB+:`OB_INST_W] == head_inst);
-    for (busy_stage = 1; busy_stage <= TRACK_LAST; busy_stage = busy_stage + 1) begin
-      head_inst_busy[busy_stage] = track_owner_reg[busy_stage] &&
-          (track_inst_reg[busy_stage] == head_inst);
     end
   end
 

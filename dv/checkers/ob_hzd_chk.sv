@@ -14,6 +14,9 @@ module ob_hzd_chk (
     input logic [`OB_BANK_ROW_W-1:0] walk_req_row0,
     input logic [`OB_BANK_ROW_W-1:0] walk_req_row1,
     input logic [               1:0] walk_req_ready,
+    input logic                      copy_req_valid,
+    input logic [      `OB_OP_W-1:0] copy_req_op,
+    input logic                      copy_req_ready,
     input logic                      credit_depth_ret,
     input logic [               1:0] credit_bbo_ret,
     input logic                      iss_valid,
@@ -22,13 +25,14 @@ module ob_hzd_chk (
     input logic [               7:0] inflight
 );
 
-  // T0 to T6 of the pipeline
-  localparam int TrackStages = 7;
+  // F to F+7, the frames counted in flight
+  localparam int TrackStages = 8;
   localparam int QueueDepth = 8;
   // Operations accepted and not yet presented: the queue and the issue register
   localparam int PendingMax = 9;
-  // Cycles a walk request can wait: the starvation limit and one phase slot
-  localparam int WalkWaitMax = `OB_STARVE + 1;
+  // Cycles a walk request can wait: the starvation limit, one cycle behind a
+  // late read and one behind a copy
+  localparam int WalkWaitMax = `OB_STARVE + 2;
 
   // Nothing is checked before the first book_rst, because the state is
   // random until then.
@@ -38,7 +42,8 @@ module ob_hzd_chk (
   wire idle = book_rst || !reset_seen;
 
   wire iss_walk = iss_valid && !iss_op[`OB_OP_IS_MSG] && (iss_op[`OB_OP_KIND] == `OB_K_WALK);
-  wire iss_queued = iss_valid && !iss_walk;
+  wire iss_copy = iss_valid && !iss_op[`OB_OP_IS_MSG] && (iss_op[`OB_OP_KIND] == `OB_K_COPY);
+  wire iss_queued = iss_valid && !iss_walk && !iss_copy;
   wire iss_msg = iss_valid && iss_op[`OB_OP_IS_MSG];
   wire chk_take = chk_valid && chk_ready;
   wire [15:0] iss_inst = iss_op[`OB_OP_INST];
@@ -60,15 +65,37 @@ module ob_hzd_chk (
   else $error("ob_hzd_chk a_phase_toggle: phase did not toggle");
 
   // ISSUE RULES
-  a_bank_phase :
-  assert property (@(posedge clk) disable iff (idle)
-      iss_valid && iss_op[`OB_OP_USE_OTAB] |-> iss_op[`OB_OP_BANK] == phase)
-  else $error("ob_hzd_chk a_bank_phase: bank %0d issued in phase %0d", iss_op[`OB_OP_BANK], phase);
+  // The late operation of the previous frame holds the lookup of this cycle.
+  logic late_last;
+  wire table_now = iss_valid && iss_op[`OB_OP_USE_OTAB] && iss_op[`OB_OP_BANK] == phase;
+
+  always_ff @(posedge clk) begin
+    late_last <= !book_rst && iss_valid &&
+        (iss_op[`OB_OP_USE_OTAB] ? iss_op[`OB_OP_BANK] != phase : late_last);
+  end
+
+  a_read_slot :
+  assert property (@(posedge clk) disable iff (idle) table_now |-> !late_last)
+  else $error("ob_hzd_chk a_read_slot: bank %0d read twice in one cycle", iss_op[`OB_OP_BANK]);
 
   a_row_spacing :
   assert property (@(posedge clk) disable iff (idle)
       iss_valid && iss_op[`OB_OP_USE_ROW] && row_last |-> iss_inst[0] != row_bank_last)
-  else $error("ob_hzd_chk a_row_spacing: row bank used in two consecutive cycles");
+  else $error("ob_hzd_chk a_row_spacing: row bank used in two consecutive frames");
+
+  logic owner_last;
+  logic [15:0] inst_last;
+  wire iss_owner = iss_valid && !iss_walk;
+
+  always_ff @(posedge clk) begin
+    owner_last <= !book_rst && iss_owner;
+    inst_last  <= iss_inst;
+  end
+
+  a_inst_spacing :
+  assert property (@(posedge clk) disable iff (idle)
+      iss_owner && owner_last |-> iss_inst != inst_last)
+  else $error("ob_hzd_chk a_inst_spacing: instrument %0d in two consecutive frames", iss_inst);
 
   // WALK HANDSHAKE
   a_walk_ready_valid :
@@ -197,6 +224,76 @@ module ob_hzd_chk (
   assert property (@(posedge clk) disable iff (idle) pending_count < QueueDepth |-> chk_ready)
   else $error("ob_hzd_chk a_ready_not_full: chk_ready low with room in the queue");
 
+  // COPY HANDSHAKE
+  logic copy_grant_last;
+  logic [`OB_OP_W-1:0] copy_grant_op;
+
+  always_ff @(posedge clk) begin
+    copy_grant_last <= !book_rst && copy_req_ready;
+    copy_grant_op   <= copy_req_op;
+  end
+
+  a_copy_ready_valid :
+  assert property (@(posedge clk) disable iff (idle) copy_req_ready |-> copy_req_valid)
+  else $error("ob_hzd_chk a_copy_ready_valid: copy ready without a request");
+
+  a_copy_issue :
+  assert property (@(posedge clk) disable iff (idle)
+      copy_grant_last |-> iss_copy && iss_op == copy_grant_op)
+  else $error("ob_hzd_chk a_copy_issue: granted copy not presented");
+
+  a_copy_grant_only :
+  assert property (@(posedge clk) disable iff (idle) iss_copy |-> copy_grant_last)
+  else $error("ob_hzd_chk a_copy_grant_only: copy presented without a grant");
+
+  // A copy goes only once no operation of its instrument is waiting here or
+  // in flight to F+7, and its instrument issues nothing until it is done.
+  localparam int CopyWindow = TrackStages;
+  logic [CopyWindow:1] hist_owner;
+  logic [CopyWindow:1] hist_copy;
+  logic [15:0] hist_inst[1:CopyWindow];
+
+  always_ff @(posedge clk) begin
+    if (book_rst) begin
+      hist_owner <= '0;
+      hist_copy  <= '0;
+    end else begin
+      hist_owner <= {hist_owner[CopyWindow-1:1], iss_owner};
+      hist_copy  <= {hist_copy[CopyWindow-1:1], iss_copy};
+    end
+    hist_inst[1] <= iss_inst;
+    for (int k = 2; k <= CopyWindow; k++) hist_inst[k] <= hist_inst[k-1];
+  end
+
+  logic copy_in_flight;
+  logic after_copy;
+  logic copy_queued;
+  always_comb begin
+    copy_in_flight = 1'b0;
+    after_copy = 1'b0;
+    copy_queued = 1'b0;
+    for (int k = 1; k <= CopyWindow; k++) begin
+      if (hist_owner[k] && hist_inst[k] == iss_inst) begin
+        copy_in_flight = 1'b1;
+        if (hist_copy[k]) after_copy = 1'b1;
+      end
+    end
+    foreach (pending[i]) begin
+      if (pending[i][`OB_OP_INST] == iss_inst) copy_queued = 1'b1;
+    end
+  end
+
+  a_copy_drained :
+  assert property (@(posedge clk) disable iff (idle) iss_copy |-> !copy_in_flight && !copy_queued)
+  else $error("ob_hzd_chk a_copy_drained: copy of %0d issued with its instrument busy", iss_inst);
+
+  a_copy_first :
+  assert property (@(posedge clk) disable iff (idle) iss_owner |-> !after_copy)
+  else $error("ob_hzd_chk a_copy_first: instrument %0d issued behind its own copy", iss_inst);
+
+  c_copy :
+  cover property (@(posedge clk) disable iff (idle) iss_copy);
+
   // CREDITS
   int credit_depth;
   int credit_bbo;
@@ -253,6 +350,9 @@ bind ob_hzd ob_hzd_chk u_hzd_chk (
     .walk_req_row0   (walk_req_row0),
     .walk_req_row1   (walk_req_row1),
     .walk_req_ready  (walk_req_ready),
+    .copy_req_valid  (copy_req_valid),
+    .copy_req_op     (copy_req_op),
+    .copy_req_ready  (copy_req_ready),
     .credit_depth_ret(credit_depth_ret),
     .credit_bbo_ret  (credit_bbo_ret),
     .iss_valid       (iss_valid),
