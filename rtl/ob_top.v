@@ -109,6 +109,13 @@ module ob_top (
   wire [      `OB_BANK_ROW_W-1:0] walk_req_row0;
   wire [      `OB_BANK_ROW_W-1:0] walk_req_row1;
   wire [                     1:0] walk_req_ready;
+  wire                            copy_req_valid;
+  wire [            `OB_OP_W-1:0] copy_req_op;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The binding unit takes the copy handshake, and the engines take the
+  // loads. Neither is instantiated yet, so these wires end here.
+  wire                            copy_req_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                            credit_depth_ret;
   wire [                     1:0] credit_bbo_ret;
   wire                            iss_valid;
@@ -126,6 +133,24 @@ module ob_top (
   wire [            `OB_OP_W-1:0] dec_op;
   wire [           `OB_DEC_W-1:0] dec_info;
   wire [             `OB_CAM_W:0] cam_used;
+
+  // BOOK BUS AND ENGINE COPIES
+  wire                            bk_valid;
+  wire [            `OB_OP_W-1:0] bk_op;
+  wire [           `OB_DEC_W-1:0] bk_info;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                            load_valid;
+  wire [        `OB_ENGINE_W-1:0] load_engine;
+  wire [           `OB_ROW_W-1:0] load_bid_row;
+  wire [           `OB_ROW_W-1:0] load_ask_row;
+  wire [          `OB_SIDE_W-1:0] load_bid_state;
+  wire [          `OB_SIDE_W-1:0] load_ask_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                            unload_valid;
+  wire [           `OB_ROW_W-1:0] unload_bid_row;
+  wire [           `OB_ROW_W-1:0] unload_ask_row;
+  wire [          `OB_SIDE_W-1:0] unload_bid_state;
+  wire [          `OB_SIDE_W-1:0] unload_ask_state;
 
   // BOOK PATH RESULTS
   wire                            res_valid;
@@ -287,6 +312,9 @@ module ob_top (
       .walk_req_row0   (walk_req_row0),
       .walk_req_row1   (walk_req_row1),
       .walk_req_ready  (walk_req_ready),
+      .copy_req_valid  (copy_req_valid),
+      .copy_req_op     (copy_req_op),
+      .copy_req_ready  (copy_req_ready),
       .credit_depth_ret(credit_depth_ret),
       .credit_bbo_ret  (credit_bbo_ret),
       .iss_valid       (iss_valid),
@@ -299,6 +327,7 @@ module ob_top (
   ob_otab u_otab (
       .clk        (clk),
       .book_rst   (book_rst),
+      .phase      (phase),
       .iss_valid  (iss_valid),
       .iss_op     (iss_op),
       .purge_valid(purge_valid),
@@ -308,6 +337,9 @@ module ob_top (
       .dec_valid  (dec_valid),
       .dec_op     (dec_op),
       .dec_info   (dec_info),
+      .bk_valid   (bk_valid),
+      .bk_op      (bk_op),
+      .bk_info    (bk_info),
       .cam_used   (cam_used),
       .init_done  (otab_init_done)
   );
@@ -336,22 +368,44 @@ module ob_top (
 
   // COLD BOOK PATH
   ob_cold u_cold (
-      .clk          (clk),
-      .book_rst     (book_rst),
-      .phase        (phase),
-      .iss_valid    (iss_valid),
-      .iss_op       (iss_op),
-      .dec_valid    (dec_valid),
-      .dec_op       (dec_op),
-      .dec_info     (dec_info),
-      .res_valid    (res_valid),
-      .res_depth    (res_depth),
-      .res_bbo_valid(res_bbo_valid),
-      .res_bbo      (res_bbo),
-      .fault_valid  (fault_valid),
-      .fault_inst   (fault_inst),
-      .init_done    (cold_init_done)
+      .clk             (clk),
+      .book_rst        (book_rst),
+      .phase           (phase),
+      .iss_valid       (iss_valid),
+      .iss_op          (iss_op),
+      .bk_valid        (bk_valid),
+      .bk_op           (bk_op),
+      .bk_info         (bk_info),
+      .res_valid       (res_valid),
+      .res_depth       (res_depth),
+      .res_bbo_valid   (res_bbo_valid),
+      .res_bbo         (res_bbo),
+      .fault_valid     (fault_valid),
+      .fault_inst      (fault_inst),
+      .load_valid      (load_valid),
+      .load_engine     (load_engine),
+      .load_bid_row    (load_bid_row),
+      .load_ask_row    (load_ask_row),
+      .load_bid_state  (load_bid_state),
+      .load_ask_state  (load_ask_state),
+      .unload_valid    (unload_valid),
+      .unload_bid_row  (unload_bid_row),
+      .unload_ask_row  (unload_ask_row),
+      .unload_bid_state(unload_bid_state),
+      .unload_ask_state(unload_ask_state),
+      .init_done       (cold_init_done)
   );
+
+  // ENGINE TIE-OFFS
+  // No engine or binding unit is instantiated yet, so nothing unloads and no
+  // copy is requested.
+  assign unload_valid = 1'b0;
+  assign unload_bid_row = {`OB_ROW_W{1'b0}};
+  assign unload_ask_row = {`OB_ROW_W{1'b0}};
+  assign unload_bid_state = {`OB_SIDE_W{1'b0}};
+  assign unload_ask_state = {`OB_SIDE_W{1'b0}};
+  assign copy_req_valid = 1'b0;
+  assign copy_req_op = {`OB_OP_W{1'b0}};
 
   // PUBLISHER
   ob_pub u_pub (

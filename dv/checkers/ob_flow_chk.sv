@@ -12,9 +12,9 @@ module ob_flow_chk (
     input logic                  phase,
     input logic                  iss_valid,
     input logic [  `OB_OP_W-1:0] iss_op,
-    // decision of ob_otab
-    input logic                  dec_valid,
-    input logic [  `OB_OP_W-1:0] dec_op,
+    // book bus of ob_otab
+    input logic                  bk_valid,
+    input logic [  `OB_OP_W-1:0] bk_op,
     // results of the book path
     input logic                  res_valid,
     input logic [`OB_DREC_W-1:0] res_depth,
@@ -28,9 +28,11 @@ module ob_flow_chk (
     input logic                  m_bbo_tready
 );
 
-  // T0 to T3 and T0 to T6 of the pipeline
-  localparam int IssueToDecision = 3;
-  localparam int IssueToResult = 6;
+  // F to B0 and F to the cold result in B0+3
+  localparam int IssueToBook = 4;
+  localparam int IssueToResult = 7;
+  // Frames an instrument stays busy after a copy, and before one
+  localparam int CopyWindow = 8;
 
   wire rst = !rst_n || book_rst;
 
@@ -101,34 +103,111 @@ module ob_flow_chk (
   assert property (@(posedge clk) disable iff (rst) res_bbo_valid |-> res_valid)
   else $error("ob_flow_chk a_bbo_with_result: res_bbo_valid without res_valid");
 
-  // ISSUE RULES
-  // The row bank of an operation is bit 0 of its instrument.
+  // ISSUE FRAMES
+  // The row bank of an operation is bit 0 of its instrument. A table
+  // operation reads its bank in F when phase equals the bank and in F+1
+  // otherwise, and any other operation takes F+1 only behind a late one.
   wire [15:0] iss_inst = iss_op[`OB_OP_INST];
+  wire iss_table = iss_valid && iss_op[`OB_OP_USE_OTAB];
+  wire iss_row = iss_valid && iss_op[`OB_OP_USE_ROW];
+  wire iss_owner = iss_valid && (iss_op[`OB_OP_IS_MSG] || iss_op[`OB_OP_KIND] != `OB_K_WALK);
+  wire iss_copy = iss_valid && !iss_op[`OB_OP_IS_MSG] && iss_op[`OB_OP_KIND] == `OB_K_COPY;
   logic phase_prev;
   logic row_prev;
   logic row_bank_prev;
+  logic late_prev;  // the operation of the previous frame reads in this cycle
+  logic late_table_prev;
+  logic late_bank_prev;
+  logic owner_prev;
+  logic [15:0] inst_prev;
+
+  wire read_now_table = iss_table && iss_op[`OB_OP_BANK] == phase;
+  wire iss_late = iss_valid && (iss_op[`OB_OP_USE_OTAB] ? iss_op[`OB_OP_BANK] != phase : late_prev);
 
   always_ff @(posedge clk) begin
     phase_prev <= phase;
     if (rst) begin
       row_prev <= 1'b0;
       row_bank_prev <= 1'b0;
+      late_prev <= 1'b0;
+      late_table_prev <= 1'b0;
+      owner_prev <= 1'b0;
     end else begin
-      row_prev <= iss_valid && iss_op[`OB_OP_USE_ROW];
+      row_prev <= iss_row;
       row_bank_prev <= iss_inst[0];
+      late_prev <= iss_late;
+      late_table_prev <= iss_late && iss_table;
+      owner_prev <= iss_owner;
     end
+    late_bank_prev <= iss_op[`OB_OP_BANK];
+    inst_prev <= iss_inst;
   end
 
-  a_iss_bank :
+  a_iss_read_once :
+  assert property (@(posedge clk) disable iff (rst) !(read_now_table && late_prev))
+  else $error("ob_flow_chk a_iss_read_once: two operations take the lookup of one cycle");
+
+  a_iss_bank_once :
   assert property (@(posedge clk) disable iff (rst)
-      iss_valid && iss_op[`OB_OP_USE_OTAB] |-> phase == iss_op[`OB_OP_BANK])
-  else $error("ob_flow_chk a_iss_bank: bank %0d issued in phase %0d", iss_op[`OB_OP_BANK], phase);
+      late_table_prev && read_now_table |-> iss_op[`OB_OP_BANK] != late_bank_prev)
+  else $error("ob_flow_chk a_iss_bank_once: bank %0d read twice in one cycle", late_bank_prev);
+
+  a_late_read_phase :
+  assert property (@(posedge clk) disable iff (rst) late_table_prev |-> late_bank_prev == phase)
+  else $error("ob_flow_chk a_late_read_phase: late read of bank %0d in phase %0d",
+              late_bank_prev, phase);
 
   a_iss_row :
   assert property (@(posedge clk) disable iff (rst)
-      iss_valid && iss_op[`OB_OP_USE_ROW] && row_prev |-> iss_inst[0] != row_bank_prev)
+      iss_row && row_prev |-> iss_inst[0] != row_bank_prev)
   else
-    $error("ob_flow_chk a_iss_row: row bank %0d issued in two consecutive cycles", row_bank_prev);
+    $error("ob_flow_chk a_iss_row: row bank %0d issued in two consecutive frames", row_bank_prev);
+
+  a_iss_inst_spacing :
+  assert property (@(posedge clk) disable iff (rst)
+      iss_owner && owner_prev |-> iss_inst != inst_prev)
+  else $error("ob_flow_chk a_iss_inst_spacing: instrument %0d issued in consecutive frames",
+              iss_inst);
+
+  // COPY DRAIN
+  // Owner operations of the last CopyWindow frames
+  logic [CopyWindow:1] hist_owner;
+  logic [CopyWindow:1] hist_copy;
+  logic [15:0] hist_inst[1:CopyWindow];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hist_owner <= '0;
+      hist_copy  <= '0;
+    end else begin
+      hist_owner <= {hist_owner[CopyWindow-1:1], iss_owner};
+      hist_copy  <= {hist_copy[CopyWindow-1:1], iss_copy};
+    end
+    hist_inst[1] <= iss_inst;
+    for (int k = 2; k <= CopyWindow; k++) hist_inst[k] <= hist_inst[k-1];
+  end
+
+  logic copy_early;  // a copy issued with its instrument in flight
+  logic after_copy;  // an operation issued while a copy of its instrument is in flight
+  always_comb begin
+    copy_early = 1'b0;
+    after_copy = 1'b0;
+    for (int k = 1; k <= CopyWindow; k++) begin
+      if (hist_owner[k] && hist_inst[k] == iss_inst) begin
+        if (iss_copy) copy_early = 1'b1;
+        if (hist_copy[k]) after_copy = 1'b1;
+      end
+    end
+  end
+
+  a_copy_drained :
+  assert property (@(posedge clk) disable iff (rst) iss_copy |-> !copy_early)
+  else $error("ob_flow_chk a_copy_drained: copy of %0d issued with its instrument in flight",
+              iss_inst);
+
+  a_copy_alone :
+  assert property (@(posedge clk) disable iff (rst) iss_owner |-> !after_copy)
+  else $error("ob_flow_chk a_copy_alone: instrument %0d issued behind its own copy", iss_inst);
 
   a_phase_toggle :
   assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> phase != phase_prev)
@@ -138,7 +217,7 @@ module ob_flow_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $past(book_rst) && !book_rst |-> !phase)
   else $error("ob_flow_chk a_phase_start: phase is 1 in the first cycle after book_rst");
 
-  // FIXED LATENCY, ONE RESULT PER MESSAGE
+  // BOOK BUS AT F+4, ONE RESULT PER COLD MESSAGE AT F+7
   logic [IssueToResult-1:0] pipe_valid;
   logic [`OB_OP_W-1:0] pipe_op[IssueToResult];
 
@@ -149,41 +228,52 @@ module ob_flow_chk (
     for (int k = 1; k < IssueToResult; k++) pipe_op[k] <= pipe_op[k-1];
   end
 
-  wire dec_expected = pipe_valid[IssueToDecision-1];
-  wire [`OB_OP_W-1:0] dec_issued = pipe_op[IssueToDecision-1];
-  wire res_expected = pipe_valid[IssueToResult-1] && pipe_op[IssueToResult-1][`OB_OP_IS_MSG];
+  wire bk_expected = pipe_valid[IssueToBook-1];
+  wire [`OB_OP_W-1:0] bk_issued = pipe_op[IssueToBook-1];
   wire [`OB_OP_W-1:0] res_issued = pipe_op[IssueToResult-1];
+  wire res_expected = pipe_valid[IssueToResult-1] && res_issued[`OB_OP_IS_MSG] &&
+      res_issued[`OB_OP_PATH] == `OB_PATH_COLD;
 
-  a_dec_timing :
-  assert property (@(posedge clk) disable iff (rst) dec_valid == dec_expected)
+  a_bk_timing :
+  assert property (@(posedge clk) disable iff (rst) bk_valid == bk_expected)
   else
     $error(
-        "ob_flow_chk a_dec_timing: dec_valid %0b, issue three cycles earlier %0b",
-        dec_valid,
-        dec_expected
+        "ob_flow_chk a_bk_timing: bk_valid %0b, issue four cycles earlier %0b", bk_valid, bk_expected
     );
 
-  a_dec_order :
+  a_bk_op :
+  assert property (@(posedge clk) disable iff (rst) bk_valid && bk_expected |-> bk_op == bk_issued)
+  else
+    $error(
+        "ob_flow_chk a_bk_op: book bus has instrument %0d seq %0d, issued %0d seq %0d",
+        bk_op[`OB_OP_INST],
+        bk_op[`OB_OP_SEQ],
+        bk_issued[`OB_OP_INST],
+        bk_issued[`OB_OP_SEQ]
+    );
+
+  // Two book-bus operations of one instrument are at least two cycles apart.
+  logic bk_owner_prev;
+  logic [15:0] bk_inst_prev;
+  wire bk_owner = bk_valid && (bk_op[`OB_OP_IS_MSG] || bk_op[`OB_OP_KIND] != `OB_K_WALK);
+
+  always_ff @(posedge clk) begin
+    bk_owner_prev <= !rst && bk_owner;
+    bk_inst_prev  <= bk_op[`OB_OP_INST];
+  end
+
+  a_bk_inst_spacing :
   assert property (@(posedge clk) disable iff (rst)
-      dec_valid && dec_expected |->
-      dec_op[`OB_OP_IS_MSG] == dec_issued[`OB_OP_IS_MSG] &&
-      dec_op[`OB_OP_INST] == dec_issued[`OB_OP_INST] &&
-      dec_op[`OB_OP_TYPE] == dec_issued[`OB_OP_TYPE] &&
-      dec_op[`OB_OP_SEQ] == dec_issued[`OB_OP_SEQ])
+      bk_owner && bk_owner_prev |-> bk_op[`OB_OP_INST] != bk_inst_prev)
   else
-    $error(
-        "ob_flow_chk a_dec_order: decision for instrument %0d seq %0d, issued %0d seq %0d",
-        dec_op[`OB_OP_INST],
-        dec_op[`OB_OP_SEQ],
-        dec_issued[`OB_OP_INST],
-        dec_issued[`OB_OP_SEQ]
-    );
+    $error("ob_flow_chk a_bk_inst_spacing: instrument %0d on the book bus in consecutive cycles",
+           bk_op[`OB_OP_INST]);
 
   a_res_timing :
   assert property (@(posedge clk) disable iff (rst) res_valid == res_expected)
   else
     $error(
-        "ob_flow_chk a_res_timing: res_valid %0b, message issue six cycles earlier %0b",
+        "ob_flow_chk a_res_timing: res_valid %0b, cold message issue seven cycles earlier %0b",
         res_valid,
         res_expected
     );
@@ -213,6 +303,8 @@ module ob_flow_chk (
   cover property (@(posedge clk) disable iff (rst) iss_valid ##1 iss_valid);
   c_walk_issue :
   cover property (@(posedge clk) disable iff (rst) iss_valid && !iss_op[`OB_OP_IS_MSG]);
+  c_late_read :
+  cover property (@(posedge clk) disable iff (rst) late_table_prev && iss_table);
 
 endmodule
 

@@ -8,10 +8,10 @@ module ob_level_chk (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  book_rst,
-    // decision of ob_otab
-    input logic                  dec_valid,
-    input logic [  `OB_OP_W-1:0] dec_op,
-    input logic [ `OB_DEC_W-1:0] dec_info,
+    // book bus of ob_otab
+    input logic                  bk_valid,
+    input logic [  `OB_OP_W-1:0] bk_op,
+    input logic [ `OB_DEC_W-1:0] bk_info,
     // results of the book path
     input logic                  res_valid,
     input logic [`OB_DREC_W-1:0] res_depth,
@@ -207,13 +207,14 @@ module ob_level_chk (
           end
         end
       end
-      if (dec_valid && dec_op[`OB_OP_IS_MSG]) begin
-        d.inst = dec_op[`OB_OP_INST];
-        d.seq = dec_op[`OB_OP_SEQ];
-        d.msg_type = dec_op[`OB_OP_TYPE];
-        d.reason = (dec_info[`OB_DEC_REJ] != `OB_R_NONE) ? dec_info[`OB_DEC_REJ] :
-            dec_op[`OB_OP_REJ];
-        d.info = dec_info;
+      // Only cold messages, whose records ob_cold makes, are paired here.
+      if (bk_valid && bk_op[`OB_OP_IS_MSG] && bk_op[`OB_OP_PATH] == `OB_PATH_COLD) begin
+        d.inst = bk_op[`OB_OP_INST];
+        d.seq = bk_op[`OB_OP_SEQ];
+        d.msg_type = bk_op[`OB_OP_TYPE];
+        d.reason = (bk_info[`OB_DEC_REJ] != `OB_R_NONE) ? bk_info[`OB_DEC_REJ] :
+            bk_op[`OB_OP_REJ];
+        d.info = bk_info;
         pending.push_back(d);
       end
     end
