@@ -18,8 +18,12 @@ rtl/ob_cam.v
 rtl/ob_otab.v
 rtl/ob_rebuild.v
 rtl/ob_side_acc.v
+rtl/ob_side_decide.v
+rtl/ob_side_update.v
+rtl/ob_side_lane.v
 rtl/ob_side.v
 rtl/ob_cold_rows.v
+rtl/ob_record_format.v
 rtl/ob_cold_record.v
 rtl/ob_cold.v
 rtl/ob_outq.v

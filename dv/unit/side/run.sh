@@ -33,7 +33,8 @@ for config in formal full; do
     full) defines= ;;
   esac
   compile "$build/$config" --top-module tb_side -o tb_side $defines \
-    "$root/rtl/ob_rank.v" "$root/rtl/ob_side_acc.v" "$root/rtl/ob_side.v" \
+    "$root/rtl/ob_rank.v" "$root/rtl/ob_side_acc.v" "$root/rtl/ob_side_decide.v" \
+    "$root/rtl/ob_side_update.v" "$root/rtl/ob_side_lane.v" "$root/rtl/ob_side.v" \
     "$root/dv/checkers/ob_book_chk.sv" "$here/tb_side.sv"
   run "$build/$config" tb_side
 done
