@@ -26,6 +26,8 @@ rtl/ob_cold_rows.v
 rtl/ob_record_format.v
 rtl/ob_cold_record.v
 rtl/ob_cold.v
+rtl/ob_hot_engine.v
+rtl/ob_hot.v
 rtl/ob_outq.v
 rtl/ob_pub.v
 rtl/ob_csr.v
