@@ -1,0 +1,285 @@
+// Bus, binding and book checker of one hot engine, bound into every ob_hot_engine.
+`include "ob_defs.vh"
+
+// A checker watches whole buses and reads only the fields it checks.
+/* verilator lint_off UNUSEDSIGNAL */
+
+module ob_hot_chk #(
+    parameter int ENGINE = 0
+) (
+    input logic                    clk,
+    input logic                    book_rst,
+    input logic                    bk_valid,
+    input logic [    `OB_OP_W-1:0] bk_op,
+    input logic [   `OB_DEC_W-1:0] bk_info,
+    input logic                    load_valid,
+    input logic [`OB_ENGINE_W-1:0] load_engine,
+    input logic [   `OB_ROW_W-1:0] load_bid_row,
+    input logic [   `OB_ROW_W-1:0] load_ask_row,
+    input logic [  `OB_SIDE_W-1:0] load_bid_state,
+    input logic [  `OB_SIDE_W-1:0] load_ask_state,
+    input logic [   `OB_ROW_W-1:0] bid_row,
+    input logic [   `OB_ROW_W-1:0] ask_row,
+    input logic [  `OB_SIDE_W-1:0] bid_state,
+    input logic [  `OB_SIDE_W-1:0] ask_state,
+    input logic                    unload_valid,
+    input logic [   `OB_ROW_W-1:0] unload_bid_row,
+    input logic                    res_valid,
+    input logic [  `OB_DREC_W-1:0] res_depth,
+    input logic                    res_bbo_valid,
+    input logic [  `OB_BREC_W-1:0] res_bbo,
+    input logic                    fault_valid,
+    input logic [            15:0] fault_inst
+);
+
+  // The engine sees no rst_n, so its rules wait for the first book_rst. This
+  // keeps the random state of the first cycle out of the checks.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
+  wire off = book_rst || !reset_seen;
+
+  // OPERATIONS OF THIS ENGINE
+  wire mine = bk_valid && (bk_op[`OB_OP_PATH] == 4'(ENGINE + 1));
+  wire op_msg = mine && bk_op[`OB_OP_IS_MSG];
+  wire op_copy = mine && !bk_op[`OB_OP_IS_MSG] && (bk_op[`OB_OP_KIND] == `OB_K_COPY);
+  wire op_bind = op_copy && (bk_op[`OB_OP_TYPE] == `OB_COPY_BIND);
+  wire op_unbind = op_copy && (bk_op[`OB_OP_TYPE] == `OB_COPY_UNBIND);
+  wire op_any = op_msg || op_copy;
+  wire load_here = load_valid && (load_engine == `OB_ENGINE_W'(ENGINE));
+
+  wire [3:0] op_type = bk_op[`OB_OP_TYPE];
+  wire op_accept = op_msg && (bk_info[`OB_DEC_REJ] == `OB_R_NONE);
+  wire op_clear = op_accept && (op_type == `OB_T_CLEAR || op_type == `OB_T_SNAP_BEGIN);
+  wire op_act = op_accept && !op_clear && (op_type != `OB_T_SNAP_END) && (op_type != `OB_T_EPOCH);
+
+  // HISTORY
+  logic any_last;
+  logic bind_last;
+  logic unbind_last;
+  logic [1:0] msg_pipe;
+  logic bound;
+
+  always_ff @(posedge clk) begin
+    if (book_rst) begin
+      any_last <= 1'b0;
+      bind_last <= 1'b0;
+      unbind_last <= 1'b0;
+      msg_pipe <= '0;
+      bound <= 1'b0;
+    end else begin
+      any_last <= op_any;
+      bind_last <= op_bind;
+      unbind_last <= op_unbind;
+      msg_pipe <= {msg_pipe[0], op_msg};
+      if (load_here) bound <= 1'b1;
+      else if (op_unbind) bound <= 1'b0;
+    end
+  end
+
+  // SIDE SHAPE
+  function automatic int shape_fault(input logic [`OB_ROW_W-1:0] row, input bit ask);
+    logic [`OB_LVL_W-1:0] a;
+    logic [`OB_LVL_W-1:0] b;
+    for (int i = 0; i < `OB_LEVELS; i++) begin
+      a = row[i*`OB_LVL_W+:`OB_LVL_W];
+      if (a[`OB_LVL_COUNT] == '0 && a != '0) return i;
+      if (i + 1 < `OB_LEVELS) begin
+        b = row[(i+1)*`OB_LVL_W+:`OB_LVL_W];
+        if (a[`OB_LVL_COUNT] == '0 && b[`OB_LVL_COUNT] != '0) return i;
+        if (a[`OB_LVL_COUNT] != '0 && b[`OB_LVL_COUNT] != '0) begin
+          if (ask ? (a[`OB_LVL_PRICE] >= b[`OB_LVL_PRICE]) : (a[`OB_LVL_PRICE] <= b[`OB_LVL_PRICE]))
+            return i;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [63:0] total_orders(input logic [`OB_ROW_W-1:0] row,
+                                               input logic [`OB_SIDE_W-1:0] state);
+    logic [63:0] sum = 64'(state[`OB_SIDE_BCNT]);
+    for (int i = 0; i < `OB_LEVELS; i++) sum += 64'(row[i*`OB_LVL_W+64+:16]);
+    return sum;
+  endfunction
+
+  function automatic logic [63:0] total_qty(input logic [`OB_ROW_W-1:0] row,
+                                            input logic [`OB_SIDE_W-1:0] state);
+    logic [63:0] sum = 64'(state[`OB_SIDE_BQTY]);
+    for (int i = 0; i < `OB_LEVELS; i++) sum += 64'(row[i*`OB_LVL_W+32+:32]);
+    return sum;
+  endfunction
+
+  int bid_shape;
+  int ask_shape;
+  always_comb begin
+    bid_shape = shape_fault(bid_row, 1'b0);
+    ask_shape = shape_fault(ask_row, 1'b1);
+  end
+
+  // RUNNING ORDER TOTALS
+  // The engine's own count of orders and quantity per side, from the loads
+  // and the decisions it acted on, applied when the engine writes.
+  logic [63:0] run_orders[2];
+  logic [63:0] run_qty[2];
+  logic delta_valid;
+  logic delta_clear;
+  logic delta_side;
+  logic signed [63:0] delta_orders;
+  logic signed [63:0] delta_qty;
+
+  wire signed [63:0] op_orders = 64'(bk_info[`OB_DEC_ADD_V] && bk_info[`OB_DEC_ADD_CNT]) -
+      64'(bk_info[`OB_DEC_SUB_V] && bk_info[`OB_DEC_SUB_CNT]);
+  wire signed [63:0] op_qty = (bk_info[`OB_DEC_ADD_V] ? 64'(bk_info[`OB_DEC_ADD_QTY]) : 64'd0) -
+      (bk_info[`OB_DEC_SUB_V] ? 64'(bk_info[`OB_DEC_SUB_QTY]) : 64'd0);
+
+  always_ff @(posedge clk) begin
+    if (book_rst) begin
+      delta_valid <= 1'b0;
+      delta_clear <= 1'b0;
+    end else begin
+      delta_valid <= op_act;
+      delta_clear <= op_clear;
+    end
+    delta_side   <= bk_info[`OB_DEC_SIDE];
+    delta_orders <= op_orders;
+    delta_qty    <= op_qty;
+    if (load_here) begin
+      run_orders[0] <= total_orders(load_bid_row, load_bid_state);
+      run_orders[1] <= total_orders(load_ask_row, load_ask_state);
+      run_qty[0] <= total_qty(load_bid_row, load_bid_state);
+      run_qty[1] <= total_qty(load_ask_row, load_ask_state);
+    end else if (delta_clear) begin
+      run_orders[0] <= '0;
+      run_orders[1] <= '0;
+      run_qty[0] <= '0;
+      run_qty[1] <= '0;
+    end else if (delta_valid) begin
+      run_orders[delta_side] <= run_orders[delta_side] + delta_orders;
+      run_qty[delta_side] <= run_qty[delta_side] + delta_qty;
+    end
+  end
+
+  wire bid_counted = !bid_state[`OB_SIDE_FAULT];
+  wire ask_counted = !ask_state[`OB_SIDE_FAULT];
+
+  // BUS RULES
+  a_hot_spacing :
+  assert property (@(posedge clk) disable iff (off) op_any |-> !any_last)
+  else $error("ob_hot_chk a_hot_spacing: engine %0d operations one cycle apart", ENGINE);
+
+  a_hot_load_alone :
+  assert property (@(posedge clk) disable iff (off) load_here |-> bind_last && !op_any)
+  else
+    $error(
+        "ob_hot_chk a_hot_load_alone: engine %0d load without a bind in the cycle before, or beside an operation",
+        ENGINE
+    );
+
+  a_hot_bind_free :
+  assert property (@(posedge clk) disable iff (off) op_bind |-> !bound)
+  else $error("ob_hot_chk a_hot_bind_free: bind of engine %0d while bound", ENGINE);
+
+  a_hot_op_bound :
+  assert property (@(posedge clk) disable iff (off) op_msg || op_unbind |-> bound)
+  else $error("ob_hot_chk a_hot_op_bound: operation on free engine %0d", ENGINE);
+
+  // RESULT TIMING AND IDLE OUTPUTS
+  a_hot_res_timing :
+  assert property (@(posedge clk) disable iff (off) res_valid == msg_pipe[1])
+  else $error("ob_hot_chk a_hot_res_timing: engine %0d res_valid %0b", ENGINE, res_valid);
+
+  a_hot_unload_timing :
+  assert property (@(posedge clk) disable iff (off) unload_valid == unbind_last)
+  else $error("ob_hot_chk a_hot_unload_timing: engine %0d unload_valid %0b", ENGINE, unload_valid);
+
+  a_hot_fault_record :
+  assert property (@(posedge clk) disable iff (off) fault_valid |-> res_valid)
+  else $error("ob_hot_chk a_hot_fault_record: engine %0d fault without a record", ENGINE);
+
+  a_hot_bbo_record :
+  assert property (@(posedge clk) disable iff (off) res_bbo_valid |-> res_valid)
+  else $error("ob_hot_chk a_hot_bbo_record: engine %0d m_bbo without a record", ENGINE);
+
+  // The array ORs its engines, so an engine without a record drives zero.
+  a_hot_idle_zero :
+  assert property (@(posedge clk) disable iff (off)
+      !res_valid |-> res_depth == '0 && res_bbo == '0 && fault_inst == '0)
+  else $error("ob_hot_chk a_hot_idle_zero: engine %0d drives a record while idle", ENGINE);
+
+  a_hot_unload_zero :
+  assert property (@(posedge clk) disable iff (off) !unload_valid |-> unload_bid_row == '0)
+  else
+    $error("ob_hot_chk a_hot_unload_zero: engine %0d drives its row while not unloading", ENGINE);
+
+  // BOOK INVARIANTS
+  a_hot_bid_sorted :
+  assert property (@(posedge clk) disable iff (off) bound |-> bid_shape < 0)
+  else
+    $error(
+        "ob_hot_chk a_hot_bid_sorted: engine %0d bid side unsorted, gapped or dirty at level %0d",
+        ENGINE,
+        bid_shape
+    );
+
+  a_hot_ask_sorted :
+  assert property (@(posedge clk) disable iff (off) bound |-> ask_shape < 0)
+  else
+    $error(
+        "ob_hot_chk a_hot_ask_sorted: engine %0d ask side unsorted, gapped or dirty at level %0d",
+        ENGINE,
+        ask_shape
+    );
+
+  a_hot_bid_orders :
+  assert property (@(posedge clk) disable iff (off) bound && bid_counted |-> total_orders(
+      bid_row, bid_state
+  ) == run_orders[0] && total_qty(
+      bid_row, bid_state
+  ) == run_qty[0])
+  else
+    $error(
+        "ob_hot_chk a_hot_bid_orders: engine %0d bid side holds %0d orders and %0d quantity, expected %0d and %0d",
+        ENGINE,
+        total_orders(
+            bid_row, bid_state
+        ),
+        total_qty(
+            bid_row, bid_state
+        ),
+        run_orders[0],
+        run_qty[0]
+    );
+
+  a_hot_ask_orders :
+  assert property (@(posedge clk) disable iff (off) bound && ask_counted |-> total_orders(
+      ask_row, ask_state
+  ) == run_orders[1] && total_qty(
+      ask_row, ask_state
+  ) == run_qty[1])
+  else
+    $error(
+        "ob_hot_chk a_hot_ask_orders: engine %0d ask side holds %0d orders and %0d quantity, expected %0d and %0d",
+        ENGINE,
+        total_orders(
+            ask_row, ask_state
+        ),
+        total_qty(
+            ask_row, ask_state
+        ),
+        run_orders[1],
+        run_qty[1]
+    );
+
+  // COVERAGE
+  c_hot_full :
+  cover property (@(posedge clk) disable iff (off)
+      bound && bid_row[(`OB_LEVELS-1)*`OB_LVL_W+64+:16] != '0);
+  c_hot_back_to_back :
+  cover property (@(posedge clk) disable iff (off) op_msg && msg_pipe[1]);
+  c_hot_load :
+  cover property (@(posedge clk) disable iff (off) load_here);
+
+endmodule
+
+/* verilator lint_on UNUSEDSIGNAL */
