@@ -132,8 +132,10 @@ module ob_ingress (
   //       levels, 1.0 to 1.3 ns) into the FIFO bank data pins or through the
   //       bypass mux into C0, beside the sequence compare (16-to-1 channel
   //       mux and a 32-bit compare, about 1.3 ns)
-  //   C0  directory RAM address and the per-instrument state mux with the
-  //       forwarded update of the message leaving C1 (about 0.9 ns)
+  //   C0  directory read enable and the forwarded state of the message
+  //       leaving C1, which starts at the RAM output of C1 (enable bit), goes
+  //       through the purge-table lookup and the C1 exit, and ends at the
+  //       RAM pins and the state registers (about 1.1 ns)
   //   C1  RAM clock-to-output, tick shift and 32x8 partial products (about
   //       1.6 ns), beside the band compares
   //   C2  carry-save levels, 32-bit adder and limit compare (about 1.4 ns)
