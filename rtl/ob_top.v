@@ -75,12 +75,16 @@ module ob_top (
   wire [           `OB_INC_W-1:0] st_inc;
   wire                            st_stale;
   wire                            st_snap_open;
+  wire                            st_dirty;
+  wire                            dir_rd_hold;
   wire                            epoch_flip;
   wire                            st_upd_valid;
   wire [          `OB_INST_W-1:0] st_upd_inst;
   wire                            st_upd_open;
   wire                            st_upd_close;
   wire                            st_upd_adv_inc;
+  wire                            st_upd_mark;
+  wire                            st_upd_fresh;
   wire                            gap_valid;
   wire [                     3:0] gap_chan;
   wire [            `OB_INST-1:0] live_stale;
@@ -120,13 +124,29 @@ module ob_top (
   // ORDER TABLE AND PURGE TABLE
   wire [           `OB_PURGE-1:0] purge_valid;
   wire [`OB_PURGE*`OB_INST_W-1:0] purge_inst;
-  wire [         `OB_PURGE*3-1:0] purge_base;
-  wire [         `OB_PURGE*3-1:0] purge_dead;
+  wire [`OB_PURGE*`OB_INC_W-1:0] purge_base;
+  wire [`OB_PURGE*`OB_INC_W-1:0] purge_dead;
   wire [           `OB_PURGE_W:0] purge_used;
   wire                            dec_valid;
   wire [            `OB_OP_W-1:0] dec_op;
   wire [           `OB_DEC_W-1:0] dec_info;
   wire [             `OB_CAM_W:0] cam_used;
+
+  // BOOK BUS AND ENGINE COPIES
+  wire                            bk_valid;
+  wire [            `OB_OP_W-1:0] bk_op;
+  wire [           `OB_DEC_W-1:0] bk_info;
+  wire                            load_valid;
+  wire [          `OB_ENGINE_W-1:0] load_engine;
+  wire [           `OB_ROW_W-1:0] load_bid_row;
+  wire [           `OB_ROW_W-1:0] load_ask_row;
+  wire [          `OB_SIDE_W-1:0] load_bid_state;
+  wire [          `OB_SIDE_W-1:0] load_ask_state;
+  wire                            unload_valid;
+  wire [           `OB_ROW_W-1:0] unload_bid_row;
+  wire [           `OB_ROW_W-1:0] unload_ask_row;
+  wire [          `OB_SIDE_W-1:0] unload_bid_state;
+  wire [          `OB_SIDE_W-1:0] unload_ask_state;
 
   // BOOK PATH RESULTS
   wire                            res_valid;
@@ -166,25 +186,6 @@ module ob_top (
   wire                              rec_valid;
   wire [                       2:0] rec_kind;
   wire [                       3:0] rec_reason;
-
-  // HOT PATH TIE-OFFS
-  // The engines, the hot list of the directory, the copy port of the issue
-  // stage and the FIFO level of the ingress are tied here until those units
-  // drive them. The copy request has no reader yet.
-  assign hres_valid     = 1'b0;
-  assign hres_depth     = {`OB_DREC_W{1'b0}};
-  assign hres_bbo_valid = 1'b0;
-  assign hres_bbo       = {`OB_BREC_W{1'b0}};
-  assign hfault_valid   = 1'b0;
-  assign hfault_inst    = 16'd0;
-  assign hot_valid      = {`OB_ENGINES{1'b0}};
-  assign hot_inst       = {(`OB_ENGINES * `OB_INST_W) {1'b0}};
-  assign hot_apply      = 1'b0;
-  assign copy_req_ready = 1'b0;
-  assign fifo_level     = 10'd0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire copy_req_unread = copy_req_valid | (|copy_req_op);
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // REGISTER FILE
   ob_csr u_csr (
@@ -267,24 +268,32 @@ module ob_top (
       .st_inc        (st_inc),
       .st_stale      (st_stale),
       .st_snap_open  (st_snap_open),
+      .st_dirty      (st_dirty),
+      .dir_rd_hold   (dir_rd_hold),
       .epoch_flip    (epoch_flip),
       .st_upd_valid  (st_upd_valid),
       .st_upd_inst   (st_upd_inst),
       .st_upd_open   (st_upd_open),
       .st_upd_close  (st_upd_close),
       .st_upd_adv_inc(st_upd_adv_inc),
+      .st_upd_mark   (st_upd_mark),
+      .st_upd_fresh  (st_upd_fresh),
       .gap_valid     (gap_valid),
       .gap_chan      (gap_chan),
       .clr_req_valid (clr_req_valid),
       .clr_req_inst  (clr_req_inst),
       .clr_req_inc   (clr_req_inc),
       .clr_req_ready (clr_req_ready),
+      .bind_valid    (bind_valid),
+      .bind_inst     (bind_inst),
+      .bind_busy     (bind_busy),
       .chk_valid     (chk_valid),
       .chk_op        (chk_op),
       .chk_ready     (chk_ready),
       .seq_last      (seq_last),
       .seq_sync      (seq_sync),
-      .epoch_cur     (epoch_cur)
+      .epoch_cur     (epoch_cur),
+      .fifo_level    (fifo_level)
   );
 
   // INSTRUMENT DIRECTORY
@@ -297,15 +306,22 @@ module ob_top (
       .st_inc           (st_inc),
       .st_stale         (st_stale),
       .st_snap_open     (st_snap_open),
+      .st_dirty         (st_dirty),
+      .dir_rd_hold      (dir_rd_hold),
       .epoch_flip       (epoch_flip),
       .st_upd_valid     (st_upd_valid),
       .st_upd_inst      (st_upd_inst),
       .st_upd_open      (st_upd_open),
       .st_upd_close     (st_upd_close),
       .st_upd_adv_inc   (st_upd_adv_inc),
+      .st_upd_mark      (st_upd_mark),
+      .st_upd_fresh     (st_upd_fresh),
       .gap_valid        (gap_valid),
       .gap_chan         (gap_chan),
       .live_stale       (live_stale),
+      .hot_valid        (hot_valid),
+      .hot_inst         (hot_inst),
+      .hot_apply        (hot_apply),
       .stg_index        (stg_index),
       .stg_ctrl         (stg_ctrl),
       .stg_band_lo      (stg_band_lo),
@@ -337,6 +353,9 @@ module ob_top (
       .walk_req_row0   (walk_req_row0),
       .walk_req_row1   (walk_req_row1),
       .walk_req_ready  (walk_req_ready),
+      .copy_req_valid  (copy_req_valid),
+      .copy_req_op     (copy_req_op),
+      .copy_req_ready  (copy_req_ready),
       .credit_depth_ret(credit_depth_ret),
       .credit_bbo_ret  (credit_bbo_ret),
       .iss_valid       (iss_valid),
@@ -349,6 +368,7 @@ module ob_top (
   ob_otab u_otab (
       .clk        (clk),
       .book_rst   (book_rst),
+      .phase      (phase),
       .iss_valid  (iss_valid),
       .iss_op     (iss_op),
       .purge_valid(purge_valid),
@@ -358,6 +378,9 @@ module ob_top (
       .dec_valid  (dec_valid),
       .dec_op     (dec_op),
       .dec_info   (dec_info),
+      .bk_valid   (bk_valid),
+      .bk_op      (bk_op),
+      .bk_info    (bk_info),
       .cam_used   (cam_used),
       .init_done  (otab_init_done)
   );
@@ -386,21 +409,58 @@ module ob_top (
 
   // COLD BOOK PATH
   ob_cold u_cold (
-      .clk          (clk),
-      .book_rst     (book_rst),
-      .phase        (phase),
-      .iss_valid    (iss_valid),
-      .iss_op       (iss_op),
-      .dec_valid    (dec_valid),
-      .dec_op       (dec_op),
-      .dec_info     (dec_info),
-      .res_valid    (res_valid),
-      .res_depth    (res_depth),
-      .res_bbo_valid(res_bbo_valid),
-      .res_bbo      (res_bbo),
-      .fault_valid  (fault_valid),
-      .fault_inst   (fault_inst),
-      .init_done    (cold_init_done)
+      .clk             (clk),
+      .book_rst        (book_rst),
+      .phase           (phase),
+      .iss_valid       (iss_valid),
+      .iss_op          (iss_op),
+      .bk_valid        (bk_valid),
+      .bk_op           (bk_op),
+      .bk_info         (bk_info),
+      .res_valid       (res_valid),
+      .res_depth       (res_depth),
+      .res_bbo_valid   (res_bbo_valid),
+      .res_bbo         (res_bbo),
+      .fault_valid     (fault_valid),
+      .fault_inst      (fault_inst),
+      .load_valid      (load_valid),
+      .load_engine     (load_engine),
+      .load_bid_row    (load_bid_row),
+      .load_ask_row    (load_ask_row),
+      .load_bid_state  (load_bid_state),
+      .load_ask_state  (load_ask_state),
+      .unload_valid    (unload_valid),
+      .unload_bid_row  (unload_bid_row),
+      .unload_ask_row  (unload_ask_row),
+      .unload_bid_state(unload_bid_state),
+      .unload_ask_state(unload_ask_state),
+      .init_done       (cold_init_done)
+  );
+
+  // HOT ENGINES
+  ob_hot u_hot (
+      .clk             (clk),
+      .book_rst        (book_rst),
+      .bk_valid        (bk_valid),
+      .bk_op           (bk_op),
+      .bk_info         (bk_info),
+      .load_valid      (load_valid),
+      .load_engine     (load_engine),
+      .load_bid_row    (load_bid_row),
+      .load_ask_row    (load_ask_row),
+      .load_bid_state  (load_bid_state),
+      .load_ask_state  (load_ask_state),
+      .unload_valid    (unload_valid),
+      .unload_bid_row  (unload_bid_row),
+      .unload_ask_row  (unload_ask_row),
+      .unload_bid_state(unload_bid_state),
+      .unload_ask_state(unload_ask_state),
+      .res_valid       (hres_valid),
+      .res_depth       (hres_depth),
+      .res_bbo_valid   (hres_bbo_valid),
+      .res_bbo         (hres_bbo),
+      .fault_valid     (hfault_valid),
+      .fault_inst      (hfault_inst)
   );
 
   // BINDING
