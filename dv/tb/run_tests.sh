@@ -14,6 +14,7 @@ extra_args=()
 if [ -n "$extra" ] && [ "$extra" != none ]; then extra_args=(-f "$extra"); fi
 
 jobs="$(nproc)"
+limit="${TEST_TIMEOUT:-3600}"
 echo "BUILD verilator into $build ${extra_args[*]}"
 if ! verilator --binary --timing --assert -Wno-fatal --top-module tb_top --timescale 1ns/1ps \
     --x-assign unique --x-initial unique -O2 -j "$jobs" -Mdir "$build/obj" -o Vtb_top \
@@ -23,8 +24,8 @@ if ! verilator --binary --timing --assert -Wno-fatal --top-module tb_top --times
   exit 1
 fi
 
-pass=0; fail=0; known_fail=0; known_pass=0
-failed=()
+# SELECTION, in file order
+names=(); seeds=(); plus=(); knowns=()
 while read -r name seed plusargs known _; do
   [ -z "${name:-}" ] && continue
   case "$name" in \#*) continue ;; esac
@@ -32,23 +33,46 @@ while read -r name seed plusargs known _; do
     hit=0; for t in "${only[@]}"; do [ "$t" = "$name" ] && hit=1; done
     [ "$hit" = 1 ] || continue
   fi
-  args=()
-  if [ "$plusargs" != "-" ]; then IFS=',' read -r -a args <<<"$plusargs"; fi
-  log="$build/$name.$seed.log"
+  names+=("$name"); seeds+=("$seed"); plus+=("$plusargs"); knowns+=("$known")
+done <dv/tb/tests.txt
+
+# One simulation per core; each leaves its exit status and run time beside its log
+run_one() {
+  local k="$1" args=() log start rc
+  if [ "${plus[$k]}" != "-" ]; then IFS=',' read -r -a args <<<"${plus[$k]}"; fi
+  log="$build/${names[$k]}.${seeds[$k]}.log"
   start=$(date +%s)
-  timeout 3600 "$build/obj/Vtb_top" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" "${args[@]}" >"$log" 2>&1
+  timeout "$limit" "$build/obj/Vtb_top" +TEST="${names[$k]}" +SEED="${seeds[$k]}" \
+    +verilator+rand+reset+2 +verilator+seed+"${seeds[$k]}" "${args[@]}" >"$log" 2>&1
   rc=$?
-  secs=$(( $(date +%s) - start ))
+  echo "$rc $(( $(date +%s) - start ))" >"$log.rc"
+}
+
+for k in "${!names[@]}"; do
+  rm -f "$build/${names[$k]}.${seeds[$k]}.log.rc"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  run_one "$k" &
+done
+wait
+
+# RESULTS, in file order
+pass=0; fail=0; known_fail=0; known_pass=0
+failed=()
+for k in "${!names[@]}"; do
+  name="${names[$k]}"; seed="${seeds[$k]}"
+  log="$build/$name.$seed.log"
+  rc=255; secs=0
+  [ -f "$log.rc" ] && read -r rc secs <"$log.rc"
   if [ "$rc" -eq 0 ] && grep -q "^TEST PASS" "$log"; then result=PASS; else result=FAIL; fi
-  if [ "$known" = known ]; then
+  if [ "${knowns[$k]}" = known ]; then
     if [ "$result" = PASS ]; then known_pass=$((known_pass + 1)); result="PASS (listed known)"
     else known_fail=$((known_fail + 1)); result="FAIL (known)"; fi
   elif [ "$result" = PASS ]; then pass=$((pass + 1))
   else fail=$((fail + 1)); failed+=("$name"); fi
-  line="$(grep -m1 -E "^TEST (PASS|FAIL)" "$log" || echo "no result line, exit $rc")"
+  if [ "$rc" -eq 124 ]; then line="timed out after ${limit}s"
+  else line="$(grep -m1 -E "^TEST (PASS|FAIL)" "$log" 2>/dev/null || echo "no result line, exit $rc")"; fi
   printf '%-20s %-6s %-22s %5ss  %s\n' "$name" "$seed" "$result" "$secs" "$line"
-done <dv/tb/tests.txt
+done
 
 echo "SUMMARY pass $pass fail $fail known-fail $known_fail known-pass $known_pass"
 if [ "$fail" -ne 0 ]; then echo "FAILED ${failed[*]}"; exit 1; fi
