@@ -11,6 +11,7 @@ package ob_tb_pkg;
   localparam int CAM = `OB_CAM;
   localparam int CHANNELS = `OB_CHANNELS;
   localparam int REASONS = `OB_REASONS;
+  localparam int ENGINES = `OB_ENGINES;
   localparam int KEY_EPOCH = -1;
 
   localparam longint QTY_MAX = 64'h0000_0000_FFFF_FFFF;
@@ -335,9 +336,14 @@ package ob_tb_pkg;
     bit pend[INSTS];
     bit stale[INSTS];
     bit snap_open[INSTS];
+    bit snap_gap[INSTS];  // a gap marked the instrument since its latest SNAP_BEGIN
     bit [31:0] last_seq[CHANNELS];
     bit sync[CHANNELS];
     bit [15:0] epoch;
+
+    // Engine binding
+    bit bind_v[ENGINES];
+    bit [15:0] bind_i[ENGINES];
 
     // Books
     ob_book_side book[INSTS][2];
@@ -405,6 +411,7 @@ package ob_tb_pkg;
         pend[i] = 0;
         stale[i] = 0;
         snap_open[i] = 0;
+        snap_gap[i] = 0;
         book[i][0].clear();
         book[i][1].clear();
         last_bbo[i] = '0;
@@ -416,6 +423,10 @@ package ob_tb_pkg;
         sync[c] = 0;
       end
       epoch = '0;
+      for (int e = 0; e < ENGINES; e++) begin
+        bind_v[e] = 0;
+        bind_i[e] = '0;
+      end
       orders.delete();
       for (int b = 0; b < BUCKETS; b++) bucket_used[b] = 0;
       cam_used = 0;
@@ -452,6 +463,26 @@ package ob_tb_pkg;
       end
     endfunction
 
+    function int engine_of(int inst);
+      for (int e = 0; e < ENGINES; e++) if (bind_v[e] && bind_i[e] == inst) return e;
+      return -1;
+    endfunction
+
+    // Unbinds first, then binds in rising instrument order to the lowest free engine
+    function void apply_binding();
+      for (int e = 0; e < ENGINES; e++) if (bind_v[e] && !active[bind_i[e]].hot) bind_v[e] = 0;
+      for (int i = 0; i < INSTS; i++) begin
+        if (!active[i].hot || engine_of(i) >= 0) continue;
+        for (int e = 0; e < ENGINES; e++) begin
+          if (!bind_v[e]) begin
+            bind_v[e] = 1;
+            bind_i[e] = 16'(i);
+            break;
+          end
+        end
+      end
+    endfunction
+
     function void dir_command(bit [31:0] cmd);
       case (cmd)
         1: begin
@@ -475,6 +506,7 @@ package ob_tb_pkg;
           if (intake_en) dir_error = 3;
           else begin
             apply_pending();
+            apply_binding();
             dir_error = 0;
           end
         end
@@ -556,6 +588,10 @@ package ob_tb_pkg;
         `OB_A_RB_BAND_HI: return rb_hi;
         `OB_A_RB_TICK: return rb_tick;
         `OB_A_EPOCH: return {16'h0, epoch};
+        `OB_A_FIFO_LEVEL: begin
+          known = 0;
+          return 0;
+        end
         `OB_A_FAULT: return {fault_valid, 15'h0, fault_inst};
         `OB_A_IRQ_STATUS: return {31'h0, irq_status};
         `OB_A_IRQ_ENABLE: return {31'h0, irq_enable};
@@ -569,9 +605,22 @@ package ob_tb_pkg;
             return rej_count[((addr-`OB_A_REJ_BASE)>>2)+1];
           if (addr >= `OB_A_SEQ_BASE && addr < `OB_A_SEQ_BASE + 4 * CHANNELS && addr[1:0] == 0)
             return last_seq[(addr-`OB_A_SEQ_BASE)>>2];
+          if (addr >= `OB_A_BIND_BASE && addr < `OB_A_BIND_BASE + 4 * ENGINES && addr[1:0] == 0) begin
+            int e = int'((addr - `OB_A_BIND_BASE) >> 2);
+            return bind_v[e] ? {1'b1, 15'h0, bind_i[e]} : 32'h0;
+          end
           return 0;
         end
       endcase
+    endfunction
+
+    // Bits of a known value that the specification fixes; an unbound engine names no instrument
+    function bit [31:0] csr_mask(bit [11:0] addr);
+      if (addr >= `OB_A_BIND_BASE && addr < `OB_A_BIND_BASE + 4 * ENGINES && addr[1:0] == 0) begin
+        int e = int'((addr - `OB_A_BIND_BASE) >> 2);
+        return bind_v[e] ? 32'hFFFF_FFFF : 32'hFFFF_0000;
+      end
+      return 32'hFFFF_FFFF;
     endfunction
 
     function bit irq();
@@ -593,7 +642,8 @@ package ob_tb_pkg;
 
     // Values the live stale state of inst takes at stream positions a to b
     function void live_range(int inst, longint a, longint b, output bit can0, output bit can1);
-      bit v = 0;
+      // The history holds changes only, so the state before its oldest entry is the opposite
+      bit v = (ls_hist[inst].size() > 0) ? !ls_hist[inst][0].value : 1'b0;
       can0 = 0;
       can1 = 0;
       foreach (ls_hist[inst][k]) begin
@@ -771,9 +821,10 @@ package ob_tb_pkg;
 
     function void mark_gap(int chan);
       for (int i = 0; i < INSTS; i++) begin
-        if (active[i].chan == chan && !stale[i]) begin
+        if (active[i].chan == chan) begin
           bit was_live = live_stale(i);
           stale[i] = 1;
+          if (snap_open[i]) snap_gap[i] = 1;
           note_live(i, was_live);
         end
       end
@@ -847,6 +898,13 @@ package ob_tb_pkg;
         end
       end
 
+      // A DISABLED reject marks its own instrument stale, because its book missed an update
+      if (rej == `OB_R_DISABLED) begin
+        bit was_live = live_stale(inst);
+        stale[inst] = 1;
+        note_live(inst, was_live);
+      end
+
       if (rej != `OB_R_NONE) begin
         res.drec[`OB_DREC_KIND]   = `OB_KIND_REJECT;
         res.drec[`OB_DREC_REASON] = rej;
@@ -870,12 +928,16 @@ package ob_tb_pkg;
             table_clear(inst);
             book[inst][0].clear();
             book[inst][1].clear();
-            if (typ == `OB_T_SNAP_BEGIN) snap_open[inst] = 1;
+            if (typ == `OB_T_SNAP_BEGIN) begin
+              snap_open[inst] = 1;
+              snap_gap[inst]  = 0;
+            end
             res.drec[`OB_DREC_KIND] = `OB_KIND_CLEAR;
           end
           `OB_T_SNAP_END: begin
+            // Only a clean snapshot clears stale
             snap_open[inst] = 0;
-            stale[inst] = 0;
+            if (!snap_gap[inst]) stale[inst] = 0;
             res.drec[`OB_DREC_KIND] = `OB_KIND_INFO;
           end
           default: begin
@@ -1451,6 +1513,7 @@ package ob_tb_pkg;
     longint hs;
     longint pos;
     longint present;
+    bit     hot;
   } exp_bbo_t;
 
   // Expected records, presented history and rebuilt levels of one instrument
@@ -1490,6 +1553,7 @@ package ob_tb_pkg;
     csr_req_t queue[$];
     longint issued;
     longint done;
+    longint cycle;
     bit [31:0] result;
     string errs[$];
 
@@ -1498,6 +1562,7 @@ package ob_tb_pkg;
       m = model;
       issued = 0;
       done = 0;
+      cycle = 0;
     endfunction
 
     task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
@@ -1521,7 +1586,7 @@ package ob_tb_pkg;
       bit [31:0] want;
       read(addr, got);
       want = m.csr_read(addr, known);
-      if (known && got != want)
+      if (known && ((got ^ want) & m.csr_mask(addr)) != 0)
         errs.push_back($sformatf("CSR 0x%03x read 0x%08x, expected 0x%08x", addr, got, want));
     endtask
 
@@ -1537,13 +1602,21 @@ package ob_tb_pkg;
       end while (!v[0]);
     endtask
 
-    task wait_dir();
+    // Polls BUSY; a read started more than limit cycles after start that still sees BUSY fails
+    task wait_dir(longint start = -1, int limit = 0);
       bit [31:0] v;
       bit known;
       bit [31:0] want;
       int guard = 0;
+      longint asked;
       do begin
+        asked = cycle;
         read(`OB_A_DIR_STATUS, v);
+        if (v[0] && start >= 0 && asked > start + limit) begin
+          errs.push_back($sformatf(
+                         "DIR_STATUS.BUSY still high %0d cycles after the command", asked - start));
+          start = -1;
+        end
         if (++guard > 200) begin
           errs.push_back("DIR_STATUS.BUSY never fell");
           return;
@@ -1573,6 +1646,11 @@ package ob_tb_pkg;
       check(`OB_A_DIR_PENDING);
       for (int r = 1; r <= REASONS; r++) check(12'(`OB_A_REJ_BASE + 4 * (r - 1)));
       for (int c = 0; c < CHANNELS; c++) check(12'(`OB_A_SEQ_BASE + 4 * c));
+      check_bind();
+    endtask
+
+    task check_bind();
+      for (int e = 0; e < ENGINES; e++) check(12'(`OB_A_BIND_BASE + 4 * e));
     endtask
   endclass
 

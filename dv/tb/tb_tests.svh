@@ -47,10 +47,12 @@ endtask
 
 task automatic measure_start();
   lat_on = 1;
-  for (int k = 0; k <= 64; k++) lat_hist[k] = 0;
-  lat_n   = 0;
-  lat_sum = 0;
-  lat_max = 0;
+  for (int path = 0; path < 2; path++) begin
+    for (int k = 0; k < LAT_BINS; k++) lat_hist[path][k] = 0;
+    lat_n[path]   = 0;
+    lat_sum[path] = 0;
+    lat_max[path] = 0;
+  end
 endtask
 
 // Random directory edit of one entry, as software would do between markers
@@ -86,6 +88,171 @@ task automatic epoch_round(int edits, int limit);
   stim.w_epoch = saved;
 endtask
 
+function automatic bit listed_name(string list[$], string value);
+  foreach (list[k]) if (list[k] == value) return 1;
+  return 0;
+endfunction
+
+
+// READ-PORT AND RECORD PROBES
+// Reads one instrument through the port and returns the checked answer
+task automatic probe_read(int inst, output brec_t ans);
+  rd_seen.delete(inst);
+  rd_sweep.push_back(inst);
+  while (rd_sweep.size() > 0) @(posedge clk);
+  wait_cycles(4);
+  ans = '0;
+  if (!rd_seen.exists(inst)) error($sformatf("no read-port answer for inst %0d", inst));
+  else ans = rd_seen[inst];
+endtask
+
+function automatic bit last_bbo(int inst, output brec_t b);
+  b = '0;
+  if (!track.exists(inst) || track[inst].hist.size() == 0) return 0;
+  b = track[inst].hist[track[inst].hist.size()-1].brec;
+  return 1;
+endfunction
+
+// The stale rule of the specification, checked on the model, the read port and, when a
+// record is due, the last m_bbo record
+task automatic expect_stale(int inst, bit want, bit on_record, string what);
+  brec_t st = model.bbo_state(inst);
+  brec_t ans;
+  brec_t b;
+  if (st[`OB_BREC_STALE] != want)
+    error($sformatf(
+          "model: %s: inst %0d stale %0d, expected %0d", what, inst, st[`OB_BREC_STALE], want));
+  if (on_record) begin
+    if (!last_bbo(inst, b)) error($sformatf("%s: inst %0d has no m_bbo record", what, inst));
+    else if (b[`OB_BREC_STALE] != want)
+      error($sformatf(
+            "%s: last m_bbo record of inst %0d has stale %0d, expected %0d",
+            what,
+            inst,
+            b[`OB_BREC_STALE],
+            want
+            ));
+  end
+  probe_read(inst, ans);
+  if (ans[`OB_BREC_STALE] != want)
+    error($sformatf(
+          "%s: read port of inst %0d has stale %0d, expected %0d",
+          what,
+          inst,
+          ans[`OB_BREC_STALE],
+          want
+          ));
+endtask
+
+// PRE-GENERATED ORDER STREAMS
+longint pregen_id = 64'h5000_0000;
+
+// Queues n valid order messages for the instruments in turn. With alternate set, the buckets
+// of consecutive messages alternate between the two order-table banks (bucket bit 0) under
+// the configured hash key.
+function automatic void pregen(int insts[$], int n, bit alternate);
+  bit [63:0] ids[int][$];
+  bit [31:0] oqty[bit [79:0]];
+  bit [31:0] oprice[bit [79:0]];
+  bit oside[bit [79:0]];
+  for (int k = 0; k < n; k++) begin
+    int inst = insts[k%insts.size()];
+    int bank = alternate ? (k % 2) : int'($urandom() % 2);
+    int slot = 2 * inst + bank;
+    int live = ids.exists(slot) ? ids[slot].size() : 0;
+    int r = int'($urandom() % 100);
+    longint tick = longint'(model.active[inst].tick);
+    if (live == 0 || (live < 12 && r < 45) || (live < 40 && r < 30)) begin
+      bit [63:0] id;
+      bit side = 1'($urandom());
+      bit [31:0] price = side ? 32'(500000 + tick * ($urandom() % 40)) :
+          32'(500000 - tick * (1 + $urandom() % 40));
+      bit [31:0] qty = 32'(1 + $urandom() % 100);
+      do begin
+        id = 64'(pregen_id);
+        pregen_id++;
+      end while ((bucket_of(
+          model.hash_key, 16'(inst), id
+      ) % 2) != bank);
+      ids[slot].push_back(id);
+      oqty[{16'(inst), id}]   = qty;
+      oprice[{16'(inst), id}] = price;
+      oside[{16'(inst), id}]  = side;
+      send_add(inst, side, id, price, qty);
+    end else begin
+      int at = int'($urandom() % live);
+      bit [63:0] id = ids[slot][at];
+      bit [79:0] key = {16'(inst), id};
+      bit [31:0] q = 32'(1 + $urandom() % oqty[key]);
+      bit gone = 0;
+      case ($urandom() % 4)
+        0: begin
+          bit [31:0] price = oprice[key];
+          if ($urandom() % 2)
+            price = oside[key] ? 32'(500000 + tick * ($urandom() % 40)) :
+                32'(500000 - tick * (1 + $urandom() % 40));
+          q = 32'(1 + $urandom() % 100);
+          send_msg(`OB_T_MODIFY, inst, 0, id, price, q);
+          oprice[key] = price;
+          oqty[key]   = q;
+        end
+        1, 2: begin
+          if ($urandom() % 3 == 0) q = oqty[key];
+          send_msg(($urandom() % 2) ? `OB_T_EXECUTE : `OB_T_CANCEL, inst, 0, id, 0, q);
+          oqty[key] -= q;
+          gone = (oqty[key] == 0);
+        end
+        default: begin
+          send_msg(`OB_T_DELETE, inst, 0, id, 0, 0);
+          gone = 1;
+        end
+      endcase
+      if (gone) begin
+        ids[slot][at] = ids[slot][live-1];
+        void'(ids[slot].pop_back());
+        oqty.delete(key);
+        oprice.delete(key);
+        oside.delete(key);
+      end
+    end
+  end
+endfunction
+
+// BOOK SHAPES FOR THE REBIND TEST
+longint deep_id = 64'hD000_0000;
+
+// Seventy levels a side around the middle of the band, so orders lie beyond the kept levels
+function automatic void deep_book(int inst);
+  bit [31:0] mid = stim.mid_price(inst);
+  longint tick = longint'(model.active[inst].tick);
+  for (int k = 0; k < 70; k++) begin
+    for (int side = 0; side < 2; side++) begin
+      bit [31:0] p = side ? 32'(longint'(mid) + tick * (k + 1)) : 32'(longint'(mid) - tick * k);
+      send_add(inst, side[0], 64'(deep_id++), p, 32'(1 + $urandom() % 50));
+      if (k % 5 == 0) send_add(inst, side[0], 64'(deep_id++), p, 32'(1 + $urandom() % 50));
+    end
+  end
+endfunction
+
+// Deletes every live order of an instrument, best price first on each side, so that every
+// kept level passes through the published window and the beyond counters run down to zero
+function automatic void empty_book(int inst);
+  for (int side = 0; side < 2; side++) begin
+    bit [63:0] ids[$];
+    bit [31:0] prices[$];
+    foreach (model.pool[inst][n]) begin
+      bit [63:0] id = model.pool[inst][n];
+      order_t o = model.orders[model.okey(16'(inst), id)];
+      int at = 0;
+      if (o.side != side) continue;
+      while (at < ids.size() && (side ? prices[at] <= o.price : prices[at] >= o.price)) at++;
+      ids.insert(at, id);
+      prices.insert(at, o.price);
+    end
+    foreach (ids[k]) send_msg(`OB_T_DELETE, inst, 0, ids[k], 0, 0);
+  end
+endfunction
+
 // TESTS
 task automatic t_smoke();
   bringup(16);
@@ -98,6 +265,7 @@ task automatic t_smoke();
 endtask
 
 task automatic t_msg_types();
+  use_hot('{1, 3});
   bringup(16);
   rd_on = 1;
   drv_period = 1;
@@ -142,6 +310,7 @@ task automatic t_rejects();
   int c1;
   int c4;
   int c5;
+  use_hot('{1, 2, 4, 5});
   bringup(16);
   rd_on = 1;
   drv_period = 1;
@@ -241,6 +410,7 @@ task automatic t_rejects();
 endtask
 
 task automatic t_exec_after_insert();
+  use_hot('{1, 3});
   bringup(16);
   rd_on = 1;
   for (int spacing = 1; spacing <= 3; spacing++) begin
@@ -275,6 +445,7 @@ task automatic t_exec_after_insert();
 endtask
 
 task automatic t_delete_unknown();
+  use_hot('{1, 2});
   bringup(16);
   rd_on = 1;
   drv_period = 1;
@@ -315,6 +486,7 @@ task automatic t_modify_cross();
       '{1, -1, 1},
       '{-1, 1, 0}
   };
+  use_hot('{1});
   bringup(16);
   rd_on = 1;
   drv_period = 2;
@@ -364,6 +536,7 @@ task automatic t_modify_cross();
 endtask
 
 task automatic t_crossed_locked();
+  use_hot('{1, 2, 3});
   bringup(16);
   rd_on = 1;
   drv_period = 1;
@@ -398,6 +571,7 @@ task automatic t_table_full();
   int inst = 6;
   wait_init();
   book_reset(key);
+  use_hot('{2, 6});
   bringup(16);
   rd_on = 1;
   csr_write(`OB_A_HASH_KEY0, ~key[31:0]);
@@ -443,6 +617,7 @@ endtask
 
 // Snapshots of one instrument with its own and other messages in flight
 task automatic t_snap_inflight();
+  use_hot('{0, 1, 2, 3, 4, 5, 6, 7});
   bringup(16);
   rd_on = 1;
   drv_period = 1;
@@ -475,6 +650,7 @@ endtask
 // Directory edits taking effect at a marker with traffic on both sides
 task automatic t_epoch_inflight();
   dir_t e;
+  use_hot('{1, 2, 3, 5, 6, 7, 8, 9});
   bringup(16);
   rd_on = 1;
   drv_period = 1;
@@ -565,6 +741,7 @@ task automatic t_epoch_inflight();
 endtask
 
 task automatic t_clear_inflight();
+  use_hot('{1, 2});
   bringup(16);
   rd_on = 1;
   drv_period = 1;
@@ -659,6 +836,7 @@ task automatic t_gap_recovery();
 endtask
 
 task automatic t_overflow_qty();
+  use_hot('{7, 8, 9});
   bringup(16);
   rd_on = 1;
   csr_write(`OB_A_IRQ_ENABLE, 1);
@@ -700,6 +878,7 @@ endtask
 
 // A quantity change of a level already pinned at its limit
 task automatic t_overflow_modify();
+  use_hot('{9});
   bringup(16);
   rd_on = 1;
   drv_period = 2;
@@ -718,6 +897,7 @@ endtask
 
 task automatic t_overflow_count();
   int n = 65536 + 4;
+  use_hot('{11});
   bringup(16);
   rd_on = 1;
   csr_write(`OB_A_IRQ_ENABLE, 1);
@@ -778,8 +958,13 @@ task automatic t_rand_reset();
 endtask
 
 task automatic t_rand_mix();
+  use_hot('{0, 1, 2, 3, 4, 5, 6, 7});
   bringup(64);
   rd_on = 1;
+  if (hot_mode) begin
+    stim.hot_inst = 2;
+    stim.hot_pct  = 25;
+  end
   stim.live_target = 60;
   stim.span = 90;
   stim.w_clear = 1;
@@ -834,7 +1019,7 @@ task automatic t_csr_regs();
   for (int k = 0; k < 9; k++) begin
     bit [11:0] unlisted[9] = '{
         12'h054,
-        12'h058,
+        12'h05C,
         12'h06C,
         12'h074,
         12'h0AC,
@@ -873,6 +1058,11 @@ task automatic t_csr_regs();
   e = default_entry(8);
   e.hot = 1;
   dir_commit(8, e);
+  csr_write(`OB_A_DIR_INDEX, 8);
+  csr_check(`OB_A_DIR_STATUS);
+
+  // Binding is covered by the rebind test, so no hot request is left for APPLY
+  for (int i = 0; i < 10; i++) dir_commit(i, default_entry(i));
   csr_write(`OB_A_DIR_INDEX, 1);
   csr_write(`OB_A_DIR_CMD, 4);
   wait_dir();
@@ -885,8 +1075,7 @@ task automatic t_csr_regs();
   csr_check(`OB_A_DIR_PENDING);
   csr_write(`OB_A_CONTROL, 0);
   intake_ok = 0;
-  csr_write(`OB_A_DIR_CMD, 2);
-  wait_dir();
+  apply_dir();
   csr_check(`OB_A_DIR_PENDING);
   csr_write(`OB_A_DIR_INDEX, 1);
   csr_write(`OB_A_DIR_CMD, 4);
@@ -907,8 +1096,13 @@ task automatic t_csr_regs();
   if (!v[0]) error("STATUS.INIT_DONE low after init");
 endtask
 
-// Target (a) at one message every two cycles with the outputs always ready
-task automatic t_rate(int hot_pct, bit check_latency);
+// Target (a) at one message every two cycles with the outputs always ready. The FIFO
+// high-water mark of the second half must not be above that of the first.
+task automatic t_rate(int hot_pct, bit latency_limit);
+  int now;
+  int high_first;
+  int high_second;
+  if (hot_pct > 0) hot_list = '{0};
   bringup(INSTS);
   rd_on = 1;
   drv_period = 2;
@@ -930,35 +1124,35 @@ task automatic t_rate(int hot_pct, bit check_latency);
   watch_tready = 1;
   tready_low   = 0;
   measure_start();
+  csr_write(`OB_A_FIFO_LEVEL, 0);
   start_gen(200000);
+  wait_taken(100000);
+  fifo_level(now, high_first);
+  csr_write(`OB_A_FIFO_LEVEL, 0);
   wait_sent();
+  fifo_level(now, high_second);
   watch_tready = 0;
   $display("NOTE rate: s_msg_tready low in %0d cycles after init", tready_low);
+  $display("NOTE rate: FIFO high-water mark %0d in the first half, %0d in the second", high_first,
+           high_second);
   if (tready_low != 0) error($sformatf("s_msg_tready fell in %0d cycles", tready_low));
+  if (high_second > high_first)
+    error($sformatf(
+          "FIFO high-water mark rose from %0d to %0d between the halves", high_first, high_second));
   drain();
-  if (check_latency && lat_max > 24)
-    error($sformatf("cold-path latency %0d cycles, limit 24", lat_max));
+  if (latency_limit) check_latency(1, hot_pct > 0);
 endtask
 
-task automatic t_latency(bit hot);
+// Uniform traffic over 64 instruments, the first 8 bound to engines in the hot run
+task automatic t_latency();
+  use_hot('{0, 1, 2, 3, 4, 5, 6, 7});
   bringup(64);
-  if (hot) begin
-    dir_t e = default_entry(0);
-    e.hot = 1;
-    dir_commit(0, e);
-    send_epoch(0, 1);
-    wait_epochs();
-    stim.hot_inst = 0;
-    stim.hot_pct = 60;
-    lat_inst = 0;
-  end
   rd_on = 1;
   drv_period = 2;
   measure_start();
   start_gen(20000);
   drain();
-  if (hot && lat_max > 14) error($sformatf("hot-path latency %0d cycles, limit 14", lat_max));
-  if (!hot && lat_max > 24) error($sformatf("cold-path latency %0d cycles, limit 24", lat_max));
+  check_latency(1, hot_mode);
 endtask
 
 // The input FIFO fills behind stalled outputs
@@ -984,6 +1178,7 @@ task automatic t_fifo_fill();
 endtask
 
 task automatic t_b2b_one_inst();
+  use_hot('{1, 2, 3});
   bringup(4);
   rd_on = 1;
   drv_period = 1;
@@ -997,7 +1192,402 @@ task automatic t_b2b_one_inst();
   start_gen(3000);
 endtask
 
+
+// A snapshot that loses a message stays stale until a clean snapshot, on m_bbo and the port
+task automatic t_snap_gap();
+  int inst = 3;
+  int chan;
+  int other = 3 + CHANNELS;
+  use_hot('{3});
+  bringup(16);
+  rd_on = 1;
+  drv_period = 2;
+  chan = chan_of(inst);
+  stim.next_seq[chan] = 100;
+
+  // SNAP_LEVEL 102 lost between 101 and 103
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 1, 5000, 10);
+  skip_seq(chan, 1);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 1, 2, 5010, 10);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 1, 1, "SNAP_END after a lost SNAP_LEVEL");
+  send_add(inst, 0, 3, 4990, 5);
+  drain();
+  expect_stale(inst, 1, 1, "ADD after a snapshot with a lost SNAP_LEVEL");
+
+  // Clean snapshot
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 4, 5000, 10);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 1, 5, 5010, 10);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 0, 1, "clean snapshot");
+
+  // The gap carried by the SNAP_END itself
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 6, 5000, 10);
+  skip_seq(chan, 1);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 1, 1, "SNAP_END carrying a gap");
+  send_add(inst, 1, 7, 5020, 5);
+  drain();
+  expect_stale(inst, 1, 1, "ADD after a SNAP_END carrying a gap");
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 1, 8, 5010, 10);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 0, 1, "clean snapshot after a SNAP_END carrying a gap");
+
+  // A gap carried by the SNAP_BEGIN comes before the book is cleared, so the snapshot is clean
+  skip_seq(chan, 2);
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 9, 5000, 10);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 0, 1, "snapshot whose SNAP_BEGIN carried a gap");
+
+  // A gap carried by a rejected message of another instrument of the channel
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 10, 5000, 10);
+  send(mk_beat(`OB_T_ADD, 4'(chan), peek_seq(chan) + 1, 16'(other), 0, 11, 5000, 1, 0));
+  skip_seq(chan, 2);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 1, 12, 5010, 10);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 1, 1, "snapshot with a gap on a rejected message of its channel");
+
+  // A gap outside any snapshot, then a clean snapshot
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 0, 1, "empty clean snapshot");
+  skip_seq(chan, 1);
+  send_add(inst, 0, 13, 4995, 2);
+  drain();
+  expect_stale(inst, 1, 1, "ADD carrying a gap");
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 14, 5000, 10);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 0, 1, "clean snapshot after a gap");
+
+  // Snapshots and gaps at random on a few instruments
+  stim.insts = '{0, 1, 2, 3, 4, 5, 6, 7};
+  stim.w_snap = 4;
+  stim.p_gap = 15;
+  stim.snap_max = 6;
+  start_gen(4000);
+endtask
+
+// An instrument disabled by a marker misses a DELETE and stays stale until a clean snapshot
+task automatic t_disabled_stale();
+  int inst = 4;
+  dir_t e;
+  brec_t b;
+  use_hot('{4});
+  bringup(16);
+  rd_on = 1;
+  drv_period = 2;
+  send_add(inst, 0, 1, 5000, 10);
+  drain();
+  expect_stale(inst, 0, 1, "one bid");
+
+  e = default_entry(inst);
+  e.hot = listed(hot_list, inst);
+  e.en = 0;
+  dir_commit(inst, e);
+  send_epoch(15, 16'd1);
+  wait_epochs();
+  send_msg(`OB_T_DELETE, inst, 0, 1, 0, 0);
+  drain();
+  if (model.rej_count[`OB_R_DISABLED] != 1) error("model: the DELETE was not rejected DISABLED");
+  expect_stale(inst, 1, 0, "DELETE rejected DISABLED");
+
+  e.en = 1;
+  dir_commit(inst, e);
+  send_epoch(15, 16'd2);
+  wait_epochs();
+  send_add(inst, 0, 2, 4990, 5);
+  drain();
+  expect_stale(inst, 1, 1, "ADD after re-enable");
+  if (last_bbo(inst, b) && (b[`OB_BREC_BID_PRICE] != 5000 || b[`OB_BREC_BID_QTY] != 10))
+    error($sformatf("the rejected DELETE changed the book: %s", brec_str(b)));
+  send_msg(`OB_T_DELETE, inst, 0, 1, 0, 0);
+  drain();
+  expect_stale(inst, 1, 1, "DELETE after re-enable");
+
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 3, 5000, 10);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 0, 1, "clean snapshot after re-enable");
+
+  // Enable toggled by markers under random traffic
+  stim.insts   = '{0, 1, 2, 3, 4, 5, 6, 7};
+  stim.w_snap  = 2;
+  stim.p_error = 30;
+  drv_period   = 1;
+  for (int round = 0; round < 3; round++) begin
+    start_gen(1500);
+    wait_taken(1200);
+    epoch_round(2, 8);
+  end
+  gen_left = 0;
+endtask
+
+// One instrument takes every message at one every two cycles, with consecutive messages in
+// opposite order-table banks: no backpressure and the latency limit of its path
+task automatic t_one_inst_rate();
+  bit [127:0] key = {$urandom(), $urandom(), $urandom(), $urandom()};
+  int inst = 5;
+  int now;
+  int high;
+  wait_init();
+  book_reset(key);
+  use_hot('{5});
+  bringup(16);
+  rd_on = 1;
+  drv_period = 2;
+  csr_write(`OB_A_FIFO_LEVEL, 0);
+  watch_tready = 1;
+  tready_low   = 0;
+  measure_start();
+  pregen('{inst}, 20000, 1);
+  wait_sent();
+  watch_tready = 0;
+  fifo_level(now, high);
+  $display("NOTE one_inst_rate: s_msg_tready low in %0d cycles, FIFO high-water mark %0d",
+           tready_low, high);
+  if (tready_low != 0) error($sformatf("s_msg_tready fell in %0d cycles", tready_low));
+  drain();
+  check_latency(!hot_mode, hot_mode);
+endtask
+
+// Two cold instruments of one row bank, alternating at the rated rate, then one per cycle
+task automatic t_same_row_bank();
+  bringup(16);
+  rd_on = 1;
+  drv_period = 2;
+  watch_tready = 1;
+  tready_low = 0;
+  measure_start();
+  pregen('{2, 4}, 20000, 0);
+  wait_sent();
+  watch_tready = 0;
+  $display("NOTE same_row_bank: s_msg_tready low in %0d cycles", tready_low);
+  if (tready_low != 0) error($sformatf("s_msg_tready fell in %0d cycles", tready_low));
+  drain();
+  check_latency(1, 0);
+  lat_on = 0;
+  drv_period = 1;
+  pregen('{2, 4}, 4000, 0);
+endtask
+
+// The read port polled every cycle through a book reset and a reset under traffic
+task automatic t_rd_reset_poll();
+  bringup(16);
+  rd_on = 1;
+  rd_pct = 100;
+  rd_in_reset = 1;
+  drv_period = 2;
+  start_gen(100000);
+  wait_taken(2000);
+  pause_feed();
+  book_reset({$urandom(), $urandom(), $urandom(), $urandom()});
+  gen_left = 0;
+  bringup(16);
+  drv_pause = 0;
+  start_gen(3000);
+  wait_taken(1500);
+  drv_pause = 1;
+  gen_left  = 0;
+  hard_reset(20);
+  bringup(16);
+  drv_pause = 0;
+  start_gen(2000);
+  wait_sent();
+  $display(
+      "NOTE rd_reset_poll: %0d requests unanswered in book reset, %0d in reset, %0d answered during init",
+      rd_none_book, rd_none_rst, rd_any_seen);
+  if (rd_none_book == 0) error("no read request was checked while BOOK_RESET was held");
+  if (rd_none_rst == 0) error("no read request was checked while rst_n was low");
+  if (rd_any_seen == 0) error("no read request was checked during the init walk");
+endtask
+
+// FIFO_LEVEL follows the input FIFO and its high-water mark restarts on a write
+task automatic t_fifo_level();
+  int now;
+  int high;
+  int now_after;
+  int high_after;
+  bringup(16);
+  rd_on = 1;
+  fifo_level(now, high);
+  if (now != 0 || high != 0) error($sformatf("idle FIFO_LEVEL now %0d high %0d", now, high));
+  drv_period = 1;
+  start_gen(100000);
+  bp_depth_mode = 3;
+  wait_cycles(3000);
+  fifo_level(now, high);
+  $display("NOTE fifo_level: %0d entries behind a stopped m_depth, high-water mark %0d", now, high);
+  if (input_stall == 0) error("s_msg never stalled behind a stopped m_depth");
+  if (now < `OB_FIFO - 16) error($sformatf("FIFO holds %0d entries with the input stalled", now));
+  gen_left = 0;
+  bp_depth_mode = 0;
+  drain();
+  fifo_level(now_after, high_after);
+  if (now_after != 0) error($sformatf("drained FIFO holds %0d entries", now_after));
+  if (high_after < now) error($sformatf("high-water mark %0d below %0d", high_after, now));
+  csr_write(`OB_A_FIFO_LEVEL, 0);
+  fifo_level(now_after, high_after);
+  if (now_after != 0 || high_after != 0)
+    error($sformatf("FIFO_LEVEL after a write: now %0d high %0d", now_after, high_after));
+  drv_period = 2;
+  start_gen(2000);
+endtask
+
+// Unbinds and rebinds between traffic bursts, then empties the books that moved level by level
+task automatic t_rebind();
+  int n = 32;
+  int hot_set[$];
+  hot_list = '{0, 1, 2, 3, 4, 5, 6, 7};
+  bringup(n);
+  hot_set = hot_list;
+  rd_on = 1;
+  stim.live_target = 30;
+  stim.span = 60;
+  stim.w_clear = 1;
+  stim.w_snap = 1;
+  for (int round = 0; round < 8; round++) begin
+    int next_set[$];
+    int moved[$];
+    bit early = (round == 3);
+    longint start;
+
+    // Next hot set: two leave and others join, the same set, or none
+    if (round == 5) next_set = hot_set;
+    else if (round == 6) next_set = {};
+    else begin
+      next_set = hot_set;
+      repeat (2) if (next_set.size() > 0) next_set.delete(int'($urandom() % next_set.size()));
+      while (next_set.size() < 8) begin
+        int c = int'($urandom() % n);
+        if (!listed(next_set, c) && !listed(hot_set, c)) next_set.push_back(c);
+      end
+    end
+    foreach (hot_set[k]) if (!listed(next_set, hot_set[k])) moved.push_back(hot_set[k]);
+    foreach (next_set[k]) if (!listed(hot_set, next_set[k])) moved.push_back(next_set[k]);
+    $display("NOTE rebind round %0d: %0d instruments move", round, moved.size());
+
+    // Deep books on the instruments that move, one with a faulted side
+    foreach (moved[k]) deep_book(moved[k]);
+    if (round == 2 && moved.size() > 0) begin
+      bit [31:0] p = stim.mid_price(moved[0]);
+      send_add(moved[0], 0, 64'(deep_id++), p, 32'hFFFF_FFFF);
+      send_add(moved[0], 0, 64'(deep_id++), p, 32'hFFFF_FFFF);
+    end
+
+    // A marker can make the new hot requests active ahead of the APPLY, which alone binds
+    if (early) begin
+      commit_hot(hot_set, next_set);
+      send_epoch(0, 16'(200 + round));
+      wait_epochs();
+      ctl.check_bind();
+    end
+
+    // Burst on every instrument, back to back and with backpressure
+    stim.insts.delete();
+    for (int i = 0; i < n; i++) stim.insts.push_back(i);
+    stim.hot_inst = (hot_set.size() > 0) ? hot_set[0] : -1;
+    stim.hot_pct = 30;
+    drv_period = 1;
+    drv_idle_pct = 20;
+    bp_depth_mode = 2;
+    bp_bbo_mode = 2;
+    start_gen(2000);
+    drain();
+    bp_depth_mode = 0;
+    bp_bbo_mode   = 0;
+
+    // Rebind with intake disabled. In odd rounds intake opens again before BUSY falls, with the
+    // messages that empty the moved books already waiting.
+    csr_write(`OB_A_CONTROL, 0);
+    intake_ok = 0;
+    if (!early) commit_hot(hot_set, next_set);
+    if (round % 2 == 1) begin
+      foreach (moved[k]) empty_book(moved[k]);
+      csr_write(`OB_A_DIR_CMD, 2);
+      start = cyc;
+      open_intake();
+      ctl.wait_dir(start, APPLY_LIMIT + 10);
+      ctl.check_bind();
+    end else begin
+      apply_dir();
+      open_intake();
+      foreach (moved[k]) empty_book(moved[k]);
+    end
+    hot_set = next_set;
+    drain();
+  end
+  stim.hot_inst = (hot_set.size() > 0) ? hot_set[0] : -1;
+  start_gen(2000);
+endtask
+
+// Commits the hot requests of a new set, those that leave first so the count stays in range
+task automatic commit_hot(int old_set[$], int new_set[$]);
+  foreach (old_set[k]) begin
+    if (!listed(new_set, old_set[k])) begin
+      dir_t e = model.pend[old_set[k]] ? model.shadow[old_set[k]] : model.active[old_set[k]];
+      e.hot = 0;
+      dir_commit(old_set[k], e);
+      if (model.dir_error != 0)
+        error($sformatf("hot request commit refused, error %0d", model.dir_error));
+    end
+  end
+  foreach (new_set[k]) begin
+    if (!listed(old_set, new_set[k])) begin
+      dir_t e = model.pend[new_set[k]] ? model.shadow[new_set[k]] : model.active[new_set[k]];
+      e.hot = 1;
+      dir_commit(new_set[k], e);
+      if (model.dir_error != 0)
+        error($sformatf("hot request commit refused, error %0d", model.dir_error));
+    end
+  end
+endtask
+
+// A name ending in _hot runs its test with the instruments it names bound to engines
 task automatic run_test(string name);
+  string twins[$] = '{
+      "msg_types",
+      "rejects",
+      "exec_after_insert",
+      "delete_unknown",
+      "modify_cross",
+      "crossed_locked",
+      "table_full",
+      "snap_inflight",
+      "epoch_inflight",
+      "clear_inflight",
+      "overflow_qty",
+      "overflow_modify",
+      "overflow_count",
+      "b2b_one_inst",
+      "rand_mix",
+      "snap_gap",
+      "disabled_stale",
+      "one_inst_rate"
+  };
+  if (name == "latency_hot") name = "latency_cold_hot";
+  if (name.len() > 4 && name.substr(name.len() - 4, name.len() - 1) == "_hot") begin
+    string base = name.substr(0, name.len() - 5);
+    if (listed_name(twins, base) || base == "latency_cold") begin
+      hot_mode = 1;
+      name = base;
+    end
+  end
   case (name)
     "smoke": t_smoke();
     "msg_types": t_msg_types();
@@ -1023,10 +1613,16 @@ task automatic run_test(string name);
     "rate_uniform_latency": t_rate(0, 1);
     "rate_hot": t_rate(60, 0);
     "rate_hot_latency": t_rate(60, 1);
-    "latency_cold": t_latency(0);
-    "latency_hot": t_latency(1);
+    "latency_cold": t_latency();
     "fifo_fill": t_fifo_fill();
     "b2b_one_inst": t_b2b_one_inst();
+    "snap_gap": t_snap_gap();
+    "disabled_stale": t_disabled_stale();
+    "one_inst_rate": t_one_inst_rate();
+    "same_row_bank": t_same_row_bank();
+    "rd_reset_poll": t_rd_reset_poll();
+    "fifo_level": t_fifo_level();
+    "rebind": t_rebind();
     default: begin
       $display("TEST FAIL %s: no such test", name);
       $fatal(1, "no such test");

@@ -116,12 +116,31 @@ module tb_top;
   int run_bbo = 0;
   bit rd_on = 0;
   int rd_pct = 100;
-  bit rd_check = 0;
+  bit rd_in_reset = 0;
   int rd_sweep[$];
   bit rd_ring_v[8];
   bit [15:0] rd_ring_inst[8];
+  bit [1:0] rd_ring_mode[8];
   longint rd_checked = 0;
   longint rd_stale_seen = 0;
+  brec_t rd_seen[int];
+
+  // What a read request may get back: checked contents, an answer of undefined contents, or none
+  localparam bit [1:0] RD_CHECK = 0;
+  localparam bit [1:0] RD_ANY = 1;
+  localparam bit [1:0] RD_NONE = 2;
+  localparam int RD_EDGE_SLACK = 4;
+  bit init_seen = 0;
+  bit book_rst_held = 0;  // book reset drops records not yet taken, so the hold rule is waived
+  bit rst_seen = 0;
+  longint rd_edge = 0;
+  longint rd_none_rst = 0;
+  longint rd_none_book = 0;
+  longint rd_any_seen = 0;
+
+  // Instruments bound to engines in the _hot runs
+  bit hot_mode = 0;
+  int hot_list[$];
 
   // Monitors
   bit intake_ok = 0;
@@ -131,6 +150,8 @@ module tb_top;
   bit bbo_hold = 0;
   brec_t bbo_hold_data;
   longint outstanding_depth = 0;
+  bit depth_done[longint];
+  longint depth_done_upto = 0;  // every message up to this stream position has left m_depth
   longint outstanding_bbo = 0;
   longint depth_taken = 0;
   longint bbo_taken = 0;
@@ -138,13 +159,16 @@ module tb_top;
   longint tready_low = 0;
   longint input_stall = 0;
 
-  // Latency, handshake to the first cycle the record is presented on m_bbo
+  // Latency, handshake to the first cycle the record is presented on m_bbo, per path (0 cold, 1 hot)
+  localparam int LAT_BINS = 1024;
+  localparam int LAT_LIMIT_COLD = 24;
+  localparam int LAT_LIMIT_HOT = 14;
   bit lat_on = 0;
   int lat_inst = -1;
-  longint lat_hist[65];
-  longint lat_n = 0;
-  longint lat_sum = 0;
-  longint lat_max = 0;
+  longint lat_hist[2][LAT_BINS];
+  longint lat_n[2];
+  longint lat_sum[2];
+  longint lat_max[2];
   longint dlat_max = 0;
 
   // REPORTING
@@ -164,6 +188,8 @@ module tb_top;
 
   function automatic void flush_tracks();
     foreach (track[k]) track[k].flush();
+    depth_done.delete();
+    depth_done_upto = model.pos;
     outstanding_depth = 0;
     outstanding_bbo = 0;
     depth_hold = 0;
@@ -243,7 +269,7 @@ module tb_top;
 
   // MONITORS
   function automatic void monitor_depth();
-    if (depth_hold && !quiet_outputs) begin
+    if (depth_hold && !quiet_outputs && !book_rst_held) begin
       if (!m_depth_tvalid || m_depth_tdata != depth_hold_data)
         error("m_depth changed or dropped tvalid before the handshake");
     end
@@ -257,6 +283,13 @@ module tb_top;
       else begin
         exp_depth_t e = t.dq.pop_front();
         outstanding_depth--;
+        depth_done[e.pos] = 1;
+        while (depth_done.exists(
+            depth_done_upto + 1
+        )) begin
+          depth_done.delete(depth_done_upto + 1);
+          depth_done_upto++;
+        end
         if (cyc - e.hs > dlat_max) dlat_max = cyc - e.hs;
         if (r != e.drec)
           error($sformatf(
@@ -277,7 +310,7 @@ module tb_top;
   endfunction
 
   function automatic void monitor_bbo();
-    if (bbo_hold && !quiet_outputs) begin
+    if (bbo_hold && !quiet_outputs && !book_rst_held) begin
       if (!m_bbo_tvalid || m_bbo_tdata != bbo_hold_data)
         error("m_bbo changed or dropped tvalid before the handshake");
     end
@@ -306,10 +339,11 @@ module tb_top;
         t.hist.push_back(e);
         while (t.hist.size() > 1 && t.hist[1].present < cyc - 8) void'(t.hist.pop_front());
         if (lat_on && (lat_inst < 0 || lat_inst == inst)) begin
-          lat_hist[(lat>64)?64 : lat]++;
-          lat_n++;
-          lat_sum += lat;
-          if (lat > lat_max) lat_max = lat;
+          int path = e.hot ? 1 : 0;
+          lat_hist[path][(lat>=LAT_BINS)?LAT_BINS-1 : lat]++;
+          lat_n[path]++;
+          lat_sum[path] += lat;
+          if (lat > lat_max[path]) lat_max[path] = lat;
         end
       end
     end
@@ -326,6 +360,7 @@ module tb_top;
     brec_t nostale = ~(brec_t'(1) << `OB_BREC_STALE);
     bit ok = 0;
     rd_checked++;
+    rd_seen[int'(inst)] = ans;
     if (ans[`OB_BREC_STALE]) rd_stale_seen++;
     if (inst >= INSTS) begin
       if (ans != '0) error($sformatf("read of inst %0d answered %s", inst, brec_str(ans)));
@@ -350,9 +385,12 @@ module tb_top;
       if ((cand[k].brec & nostale) == (ans & nostale)) begin
         if (cand[k].brec[`OB_BREC_STALE]) ok = ans[`OB_BREC_STALE];
         else begin
+          // Every message whose record has left m_depth has been checked, so the live state
+          // in t+1 lies between the later of that point and the record, and the last message taken
           bit can0;
           bit can1;
-          model.live_range(int'(inst), cand[k].pos, model.pos, can0, can1);
+          longint from = (cand[k].pos > depth_done_upto) ? cand[k].pos : depth_done_upto;
+          model.live_range(int'(inst), from, model.pos, can0, can1);
           ok = ans[`OB_BREC_STALE] ? can1 : can0;
         end
         if (ok) break;
@@ -394,6 +432,7 @@ module tb_top;
       b.hs = cyc;
       b.pos = res.pos;
       b.present = -1;
+      b.hot = model.engine_of(int'(res.inst)) >= 0;
       get_track(int'(res.inst)).bq.push_back(b);
       outstanding_bbo++;
     end
@@ -466,15 +505,60 @@ module tb_top;
     s_bbo_rd_instrument <= inst;
   endfunction
 
+  // Read port, checked two cycles after each request by the class the request had when made
+  function automatic void read_port();
+    longint t = cyc - 2;
+    int old = int'(t % 8);
+    bit [1:0] mode;
+    if (rst_n !== rst_seen) begin
+      rst_seen = rst_n;
+      rd_edge  = cyc;
+    end
+    if (t >= 0 && rd_edge < t - RD_EDGE_SLACK) begin
+      if (!rd_ring_v[old]) begin
+        if (m_bbo_rd_valid) error("m_bbo_rd_valid high without a request");
+      end else begin
+        case (rd_ring_mode[old])
+          RD_NONE: begin
+            if (m_bbo_rd_valid)
+              error($sformatf("read of inst %0d made in reset was answered", rd_ring_inst[old]));
+            else if (book_rst_held) rd_none_book++;
+            else rd_none_rst++;
+          end
+          RD_ANY: begin
+            if (!m_bbo_rd_valid) error("m_bbo_rd_valid low two cycles after a request during init");
+            else rd_any_seen++;
+          end
+          default: begin
+            if (!m_bbo_rd_valid) error("m_bbo_rd_valid low two cycles after a request");
+            else check_read(t, rd_ring_inst[old], m_bbo_rd_data);
+          end
+        endcase
+      end
+    end
+    if (!rst_n || book_rst_held) mode = RD_NONE;
+    else if (!init_seen) mode = RD_ANY;
+    else mode = RD_CHECK;
+    rd_ring_v[cyc%8] = s_bbo_rd_valid;
+    rd_ring_inst[cyc%8] = s_bbo_rd_instrument;
+    rd_ring_mode[cyc%8] = mode;
+  endfunction
+
   always @(posedge clk) begin
     cyc++;
-    if (ctl != null) while (ctl.errs.size() > 0) error(ctl.errs.pop_front());
+    if (ctl != null) begin
+      ctl.cycle = cyc;
+      while (ctl.errs.size() > 0) error(ctl.errs.pop_front());
+    end
+    read_port();
     if (!rst_n) begin
-      s_msg_tvalid   <= 0;
-      s_bbo_rd_valid <= 0;
+      s_msg_tvalid <= 0;
       depth_hold = 0;
-      bbo_hold   = 0;
-      for (int k = 0; k < 8; k++) rd_ring_v[k] = 0;
+      bbo_hold = 0;
+      init_seen = 0;
+      book_rst_held = 0;
+      if (rd_in_reset) drive_read();
+      else s_bbo_rd_valid <= 0;
     end else begin
       if (s_msg_tready && !intake_ok) error("s_msg_tready high before INIT_DONE and INTAKE_EN");
       if (quiet_outputs && (m_depth_tvalid || m_bbo_tvalid || s_msg_tready))
@@ -484,20 +568,6 @@ module tb_top;
 
       monitor_depth();
       monitor_bbo();
-
-      // Read port
-      begin
-        int old;
-        old = int'((cyc - 2) % 8);
-        if (rd_check) begin
-          if (rd_ring_v[old]) begin
-            if (!m_bbo_rd_valid) error("m_bbo_rd_valid low two cycles after a request");
-            else check_read(cyc - 2, rd_ring_inst[old], m_bbo_rd_data);
-          end else if (m_bbo_rd_valid) error("m_bbo_rd_valid high without a request");
-        end
-        rd_ring_v[cyc%8] = s_bbo_rd_valid;
-        rd_ring_inst[cyc%8] = s_bbo_rd_instrument;
-      end
 
       if (s_msg_tvalid && s_msg_tready) take_message();
       drive_message();
@@ -561,6 +631,12 @@ module tb_top;
           if (s_csr_bvalid && !(aw_done && w_done)) error("bvalid before the write was accepted");
         end
         if (guard > 2000) error($sformatf("CSR write 0x%03x not accepted", req.addr));
+        else if (req.addr == `OB_A_CONTROL && req.strb == 4'hf && req.data[1] != book_rst_held)
+        begin
+          book_rst_held = req.data[1];
+          init_seen = 0;
+          rd_edge = cyc;
+        end
         s_csr_bready <= 1;
         guard = 0;
         do begin
@@ -616,12 +692,32 @@ module tb_top;
 
   task automatic wait_init();
     ctl.wait_init();
-    rd_check = 1;
+    init_seen = 1;
   endtask
 
   task automatic wait_dir();
     ctl.wait_dir();
   endtask
+
+  // APPLY with intake disabled, then BUSY must fall within the limit and the binding must match
+  localparam int APPLY_LIMIT = 100;
+  task automatic apply_dir();
+    longint start;
+    csr_write(`OB_A_DIR_CMD, 2);
+    start = cyc;
+    ctl.wait_dir(start, APPLY_LIMIT + 10);
+    ctl.check_bind();
+  endtask
+
+  function automatic bit listed(int list[$], int value);
+    foreach (list[k]) if (list[k] == value) return 1;
+    return 0;
+  endfunction
+
+  // Instruments to bind in a _hot run, ignored in the cold run
+  function automatic void use_hot(int insts[$]);
+    if (hot_mode) hot_list = insts;
+  endfunction
 
   function automatic dir_t entry(bit en, int chan, bit [31:0] lo, bit [31:0] hi, bit [31:0] tick);
     dir_t e;
@@ -653,13 +749,24 @@ module tb_top;
     ctl.commit(index, e);
   endtask
 
-  // Programs instruments 0 to n-1 with the default entries, applies them and opens intake
+  // Programs instruments 0 to n-1 with the default entries, binds those of hot_list, applies
+  // them and opens intake
   task automatic bringup(input int n);
     wait_init();
-    for (int c = 0; c < CHANNELS; c++)
-      for (int i = c; i < n; i += CHANNELS) dir_commit(i, default_entry(i));
-    csr_write(`OB_A_DIR_CMD, 2);
-    wait_dir();
+    if (hot_mode && hot_list.size() == 0) error("no instruments chosen for the hot path");
+    foreach (hot_list[k])
+      if (hot_list[k] >= n) error($sformatf("hot instrument %0d is not brought up", hot_list[k]));
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int i = c; i < n; i += CHANNELS) begin
+        dir_t e = default_entry(i);
+        e.hot = listed(hot_list, i);
+        dir_commit(i, e);
+      end
+    end
+    apply_dir();
+    foreach (hot_list[k])
+      if (model.engine_of(hot_list[k]) < 0)
+        error($sformatf("model left hot instrument %0d unbound", hot_list[k]));
     stim.insts.delete();
     stim.disabled_insts.delete();
     for (int i = 0; i < n; i++) stim.insts.push_back(i);
@@ -674,7 +781,6 @@ module tb_top;
 
   task automatic hard_reset(input int cycles);
     rst_n <= 0;
-    rd_check = 0;
     stim.inj_data.delete();
     stim.inj_last.delete();
     wait_cycles(cycles);
@@ -688,8 +794,6 @@ module tb_top;
 
   // Book reset with the hash key given, then init
   task automatic book_reset(input bit [127:0] key);
-    bit held;
-    rd_check = 0;
     csr_write(`OB_A_CONTROL, 2);
     wait_cycles(8);
     intake_ok = 0;
@@ -850,19 +954,44 @@ module tb_top;
   endtask
 
   task automatic report_latency();
-    longint acc = 0;
-    longint p50 = -1;
-    longint p99 = -1;
-    if (lat_n == 0) return;
-    for (int k = 0; k <= 64; k++) begin
-      acc += lat_hist[k];
-      if (p50 < 0 && acc * 2 >= lat_n) p50 = k;
-      if (p99 < 0 && acc * 100 >= lat_n * 99) p99 = k;
+    string names[2] = '{"cold", "hot"};
+    for (int path = 0; path < 2; path++) begin
+      longint acc = 0;
+      longint p50 = -1;
+      longint p99 = -1;
+      if (lat_n[path] == 0) continue;
+      for (int k = 0; k < LAT_BINS; k++) begin
+        acc += lat_hist[path][k];
+        if (p50 < 0 && acc * 2 >= lat_n[path]) p50 = k;
+        if (p99 < 0 && acc * 100 >= lat_n[path] * 99) p99 = k;
+      end
+      $display("LATENCY %s m_bbo records %0d mean %0.2f p50 %0d p99 %0d worst %0d", names[path],
+               lat_n[path], real'(lat_sum[path]) / real'(lat_n[path]), p50, p99, lat_max[path]);
+      for (int k = 0; k < LAT_BINS; k++)
+      if (lat_hist[path][k] != 0)
+        $display("LATENCY %s %0d cycles: %0d", names[path], k, lat_hist[path][k]);
     end
-    $display("LATENCY m_bbo records %0d mean %0.2f p50 %0d p99 %0d max %0d (m_depth max %0d)",
-             lat_n, real'(lat_sum) / real'(lat_n), p50, p99, lat_max, dlat_max);
-    for (int k = 0; k <= 64; k++)
-      if (lat_hist[k] != 0) $display("LATENCY %0d cycles: %0d", k, lat_hist[k]);
+    $display("LATENCY m_depth worst %0d", dlat_max);
+  endtask
+
+  // Fails each path whose worst case is over its limit, and a run that measured nothing
+  task automatic check_latency(bit want_cold, bit want_hot);
+    if (want_cold && lat_n[0] == 0) error("no cold-path m_bbo record was measured");
+    if (want_hot && lat_n[1] == 0) error("no hot-path m_bbo record was measured");
+    if (lat_max[0] > LAT_LIMIT_COLD)
+      error($sformatf("cold-path latency %0d cycles, limit %0d", lat_max[0], LAT_LIMIT_COLD));
+    if (lat_max[1] > LAT_LIMIT_HOT)
+      error($sformatf("hot-path latency %0d cycles, limit %0d", lat_max[1], LAT_LIMIT_HOT));
+  endtask
+
+  // Input FIFO entries now and its high-water mark since the last write
+  task automatic fifo_level(output int now, output int high);
+    bit [31:0] v;
+    csr_read(`OB_A_FIFO_LEVEL, v);
+    now  = int'(v[9:0]);
+    high = int'(v[25:16]);
+    if (now > `OB_FIFO || high > `OB_FIFO || high < now || v[15:10] != 0 || v[31:26] != 0)
+      error($sformatf("FIFO_LEVEL read 0x%08x", v));
   endtask
 
   // Includes the tests, one task per test
@@ -872,12 +1001,22 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 3000000;
+    void'($value$plusargs("MAX_ERRORS=%d", max_errors));
     void'($urandom(seed));
     model = new();
     stim  = new(model);
     ctl   = new(clock_if, model);
-    for (int k = 0; k <= 64; k++) lat_hist[k] = 0;
-    $display("TEST START %s seed %0d", test_name, seed);
+    for (int path = 0; path < 2; path++) begin
+      for (int k = 0; k < LAT_BINS; k++) lat_hist[path][k] = 0;
+      lat_n[path]   = 0;
+      lat_sum[path] = 0;
+      lat_max[path] = 0;
+    end
+    begin
+      int hot_arg;
+      if ($value$plusargs("HOT=%d", hot_arg)) hot_mode = (hot_arg != 0);
+    end
+    $display("TEST START %s seed %0d%s", test_name, seed, hot_mode ? " hot" : "");
     rst_n <= 0;
     wait_cycles(10);
     rst_n <= 1;
