@@ -222,6 +222,26 @@ module ob_hzd (
   wire walk_bank = walk_urgent ? !urgent0 : (walk_ok0 && walk_ok1) ? issue_phase : !walk_ok0;
   wire [`OB_OP_W-1:0] walk_op = walk_bank ? walk_op1 : walk_op0;
 
+  // A visit that reads late holds the lookup of F+1. It is left for later
+  // while a waiting table operation would read in F+1, because that
+  // operation would then slip a frame, and the slips of one busy
+  // instrument add up.
+  reg next_read_wanted;
+  integer want;
+
+  always @* begin
+    next_read_wanted = 1'b0;
+    for (want = 0; want < CANDIDATES; want = want + 1) begin
+      if (cand_valid[want] && cand_op[want][`OB_OP_USE_OTAB] &&
+          (cand_op[want][`OB_OP_BANK] == phase_reg)) begin
+        next_read_wanted = 1'b1;
+      end
+    end
+  end
+
+  wire walk_late = (walk_bank != issue_phase);
+  wire walk_fill = walk_any && !(walk_late && next_read_wanted);
+
   // COPY CANDIDATE
   // A copy waits until no operation of its instrument is queued, arriving,
   // on the bus or in flight down to the end of its path.
@@ -248,7 +268,7 @@ module ob_hzd (
 
   // SELECTION
   wire take_copy = !book_rst && copy_ok;
-  wire take_walk = !book_rst && !copy_ok && walk_any && (walk_urgent || !head_ok);
+  wire take_walk = !book_rst && !copy_ok && (walk_urgent || (walk_fill && !head_ok));
   wire take_head = !book_rst && !copy_ok && head_ok && !take_walk;
   wire take_msg = take_head && head_op[`OB_OP_IS_MSG];
 
