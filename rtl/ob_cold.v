@@ -4,37 +4,50 @@
 module ob_cold (
     input  wire                  clk,
     input  wire                  book_rst,
-    input  wire                  phase,
-    input  wire                  iss_valid,
+    input  wire                    phase,
+    input  wire                    iss_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The operation buses are shared by every unit, and this one takes only
     // the fields it needs.
-    input  wire [  `OB_OP_W-1:0] iss_op,
-    input  wire                  dec_valid,
-    input  wire [  `OB_OP_W-1:0] dec_op,
+    input  wire [    `OB_OP_W-1:0] iss_op,
+    input  wire                    bk_valid,
+    input  wire [    `OB_OP_W-1:0] bk_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [ `OB_DEC_W-1:0] dec_info,
-    output wire                  res_valid,
-    output wire [`OB_DREC_W-1:0] res_depth,
-    output wire                  res_bbo_valid,
-    output wire [`OB_BREC_W-1:0] res_bbo,
-    output wire                  fault_valid,
-    output wire [          15:0] fault_inst,
-    output wire                  init_done
+    input  wire [   `OB_DEC_W-1:0] bk_info,
+    output wire                    res_valid,
+    output wire [  `OB_DREC_W-1:0] res_depth,
+    output wire                    res_bbo_valid,
+    output wire [  `OB_BREC_W-1:0] res_bbo,
+    output wire                    fault_valid,
+    output wire [            15:0] fault_inst,
+    output wire                    load_valid,
+    output wire [`OB_ENGINE_W-1:0] load_engine,
+    output wire [   `OB_ROW_W-1:0] load_bid_row,
+    output wire [   `OB_ROW_W-1:0] load_ask_row,
+    output wire [  `OB_SIDE_W-1:0] load_bid_state,
+    output wire [  `OB_SIDE_W-1:0] load_ask_state,
+    input  wire                    unload_valid,
+    input  wire [   `OB_ROW_W-1:0] unload_bid_row,
+    input  wire [   `OB_ROW_W-1:0] unload_ask_row,
+    input  wire [  `OB_SIDE_W-1:0] unload_bid_state,
+    input  wire [  `OB_SIDE_W-1:0] unload_ask_state,
+    output wire                    init_done
 );
 
   localparam integer ROW_W = `OB_ROW_W;
   localparam integer SIDE_W = `OB_SIDE_W;
   localparam integer LVL_W = `OB_LVL_W;
   localparam integer INST_W = `OB_INST_W;
+  localparam integer PATH_LSB = (0 ? `OB_OP_PATH);
   localparam integer LAST_PUB = (`OB_PUB - 1) * `OB_LVL_W;
   localparam [`OB_LEVEL_W:0] PUB_LEVELS = `OB_PUB;
 
-  // Forwarding sources, one-hot: side result in T5, row registers of T6 and
-  // T7, then the RAM read data of bid bank 0, bid bank 1, ask bank 0, ask bank 1.
-  localparam integer SRC_T5 = 0;
-  localparam integer SRC_T6 = 1;
-  localparam integer SRC_T7 = 2;
+  // Forwarding sources, one-hot: side result in B0+2, row registers of B0+3
+  // and B0+4, then the RAM read data of bid bank 0, bid bank 1, ask bank 0,
+  // ask bank 1.
+  localparam integer SRC_B2 = 0;
+  localparam integer SRC_B3 = 1;
+  localparam integer SRC_B4 = 2;
   localparam integer SRC_BID0 = 3;
   localparam integer SRC_BID1 = 4;
   localparam integer SRC_ASK0 = 5;
@@ -74,108 +87,131 @@ module ob_cold (
     end
   endfunction
 
+  // OPERATION CLASSES
+  // Rows are used by cold messages and by copies. A message on an engine
+  // passes the cold path without touching it.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      15:0] iss_inst = iss_op[`OB_OP_INST];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [      15:0] dec_inst = dec_op[`OB_OP_INST];
+  function row_user;
+    input [`OB_OP_W-1:0] op;
+    begin
+      row_user = op[`OB_OP_USE_ROW] && (!op[`OB_OP_IS_MSG] || (op[`OB_OP_PATH] == `OB_PATH_COLD));
+    end
+  endfunction
 
-  // ROW READ PLACEMENT (T1, T2)
-  reg               t1_use_reg;
-  reg  [INST_W-1:0] t1_inst_reg;
-  reg               t2_use_reg;
-  reg  [INST_W-1:0] t2_inst_reg;
+  wire [15:0] iss_inst = iss_op[`OB_OP_INST];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] bk_inst = bk_op[`OB_OP_INST];
+
+  // FRAME TRACKING (F+1 TO F+3)
+  reg               f1_use_reg;
+  reg  [INST_W-1:0] f1_inst_reg;
+  reg               f2_use_reg;
+  reg  [INST_W-1:0] f2_inst_reg;
+  reg               f3_use_reg;
+  reg  [INST_W-1:0] f3_inst_reg;
 
   always @(posedge clk) begin
     if (book_rst) begin
-      t1_use_reg <= 1'b0;
-      t2_use_reg <= 1'b0;
+      f1_use_reg <= 1'b0;
+      f2_use_reg <= 1'b0;
+      f3_use_reg <= 1'b0;
     end else begin
-      t1_use_reg <= iss_valid && iss_op[`OB_OP_USE_ROW];
-      t2_use_reg <= t1_use_reg;
+      f1_use_reg <= iss_valid && row_user(iss_op);
+      f2_use_reg <= f1_use_reg;
+      f3_use_reg <= f2_use_reg;
     end
   end
 
   always @(posedge clk) begin
-    t1_inst_reg <= iss_inst[INST_W-1:0];
-    t2_inst_reg <= t1_inst_reg;
+    f1_inst_reg <= iss_inst[INST_W-1:0];
+    f2_inst_reg <= f1_inst_reg;
+    f3_inst_reg <= f2_inst_reg;
   end
 
+  // ROW READ PLACEMENT (F+2, F+3)
   // The row ports are registered in ob_cold_rows, so the read is placed one
   // cycle early for the next phase, which is always the inverse of this one.
   wire phase_next = ~phase;
-  wire t1_use_next = iss_valid && iss_op[`OB_OP_USE_ROW];
-  wire [INST_W-1:0] t1_inst_next = iss_inst[INST_W-1:0];
 
-  wire read_t1_next = t1_use_next && (phase_next == t1_inst_next[0]);
-  wire read_t2_next = t1_use_reg && (phase_next == t1_inst_reg[0]);
+  wire read_f2_next = f1_use_reg && (phase_next == f1_inst_reg[0]);
+  wire read_f3_next = f2_use_reg && (phase_next == f2_inst_reg[0]);
 
-  wire rd_valid_next = read_t1_next || read_t2_next;
-  wire [INST_W-1:0] rd_inst_next = read_t1_next ? t1_inst_next : t1_inst_reg;
+  wire rd_valid_next = read_f2_next || read_f3_next;
+  wire [INST_W-1:0] rd_inst_next = read_f2_next ? f1_inst_reg : f2_inst_reg;
 
-  // STAGE TAGS (T4 to T7)
-  reg s4_use_reg;
-  reg s4_mod_bid_reg;
-  reg s4_mod_ask_reg;
-  reg s4_clr_reg;
-  reg [INST_W-1:0] s4_inst_reg;
-  reg s5_use_reg;
-  reg s5_mod_bid_reg;
-  reg s5_mod_ask_reg;
-  reg s5_clr_reg;
-  reg [INST_W-1:0] s5_inst_reg;
-  reg s6_use_reg;
-  reg s6_mod_bid_reg;
-  reg s6_mod_ask_reg;
-  reg [INST_W-1:0] s6_inst_reg;
+  // STAGE TAGS (B0+1 TO B0+4)
+  reg b1_use_reg;
+  reg b1_write_reg;
+  reg b1_copy_reg;
+  reg b1_unbind_reg;
+  reg b1_mod_bid_reg;
+  reg b1_mod_ask_reg;
+  reg b1_clr_reg;
+  reg [INST_W-1:0] b1_inst_reg;
+  reg b2_use_reg;
+  reg b2_write_reg;
+  reg b2_copy_reg;
+  reg b2_unbind_reg;
+  reg b2_mod_bid_reg;
+  reg b2_mod_ask_reg;
+  reg b2_clr_reg;
+  reg [INST_W-1:0] b2_inst_reg;
+  reg b3_use_reg;
+  reg b3_copy_reg;
+  reg b3_mod_bid_reg;
+  reg b3_mod_ask_reg;
+  reg [INST_W-1:0] b3_inst_reg;
 
-  // FORWARD SELECT (T2)
-  // The operation in T2 meets the ones now in T4, T5 and T6 when it reaches
-  // A1 in T3. The one-hot selects are registered here, so the A1 mux is only
-  // an AND-OR behind flops and the tag compares stay off the row path.
-  wire match_t4 = t2_use_reg && s4_use_reg && (s4_inst_reg == t2_inst_reg);
-  wire match_t5 = t2_use_reg && s5_use_reg && (s5_inst_reg == t2_inst_reg);
-  wire match_t6 = t2_use_reg && s6_use_reg && (s6_inst_reg == t2_inst_reg);
+  // FORWARD SELECT (F+3)
+  // The operation in F+3 meets the ones now in B0+1, B0+2 and B0+3 when it
+  // reaches A1 in B0. The one-hot selects are registered here, so the A1 mux
+  // is only an AND-OR behind flops and the tag compares stay off the row
+  // path. A copy never forwards, because its instrument has nothing else in
+  // flight.
+  wire match_b1 = f3_use_reg && b1_use_reg && !b1_copy_reg && (b1_inst_reg == f3_inst_reg);
+  wire match_b2 = f3_use_reg && b2_use_reg && !b2_copy_reg && (b2_inst_reg == f3_inst_reg);
+  wire match_b3 = f3_use_reg && b3_use_reg && !b3_copy_reg && (b3_inst_reg == f3_inst_reg);
 
   // Neighbouring stages always hold different row banks, so only the
-  // operations in T4 and T6 can both match, and the younger one in T4 wins.
-  wire bid_hit_t4 = match_t4 && s4_mod_bid_reg;
-  wire bid_hit_t5 = match_t5 && s5_mod_bid_reg;
-  wire bid_hit_t6 = match_t6 && s6_mod_bid_reg && !bid_hit_t4;
-  wire bid_hit_ram = !bid_hit_t4 && !bid_hit_t5 && !bid_hit_t6;
+  // operations in B0+1 and B0+3 can both match, and the younger one wins.
+  wire bid_hit_b1 = match_b1 && b1_mod_bid_reg;
+  wire bid_hit_b2 = match_b2 && b2_mod_bid_reg;
+  wire bid_hit_b3 = match_b3 && b3_mod_bid_reg && !bid_hit_b1;
+  wire bid_hit_ram = !bid_hit_b1 && !bid_hit_b2 && !bid_hit_b3;
 
-  wire ask_hit_t4 = match_t4 && s4_mod_ask_reg;
-  wire ask_hit_t5 = match_t5 && s5_mod_ask_reg;
-  wire ask_hit_t6 = match_t6 && s6_mod_ask_reg && !ask_hit_t4;
-  wire ask_hit_ram = !ask_hit_t4 && !ask_hit_t5 && !ask_hit_t6;
+  wire ask_hit_b1 = match_b1 && b1_mod_ask_reg;
+  wire ask_hit_b2 = match_b2 && b2_mod_ask_reg;
+  wire ask_hit_b3 = match_b3 && b3_mod_ask_reg && !ask_hit_b1;
+  wire ask_hit_ram = !ask_hit_b1 && !ask_hit_b2 && !ask_hit_b3;
 
-  wire state_hit_t4 = match_t4;
-  wire state_hit_t5 = match_t5;
-  wire state_hit_t6 = match_t6 && !match_t4;
-  wire state_hit_ram = !match_t4 && !match_t5 && !match_t6;
+  wire state_hit_b1 = match_b1;
+  wire state_hit_b2 = match_b2;
+  wire state_hit_b3 = match_b3 && !match_b1;
+  wire state_hit_ram = !match_b1 && !match_b2 && !match_b3;
 
-  wire bank_t2 = t2_inst_reg[0];
+  wire bank_f3 = f3_inst_reg[0];
 
-  // A clear in T5 forwards as an empty row, which is no source selected.
+  // A clear in B0+2 forwards as an empty row, which is no source selected.
   wire [SRCS-1:0] bid_sel_next;
-  assign bid_sel_next[SRC_T5]   = bid_hit_t4 && !s4_clr_reg;
-  assign bid_sel_next[SRC_T6]   = bid_hit_t5;
-  assign bid_sel_next[SRC_T7]   = bid_hit_t6;
-  assign bid_sel_next[SRC_BID0] = bid_hit_ram && !bank_t2;
-  assign bid_sel_next[SRC_BID1] = bid_hit_ram && bank_t2;
+  assign bid_sel_next[SRC_B2]   = bid_hit_b1 && !b1_clr_reg;
+  assign bid_sel_next[SRC_B3]   = bid_hit_b2;
+  assign bid_sel_next[SRC_B4]   = bid_hit_b3;
+  assign bid_sel_next[SRC_BID0] = bid_hit_ram && !bank_f3;
+  assign bid_sel_next[SRC_BID1] = bid_hit_ram && bank_f3;
   assign bid_sel_next[SRC_ASK0] = 1'b0;
   assign bid_sel_next[SRC_ASK1] = 1'b0;
 
   wire [SRCS-1:0] ask_sel_next;
-  assign ask_sel_next[SRC_T5]   = ask_hit_t4 && !s4_clr_reg;
-  assign ask_sel_next[SRC_T6]   = ask_hit_t5;
-  assign ask_sel_next[SRC_T7]   = ask_hit_t6;
+  assign ask_sel_next[SRC_B2]   = ask_hit_b1 && !b1_clr_reg;
+  assign ask_sel_next[SRC_B3]   = ask_hit_b2;
+  assign ask_sel_next[SRC_B4]   = ask_hit_b3;
   assign ask_sel_next[SRC_BID0] = 1'b0;
   assign ask_sel_next[SRC_BID1] = 1'b0;
-  assign ask_sel_next[SRC_ASK0] = ask_hit_ram && !bank_t2;
-  assign ask_sel_next[SRC_ASK1] = ask_hit_ram && bank_t2;
+  assign ask_sel_next[SRC_ASK0] = ask_hit_ram && !bank_f3;
+  assign ask_sel_next[SRC_ASK1] = ask_hit_ram && bank_f3;
 
   wire [4:0] state_sel_next = {
-    state_hit_ram && bank_t2, state_hit_ram && !bank_t2, state_hit_t6, state_hit_t5, state_hit_t4
+    state_hit_ram && bank_f3, state_hit_ram && !bank_f3, state_hit_b3, state_hit_b2, state_hit_b1
   };
 
   reg [SRCS-1:0] bid_sel_reg;
@@ -199,7 +235,8 @@ module ob_cold (
   wire [  INST_W-1:0] wr_inst_next;
   wire                wr_bid_row_en_next;
   wire                wr_ask_row_en_next;
-  wire [   ROW_W-1:0] wr_row;
+  wire [   ROW_W-1:0] wr_bid_row;
+  wire [   ROW_W-1:0] wr_ask_row;
   wire [  SIDE_W-1:0] wr_bid_state;
   wire [  SIDE_W-1:0] wr_ask_state;
   wire [ 2*ROW_W-1:0] rd_bid_row;
@@ -216,7 +253,8 @@ module ob_cold (
       .wr_inst_next      (wr_inst_next),
       .wr_bid_row_en_next(wr_bid_row_en_next),
       .wr_ask_row_en_next(wr_ask_row_en_next),
-      .wr_row            (wr_row),
+      .wr_bid_row        (wr_bid_row),
+      .wr_ask_row        (wr_ask_row),
       .wr_bid_state      (wr_bid_state),
       .wr_ask_state      (wr_ask_state),
       .rd_bid_row        (rd_bid_row),
@@ -226,35 +264,41 @@ module ob_cold (
       .init_done         (init_done)
   );
 
-  // A row read in T1 is taken in T3 straight from the RAM output, which holds
-  // until the next read of that RAM. A T2 write to the same bank leaves it alone.
+  // A row read in F+2 is taken in B0 straight from the RAM output, which holds
+  // until the next read of that RAM. A write to the same bank in F+3 leaves it
+  // alone.
   wire [ROW_W-1:0] rd_bid0 = rd_bid_row[0+:ROW_W];
   wire [ROW_W-1:0] rd_bid1 = rd_bid_row[ROW_W+:ROW_W];
   wire [ROW_W-1:0] rd_ask0 = rd_ask_row[0+:ROW_W];
   wire [ROW_W-1:0] rd_ask1 = rd_ask_row[ROW_W+:ROW_W];
 
-  // RESULT REGISTERS OF T6 AND T7
+  // RESULT REGISTERS OF B0+3 AND B0+4
   wire [ROW_W-1:0] side_out_row;
   wire [SIDE_W-1:0] side_out_state;
-  reg [ROW_W-1:0] row_t6_reg;
-  reg [ROW_W-1:0] row_t7_reg;
-  reg [SIDE_W-1:0] s6_bid_state_reg;
-  reg [SIDE_W-1:0] s6_ask_state_reg;
-  reg [SIDE_W-1:0] s7_bid_state_reg;
-  reg [SIDE_W-1:0] s7_ask_state_reg;
+  reg [ROW_W-1:0] row_b3_reg;
+  reg [ROW_W-1:0] row_b4_reg;
+  reg [SIDE_W-1:0] b3_bid_state_reg;
+  reg [SIDE_W-1:0] b3_ask_state_reg;
+  reg [SIDE_W-1:0] b4_bid_state_reg;
+  reg [SIDE_W-1:0] b4_ask_state_reg;
   wire [SIDE_W-1:0] res_bid_state;
   wire [SIDE_W-1:0] res_ask_state;
 
-  // A1 (T3)
-  wire dec_use = dec_valid && dec_op[`OB_OP_USE_ROW];
-  wire [3:0] dec_type = dec_op[`OB_OP_TYPE];
-  wire [3:0] dec_rej = dec_info[`OB_DEC_REJ];
-  wire dec_side = dec_info[`OB_DEC_SIDE];
-  wire dec_accept = dec_use && (dec_rej == `OB_R_NONE);
-  wire dec_clear_type = (dec_type == `OB_T_CLEAR) || (dec_type == `OB_T_SNAP_BEGIN);
-  wire dec_info_type = (dec_type == `OB_T_SNAP_END) || (dec_type == `OB_T_EPOCH);
-  wire dec_clr = dec_accept && dec_clear_type;
-  wire dec_act = dec_accept && !dec_clear_type && !dec_info_type;
+  // A1 (B0)
+  wire bk_use = bk_valid && row_user(bk_op);
+  wire bk_msg = bk_valid && bk_op[`OB_OP_IS_MSG] && (bk_op[`OB_OP_PATH] == `OB_PATH_COLD);
+  wire bk_copy = bk_use && !bk_op[`OB_OP_IS_MSG] && (bk_op[`OB_OP_KIND] == `OB_K_COPY);
+  wire [3:0] bk_type = bk_op[`OB_OP_TYPE];
+  wire bk_bind = bk_copy && (bk_type == `OB_COPY_BIND);
+  wire bk_unbind = bk_copy && (bk_type == `OB_COPY_UNBIND);
+  wire [3:0] bk_rej = bk_info[`OB_DEC_REJ];
+  wire bk_side = bk_info[`OB_DEC_SIDE];
+  wire bk_accept = bk_use && bk_msg && (bk_rej == `OB_R_NONE);
+  wire bk_clear_type = (bk_type == `OB_T_CLEAR) || (bk_type == `OB_T_SNAP_BEGIN);
+  wire bk_info_type = (bk_type == `OB_T_SNAP_END) || (bk_type == `OB_T_EPOCH);
+  wire bk_clr = bk_accept && bk_clear_type;
+  wire bk_act = bk_accept && !bk_clear_type && !bk_info_type;
+  wire bk_write = (bk_use && bk_msg) || bk_unbind;
 
   // A1 ROW SELECT
   // Every pair of levels has its own copy of the select flops, so the side
@@ -280,7 +324,7 @@ module ob_cold (
         end
       end
 
-      wire [SRCS-1:0] act_sel = dec_side ? ask_sel_copy_reg : bid_sel_copy_reg;
+      wire [SRCS-1:0] act_sel = bk_side ? ask_sel_copy_reg : bid_sel_copy_reg;
 
       for (
           level = group * GROUP_LEVELS;
@@ -290,8 +334,8 @@ module ob_cold (
         assign act_row[level*LVL_W+:LVL_W] = pick_level(
             act_sel,
             side_out_row[level*LVL_W+:LVL_W],
-            row_t6_reg[level*LVL_W+:LVL_W],
-            row_t7_reg[level*LVL_W+:LVL_W],
+            row_b3_reg[level*LVL_W+:LVL_W],
+            row_b4_reg[level*LVL_W+:LVL_W],
             rd_bid0[level*LVL_W+:LVL_W],
             rd_bid1[level*LVL_W+:LVL_W],
             rd_ask0[level*LVL_W+:LVL_W],
@@ -304,8 +348,8 @@ module ob_cold (
   wire [LVL_W-1:0] bid_best_in = pick_level(
       bid_sel_reg,
       side_out_row[0+:LVL_W],
-      row_t6_reg[0+:LVL_W],
-      row_t7_reg[0+:LVL_W],
+      row_b3_reg[0+:LVL_W],
+      row_b4_reg[0+:LVL_W],
       rd_bid0[0+:LVL_W],
       rd_bid1[0+:LVL_W],
       rd_ask0[0+:LVL_W],
@@ -314,8 +358,8 @@ module ob_cold (
   wire [LVL_W-1:0] ask_best_in = pick_level(
       ask_sel_reg,
       side_out_row[0+:LVL_W],
-      row_t6_reg[0+:LVL_W],
-      row_t7_reg[0+:LVL_W],
+      row_b3_reg[0+:LVL_W],
+      row_b4_reg[0+:LVL_W],
       rd_bid0[0+:LVL_W],
       rd_bid1[0+:LVL_W],
       rd_ask0[0+:LVL_W],
@@ -326,8 +370,8 @@ module ob_cold (
   wire [LVL_W-1:0] bid_last_in = pick_level(
       bid_sel_reg,
       side_out_row[LAST_PUB+:LVL_W],
-      row_t6_reg[LAST_PUB+:LVL_W],
-      row_t7_reg[LAST_PUB+:LVL_W],
+      row_b3_reg[LAST_PUB+:LVL_W],
+      row_b4_reg[LAST_PUB+:LVL_W],
       rd_bid0[LAST_PUB+:LVL_W],
       rd_bid1[LAST_PUB+:LVL_W],
       rd_ask0[LAST_PUB+:LVL_W],
@@ -336,8 +380,8 @@ module ob_cold (
   wire [LVL_W-1:0] ask_last_in = pick_level(
       ask_sel_reg,
       side_out_row[LAST_PUB+:LVL_W],
-      row_t6_reg[LAST_PUB+:LVL_W],
-      row_t7_reg[LAST_PUB+:LVL_W],
+      row_b3_reg[LAST_PUB+:LVL_W],
+      row_b4_reg[LAST_PUB+:LVL_W],
       rd_bid0[LAST_PUB+:LVL_W],
       rd_bid1[LAST_PUB+:LVL_W],
       rd_ask0[LAST_PUB+:LVL_W],
@@ -348,16 +392,16 @@ module ob_cold (
   wire [SIDE_W-1:0] bid_state_in = pick_state(
       state_sel_reg,
       res_bid_state,
-      s6_bid_state_reg,
-      s7_bid_state_reg,
+      b3_bid_state_reg,
+      b4_bid_state_reg,
       rd_bid_state[0+:SIDE_W],
       rd_bid_state[SIDE_W+:SIDE_W]
   );
   wire [SIDE_W-1:0] ask_state_in = pick_state(
       state_sel_reg,
       res_ask_state,
-      s6_ask_state_reg,
-      s7_ask_state_reg,
+      b3_ask_state_reg,
+      b4_ask_state_reg,
       rd_ask_state[0+:SIDE_W],
       rd_ask_state[SIDE_W+:SIDE_W]
   );
@@ -367,7 +411,7 @@ module ob_cold (
   wire ask_dinc_in = (ask_last_in[`OB_LVL_COUNT] == 16'd0) &&
       (ask_state_in[`OB_SIDE_BCNT] != {`OB_BCNT_W{1'b0}});
 
-  // SIDE DATAPATH (A1 to A3)
+  // SIDE DATAPATH (A1 TO A3)
   wire side_out_valid;
   wire [`OB_CHG_W-1:0] side_out_chg0;
   wire [`OB_CHG_W-1:0] side_out_chg1;
@@ -378,19 +422,19 @@ module ob_cold (
   ob_side u_side (
       .clk         (clk),
       .book_rst    (book_rst),
-      .in_valid    (dec_act),
-      .in_side     (dec_side),
+      .in_valid    (bk_act),
+      .in_side     (bk_side),
       .in_clear    (1'b0),
       .in_row      (act_row),
-      .in_state    (dec_side ? ask_state_in : bid_state_in),
-      .in_sub_v    (dec_info[`OB_DEC_SUB_V]),
-      .in_sub_price(dec_info[`OB_DEC_SUB_PRICE]),
-      .in_sub_qty  (dec_info[`OB_DEC_SUB_QTY]),
-      .in_sub_cnt  (dec_info[`OB_DEC_SUB_CNT]),
-      .in_add_v    (dec_info[`OB_DEC_ADD_V]),
-      .in_add_price(dec_info[`OB_DEC_ADD_PRICE]),
-      .in_add_qty  (dec_info[`OB_DEC_ADD_QTY]),
-      .in_add_cnt  (dec_info[`OB_DEC_ADD_CNT]),
+      .in_state    (bk_side ? ask_state_in : bid_state_in),
+      .in_sub_v    (bk_info[`OB_DEC_SUB_V]),
+      .in_sub_price(bk_info[`OB_DEC_SUB_PRICE]),
+      .in_sub_qty  (bk_info[`OB_DEC_SUB_QTY]),
+      .in_sub_cnt  (bk_info[`OB_DEC_SUB_CNT]),
+      .in_add_v    (bk_info[`OB_DEC_ADD_V]),
+      .in_add_price(bk_info[`OB_DEC_ADD_PRICE]),
+      .in_add_qty  (bk_info[`OB_DEC_ADD_QTY]),
+      .in_add_cnt  (bk_info[`OB_DEC_ADD_CNT]),
       .out_valid   (side_out_valid),
       .out_row     (side_out_row),
       .out_state   (side_out_state),
@@ -401,127 +445,193 @@ module ob_cold (
       .out_fault   (side_out_fault)
   );
 
-  // OPERATION PIPE (T4, T5)
-  reg              s4_msg_reg;
-  reg              s4_act_reg;
-  reg              s4_fault_reg;
-  reg              s4_side_reg;
-  reg              s4_stale_reg;
-  reg [       3:0] s4_type_reg;
-  reg [       3:0] s4_rej_reg;
-  reg [       3:0] s4_chan_reg;
-  reg [      15:0] s4_inst16_reg;
-  reg [      15:0] s4_epoch_reg;
-  reg [      31:0] s4_seq_reg;
-  reg [SIDE_W-1:0] s4_bid_state_reg;
-  reg [SIDE_W-1:0] s4_ask_state_reg;
-  reg [ LVL_W-1:0] s4_bid_best_reg;
-  reg [ LVL_W-1:0] s4_ask_best_reg;
-  reg              s4_bid_dinc_reg;
-  reg              s4_ask_dinc_reg;
-
-  reg              s5_msg_reg;
-  reg              s5_act_reg;
-  reg              s5_fault_reg;
-  reg              s5_side_reg;
-  reg              s5_stale_reg;
-  reg [       3:0] s5_type_reg;
-  reg [       3:0] s5_rej_reg;
-  reg [       3:0] s5_chan_reg;
-  reg [      15:0] s5_inst16_reg;
-  reg [      15:0] s5_epoch_reg;
-  reg [      31:0] s5_seq_reg;
-  reg [SIDE_W-1:0] s5_bid_state_reg;
-  reg [SIDE_W-1:0] s5_ask_state_reg;
-  reg [ LVL_W-1:0] s5_bid_best_reg;
-  reg [ LVL_W-1:0] s5_ask_best_reg;
-  reg              s5_bid_dinc_reg;
-  reg              s5_ask_dinc_reg;
-  reg              s5_crossed_reg;
-  reg              s5_locked_reg;
+  // COPY TO AN ENGINE (B0 TO B0+1)
+  // The rows come straight from the RAM, because a copy issues only once its
+  // instrument has nothing in flight.
+  reg load_valid_reg;
+  reg [`OB_ENGINE_W-1:0] load_engine_reg;
+  reg [ROW_W-1:0] load_bid_row_reg;
+  reg [ROW_W-1:0] load_ask_row_reg;
+  reg [SIDE_W-1:0] load_bid_state_reg;
+  reg [SIDE_W-1:0] load_ask_state_reg;
+  wire bk_bank = bk_inst[0];
+  wire [`OB_ENGINE_W-1:0] bk_engine = bk_op[PATH_LSB+:`OB_ENGINE_W] - 1'b1;
 
   always @(posedge clk) begin
     if (book_rst) begin
-      s4_msg_reg     <= 1'b0;
-      s4_use_reg     <= 1'b0;
-      s4_act_reg     <= 1'b0;
-      s4_clr_reg     <= 1'b0;
-      s4_mod_bid_reg <= 1'b0;
-      s4_mod_ask_reg <= 1'b0;
-      s4_fault_reg   <= 1'b0;
-      s5_msg_reg     <= 1'b0;
-      s5_use_reg     <= 1'b0;
-      s5_act_reg     <= 1'b0;
-      s5_clr_reg     <= 1'b0;
-      s5_mod_bid_reg <= 1'b0;
-      s5_mod_ask_reg <= 1'b0;
-      s5_fault_reg   <= 1'b0;
+      load_valid_reg <= 1'b0;
     end else begin
-      s4_msg_reg     <= dec_valid && dec_op[`OB_OP_IS_MSG];
-      s4_use_reg     <= dec_use;
-      s4_act_reg     <= dec_act;
-      s4_clr_reg     <= dec_clr;
-      s4_mod_bid_reg <= dec_clr || (dec_act && !dec_side);
-      s4_mod_ask_reg <= dec_clr || (dec_act && dec_side);
-      s4_fault_reg   <= dec_valid && dec_info[`OB_DEC_FAULT];
-      s5_msg_reg     <= s4_msg_reg;
-      s5_use_reg     <= s4_use_reg;
-      s5_act_reg     <= s4_act_reg;
-      s5_clr_reg     <= s4_clr_reg;
-      s5_mod_bid_reg <= s4_mod_bid_reg;
-      s5_mod_ask_reg <= s4_mod_ask_reg;
-      s5_fault_reg   <= s4_fault_reg;
+      load_valid_reg <= bk_bind;
     end
   end
 
   always @(posedge clk) begin
-    s4_inst_reg      <= dec_inst[INST_W-1:0];
-    s4_side_reg      <= dec_side;
-    s4_stale_reg     <= dec_op[`OB_OP_STALE];
-    s4_type_reg      <= dec_type;
-    s4_rej_reg       <= dec_rej;
-    s4_chan_reg      <= dec_op[`OB_OP_CHAN];
-    s4_inst16_reg    <= dec_inst;
-    s4_epoch_reg     <= dec_op[`OB_OP_EPOCH];
-    s4_seq_reg       <= dec_op[`OB_OP_SEQ];
-    s4_bid_state_reg <= bid_state_in;
-    s4_ask_state_reg <= ask_state_in;
-    s4_bid_best_reg  <= bid_best_in;
-    s4_ask_best_reg  <= ask_best_in;
-    s4_bid_dinc_reg  <= bid_dinc_in;
-    s4_ask_dinc_reg  <= ask_dinc_in;
-
-    s5_inst_reg      <= s4_inst_reg;
-    s5_side_reg      <= s4_side_reg;
-    s5_stale_reg     <= s4_stale_reg;
-    s5_type_reg      <= s4_type_reg;
-    s5_rej_reg       <= s4_rej_reg;
-    s5_chan_reg      <= s4_chan_reg;
-    s5_inst16_reg    <= s4_inst16_reg;
-    s5_epoch_reg     <= s4_epoch_reg;
-    s5_seq_reg       <= s4_seq_reg;
-    s5_bid_state_reg <= s4_bid_state_reg;
-    s5_ask_state_reg <= s4_ask_state_reg;
-    s5_bid_best_reg  <= s4_bid_best_reg;
-    s5_ask_best_reg  <= s4_ask_best_reg;
-    s5_bid_dinc_reg  <= s4_bid_dinc_reg;
-    s5_ask_dinc_reg  <= s4_ask_dinc_reg;
+    if (bk_bind) begin
+      load_engine_reg    <= bk_engine;
+      load_bid_row_reg   <= bk_bank ? rd_bid1 : rd_bid0;
+      load_ask_row_reg   <= bk_bank ? rd_ask1 : rd_ask0;
+      load_bid_state_reg <= bk_bank ? rd_bid_state[SIDE_W+:SIDE_W] : rd_bid_state[0+:SIDE_W];
+      load_ask_state_reg <= bk_bank ? rd_ask_state[SIDE_W+:SIDE_W] : rd_ask_state[0+:SIDE_W];
+    end
   end
 
-  // Old crossed and locked are taken in T4, out of the A1 cycle.
-  wire s4_bid_v = (s4_bid_best_reg[`OB_LVL_COUNT] != 16'd0);
-  wire s4_ask_v = (s4_ask_best_reg[`OB_LVL_COUNT] != 16'd0);
-  wire [31:0] s4_bid_price = s4_bid_best_reg[`OB_LVL_PRICE];
-  wire [31:0] s4_ask_price = s4_ask_best_reg[`OB_LVL_PRICE];
+  assign load_valid = load_valid_reg;
+  assign load_engine = load_engine_reg;
+  assign load_bid_row = load_bid_row_reg;
+  assign load_ask_row = load_ask_row_reg;
+  assign load_bid_state = load_bid_state_reg;
+  assign load_ask_state = load_ask_state_reg;
+
+  // COPY FROM AN ENGINE (B0+1 TO B0+3)
+  // The engine answers in B0+1. The rows are held here for the write in
+  // B0+2 or B0+3, and one copy at most is in flight.
+  reg [ROW_W-1:0] unbind_bid_row_reg;
+  reg [ROW_W-1:0] unbind_ask_row_reg;
+  reg [SIDE_W-1:0] unbind_bid_state_reg;
+  reg [SIDE_W-1:0] unbind_ask_state_reg;
 
   always @(posedge clk) begin
-    s5_crossed_reg <= s4_bid_v && s4_ask_v && (s4_bid_price > s4_ask_price);
-    s5_locked_reg  <= s4_bid_v && s4_ask_v && (s4_bid_price == s4_ask_price);
+    if (unload_valid) begin
+      unbind_bid_row_reg   <= unload_bid_row;
+      unbind_ask_row_reg   <= unload_ask_row;
+      unbind_bid_state_reg <= unload_bid_state;
+      unbind_ask_state_reg <= unload_ask_state;
+    end
   end
 
-  // RESULT (T5)
-  wire acted_bid = s5_act_reg && !s5_side_reg;
-  wire acted_ask = s5_act_reg && s5_side_reg;
+  // OPERATION PIPE (B0+1, B0+2)
+  reg              b1_msg_reg;
+  reg              b1_act_reg;
+  reg              b1_fault_reg;
+  reg              b1_side_reg;
+  reg              b1_stale_reg;
+  reg [       3:0] b1_type_reg;
+  reg [       3:0] b1_rej_reg;
+  reg [       3:0] b1_chan_reg;
+  reg [      15:0] b1_inst16_reg;
+  reg [      15:0] b1_epoch_reg;
+  reg [      31:0] b1_seq_reg;
+  reg [SIDE_W-1:0] b1_bid_state_reg;
+  reg [SIDE_W-1:0] b1_ask_state_reg;
+  reg [ LVL_W-1:0] b1_bid_best_reg;
+  reg [ LVL_W-1:0] b1_ask_best_reg;
+  reg              b1_bid_dinc_reg;
+  reg              b1_ask_dinc_reg;
+
+  reg              b2_msg_reg;
+  reg              b2_act_reg;
+  reg              b2_fault_reg;
+  reg              b2_side_reg;
+  reg              b2_stale_reg;
+  reg [       3:0] b2_type_reg;
+  reg [       3:0] b2_rej_reg;
+  reg [       3:0] b2_chan_reg;
+  reg [      15:0] b2_inst16_reg;
+  reg [      15:0] b2_epoch_reg;
+  reg [      31:0] b2_seq_reg;
+  reg [SIDE_W-1:0] b2_bid_state_reg;
+  reg [SIDE_W-1:0] b2_ask_state_reg;
+  reg [ LVL_W-1:0] b2_bid_best_reg;
+  reg [ LVL_W-1:0] b2_ask_best_reg;
+  reg              b2_bid_dinc_reg;
+  reg              b2_ask_dinc_reg;
+  reg              b2_crossed_reg;
+  reg              b2_locked_reg;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      b1_msg_reg     <= 1'b0;
+      b1_use_reg     <= 1'b0;
+      b1_write_reg   <= 1'b0;
+      b1_copy_reg    <= 1'b0;
+      b1_unbind_reg  <= 1'b0;
+      b1_act_reg     <= 1'b0;
+      b1_clr_reg     <= 1'b0;
+      b1_mod_bid_reg <= 1'b0;
+      b1_mod_ask_reg <= 1'b0;
+      b1_fault_reg   <= 1'b0;
+      b2_msg_reg     <= 1'b0;
+      b2_use_reg     <= 1'b0;
+      b2_write_reg   <= 1'b0;
+      b2_copy_reg    <= 1'b0;
+      b2_unbind_reg  <= 1'b0;
+      b2_act_reg     <= 1'b0;
+      b2_clr_reg     <= 1'b0;
+      b2_mod_bid_reg <= 1'b0;
+      b2_mod_ask_reg <= 1'b0;
+      b2_fault_reg   <= 1'b0;
+    end else begin
+      b1_msg_reg     <= bk_msg;
+      b1_use_reg     <= bk_use;
+      b1_write_reg   <= bk_write;
+      b1_copy_reg    <= bk_copy;
+      b1_unbind_reg  <= bk_unbind;
+      b1_act_reg     <= bk_act;
+      b1_clr_reg     <= bk_clr;
+      b1_mod_bid_reg <= bk_clr || (bk_act && !bk_side);
+      b1_mod_ask_reg <= bk_clr || (bk_act && bk_side);
+      b1_fault_reg   <= bk_msg && bk_info[`OB_DEC_FAULT];
+      b2_msg_reg     <= b1_msg_reg;
+      b2_use_reg     <= b1_use_reg;
+      b2_write_reg   <= b1_write_reg;
+      b2_copy_reg    <= b1_copy_reg;
+      b2_unbind_reg  <= b1_unbind_reg;
+      b2_act_reg     <= b1_act_reg;
+      b2_clr_reg     <= b1_clr_reg;
+      b2_mod_bid_reg <= b1_mod_bid_reg;
+      b2_mod_ask_reg <= b1_mod_ask_reg;
+      b2_fault_reg   <= b1_fault_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    b1_inst_reg      <= bk_inst[INST_W-1:0];
+    b1_side_reg      <= bk_side;
+    b1_stale_reg     <= bk_op[`OB_OP_STALE];
+    b1_type_reg      <= bk_type;
+    b1_rej_reg       <= bk_rej;
+    b1_chan_reg      <= bk_op[`OB_OP_CHAN];
+    b1_inst16_reg    <= bk_inst;
+    b1_epoch_reg     <= bk_op[`OB_OP_EPOCH];
+    b1_seq_reg       <= bk_op[`OB_OP_SEQ];
+    b1_bid_state_reg <= bid_state_in;
+    b1_ask_state_reg <= ask_state_in;
+    b1_bid_best_reg  <= bid_best_in;
+    b1_ask_best_reg  <= ask_best_in;
+    b1_bid_dinc_reg  <= bid_dinc_in;
+    b1_ask_dinc_reg  <= ask_dinc_in;
+
+    b2_inst_reg      <= b1_inst_reg;
+    b2_side_reg      <= b1_side_reg;
+    b2_stale_reg     <= b1_stale_reg;
+    b2_type_reg      <= b1_type_reg;
+    b2_rej_reg       <= b1_rej_reg;
+    b2_chan_reg      <= b1_chan_reg;
+    b2_inst16_reg    <= b1_inst16_reg;
+    b2_epoch_reg     <= b1_epoch_reg;
+    b2_seq_reg       <= b1_seq_reg;
+    b2_bid_state_reg <= b1_bid_state_reg;
+    b2_ask_state_reg <= b1_ask_state_reg;
+    b2_bid_best_reg  <= b1_bid_best_reg;
+    b2_ask_best_reg  <= b1_ask_best_reg;
+    b2_bid_dinc_reg  <= b1_bid_dinc_reg;
+    b2_ask_dinc_reg  <= b1_ask_dinc_reg;
+  end
+
+  // Old crossed and locked are taken in B0+1, out of the A1 cycle.
+  wire b1_bid_v = (b1_bid_best_reg[`OB_LVL_COUNT] != 16'd0);
+  wire b1_ask_v = (b1_ask_best_reg[`OB_LVL_COUNT] != 16'd0);
+  wire [31:0] b1_bid_price = b1_bid_best_reg[`OB_LVL_PRICE];
+  wire [31:0] b1_ask_price = b1_ask_best_reg[`OB_LVL_PRICE];
+
+  always @(posedge clk) begin
+    b2_crossed_reg <= b1_bid_v && b1_ask_v && (b1_bid_price > b1_ask_price);
+    b2_locked_reg  <= b1_bid_v && b1_ask_v && (b1_bid_price == b1_ask_price);
+  end
+
+  // RESULT (B0+2)
+  wire acted_bid = b2_act_reg && !b2_side_reg;
+  wire acted_ask = b2_act_reg && b2_side_reg;
   wire side_dinc = (side_out_kept < PUB_LEVELS) &&
       (side_out_state[`OB_SIDE_BCNT] != {`OB_BCNT_W{1'b0}});
 
@@ -535,8 +645,8 @@ module ob_cold (
   reg              new_ask_dinc;
 
   always @(*) begin
-    if (s5_clr_reg) begin
-      new_bid_state = s5_bid_state_reg & CLEAR_MASK;
+    if (b2_clr_reg) begin
+      new_bid_state = b2_bid_state_reg & CLEAR_MASK;
       new_bid_best  = {LVL_W{1'b0}};
       new_bid_dinc  = 1'b0;
     end else if (acted_bid) begin
@@ -544,15 +654,15 @@ module ob_cold (
       new_bid_best  = side_out_row[0+:LVL_W];
       new_bid_dinc  = side_dinc;
     end else begin
-      new_bid_state = s5_bid_state_reg;
-      new_bid_best  = s5_bid_best_reg;
-      new_bid_dinc  = s5_bid_dinc_reg;
+      new_bid_state = b2_bid_state_reg;
+      new_bid_best  = b2_bid_best_reg;
+      new_bid_dinc  = b2_bid_dinc_reg;
     end
   end
 
   always @(*) begin
-    if (s5_clr_reg) begin
-      new_ask_state = s5_ask_state_reg & CLEAR_MASK;
+    if (b2_clr_reg) begin
+      new_ask_state = b2_ask_state_reg & CLEAR_MASK;
       new_ask_best  = {LVL_W{1'b0}};
       new_ask_dinc  = 1'b0;
     end else if (acted_ask) begin
@@ -560,14 +670,14 @@ module ob_cold (
       new_ask_best  = side_out_row[0+:LVL_W];
       new_ask_dinc  = side_dinc;
     end else begin
-      new_ask_state = s5_ask_state_reg;
-      new_ask_best  = s5_ask_best_reg;
-      new_ask_dinc  = s5_ask_dinc_reg;
+      new_ask_state = b2_ask_state_reg;
+      new_ask_best  = b2_ask_best_reg;
+      new_ask_dinc  = b2_ask_dinc_reg;
     end
   end
 
-  wire new_stale = s5_stale_reg || new_bid_state[`OB_SIDE_FAULT] || new_ask_state[`OB_SIDE_FAULT];
-  wire published = s5_msg_reg && s5_use_reg && (s5_rej_reg == `OB_R_NONE);
+  wire new_stale = b2_stale_reg || new_bid_state[`OB_SIDE_FAULT] || new_ask_state[`OB_SIDE_FAULT];
+  wire published = b2_msg_reg && b2_use_reg && (b2_rej_reg == `OB_R_NONE);
 
   // The bid state keeps the stale bit of the last m_bbo state in PSTALE.
   reg [SIDE_W-1:0] bid_state_pstale;
@@ -581,90 +691,102 @@ module ob_cold (
   assign res_bid_state = bid_state_pstale;
   assign res_ask_state = new_ask_state;
 
-  // T6 AND T7 REGISTERS
+  // B0+3 AND B0+4 REGISTERS
   always @(posedge clk) begin
     if (book_rst) begin
-      s6_use_reg     <= 1'b0;
-      s6_mod_bid_reg <= 1'b0;
-      s6_mod_ask_reg <= 1'b0;
+      b3_use_reg     <= 1'b0;
+      b3_copy_reg    <= 1'b0;
+      b3_mod_bid_reg <= 1'b0;
+      b3_mod_ask_reg <= 1'b0;
     end else begin
-      s6_use_reg     <= s5_use_reg;
-      s6_mod_bid_reg <= s5_mod_bid_reg;
-      s6_mod_ask_reg <= s5_mod_ask_reg;
+      b3_use_reg     <= b2_use_reg;
+      b3_copy_reg    <= b2_copy_reg;
+      b3_mod_bid_reg <= b2_mod_bid_reg;
+      b3_mod_ask_reg <= b2_mod_ask_reg;
     end
   end
 
   always @(posedge clk) begin
-    s6_inst_reg      <= s5_inst_reg;
-    s6_bid_state_reg <= res_bid_state;
-    s6_ask_state_reg <= res_ask_state;
-    s7_bid_state_reg <= s6_bid_state_reg;
-    s7_ask_state_reg <= s6_ask_state_reg;
+    b3_inst_reg      <= b2_inst_reg;
+    b3_bid_state_reg <= res_bid_state;
+    b3_ask_state_reg <= res_ask_state;
+    b4_bid_state_reg <= b3_bid_state_reg;
+    b4_ask_state_reg <= b3_ask_state_reg;
   end
 
-  // A clear loads an empty row, so T6 and T7 need no separate clear flag.
+  // A clear loads an empty row, so B0+3 and B0+4 need no separate clear flag.
   always @(posedge clk) begin
-    if (s5_clr_reg) begin
-      row_t6_reg <= {ROW_W{1'b0}};
-    end else if (s5_act_reg) begin
-      row_t6_reg <= side_out_row;
+    if (b2_clr_reg) begin
+      row_b3_reg <= {ROW_W{1'b0}};
+    end else if (b2_act_reg) begin
+      row_b3_reg <= side_out_row;
     end
-    if (s6_mod_bid_reg || s6_mod_ask_reg) begin
-      row_t7_reg <= row_t6_reg;
+    if (b3_mod_bid_reg || b3_mod_ask_reg) begin
+      row_b4_reg <= row_b3_reg;
     end
   end
 
-  // ROW WRITE (T5 or T6)
-  // Placed one cycle early like the read, from the operations about to enter T5 and T6.
-  wire write_t5_next = s4_use_reg && (phase_next != s4_inst_reg[0]);
-  wire write_t6_next = s5_use_reg && (phase_next != s5_inst_reg[0]);
+  // ROW WRITE (B0+2 or B0+3)
+  // Placed one cycle early like the read, from the operations about to enter
+  // B0+2 and B0+3. A copy from an engine writes both rows.
+  wire write_b2_next = b1_write_reg && (phase_next != b1_inst_reg[0]);
+  wire write_b3_next = b2_write_reg && (phase_next != b2_inst_reg[0]);
 
-  assign wr_valid_next = write_t5_next || write_t6_next;
-  assign wr_inst_next = write_t5_next ? s4_inst_reg : s5_inst_reg;
-  assign wr_bid_row_en_next = write_t5_next ? s4_mod_bid_reg : s5_mod_bid_reg;
-  assign wr_ask_row_en_next = write_t5_next ? s4_mod_ask_reg : s5_mod_ask_reg;
+  assign wr_valid_next = write_b2_next || write_b3_next;
+  assign wr_inst_next = write_b2_next ? b1_inst_reg : b2_inst_reg;
+  assign wr_bid_row_en_next = write_b2_next ? (b1_mod_bid_reg || b1_unbind_reg) :
+      (b2_mod_bid_reg || b2_unbind_reg);
+  assign wr_ask_row_en_next = write_b2_next ? (b1_mod_ask_reg || b1_unbind_reg) :
+      (b2_mod_ask_reg || b2_unbind_reg);
 
-  reg write_t5_reg;
+  reg write_b2_reg;
+  reg write_unbind_reg;
 
   always @(posedge clk) begin
     if (book_rst) begin
-      write_t5_reg <= 1'b0;
+      write_b2_reg     <= 1'b0;
+      write_unbind_reg <= 1'b0;
     end else begin
-      write_t5_reg <= write_t5_next;
+      write_b2_reg     <= write_b2_next;
+      write_unbind_reg <= write_b2_next ? b1_unbind_reg : (write_b3_next && b2_unbind_reg);
     end
   end
 
-  wire write_t5 = write_t5_reg;
+  wire [ROW_W-1:0] book_row = write_b2_reg ? (b2_clr_reg ? {ROW_W{1'b0}} : side_out_row) :
+      row_b3_reg;
 
-  assign wr_row = write_t5 ? (s5_clr_reg ? {ROW_W{1'b0}} : side_out_row) : row_t6_reg;
-  assign wr_bid_state = write_t5 ? res_bid_state : s6_bid_state_reg;
-  assign wr_ask_state = write_t5 ? res_ask_state : s6_ask_state_reg;
+  assign wr_bid_row = write_unbind_reg ? unbind_bid_row_reg : book_row;
+  assign wr_ask_row = write_unbind_reg ? unbind_ask_row_reg : book_row;
+  assign wr_bid_state = write_unbind_reg ? unbind_bid_state_reg :
+      (write_b2_reg ? res_bid_state : b3_bid_state_reg);
+  assign wr_ask_state = write_unbind_reg ? unbind_ask_state_reg :
+      (write_b2_reg ? res_ask_state : b3_ask_state_reg);
 
   // RECORDS
   ob_cold_record u_record (
       .clk           (clk),
       .book_rst      (book_rst),
-      .in_msg        (s5_msg_reg),
-      .in_row_op     (s5_use_reg),
-      .in_dec_fault  (s5_fault_reg),
-      .in_type       (s5_type_reg),
-      .in_reason     (s5_rej_reg),
-      .in_chan       (s5_chan_reg),
-      .in_inst       (s5_inst16_reg),
-      .in_epoch      (s5_epoch_reg),
-      .in_seq        (s5_seq_reg),
-      .in_side       (s5_side_reg),
+      .in_msg        (b2_msg_reg),
+      .in_row_op     (b2_use_reg),
+      .in_dec_fault  (b2_fault_reg),
+      .in_type       (b2_type_reg),
+      .in_reason     (b2_rej_reg),
+      .in_chan       (b2_chan_reg),
+      .in_inst       (b2_inst16_reg),
+      .in_epoch      (b2_epoch_reg),
+      .in_seq        (b2_seq_reg),
+      .in_side       (b2_side_reg),
       .in_level_v    (side_out_valid),
       .in_chg0       (side_out_chg0),
       .in_chg1       (side_out_chg1),
       .in_chg2       (side_out_chg2),
       .in_side_fault (side_out_valid && side_out_fault),
-      .in_old_bid    (s5_bid_best_reg),
-      .in_old_ask    (s5_ask_best_reg),
-      .in_old_crossed(s5_crossed_reg),
-      .in_old_locked (s5_locked_reg),
-      .in_old_dinc   (s5_bid_dinc_reg || s5_ask_dinc_reg),
-      .in_old_stale  (s5_bid_state_reg[`OB_SIDE_PSTALE]),
+      .in_old_bid    (b2_bid_best_reg),
+      .in_old_ask    (b2_ask_best_reg),
+      .in_old_crossed(b2_crossed_reg),
+      .in_old_locked (b2_locked_reg),
+      .in_old_dinc   (b2_bid_dinc_reg || b2_ask_dinc_reg),
+      .in_old_stale  (b2_bid_state_reg[`OB_SIDE_PSTALE]),
       .in_new_bid    (new_bid_best),
       .in_new_ask    (new_ask_best),
       .in_new_dinc   (new_bid_dinc || new_ask_dinc),

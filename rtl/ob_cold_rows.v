@@ -10,7 +10,8 @@ module ob_cold_rows (
     input  wire [  `OB_INST_W-1:0] wr_inst_next,
     input  wire                    wr_bid_row_en_next,
     input  wire                    wr_ask_row_en_next,
-    input  wire [   `OB_ROW_W-1:0] wr_row,
+    input  wire [   `OB_ROW_W-1:0] wr_bid_row,
+    input  wire [   `OB_ROW_W-1:0] wr_ask_row,
     input  wire [  `OB_SIDE_W-1:0] wr_bid_state,
     input  wire [  `OB_SIDE_W-1:0] wr_ask_state,
     output wire [ 2*`OB_ROW_W-1:0] rd_bid_row,
@@ -73,7 +74,8 @@ module ob_cold_rows (
   endgenerate
 
   // WRITE DATA
-  wire [ `OB_ROW_W-1:0] row_data = init_busy_reg ? {`OB_ROW_W{1'b0}} : wr_row;
+  wire [ `OB_ROW_W-1:0] bid_row_data = init_busy_reg ? {`OB_ROW_W{1'b0}} : wr_bid_row;
+  wire [ `OB_ROW_W-1:0] ask_row_data = init_busy_reg ? {`OB_ROW_W{1'b0}} : wr_ask_row;
   wire [`OB_SIDE_W-1:0] bid_state_data = init_busy_reg ? {`OB_SIDE_W{1'b0}} : wr_bid_state;
   wire [`OB_SIDE_W-1:0] ask_state_data = init_busy_reg ? {`OB_SIDE_W{1'b0}} : wr_ask_state;
 
@@ -138,7 +140,7 @@ module ob_cold_rows (
               .en   (bid_en_reg),
               .we   (bid_we_reg),
               .addr (bid_addr_reg),
-              .wdata(row_data[slice*BANK_W+:BANK_W]),
+              .wdata(bid_row_data[slice*BANK_W+:BANK_W]),
               .rdata(rd_bid_row[bank*`OB_ROW_W+slice*BANK_W+:BANK_W])
           );
 
@@ -151,7 +153,7 @@ module ob_cold_rows (
               .en   (ask_en_reg),
               .we   (ask_we_reg),
               .addr (ask_addr_reg),
-              .wdata(row_data[slice*BANK_W+:BANK_W]),
+              .wdata(ask_row_data[slice*BANK_W+:BANK_W]),
               .rdata(rd_ask_row[bank*`OB_ROW_W+slice*BANK_W+:BANK_W])
           );
         end

@@ -5,21 +5,33 @@
 /* verilator lint_off UNUSEDSIGNAL */
 
 module ob_cold_chk (
-    input logic                  clk,
-    input logic                  book_rst,
-    input logic                  phase,
-    input logic                  iss_valid,
-    input logic [  `OB_OP_W-1:0] iss_op,
-    input logic                  dec_valid,
-    input logic [  `OB_OP_W-1:0] dec_op,
-    input logic [ `OB_DEC_W-1:0] dec_info,
-    input logic                  res_valid,
-    input logic [`OB_DREC_W-1:0] res_depth,
-    input logic                  res_bbo_valid,
-    input logic [`OB_BREC_W-1:0] res_bbo,
-    input logic                  fault_valid,
-    input logic [          15:0] fault_inst,
-    input logic                  init_done
+    input logic                    clk,
+    input logic                    book_rst,
+    input logic                    phase,
+    input logic                    iss_valid,
+    input logic [    `OB_OP_W-1:0] iss_op,
+    input logic                    bk_valid,
+    input logic [    `OB_OP_W-1:0] bk_op,
+    input logic [   `OB_DEC_W-1:0] bk_info,
+    input logic                    res_valid,
+    input logic [  `OB_DREC_W-1:0] res_depth,
+    input logic                    res_bbo_valid,
+    input logic [  `OB_BREC_W-1:0] res_bbo,
+    input logic                    fault_valid,
+    input logic [            15:0] fault_inst,
+    input logic                    load_valid,
+    input logic [`OB_ENGINE_W-1:0] load_engine,
+    input logic                    unload_valid,
+    input logic                    init_done,
+    // row port requests inside ob_cold, one cycle ahead of the RAM
+    input logic                    read_f2_next,
+    input logic                    read_f3_next,
+    input logic                    write_b2_next,
+    input logic                    write_b3_next,
+    input logic                    rd_valid_next,
+    input logic [  `OB_INST_W-1:0] rd_inst_next,
+    input logic                    wr_valid_next,
+    input logic [  `OB_INST_W-1:0] wr_inst_next
 );
 
   // Checks start once a reset has been seen, because book_rst is itself a
@@ -29,9 +41,10 @@ module ob_cold_chk (
   always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
   wire checks_off = book_rst || !reset_seen;
 
-  // T0 to T3 and T0 to T6
-  localparam int IssueToDecision = 3;
-  localparam int IssueToResult = 6;
+  // F to B0, B0+1 and B0+3
+  localparam int IssueToBook = 4;
+  localparam int IssueToCopy = 5;
+  localparam int IssueToResult = 7;
   localparam int Chg1 = `OB_DREC_CHG0 + `OB_CHG_W;
   localparam int Chg2 = `OB_DREC_CHG0 + 2 * `OB_CHG_W;
 
@@ -68,6 +81,14 @@ module ob_cold_chk (
   end
 
   // ISSUE HISTORY
+  function automatic bit row_user(logic [`OB_OP_W-1:0] op);
+    return op[`OB_OP_USE_ROW] && (!op[`OB_OP_IS_MSG] || op[`OB_OP_PATH] == `OB_PATH_COLD);
+  endfunction
+
+  function automatic bit is_copy(logic [`OB_OP_W-1:0] op);
+    return !op[`OB_OP_IS_MSG] && op[`OB_OP_KIND] == `OB_K_COPY;
+  endfunction
+
   wire [15:0] iss_inst = iss_op[`OB_OP_INST];
   logic              valid_pipe[1:IssueToResult];
   logic [`OB_OP_W-1:0] op_pipe[1:IssueToResult];
@@ -83,7 +104,7 @@ module ob_cold_chk (
     end else begin
       valid_pipe[1] <= iss_valid;
       for (int i = 2; i <= IssueToResult; i++) valid_pipe[i] <= valid_pipe[i-1];
-      row_last <= iss_valid && iss_op[`OB_OP_USE_ROW];
+      row_last <= iss_valid && row_user(iss_op);
     end
     op_pipe[1] <= iss_op;
     for (int i = 2; i <= IssueToResult; i++) op_pipe[i] <= op_pipe[i-1];
@@ -91,7 +112,10 @@ module ob_cold_chk (
   end
 
   wire [`OB_OP_W-1:0] res_op = op_pipe[IssueToResult];
-  wire res_msg = valid_pipe[IssueToResult] && res_op[`OB_OP_IS_MSG];
+  wire res_msg = valid_pipe[IssueToResult] && res_op[`OB_OP_IS_MSG] &&
+      res_op[`OB_OP_PATH] == `OB_PATH_COLD;
+  wire [`OB_OP_W-1:0] copy_op = op_pipe[IssueToCopy];
+  wire copy_now = valid_pipe[IssueToCopy] && is_copy(copy_op) && copy_op[`OB_OP_USE_ROW];
   wire [15:0] res_op_inst = res_op[`OB_OP_INST];
   wire [2:0] depth_kind = res_depth[`OB_DREC_KIND];
   wire level_kind = (depth_kind == `OB_KIND_LEVEL);
@@ -107,28 +131,103 @@ module ob_cold_chk (
 
   a_row_bank_spacing :
   assert property (@(posedge clk) disable iff (checks_off)
-      iss_valid && iss_op[`OB_OP_USE_ROW] && row_last |-> iss_inst[0] != bank_last)
-  else $error("ob_cold_chk a_row_bank_spacing: one row bank issued in consecutive cycles");
+      iss_valid && row_user(iss_op) && row_last |-> iss_inst[0] != bank_last)
+  else $error("ob_cold_chk a_row_bank_spacing: one row bank issued in consecutive frames");
 
   a_row_after_init :
   assert property (@(posedge clk) disable iff (checks_off)
-      iss_valid && iss_op[`OB_OP_USE_ROW] |-> init_done)
+      iss_valid && row_user(iss_op) |-> init_done)
   else $error("ob_cold_chk a_row_after_init: row operation issued before init_done");
 
-  a_dec_valid :
+  a_bk_valid :
   assert property (@(posedge clk) disable iff (checks_off)
-      dec_valid == valid_pipe[IssueToDecision])
-  else $error("ob_cold_chk a_dec_valid: decision is not three cycles after issue");
+      bk_valid == valid_pipe[IssueToBook])
+  else $error("ob_cold_chk a_bk_valid: book bus is not four cycles after issue");
 
-  a_dec_op :
+  a_bk_op :
   assert property (@(posedge clk) disable iff (checks_off)
-      dec_valid |-> dec_op == op_pipe[IssueToDecision])
-  else $error("ob_cold_chk a_dec_op: decision carries another operation");
+      bk_valid |-> bk_op == op_pipe[IssueToBook])
+  else $error("ob_cold_chk a_bk_op: book bus carries another operation");
 
-  // ONE RECORD PER MESSAGE
+  a_unload_timing :
+  assert property (@(posedge clk) disable iff (checks_off)
+      unload_valid == (copy_now && copy_op[`OB_OP_TYPE] == `OB_COPY_UNBIND))
+  else $error("ob_cold_chk a_unload_timing: unload_valid is not at B0+1 of an unbind copy");
+
+  // A copy finds its instrument drained, so no row operation of the
+  // instrument is within four frames of it on either side.
+  logic [15:0] row_inst_hist[1:4];
+  logic [1:4] row_use_hist;
+  logic [1:4] row_copy_hist;
+
+  always_ff @(posedge clk) begin
+    if (book_rst) begin
+      row_use_hist <= '0;
+    end else begin
+      row_use_hist <= {bk_valid && row_user(bk_op), row_use_hist[1:3]};
+    end
+    row_copy_hist <= {is_copy(bk_op), row_copy_hist[1:3]};
+    row_inst_hist[1] <= bk_op[`OB_OP_INST];
+    for (int i = 2; i <= 4; i++) row_inst_hist[i] <= row_inst_hist[i-1];
+  end
+
+  logic copy_neighbour;
+  always_comb begin
+    copy_neighbour = 1'b0;
+    for (int i = 1; i <= 4; i++) begin
+      if (row_use_hist[i] && row_inst_hist[i] == bk_op[`OB_OP_INST] &&
+          (is_copy(bk_op) || row_copy_hist[i])) begin
+        copy_neighbour = 1'b1;
+      end
+    end
+  end
+
+  a_copy_alone :
+  assert property (@(posedge clk) disable iff (checks_off)
+      bk_valid && row_user(bk_op) |-> !copy_neighbour)
+  else $error("ob_cold_chk a_copy_alone: copy within four frames of its own instrument");
+
+  // ROW PORTS
+  a_read_once :
+  assert property (@(posedge clk) disable iff (checks_off) !(read_f2_next && read_f3_next))
+  else $error("ob_cold_chk a_read_once: two row reads placed in one cycle");
+
+  a_write_once :
+  assert property (@(posedge clk) disable iff (checks_off) !(write_b2_next && write_b3_next))
+  else $error("ob_cold_chk a_write_once: two row writes placed in one cycle");
+
+  a_read_write_apart :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rd_valid_next && wr_valid_next |-> rd_inst_next[0] != wr_inst_next[0])
+  else $error("ob_cold_chk a_read_write_apart: row bank %0d read and written in one cycle",
+              rd_inst_next[0]);
+
+  a_read_phase :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rd_valid_next |-> rd_inst_next[0] == !phase)
+  else $error("ob_cold_chk a_read_phase: row bank read outside its read phase");
+
+  a_write_phase :
+  assert property (@(posedge clk) disable iff (checks_off)
+      wr_valid_next |-> wr_inst_next[0] == phase)
+  else $error("ob_cold_chk a_write_phase: row bank written outside its write phase");
+
+  // COPIES
+  a_load :
+  assert property (@(posedge clk) disable iff (checks_off)
+      load_valid == (copy_now && copy_op[`OB_OP_TYPE] == `OB_COPY_BIND))
+  else $error("ob_cold_chk a_load: load_valid is not at B0+1 of a bind copy");
+
+  a_load_engine :
+  assert property (@(posedge clk) disable iff (checks_off)
+      load_valid |-> 4'(load_engine) == copy_op[`OB_OP_PATH] - 4'd1)
+  else $error("ob_cold_chk a_load_engine: load_engine %0d for path %0d", load_engine,
+              copy_op[`OB_OP_PATH]);
+
+  // ONE RECORD PER COLD MESSAGE
   a_res_per_msg :
   assert property (@(posedge clk) disable iff (checks_off) res_valid == res_msg)
-  else $error("ob_cold_chk a_res_per_msg: res_valid is not six cycles after a message");
+  else $error("ob_cold_chk a_res_per_msg: res_valid is not seven cycles after a cold message");
 
   a_bbo_with_res :
   assert property (@(posedge clk) disable iff (checks_off) res_bbo_valid |-> res_valid)
@@ -213,7 +312,7 @@ module ob_cold_chk (
   // FAULT REPORT
   a_fault_inst :
   assert property (@(posedge clk) disable iff (checks_off)
-      fault_valid |-> valid_pipe[IssueToResult] && fault_inst == res_op_inst)
+      fault_valid |-> res_msg && fault_inst == res_op_inst)
   else $error("ob_cold_chk a_fault_inst: fault without its operation or with another instrument");
 
 endmodule

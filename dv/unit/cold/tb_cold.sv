@@ -12,8 +12,10 @@ module tb_cold;
   localparam longint CountMax = 65535;
   localparam longint BcntMax = (64'd1 << `OB_BCNT_W) - 1;
   localparam longint BqtyMax = (64'd1 << `OB_BQTY_W) - 1;
-  localparam int IssueToDecision = 3;
-  localparam int IssueToResult = 6;
+  localparam int IssueToBook = 4;
+  localparam int IssueToCopy = 5;
+  localparam int IssueToResult = 7;
+  localparam int CopyWindow = 9;  // frames between a copy and its instrument's operations
 
   // CLOCK AND WATCHDOG
   logic clk = 1'b0;
@@ -34,15 +36,26 @@ module tb_cold;
   logic                  phase = 1'b0;
   logic                  iss_valid = 1'b0;
   logic [  `OB_OP_W-1:0] iss_op = '0;
-  logic                  dec_valid = 1'b0;
-  logic [  `OB_OP_W-1:0] dec_op = '0;
-  logic [ `OB_DEC_W-1:0] dec_info = '0;
+  logic                  bk_valid = 1'b0;
+  logic [  `OB_OP_W-1:0] bk_op = '0;
+  logic [ `OB_DEC_W-1:0] bk_info = '0;
   wire                   res_valid;
   wire  [`OB_DREC_W-1:0] res_depth;
   wire                   res_bbo_valid;
   wire  [`OB_BREC_W-1:0] res_bbo;
   wire                   fault_valid;
   wire  [          15:0] fault_inst;
+  wire                   load_valid;
+  wire  [`OB_ENGINE_W-1:0] load_engine;
+  wire  [ `OB_ROW_W-1:0] load_bid_row;
+  wire  [ `OB_ROW_W-1:0] load_ask_row;
+  wire  [`OB_SIDE_W-1:0] load_bid_state;
+  wire  [`OB_SIDE_W-1:0] load_ask_state;
+  logic                  unload_valid = 1'b0;
+  logic [ `OB_ROW_W-1:0] unload_bid_row = '0;
+  logic [ `OB_ROW_W-1:0] unload_ask_row = '0;
+  logic [`OB_SIDE_W-1:0] unload_bid_state = '0;
+  logic [`OB_SIDE_W-1:0] unload_ask_state = '0;
   wire                   init_done;
 
   ob_cold u_dut (
@@ -51,16 +64,27 @@ module tb_cold;
       .phase        (phase),
       .iss_valid    (iss_valid),
       .iss_op       (iss_op),
-      .dec_valid    (dec_valid),
-      .dec_op       (dec_op),
-      .dec_info     (dec_info),
-      .res_valid    (res_valid),
-      .res_depth    (res_depth),
-      .res_bbo_valid(res_bbo_valid),
-      .res_bbo      (res_bbo),
-      .fault_valid  (fault_valid),
-      .fault_inst   (fault_inst),
-      .init_done    (init_done)
+      .bk_valid        (bk_valid),
+      .bk_op           (bk_op),
+      .bk_info         (bk_info),
+      .res_valid       (res_valid),
+      .res_depth       (res_depth),
+      .res_bbo_valid   (res_bbo_valid),
+      .res_bbo         (res_bbo),
+      .fault_valid     (fault_valid),
+      .fault_inst      (fault_inst),
+      .load_valid      (load_valid),
+      .load_engine     (load_engine),
+      .load_bid_row    (load_bid_row),
+      .load_ask_row    (load_ask_row),
+      .load_bid_state  (load_bid_state),
+      .load_ask_state  (load_ask_state),
+      .unload_valid    (unload_valid),
+      .unload_bid_row  (unload_bid_row),
+      .unload_ask_row  (unload_ask_row),
+      .unload_bid_state(unload_bid_state),
+      .unload_ask_state(unload_ask_state),
+      .init_done       (init_done)
   );
 
   // MESSAGE AND EXPECTED RECORD
@@ -75,7 +99,18 @@ module tb_cold;
     int unsigned force_rej; // order-table reject the bench injects (TABLE_FULL)
     bit dec_fault;
     bit is_msg;
+    int unsigned hot;       // engine path e+1 of a message on an engine, 0 for the cold path
+    int unsigned copy;      // 0 none, 1 bind, 2 unbind
+    int unsigned engine;    // engine of a copy
   } msg_t;
+
+  // Both sides of an instrument as the copy ports carry them
+  typedef struct {
+    logic [`OB_ROW_W-1:0]  bid_row;
+    logic [`OB_ROW_W-1:0]  ask_row;
+    logic [`OB_SIDE_W-1:0] bid_state;
+    logic [`OB_SIDE_W-1:0] ask_state;
+  } image_t;
 
   class expect_c;
     longint unsigned cycle;
@@ -329,10 +364,20 @@ module tb_cold;
   endfunction
 
   // DRIVER
-  // Operations wait in a small ring for their decision cycle.
-  logic [`OB_OP_W-1:0] dec_op_ring[8];
-  logic [`OB_DEC_W-1:0] dec_info_ring[8];
-  bit dec_valid_ring[8];
+  // Operations wait in a small ring for their book-bus cycle, and copies for
+  // their engine cycle.
+  logic [`OB_OP_W-1:0] bk_op_ring[8];
+  logic [`OB_DEC_W-1:0] bk_info_ring[8];
+  bit bk_valid_ring[8];
+  bit load_due_ring[8];
+  int unsigned load_engine_ring[8];
+  image_t load_want_ring[8];
+  bit unload_due_ring[8];
+  image_t unload_ring[8];
+  image_t loaded[Insts];  // last image each instrument sent to an engine
+  image_t unload_next;  // what the engine returns for the next unbind
+  longint unsigned copies_checked = 0;
+  longint unsigned hot_ignored = 0;
   longint unsigned now = 0;
   longint unsigned first_cycle = 0;
   bit last_row_use = 1'b0;
@@ -381,12 +426,69 @@ module tb_cold;
 
   bit checking = 1'b0;
 
+  // The rows carry the kept levels from index 0, and a level past the kept
+  // depth only needs a zero count.
+  function automatic bit row_matches(int si, logic [`OB_ROW_W-1:0] row);
+    logic [`OB_LVL_W-1:0] level;
+    for (int i = 0; i < Levels; i++) begin
+      level = row[i*`OB_LVL_W+:`OB_LVL_W];
+      if (i < kept[si]) begin
+        if (level[`OB_LVL_PRICE] != lvl_price[si][i] || level[`OB_LVL_QTY] != lvl_qty[si][i][31:0] ||
+            level[`OB_LVL_COUNT] != lvl_count[si][i][15:0])
+          return 1'b0;
+      end else if (level[`OB_LVL_COUNT] != '0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [`OB_SIDE_W-1:0] side_state(int unsigned inst, bit side);
+    logic [`OB_SIDE_W-1:0] st;
+    int si = 2 * inst + (side ? 1 : 0);
+    st = '0;
+    st[`OB_SIDE_BCNT] = beyond_count[si][`OB_BCNT_W-1:0];
+    st[`OB_SIDE_BQTY] = beyond_qty[si][`OB_BQTY_W-1:0];
+    st[`OB_SIDE_FAULT] = side_fault[si];
+    if (!side) st[`OB_SIDE_PSTALE] = last_pub[inst][`OB_BREC_STALE];
+    return st;
+  endfunction
+
+  int unsigned load_inst_ring[8];
+
+  task automatic check_load();
+    int slot = int'(now % 8);
+    int unsigned inst;
+    if (!load_due_ring[slot]) begin
+      if (load_valid !== 1'b0) fail("load_valid without a bind copy");
+      return;
+    end
+    load_due_ring[slot] = 1'b0;
+    inst = load_inst_ring[slot];
+    copies_checked++;
+    if (load_valid !== 1'b1) begin
+      fail("bind copy made no load");
+      return;
+    end
+    if (load_engine !== load_engine_ring[slot][`OB_ENGINE_W-1:0])
+      fail($sformatf("load_engine %0d, expected %0d", load_engine, load_engine_ring[slot]));
+    if (!row_matches(2 * inst, load_bid_row) || !row_matches(2 * inst + 1, load_ask_row))
+      fail($sformatf("loaded rows of instrument %0d differ from the book", inst));
+    if (load_bid_state !== load_want_ring[slot].bid_state ||
+        load_ask_state !== load_want_ring[slot].ask_state)
+      fail($sformatf("loaded side states of instrument %0d: %h %h, expected %h %h", inst,
+                     load_bid_state, load_ask_state, load_want_ring[slot].bid_state,
+                     load_want_ring[slot].ask_state));
+    loaded[inst] = '{load_bid_row, load_ask_row, load_bid_state, load_ask_state};
+  endtask
+
   task automatic check_outputs();
     expect_c e;
     bit want = 1'b0;
     bit want_fault = 1'b0;
     int unsigned want_fault_inst = 0;
     if (!checking) return;
+    check_load();
     if (expect_q.size() > 0 && expect_q[0].cycle == now) begin
       e = expect_q.pop_front();
       want_fault = e.fault;
@@ -449,10 +551,17 @@ module tb_cold;
     phase = book_rst ? 1'b0 : 1'((now - first_cycle) & 1);
     iss_valid = 1'b0;
     iss_op = '0;
-    dec_valid = dec_valid_ring[now%8];
-    dec_op = dec_op_ring[now%8];
-    dec_info = dec_info_ring[now%8];
-    dec_valid_ring[now%8] = 1'b0;
+    bk_valid = bk_valid_ring[now%8];
+    bk_op = bk_op_ring[now%8];
+    bk_info = bk_info_ring[now%8];
+    bk_valid_ring[now%8] = 1'b0;
+    // The engine answers an unbind in B0+1 with registered data.
+    unload_valid = unload_due_ring[now%8];
+    unload_bid_row = unload_due_ring[now%8] ? unload_ring[now%8].bid_row : {`OB_ROW_W{1'bx}};
+    unload_ask_row = unload_due_ring[now%8] ? unload_ring[now%8].ask_row : {`OB_ROW_W{1'bx}};
+    unload_bid_state = unload_due_ring[now%8] ? unload_ring[now%8].bid_state : {`OB_SIDE_W{1'bx}};
+    unload_ask_state = unload_due_ring[now%8] ? unload_ring[now%8].ask_state : {`OB_SIDE_W{1'bx}};
+    unload_due_ring[now%8] = 1'b0;
   endtask
 
   task automatic idle(int n);
@@ -477,6 +586,14 @@ module tb_cold;
     longint unsigned k;
     int unsigned chan;
 
+    if (m.copy != 0) begin
+      issue_copy(m);
+      return;
+    end
+    if (m.hot != 0) begin
+      issue_hot(m);
+      return;
+    end
     use_row = m.is_msg && (m.rej == 0) && row_type(m.typ);
     if (use_row && m.inst >= Insts) $fatal(1, "bench drove a row operation on instrument %0d",
                                            m.inst);
@@ -680,19 +797,68 @@ module tb_cold;
       last_row_cycle[m.inst] = now;
     end
 
+    drive_op(op, info, use_row, m.inst);
+  endtask
+
+  task automatic drive_op(logic [`OB_OP_W-1:0] op, logic [`OB_DEC_W-1:0] info, bit use_row,
+                          int unsigned inst);
     iss_valid = 1'b1;
     iss_op = op;
-    dec_valid_ring[(now+IssueToDecision)%8] = 1'b1;
-    dec_op_ring[(now+IssueToDecision)%8] = op;
-    dec_info_ring[(now+IssueToDecision)%8] = info;
+    bk_valid_ring[(now+IssueToBook)%8] = 1'b1;
+    bk_op_ring[(now+IssueToBook)%8] = op;
+    bk_info_ring[(now+IssueToBook)%8] = info;
     last_row_use = use_row;
-    last_row_bank = m.inst[0];
+    last_row_bank = inst[0];
     last_issue = now;
+  endtask
+
+  // A message on an engine passes the cold path as it is, whatever its
+  // fields, and leaves no record here.
+  task automatic issue_hot(msg_t m);
+    logic [`OB_OP_W-1:0] op;
+    logic [`OB_DEC_W-1:0] info;
+    for (int w = 0; w < `OB_OP_W; w += 32) op[w+:32] = $urandom;
+    for (int w = 0; w < `OB_DEC_W; w += 32) info[w+:32] = $urandom;
+    op[`OB_OP_IS_MSG] = 1'b1;
+    op[`OB_OP_KIND] = 2'd0;
+    op[`OB_OP_INST] = 16'(m.inst);
+    op[`OB_OP_PATH] = 4'(m.hot);
+    op[`OB_OP_TYPE] = m.typ[3:0];
+    op[`OB_OP_REJ] = `OB_R_NONE;
+    info[`OB_DEC_REJ] = `OB_R_NONE;
+    hot_ignored++;
+    drive_op(op, info, 1'b0, m.inst);
+  endtask
+
+  // Copies between the rows and an engine. The instrument has nothing in
+  // flight, so the model book is what the rows hold.
+  task automatic issue_copy(msg_t m);
+    logic [`OB_OP_W-1:0] op;
+    int slot = int'((now + IssueToCopy) % 8);
+    op = '0;
+    op[`OB_OP_IS_MSG] = 1'b0;
+    op[`OB_OP_KIND] = `OB_K_COPY;
+    op[`OB_OP_TYPE] = (m.copy == 1) ? `OB_COPY_BIND : `OB_COPY_UNBIND;
+    op[`OB_OP_PATH] = 4'(m.engine + 1);
+    op[`OB_OP_INST] = 16'(m.inst);
+    op[`OB_OP_USE_ROW] = 1'b1;
+    op[`OB_OP_BUCKET] = $urandom;
+    if (m.copy == 1) begin
+      load_due_ring[slot] = 1'b1;
+      load_engine_ring[slot] = m.engine;
+      load_inst_ring[slot] = m.inst;
+      load_want_ring[slot].bid_state = side_state(m.inst, 1'b0);
+      load_want_ring[slot].ask_state = side_state(m.inst, 1'b1);
+    end else begin
+      unload_due_ring[slot] = 1'b1;
+      unload_ring[slot] = unload_next;
+    end
+    drive_op(op, '0, 1'b1, m.inst);
   endtask
 
   // Issue in the next cycle that the issue rules allow.
   task automatic send(msg_t m);
-    bit use_row = m.is_msg && (m.rej == 0) && row_type(m.typ);
+    bit use_row = (m.copy != 0) || (m.hot == 0 && m.is_msg && (m.rej == 0) && row_type(m.typ));
     cycle_begin();
     while (use_row && last_issue == now - 1 && last_row_use && last_row_bank == m.inst[0]) begin
       cycle_begin();
@@ -718,8 +884,12 @@ module tb_cold;
     first_cycle = now;
     phase = 1'b0;
     iss_valid = 1'b0;
-    dec_valid = 1'b0;
-    for (int i = 0; i < 8; i++) dec_valid_ring[i] = 1'b0;
+    bk_valid = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      bk_valid_ring[i] = 1'b0;
+      load_due_ring[i] = 1'b0;
+      unload_due_ring[i] = 1'b0;
+    end
     checking = 1'b1;
     while (!init_done) begin
       cycle_begin();
@@ -746,6 +916,9 @@ module tb_cold;
     m.force_rej = 0;
     m.dec_fault = 1'b0;
     m.is_msg = 1'b1;
+    m.hot = 0;
+    m.copy = 0;
+    m.engine = 0;
     return m;
   endfunction
 
@@ -1002,12 +1175,116 @@ module tb_cold;
     send(blank(`OB_T_CLEAR, inst));
   endtask
 
+  // Exchange the books of two instruments in the model, as the unbinds of
+  // test_copy do in the rows.
+  function automatic void swap_books(int unsigned a, int unsigned b);
+    order_t moved_a[longint unsigned];
+    order_t moved_b[longint unsigned];
+    longint unsigned ids[$];
+    logic [`OB_BREC_W-1:0] pub;
+    for (int side = 0; side < 2; side++) begin
+      int sa = 2 * a + side;
+      int sb = 2 * b + side;
+      for (int i = 0; i < Levels; i++) begin
+        {lvl_price[sa][i], lvl_price[sb][i]} = {lvl_price[sb][i], lvl_price[sa][i]};
+        {lvl_qty[sa][i], lvl_qty[sb][i]} = {lvl_qty[sb][i], lvl_qty[sa][i]};
+        {lvl_count[sa][i], lvl_count[sb][i]} = {lvl_count[sb][i], lvl_count[sa][i]};
+      end
+      for (int i = 0; i < Pub; i++) begin
+        {cons_price[sa][i], cons_price[sb][i]} = {cons_price[sb][i], cons_price[sa][i]};
+        {cons_qty[sa][i], cons_qty[sb][i]} = {cons_qty[sb][i], cons_qty[sa][i]};
+        {cons_count[sa][i], cons_count[sb][i]} = {cons_count[sb][i], cons_count[sa][i]};
+      end
+      {kept[sa], kept[sb]} = {kept[sb], kept[sa]};
+      {cons_n[sa], cons_n[sb]} = {cons_n[sb], cons_n[sa]};
+      {beyond_count[sa], beyond_count[sb]} = {beyond_count[sb], beyond_count[sa]};
+      {beyond_qty[sa], beyond_qty[sb]} = {beyond_qty[sb], beyond_qty[sa]};
+      {side_fault[sa], side_fault[sb]} = {side_fault[sb], side_fault[sa]};
+    end
+    pub = last_pub[a];
+    last_pub[a] = last_pub[b];
+    last_pub[b] = pub;
+    foreach (live_ids[a][i]) begin
+      moved_a[live_ids[a][i]] = orders[key(a, live_ids[a][i])];
+      orders.delete(key(a, live_ids[a][i]));
+    end
+    foreach (live_ids[b][i]) begin
+      moved_b[live_ids[b][i]] = orders[key(b, live_ids[b][i])];
+      orders.delete(key(b, live_ids[b][i]));
+    end
+    foreach (moved_a[id]) orders[key(b, id)] = moved_a[id];
+    foreach (moved_b[id]) orders[key(a, id)] = moved_b[id];
+    ids = live_ids[a];
+    live_ids[a] = live_ids[b];
+    live_ids[b] = ids;
+  endfunction
+
+  function automatic msg_t make_copy(int unsigned inst, int unsigned kind, int unsigned engine);
+    msg_t m = blank(4'd0, inst);
+    m.is_msg = 1'b0;
+    m.copy = kind;
+    m.engine = engine;
+    return m;
+  endfunction
+
+  function automatic msg_t make_hot(int unsigned inst);
+    msg_t m = make_random(inst);
+    m.hot = 1 + $urandom_range(`OB_ENGINES - 1);
+    return m;
+  endfunction
+
+  // Bind two instruments, serve them on engines for a while, and unbind each
+  // with the image of the other, then run both on the cold path again.
+  task automatic test_copy();
+    int unsigned a = even_a;
+    int unsigned b = odd_a;
+    int unsigned other = even_b;
+    for (int round = 0; round < 3; round++) begin
+      fill_book(a, 10 + 8 * round);
+      fill_book(b, 12);
+      burst(a, 2, 12, 1'b0);
+      burst(b, 3, 12, 1'b0);
+      idle(CopyWindow - 1);
+      send(make_copy(a, 1, 0));
+      // messages of a on its engine, cold traffic on an instrument of its row bank
+      for (int i = 0; i < 6; i++) begin
+        if (other != a) send(make_random(other));
+        send(make_hot(a));
+      end
+      idle(CopyWindow - 1);
+      send(make_copy(b, 1, 1));
+      idle(CopyWindow - 1);
+      if (round == 0) begin
+        // the same image comes back
+        unload_next = loaded[a];
+        send(make_copy(a, 2, 0));
+        idle(CopyWindow - 1);
+        unload_next = loaded[b];
+        send(make_copy(b, 2, 1));
+      end else begin
+        unload_next = loaded[b];
+        send(make_copy(a, 2, 0));
+        idle(CopyWindow - 1);
+        unload_next = loaded[a];
+        send(make_copy(b, 2, 1));
+        swap_books(a, b);
+      end
+      idle(CopyWindow - 1);
+      burst(a, 2, 16, 1'b0);
+      burst(b, 2, 16, 1'b1);
+      for (int i = 0; i < 20; i++) send(make_random((i % 2 == 0) ? a : b));
+      drain();
+    end
+  endtask
+
   task automatic test_random(int n, int max_idle, int walk_percent);
     msg_t m;
     int unsigned inst;
     for (int i = 0; i < n; i++) begin
       if ($urandom_range(99) < walk_percent) begin
         send(make_walk());
+      end else if ($urandom_range(99) < 3) begin
+        send(make_hot($urandom_range(Insts - 1)));
       end else begin
         inst = (Insts <= 4) ? $urandom_range(Insts - 1) :
             (($urandom_range(3) == 0) ? $urandom_range(Insts - 1) : $urandom_range(5));
@@ -1063,6 +1340,8 @@ module tb_cold;
     test_deep_book(even_a);
     test_deep_book(odd_a);
     drain();
+    test_copy();
+    drain();
     do_reset();
     test_random(random_ops, 2, 8);
     drain();
@@ -1079,7 +1358,9 @@ module tb_cold;
              refills);
     $display("tb_cold: m_bbo crossed %0d, locked %0d, depth-incomplete %0d", crossed_records,
              locked_records, dinc_records);
-    if (checks == 0 || bbo_records == 0 || fault_records == 0 || level_changes == 0 ||
+    $display("tb_cold: %0d bind loads checked, %0d engine messages passed", copies_checked,
+             hot_ignored);
+    if (checks == 0 || copies_checked == 0 || hot_ignored == 0 || bbo_records == 0 || fault_records == 0 || level_changes == 0 ||
         push_outs == 0 || beyond_ops == 0 || refills == 0 || crossed_records == 0 ||
         locked_records == 0 || dinc_records == 0) begin
       $display("FAIL tb_cold: a check class never ran");
@@ -1099,22 +1380,6 @@ module tb_cold;
     $finish;
   end
 
-  bind ob_cold ob_cold_chk u_cold_chk (
-      .clk          (clk),
-      .book_rst     (book_rst),
-      .phase        (phase),
-      .iss_valid    (iss_valid),
-      .iss_op       (iss_op),
-      .dec_valid    (dec_valid),
-      .dec_op       (dec_op),
-      .dec_info     (dec_info),
-      .res_valid    (res_valid),
-      .res_depth    (res_depth),
-      .res_bbo_valid(res_bbo_valid),
-      .res_bbo      (res_bbo),
-      .fault_valid  (fault_valid),
-      .fault_inst   (fault_inst),
-      .init_done    (init_done)
-  );
+  bind ob_cold ob_cold_chk u_cold_chk (.*);
 
 endmodule
