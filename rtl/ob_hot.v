@@ -48,11 +48,12 @@ module ob_hot (
   genvar e;
   generate
     for (e = 0; e < ENGINES; e = e + 1) begin : g_engine
-      ob_hot_engine #(
-          .ENGINE(e)
-      ) u_engine (
+      localparam [`OB_ENGINE_W-1:0] ENGINE_ID = e;
+
+      ob_hot_engine u_engine (
           .clk             (clk),
           .book_rst        (book_rst),
+          .engine_id       (ENGINE_ID),
           .bk_valid        (bk_valid),
           .bk_op           (bk_op),
           .bk_info         (bk_info),

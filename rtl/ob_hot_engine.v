@@ -1,11 +1,10 @@
 // Hot-book engine holding both sides of one instrument in flops.
 `include "ob_defs.vh"
 
-module ob_hot_engine #(
-    parameter integer ENGINE = 0
-) (
+module ob_hot_engine (
     input  wire                    clk,
     input  wire                    book_rst,
+    input  wire [`OB_ENGINE_W-1:0] engine_id,
     input  wire                    bk_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The book bus is shared by every path, and the engine takes only the
@@ -39,9 +38,6 @@ module ob_hot_engine #(
   localparam integer KEPT_W = `OB_LEVEL_W + 1;
   localparam integer LAST_PUB = (`OB_PUB - 1) * LVL_W;
   localparam [KEPT_W-1:0] PUB_LEVELS = `OB_PUB;
-  localparam integer PATH_NUMBER = ENGINE + 1;
-  localparam [3:0] MY_PATH = PATH_NUMBER[3:0];
-  localparam [`OB_ENGINE_W-1:0] MY_ENGINE = ENGINE[`OB_ENGINE_W-1:0];
   localparam [SIDE_W-1:0] CLEAR_MASK = {{(SIDE_W - 1) {1'b0}}, 1'b1} << `OB_SIDE_PSTALE;
 
   // STORAGE
@@ -59,10 +55,11 @@ module ob_hot_engine #(
   wire [      15:0] ask_last_count = ask_row_reg[LAST_PUB+64+:16];
 
   // B0 OPERATION
+  wire [       3:0] my_path = {{(4 - `OB_ENGINE_W) {1'b0}}, engine_id} + 4'd1;
   wire [       3:0] op_type = bk_op[`OB_OP_TYPE];
   wire [       3:0] op_reason = bk_info[`OB_DEC_REJ];
   wire              op_side = bk_info[`OB_DEC_SIDE];
-  wire              mine = bk_valid && (bk_op[`OB_OP_PATH] == MY_PATH);
+  wire              mine = bk_valid && (bk_op[`OB_OP_PATH] == my_path);
   wire              op_msg = mine && bk_op[`OB_OP_IS_MSG];
   wire              op_copy = mine && !bk_op[`OB_OP_IS_MSG] && (bk_op[`OB_OP_KIND] == `OB_K_COPY);
   wire              op_unbind = op_copy && (op_type == `OB_COPY_UNBIND);
@@ -72,7 +69,7 @@ module ob_hot_engine #(
   wire              op_clear = op_accept && clear_type;
   wire              op_act = op_accept && !clear_type && !info_type;
 
-  wire              load_here = load_valid && (load_engine == MY_ENGINE);
+  wire              load_here = load_valid && (load_engine == engine_id);
 
   // A1 AND A2 LANES, ONE PER SIDE
   // The decision prices fan out to every cell of both sides of every engine,

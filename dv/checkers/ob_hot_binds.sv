@@ -1,9 +1,8 @@
 // Bind list of the hot-engine checker, one instance in every engine.
 
-bind ob_hot_engine ob_hot_chk #(
-    .ENGINE(ENGINE)
-) u_hot_chk (
+bind ob_hot_engine ob_hot_chk u_hot_chk (
     .clk           (clk),
+    .engine_id     (engine_id),
     .book_rst      (book_rst),
     .bk_valid      (bk_valid),
     .bk_op         (bk_op),

@@ -4,10 +4,9 @@
 // A checker watches whole buses and reads only the fields it checks.
 /* verilator lint_off UNUSEDSIGNAL */
 
-module ob_hot_chk #(
-    parameter int ENGINE = 0
-) (
+module ob_hot_chk (
     input logic                    clk,
+    input logic [`OB_ENGINE_W-1:0] engine_id,
     input logic                    book_rst,
     input logic                    bk_valid,
     input logic [    `OB_OP_W-1:0] bk_op,
@@ -39,14 +38,14 @@ module ob_hot_chk #(
   always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
   wire off = book_rst || !reset_seen;
 
-  // OPERATIONS OF THIS ENGINE
-  wire mine = bk_valid && (bk_op[`OB_OP_PATH] == 4'(ENGINE + 1));
+  // OPERATIONS OF THIS engine_id
+  wire mine = bk_valid && (bk_op[`OB_OP_PATH] == (4'(engine_id) + 4'd1));
   wire op_msg = mine && bk_op[`OB_OP_IS_MSG];
   wire op_copy = mine && !bk_op[`OB_OP_IS_MSG] && (bk_op[`OB_OP_KIND] == `OB_K_COPY);
   wire op_bind = op_copy && (bk_op[`OB_OP_TYPE] == `OB_COPY_BIND);
   wire op_unbind = op_copy && (bk_op[`OB_OP_TYPE] == `OB_COPY_UNBIND);
   wire op_any = op_msg || op_copy;
-  wire load_here = load_valid && (load_engine == `OB_ENGINE_W'(ENGINE));
+  wire load_here = load_valid && (load_engine == engine_id);
 
   wire [3:0] op_type = bk_op[`OB_OP_TYPE];
   wire op_accept = op_msg && (bk_info[`OB_DEC_REJ] == `OB_R_NONE);
@@ -166,51 +165,51 @@ module ob_hot_chk #(
   // BUS RULES
   a_hot_spacing :
   assert property (@(posedge clk) disable iff (off) op_any |-> !any_last)
-  else $error("ob_hot_chk a_hot_spacing: engine %0d operations one cycle apart", ENGINE);
+  else $error("ob_hot_chk a_hot_spacing: engine %0d operations one cycle apart", engine_id);
 
   a_hot_load_alone :
   assert property (@(posedge clk) disable iff (off) load_here |-> bind_last && !op_any)
   else
     $error(
         "ob_hot_chk a_hot_load_alone: engine %0d load without a bind in the cycle before, or beside an operation",
-        ENGINE
+        engine_id
     );
 
   a_hot_bind_free :
   assert property (@(posedge clk) disable iff (off) op_bind |-> !bound)
-  else $error("ob_hot_chk a_hot_bind_free: bind of engine %0d while bound", ENGINE);
+  else $error("ob_hot_chk a_hot_bind_free: bind of engine %0d while bound", engine_id);
 
   a_hot_op_bound :
   assert property (@(posedge clk) disable iff (off) op_msg || op_unbind |-> bound)
-  else $error("ob_hot_chk a_hot_op_bound: operation on free engine %0d", ENGINE);
+  else $error("ob_hot_chk a_hot_op_bound: operation on free engine %0d", engine_id);
 
   // RESULT TIMING AND IDLE OUTPUTS
   a_hot_res_timing :
   assert property (@(posedge clk) disable iff (off) res_valid == msg_pipe[1])
-  else $error("ob_hot_chk a_hot_res_timing: engine %0d res_valid %0b", ENGINE, res_valid);
+  else $error("ob_hot_chk a_hot_res_timing: engine %0d res_valid %0b", engine_id, res_valid);
 
   a_hot_unload_timing :
   assert property (@(posedge clk) disable iff (off) unload_valid == unbind_last)
-  else $error("ob_hot_chk a_hot_unload_timing: engine %0d unload_valid %0b", ENGINE, unload_valid);
+  else $error("ob_hot_chk a_hot_unload_timing: engine %0d unload_valid %0b", engine_id, unload_valid);
 
   a_hot_fault_record :
   assert property (@(posedge clk) disable iff (off) fault_valid |-> res_valid)
-  else $error("ob_hot_chk a_hot_fault_record: engine %0d fault without a record", ENGINE);
+  else $error("ob_hot_chk a_hot_fault_record: engine %0d fault without a record", engine_id);
 
   a_hot_bbo_record :
   assert property (@(posedge clk) disable iff (off) res_bbo_valid |-> res_valid)
-  else $error("ob_hot_chk a_hot_bbo_record: engine %0d m_bbo without a record", ENGINE);
+  else $error("ob_hot_chk a_hot_bbo_record: engine %0d m_bbo without a record", engine_id);
 
   // The array ORs its engines, so an engine without a record drives zero.
   a_hot_idle_zero :
   assert property (@(posedge clk) disable iff (off)
       !res_valid |-> res_depth == '0 && res_bbo == '0 && fault_inst == '0)
-  else $error("ob_hot_chk a_hot_idle_zero: engine %0d drives a record while idle", ENGINE);
+  else $error("ob_hot_chk a_hot_idle_zero: engine %0d drives a record while idle", engine_id);
 
   a_hot_unload_zero :
   assert property (@(posedge clk) disable iff (off) !unload_valid |-> unload_bid_row == '0)
   else
-    $error("ob_hot_chk a_hot_unload_zero: engine %0d drives its row while not unloading", ENGINE);
+    $error("ob_hot_chk a_hot_unload_zero: engine %0d drives its row while not unloading", engine_id);
 
   // BOOK INVARIANTS
   a_hot_bid_sorted :
@@ -218,7 +217,7 @@ module ob_hot_chk #(
   else
     $error(
         "ob_hot_chk a_hot_bid_sorted: engine %0d bid side unsorted, gapped or dirty at level %0d",
-        ENGINE,
+        engine_id,
         bid_shape
     );
 
@@ -227,7 +226,7 @@ module ob_hot_chk #(
   else
     $error(
         "ob_hot_chk a_hot_ask_sorted: engine %0d ask side unsorted, gapped or dirty at level %0d",
-        ENGINE,
+        engine_id,
         ask_shape
     );
 
@@ -240,7 +239,7 @@ module ob_hot_chk #(
   else
     $error(
         "ob_hot_chk a_hot_bid_orders: engine %0d bid side holds %0d orders and %0d quantity, expected %0d and %0d",
-        ENGINE,
+        engine_id,
         total_orders(
             bid_row, bid_state
         ),
@@ -260,7 +259,7 @@ module ob_hot_chk #(
   else
     $error(
         "ob_hot_chk a_hot_ask_orders: engine %0d ask side holds %0d orders and %0d quantity, expected %0d and %0d",
-        ENGINE,
+        engine_id,
         total_orders(
             ask_row, ask_state
         ),
