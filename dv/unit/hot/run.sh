@@ -1,0 +1,32 @@
+#!/bin/sh
+set -e
+build=${1:?usage: run.sh BUILD_DIR [SEED...]}
+shift
+seeds=${*:-1 2}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+jobs=$(nproc)
+
+for config in FORMAL FULL; do
+  dir="$build/$config"
+  mkdir -p "$dir"
+  case $config in
+    FULL) define= ;;
+    *) define=+define+OB_CFG_$config ;;
+  esac
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -j "$jobs" -O1 --top-module tb_hot $define -I"$root/rtl" -y "$root/rtl" \
+    -Mdir "$dir/obj" -o tb_hot \
+    "$root/rtl/ob_hot.v" "$root/dv/checkers/ob_hot_chk.sv" "$root/dv/checkers/ob_hot_binds.sv" \
+    "$root/dv/unit/hot/tb_hot.sv" \
+    > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
+  for seed in $seeds; do
+    log="$dir/seed$seed.log"
+    if "$dir/obj/tb_hot" +seed="$seed" > "$log" 2>&1 && grep -q "^PASS tb_hot" "$log"; then
+      echo "PASS $config seed $seed: $(grep 'records,' "$log")"
+    else
+      tail -30 "$log"
+      echo "FAIL $config seed $seed"
+      exit 1
+    fi
+  done
+done
