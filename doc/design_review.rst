@@ -141,3 +141,64 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - The issue stage takes the oldest issuable candidate of its queue and
        lets it pass older operations of other instruments and buckets.
      - ``rate_uniform``, ``rate_hot``, ob_hzd checker
+   * - R19
+     - SNAP_BEGIN (sequence 100), SNAP_LEVEL 101, a lost 102 carrying the
+       best bid, a gapped 103 and SNAP_END 104. The SNAP_END cleared stale,
+       so the risk gate saw a book without its best bid as fresh, and the
+       model agreed because it followed the same rule.
+     - serious
+     - A snapshot is clean only when no gap has marked its instrument since
+       its SNAP_BEGIN, counting a gap on the SNAP_END itself. Only a clean
+       SNAP_END clears stale.
+     - ``snap_gap``, ``snap_gap_hot`` (read port polled), ob_idir checker
+   * - R20
+     - During a rescan with boundary P = 70, the first fill appends level 60.
+       A DELETE of the order at 60 issued before the second fill is still
+       worse than P, so it goes to the beyond counters and the level keeps a
+       phantom quantity.
+     - serious
+     - A fill moves P to the price it appends and removes that entry from
+       the refill array in the same cycle. The rule is in the protocol
+       model.
+     - ``make model`` (the rescan model finds the fault with the old rule);
+       the rescan is not in this release, and ``rescan_fill_race`` is in
+       the test plan of the protocol models
+   * - R21
+     - A CLEAR that makes its incarnation dead at the check stage kills an
+       order that an older parked EXECUTE still needs, and a walk visit can
+       free a slot that an older parked ADD then writes with a dead
+       incarnation.
+     - serious
+     - The incarnation advances at the check stage and travels with every
+       operation, and the dead range starts when the CLEAR itself commits at
+       the order table, behind every older operation of its instrument.
+     - ``clear_older_ops``, ``clear_inflight``, ``make model`` (the
+       migration model finds the fault with the purge at the check stage)
+   * - R22
+     - Messages of one instrument every two cycles with buckets in
+       alternating banks issue three cycles apart under bank parity and
+       same-instrument spacing, so the queue ahead of issue never drains
+       with 60% of the traffic on one instrument.
+     - serious
+     - Issue frames: the lookup is in the frame's first or second cycle,
+       whichever matches the bank, and the book stage is four cycles after
+       the frame start for every operation.
+     - ``one_inst_rate``, ``one_inst_rate_hot``, ``same_row_bank``,
+       ``rate_hot``, ob_hzd and ob_flow checkers
+   * - R23
+     - An instrument with one bid is disabled by a marker, its DELETE is
+       rejected as DISABLED, and a later marker enables it again. The book
+       still shows the deleted bid with stale clear.
+     - serious
+     - A message rejected as DISABLED marks its instrument stale, and only a
+       clean snapshot clears it.
+     - ``disabled_stale``, ``disabled_stale_hot``
+   * - R24
+     - A gap on one channel followed by snapshots of its 128 instruments
+       uses every purge entry within a walk, and the 65th SNAP_BEGIN holds
+       the input for most of a walk.
+     - serious
+     - Not fixed in this release. The purge state must cover every
+       instrument while the per-way dead test stays cheap, which needs a
+       new structure. Listed as a known issue.
+     - ``purge_burst`` (listed known)
