@@ -19,6 +19,9 @@ module ob_flow_chk (
     input logic                  res_valid,
     input logic [`OB_DREC_W-1:0] res_depth,
     input logic                  res_bbo_valid,
+    input logic                  hres_valid,
+    input logic [`OB_DREC_W-1:0] hres_depth,
+    input logic                  hres_bbo_valid,
     // top-level handshakes
     input logic                  s_msg_tvalid,
     input logic                  s_msg_tready,
@@ -40,8 +43,10 @@ module ob_flow_chk (
   wire msg_take = s_msg_tvalid && s_msg_tready;
   wire depth_take = m_depth_tvalid && m_depth_tready;
   wire bbo_take = m_bbo_tvalid && m_bbo_tready;
-  wire res_no_bbo = res_valid && !res_bbo_valid;
-  wire res_with_bbo = res_valid && res_bbo_valid;
+  // Both result buses, cold and hot, feed the queues.
+  wire [1:0] res_count = 2'(res_valid) + 2'(hres_valid);
+  wire [1:0] res_no_bbo = 2'(res_valid && !res_bbo_valid) + 2'(hres_valid && !hres_bbo_valid);
+  wire [1:0] res_with_bbo = 2'(res_valid && res_bbo_valid) + 2'(hres_valid && hres_bbo_valid);
 
   // CREDIT AND QUEUE COUNTERS
   int  depth_inflight;  // issued messages whose m_depth record is not taken
@@ -62,7 +67,7 @@ module ob_flow_chk (
     end else begin
       depth_inflight <= depth_inflight + int'(iss_msg) - int'(depth_take);
       bbo_inflight <= bbo_inflight + int'(iss_msg) - int'(res_no_bbo) - int'(bbo_take);
-      depth_queued <= depth_queued + int'(res_valid) - int'(depth_take);
+      depth_queued <= depth_queued + int'(res_count) - int'(depth_take);
       bbo_queued <= bbo_queued + int'(res_with_bbo) - int'(bbo_take);
       beats_owed <= beats_owed + int'(msg_take) - int'(depth_take);
       beats_unissued <= beats_unissued + int'(msg_take) - int'(iss_msg);
@@ -98,6 +103,15 @@ module ob_flow_chk (
   assert property (@(posedge clk) disable iff (rst)
       res_valid && res_depth[`OB_DREC_KIND] == `OB_KIND_REJECT |-> !res_bbo_valid)
   else $error("ob_flow_chk a_reject_no_bbo: a rejected message produced an m_bbo record");
+
+  a_reject_no_bbo_hot :
+  assert property (@(posedge clk) disable iff (rst)
+      hres_valid && hres_depth[`OB_DREC_KIND] == `OB_KIND_REJECT |-> !hres_bbo_valid)
+  else $error("ob_flow_chk a_reject_no_bbo_hot: a rejected hot message produced an m_bbo record");
+
+  a_bbo_with_result_hot :
+  assert property (@(posedge clk) disable iff (rst) hres_bbo_valid |-> hres_valid)
+  else $error("ob_flow_chk a_bbo_with_result_hot: hot res_bbo_valid without res_valid");
 
   a_bbo_with_result :
   assert property (@(posedge clk) disable iff (rst) res_bbo_valid |-> res_valid)
