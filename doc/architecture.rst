@@ -4,16 +4,23 @@ Balsam-OBB microarchitecture
 The block is one clock domain at 533 MHz (1,876 ps). Messages arrive at most
 one every two cycles, and the issue stage can start one operation per cycle.
 The spare half of the issue capacity carries internal work, which today is
-the order-table walk. After issue every path has a fixed latency and nothing
-stalls, so all flow control sits ahead of issue.
+the order-table walk and the engine copies of an APPLY. After issue every
+path has a fixed latency to its result bus and nothing stalls, so all flow
+control sits ahead of issue.
 
 .. code-block:: text
 
-   s_msg -> ob_ingress -> ob_hzd -> ob_otab -> ob_cold -> ob_pub -> m_bbo, m_depth
-            (seq, hash,   (queue,   (bucket    (rows,     (queues,  BBO read port
-             FIFO, check)  issue)    RMW, CAM)  ob_side,   BBO table)
-                |            ^         ^        ob_rank)
-             ob_idir     ob_rebuild ---+
+   s_msg -> ob_ingress -> ob_hzd -> ob_otab -+-> ob_cold -+-> ob_pub -> m_bbo, m_depth
+            (seq, hash,   (queue,   (bucket  |   (rows,    |   (skid,    BBO read port
+             FIFO,        frames,    RMW,    |    ob_side) |    queues,
+             check)       credits)   CAM)    +-> ob_hot ---+    BBO table)
+              |   ^         ^   ^     ^          (engines)
+              |   |         |   |     |
+              |   |         |   +-----+-- ob_rebuild (purge table, walk)
+              |   |         |
+              |   +---------+-- ob_migr (binding table, copies)
+              |                   ^
+           ob_idir ---------------+ (hot list)
    s_csr <-> ob_csr (configuration, status, counters, irq)
 
 Every unit uses ``rtl/ob_defs.vh`` for its sizes, field positions and codes.
@@ -25,9 +32,10 @@ Common signals
 
 Every unit but ob_csr takes ``clk`` and ``book_rst``. ``book_rst`` is the
 synchronous active-high reset that ob_csr drives from ``rst_n`` and
-CONTROL.BOOK_RESET, registered once. Every unit that owns RAM runs its own
+CONTROL.BOOK_RESET, registered once. ob_pub also takes ``reset_hold``, the
+same condition before that register. Every unit that owns RAM runs its own
 init walk after ``book_rst`` falls and raises ``init_done`` when it is
-complete. The top ANDs them into ``init_done_all``.
+complete. The top ANDs them and registers the result as ``init_done_all``.
 
 A phase bit ``phase``, driven by ob_hzd, toggles every cycle and is 0 in the
 first cycle after ``book_rst``. Order-table bank b and row bank r read in
@@ -37,8 +45,9 @@ Pipeline
 --------
 
 Cycle names are relative to a message or an operation. I0 is the cycle after
-the ``s_msg`` handshake. T0 is the cycle in which ob_hzd presents the
-operation on the issue bus.
+the ``s_msg`` handshake. F is the cycle in which ob_hzd presents the
+operation on the issue bus. T0 to T3 are the order-table stages, with T0 in
+F or F+1 (below), and B0 is the book stage, always F+4.
 
 .. list-table::
    :header-rows: 1
@@ -51,79 +60,114 @@ operation on the issue bus.
      - input register
    * - I1
      - ingress
-     - sequence check, hash rounds 0 to 5
-   * - I2
-     - ingress
-     - hash rounds 6 to 11, FIFO write or bypass
+     - sequence check, the twelve hash rounds, FIFO write, or bypass into C0
+       when the FIFO is empty
    * - C0
-     - ingress
-     - FIFO read, directory read, BAD_INSTRUMENT, EPOCH flip
+     - ingress, idir
+     - head register, directory and state read with the update of the
+       message leaving C1 applied, instrument range compare, EPOCH flip
    * - C1
      - ingress
-     - decode, state read and update, band compare, tick multiply first
-       half, CLEAR purge reservation
+     - decode, rejects BAD_INSTRUMENT to PRICE_BAND, stale and snapshot
+       state after the message, tick shift and partial products, purge
+       reservation of a CLEAR or SNAP_BEGIN, state update as the message
+       leaves
    * - C2
-     - ingress
-     - tick multiply second half and limit compare, operation to the issue
-       queue
-   * - T0
-     - hzd, otab, cold
-     - issue bus valid, bucket read of bank ``phase``
-   * - T1
+     - ingress, hzd
+     - tick product and limit compare, TICK and BAD_QTY, path from the
+       binding table, operation offered to ob_hzd, which chooses the
+       operation of the next frame
+   * - F
+     - hzd, otab
+     - issue bus valid, T0 (bucket read) of an operation that reads in F
+   * - F+1
+     - otab
+     - T0 of a late operation, T1 (bucket data and forwarding, way and CAM
+       compare) of an early one
+   * - F+2
      - otab, cold
-     - bucket data, way and CAM compare, row read if ``phase`` is the row
-       bank
-   * - T2
+     - T1 or T2 (first free way and CAM entry, decision), row read if
+       ``phase`` equals the row bank
+   * - F+3
      - otab, cold
-     - decision, first free way and CAM entry, row read if not done in T1
-   * - T3
-     - otab, cold
-     - decision bus valid, bucket write, side act stage A1
-   * - T4
-     - cold
-     - side act stage A2
-   * - T5
-     - cold
-     - result row, record formatting, row write if ``phase`` is not the row
-       bank
-   * - T6
+     - T2 or T3 (decision bus, bucket and CAM write), row read if not done
+       in F+2, forwarding selects registered
+   * - B0 = F+4
+     - otab, cold, hot
+     - book bus valid, T3 of a late operation, A1 compare against the row
+       from RAM or forwarding (cold) or the engine flops (hot)
+   * - B0+1
+     - cold, hot
+     - A2 update units and shift, engine written and its records formed
+   * - B0+2
+     - cold, hot, pub
+     - engine result bus and queue write, cold result row and records
+       formed, row write if ``phase`` is not the row bank
+   * - B0+3
      - cold, pub
-     - result bus valid, row write if not done in T5, output queue write
-   * - T7
+     - cold result bus and queue write, row write if not done in B0+2
+   * - B0+4
      - pub
-     - ``m_depth_tvalid`` and ``m_bbo_tvalid`` when the queues were empty
+     - ``m_depth_tvalid`` and ``m_bbo_tvalid`` of a cold record when the
+       queues were empty, one cycle after those of an engine record
 
-The path from the handshake to ``m_bbo_tvalid`` is 15 to 17 cycles with
-empty queues, against the limit of 24.
+With empty queues and no frame rule holding it back, a message taken in
+cycle H is in C2 in H+5, on the issue bus in H+6 and at the book stage in
+H+10. Its record enters the output queues in H+12 on an engine and in H+13
+on the cold path, and ``m_bbo_tvalid`` rises in the next cycle. The RTL
+therefore gives 13 cycles from the handshake to ``m_bbo_tvalid`` on an
+engine and 14 on the cold path, against the limits of 14 and 24. The
+order-table bank adds nothing, because early and late lookups both reach B0
+at F+4. A wait in the issue queue, a FIFO backlog or a cycle in the
+publisher skid adds to these figures.
 
 Two-bank RAM phases
 ~~~~~~~~~~~~~~~~~~~
 
 The order table is two banks of single-port RAM, split by ``bucket[0]``. An
-operation that reads the table issues only in a cycle where ``phase`` equals
-its bank. Its read is in T0 and its write in T3, which is always a write
-phase of the same bank, so the bank never sees a read and a write in one
-cycle. Operations on one bank are at least two cycles apart, so a later
-operation on the same bucket issues at T0+2 at the earliest. Its bucket data
-arrives in T1, when the earlier operation is in T3 with the bucket image it
-writes, and ob_otab forwards that whole image. The CAM is flops and is
-written in T3. A decision in T2 sees the CAM write of the operation in T3.
+operation reads in T0, which is F or F+1, whichever has ``phase`` equal to
+its bank, and writes in T3, which is always a write phase of the same bank,
+so the bank never sees a read and a write in one cycle. Reads of one bank
+are an even number of cycles apart. A later operation on the same bucket
+therefore reaches T1 at the earliest when the earlier one is in T3 with the
+bucket image it writes, and ob_otab forwards that whole image. Every older
+operation of the bank wrote before the read in T0. The CAM is flops and is
+written in T3. The T1 lookup and the free-entry search both see the state
+after the write of the operation in T3.
 
-The book rows are two phase banks per side, split by ``instrument[0]``. The
-row read is placed in T1 or T2, whichever has ``phase`` equal to the row
-bank, and the write in T5 or T6, whichever has ``phase`` unequal to it.
-ob_hzd keeps two operations that use one row bank at least two cycles apart,
-so reads and writes of a bank never collide. A later operation on the same
-instrument can read the row before the earlier one has written it, and
-ob_cold forwards result rows to the A1 stage from the operations in T5, T6
-and T7.
+The book rows are two phase banks per side, split by ``instrument[0]``.
+ob_cold places the row read in F+2 or F+3, whichever has ``phase`` equal to
+the row bank, and the write in B0+2 or B0+3, whichever has ``phase`` unequal
+to it. The RAM port controls are registered one cycle ahead from the
+requests of the next cycle, so the phase bit reaches no macro pin. ob_hzd
+keeps row users of one bank out of consecutive frames, so two reads or two
+writes of a bank never meet. The read data is taken in B0 straight from the
+RAM output, which holds until the next read of that RAM.
+
+A later operation on the same instrument can read the row before an earlier
+one has written it. ob_cold forms one-hot forwarding selects in F+3 against
+the operations then in B0+1 to B0+3 and registers them, so in B0 the A1 row
+is an AND-OR of these sources:
+
+* the side result of the operation in B0+2;
+* the row registers of the operations in B0+3 and B0+4;
+* the RAM outputs of the two phase banks.
+
+An operation five or more cycles ahead has written its row before the read.
+Only the operations in B0+2 and B0+4 can both match, because neighbouring
+stages hold different row banks, and the younger one wins. A clear forwards
+as an empty row, which is no source selected. Side states are forwarded from
+the same stages. The selects are registered in one copy per pair of levels
+to keep their fan-out small. A copy never forwards, because its instrument
+has nothing else in flight.
 
 Internal interfaces
 -------------------
 
 The bus formats are fixed in ``ob_defs.vh``. An operation (``OB_OP_*``,
 240 bits) carries the message fields and the results of the check stage. The
-decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
+decision (``OB_DEC_*``, 138 bits) carries what the book path must do. The
+tables leave out ``clk`` and ``book_rst``. E is the number of engines.
 
 .. list-table:: ob_ingress
    :header-rows: 1
@@ -131,8 +175,9 @@ decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
    * - signal
      - dir
      - meaning
-   * - ``s_msg_*``
-     - in/out
+   * - ``s_msg_tvalid``, ``s_msg_tready``, ``s_msg_tdata[255:0]``,
+       ``s_msg_tlast``
+     - in, out, in, in
      - message stream
    * - ``cfg_intake_en``, ``init_done_all``
      - in
@@ -142,34 +187,57 @@ decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
      - configuration
    * - ``dir_rd_valid``, ``dir_rd_inst``
      - out
-     - C0 directory read
+     - C0 directory and state read
    * - ``dir_rd_entry[OB_DIR_W-1:0]``
      - in
-     - C1 active entry of the instrument read in C0
-   * - ``st_inc``, ``st_stale``, ``st_snap_open``
+     - active entry of the instrument read in C0, valid in the first C1
+       cycle
+   * - ``st_inc``, ``st_stale``, ``st_snap_open``, ``st_dirty``
      - in
-     - C1 state of the instrument read in C0
+     - C1 incarnation, stale, snapshot open and gap since the latest
+       SNAP_BEGIN of the instrument read in C0
+   * - ``dir_rd_hold``
+     - in
+     - ob_idir needs a directory RAM port, so C0 does not read in this cycle
    * - ``epoch_flip``
      - out
      - C0 pulse for an accepted EPOCH
-   * - ``st_upd_valid``, ``st_upd_inst``, ``st_upd_open``, ``st_upd_close``,
-       ``st_upd_adv_inc``
+   * - ``st_upd_valid``, ``st_upd_inst``
      - out
-     - C1 state update when the message leaves C1
+     - state update in the cycle a message leaves C1
+   * - ``st_upd_open``, ``st_upd_close``, ``st_upd_adv_inc``
+     - out
+     - with the update, an accepted SNAP_BEGIN opens the snapshot, an
+       accepted SNAP_END closes it, and an accepted CLEAR or SNAP_BEGIN
+       advances the incarnation
+   * - ``st_upd_mark``, ``st_upd_fresh``
+     - out
+     - with the update, a DISABLED reject marks the instrument stale, and a
+       SNAP_END that closes a clean snapshot clears stale
    * - ``gap_valid``, ``gap_chan[3:0]``
      - out
-     - C1 gap marking, with the same timing
+     - gap marking, with the timing of the state update
    * - ``clr_req_valid``, ``clr_req_inst``, ``clr_req_inc``,
        ``clr_req_ready``
-     - out, in
-     - C1 purge reservation of an accepted CLEAR or SNAP_BEGIN, held until
-       ready
+     - out, out, out, in
+     - C1 purge reservation of an accepted CLEAR or SNAP_BEGIN with the
+       incarnation before it, held until ready
+   * - ``bind_valid[E]``, ``bind_inst[E*OB_INST_W]``
+     - in
+     - binding table, read by C2 for the path
+   * - ``bind_busy``
+     - in
+     - the FIFO head does not move while it is high
    * - ``chk_valid``, ``chk_op``, ``chk_ready``
-     - out, in
-     - operation to the issue queue
+     - out, out, in
+     - C2 operation to ob_hzd
    * - ``seq_last[16*32]``, ``seq_sync[16]``, ``epoch_cur[15:0]``
      - out
      - status
+   * - ``fifo_level[9:0]``
+     - out
+     - entries now held by the FIFO (banks, stashes, prefetch queue and a
+       read in flight), for FIFO_LEVEL
 
 .. list-table:: ob_idir
    :header-rows: 1
@@ -177,12 +245,33 @@ decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
    * - signal
      - dir
      - meaning
-   * - ``dir_rd_*``, ``st_*``, ``epoch_flip``, ``st_upd_*``, ``gap_*``
-     - 
-     - the ingress side above
+   * - ``dir_rd_valid``, ``dir_rd_inst``
+     - in
+     - C0 read
+   * - ``dir_rd_entry``
+     - out
+     - RAM output of the active copy in the cycle after the read
+   * - ``st_inc``, ``st_stale``, ``st_snap_open``, ``st_dirty``
+     - out
+     - registered at the read from the state flops with the update and gap
+       marking of that cycle applied
+   * - ``dir_rd_hold``
+     - out
+     - high in the cycle of a commit write or a read-back read
+   * - ``epoch_flip``, ``st_upd_*``, ``gap_valid``, ``gap_chan``
+     - in
+     - from the check stage, as above
    * - ``live_stale[OB_INST-1:0]``
      - out
      - stale or snapshot open, per instrument, to ob_pub
+   * - ``hot_valid[E]``, ``hot_inst[E*OB_INST_W]``
+     - out
+     - active hot list, at most one instrument per slot and in no
+       particular order, updated at every flip by an EPOCH or an APPLY
+   * - ``hot_apply``
+     - out
+     - pulse in the cycle after an APPLY has made the pending entries
+       active
    * - ``stg_index``, ``stg_ctrl``, ``stg_band_lo``, ``stg_band_hi``,
        ``stg_tick``
      - in
@@ -196,7 +285,7 @@ decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
    * - ``dir_busy``, ``dir_error[3:0]``, ``dir_pending_bit``,
        ``dir_pending_count[15:0]``
      - out
-     - command status
+     - command status, without the binding
    * - ``rb_ctrl``, ``rb_band_lo``, ``rb_band_hi``, ``rb_tick``
      - out
      - read-back
@@ -210,25 +299,29 @@ decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
    * - signal
      - dir
      - meaning
-   * - ``chk_*``
-     - in/out
-     - operations from ob_ingress into a eight-entry issue queue
+   * - ``chk_valid``, ``chk_op``, ``chk_ready``
+     - in, in, out
+     - operations from C2, ready while the eight-entry queue is not full
    * - ``walk_req_valid[1:0]``, ``walk_req_row0``, ``walk_req_row1``,
        ``walk_req_ready[1:0]``
-     - in, out
-     - walk visit per bank, ready in the cycle the visit issues
+     - in, in, in, out
+     - walk visit per bank, ready in the cycle the visit is chosen, one
+       cycle before it is on the issue bus
+   * - ``copy_req_valid``, ``copy_req_op``, ``copy_req_ready``
+     - in, in, out
+     - COPY operation from ob_migr, ready in the cycle it is chosen
    * - ``credit_depth_ret``, ``credit_bbo_ret[1:0]``
      - in
      - output queue credits returned by ob_pub
    * - ``iss_valid``, ``iss_op``
      - out
-     - issue bus, registered, in T0
+     - issue bus in F, registered
    * - ``phase``
      - out
      - phase bit
    * - ``inflight[7:0]``
      - out
-     - operations between T0 and T6, for status
+     - operations from F to F+7, for OCCUPANCY
 
 .. list-table:: ob_otab
    :header-rows: 1
@@ -236,9 +329,12 @@ decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
    * - signal
      - dir
      - meaning
+   * - ``phase``
+     - in
+     - places T0 of a table operation in F or F+1
    * - ``iss_valid``, ``iss_op``
      - in
-     - T0 operation
+     - F operation
    * - ``purge_valid[P]``, ``purge_inst[P*OB_INST_W]``,
        ``purge_base[P*3]``, ``purge_dead[P*3]``
      - in
@@ -246,9 +342,12 @@ decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
    * - ``dec_valid``, ``dec_op``, ``dec_info``
      - out
      - T3 decision, registered, for every operation issued
+   * - ``bk_valid``, ``bk_op``, ``bk_info``
+     - out
+     - book bus in B0 = F+4, registered, with the same decision
    * - ``cam_used[OB_CAM_W:0]``
      - out
-     - CAM occupancy
+     - CAM occupancy, one cycle behind the entries
    * - ``init_done``
      - out
      - every bucket written empty
@@ -259,19 +358,21 @@ decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
    * - signal
      - dir
      - meaning
-   * - ``clr_req_*``
-     - in/out
-     - purge reservation from ob_ingress
-   * - ``dec_valid``, ``dec_op``
+   * - ``clr_req_valid``, ``clr_req_inst``, ``clr_req_inc``,
+       ``clr_req_ready``
+     - in, in, in, out
+     - purge reservation from the check stage
+   * - ``dec_valid``, ``dec_op``, ``dec_info``
      - in
      - T3 decisions, for commits of CLEAR and SNAP_BEGIN and finished
        visits
-   * - ``purge_*``
+   * - ``purge_valid``, ``purge_inst``, ``purge_base``, ``purge_dead``
      - out
      - purge table to ob_otab, registered
-   * - ``walk_req_*``
-     - out/in
-     - walk visits to ob_hzd
+   * - ``walk_req_valid``, ``walk_req_row0``, ``walk_req_row1``,
+       ``walk_req_ready``
+     - out, out, out, in
+     - walk visits to ob_hzd, one cursor per bank
    * - ``purge_used[OB_PURGE_W:0]``
      - out
      - status
@@ -284,23 +385,33 @@ decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
      - meaning
    * - ``phase``, ``iss_valid``, ``iss_op``
      - in
-     - T0 operation, to place the row read
-   * - ``dec_valid``, ``dec_op``, ``dec_info``
+     - F operation, to place the row read
+   * - ``bk_valid``, ``bk_op``, ``bk_info``
      - in
-     - T3 decision
+     - B0 operation and decision
    * - ``res_valid``, ``res_depth[OB_DREC_W-1:0]``, ``res_bbo_valid``,
        ``res_bbo[OB_BREC_W-1:0]``
      - out
-     - T6 records of a message; ``res_valid`` for every message, never for
-       internal work
+     - B0+3 records, ``res_valid`` for every message of the cold path and
+       never for internal work or an engine message
    * - ``fault_valid``, ``fault_inst[15:0]``
      - out
-     - integrity fault of the record in T6
+     - integrity fault of the record in B0+3
+   * - ``load_valid``, ``load_engine``, ``load_bid_row``,
+       ``load_ask_row``, ``load_bid_state``, ``load_ask_state``
+     - out
+     - B0+1, registered, both rows and side states of the instrument of a
+       COPY BIND, and its engine
+   * - ``unload_valid``, ``unload_bid_row``, ``unload_ask_row``,
+       ``unload_bid_state``, ``unload_ask_state``
+     - in
+     - B0+1, both sides of the engine of a COPY UNBIND, written into the
+       rows in B0+2 or B0+3
    * - ``init_done``
      - out
      - every row and side state written empty
 
-.. list-table:: ob_side (one side, two stages)
+.. list-table:: ob_side (one side of the cold path, two stages)
    :header-rows: 1
 
    * - signal
@@ -308,22 +419,26 @@ decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
      - meaning
    * - ``in_valid``, ``in_side``, ``in_clear``
      - in
-     - A1 operation, side 0 bid (descending), 1 ask (ascending)
+     - A1 operation, side 0 bid (descending), 1 ask (ascending).
+       ``in_clear`` is tied low, because ob_cold clears rows itself
    * - ``in_row[OB_ROW_W-1:0]``, ``in_state[OB_SIDE_W-1:0]``
      - in
      - A1 row and side state
-   * - ``in_sub_*``, ``in_add_*``
+   * - ``in_sub_v``, ``in_sub_price``, ``in_sub_qty``, ``in_sub_cnt``
      - in
-     - the two update units, fields as in the decision
+     - sub unit, fields as in the decision
+   * - ``in_add_v``, ``in_add_price``, ``in_add_qty``, ``in_add_cnt``
+     - in
+     - add unit, fields as in the decision
    * - ``out_valid``, ``out_row``, ``out_state``
      - out
-     - A3 result, registered at the end of A2
+     - B0+2 result, registered at the end of A2
    * - ``out_chg0``, ``out_chg1``, ``out_chg2``
      - out
-     - A3 changes in the m_depth change layout
+     - B0+2 changes in the m_depth change layout
    * - ``out_kept[OB_LEVEL_W:0]``, ``out_fault``
      - out
-     - A3 kept depth and fault of this operation
+     - B0+2 kept depth and fault of this operation
 
 .. list-table:: ob_pub
    :header-rows: 1
@@ -331,68 +446,215 @@ decision (``OB_DEC_*``, 138 bits) carries what the book path must do.
    * - signal
      - dir
      - meaning
-   * - ``res_*``
+   * - ``reset_hold``
      - in
-     - records from the book path
+     - resets the read-port request flop, so a request in the last cycle of
+       ``book_rst`` is still answered
+   * - ``res_valid``, ``res_depth``, ``res_bbo_valid``, ``res_bbo``
+     - in
+     - cold result bus (B0+3)
+   * - ``hres_valid``, ``hres_depth``, ``hres_bbo_valid``, ``hres_bbo``
+     - in
+     - hot result bus from ob_hot (B0+2)
    * - ``m_depth_*``, ``m_bbo_*``
      - out/in
-     - output streams from 32-entry queues
-   * - ``s_bbo_rd_*``, ``m_bbo_rd_*``
-     - in, out
+     - output streams from 32-entry queues, ``tlast`` always set
+   * - ``s_bbo_rd_valid``, ``s_bbo_rd_instrument``, ``m_bbo_rd_valid``,
+       ``m_bbo_rd_data``
+     - in, in, out, out
      - BBO read port
    * - ``live_stale``
      - in
      - from ob_idir
+   * - ``rec_valid``, ``rec_kind[2:0]``, ``rec_reason[3:0]``
+     - out
+     - the record entering the m_depth queue, for the reject counters
    * - ``credit_depth_ret``, ``credit_bbo_ret[1:0]``
      - out
-     - credits to ob_hzd
+     - credits to ob_hzd, registered
    * - ``init_done``
      - out
      - BBO table written empty
 
+.. list-table:: ob_csr
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and the block reset
+   * - ``s_csr_*``, ``irq``
+     - in/out, out
+     - AXI4-Lite slave and the interrupt
+   * - ``book_rst``
+     - out
+     - ``!rst_n`` or CONTROL.BOOK_RESET, registered
+   * - ``reset_hold``
+     - out
+     - the same condition before the register
+   * - ``cfg_intake_en``, ``cfg_inst_count``, ``cfg_hash_key``
+     - out
+     - CONTROL.INTAKE_EN, INST_COUNT and HASH_KEY
+   * - ``stg_index``, ``stg_ctrl``, ``stg_band_lo``, ``stg_band_hi``,
+       ``stg_tick``
+     - out
+     - directory staging registers
+   * - ``cmd_commit``, ``cmd_apply``, ``cmd_read``
+     - out
+     - pulses for a full write of 1, 2 or 4 to DIR_CMD
+   * - ``init_done_all``
+     - in
+     - STATUS.INIT_DONE
+   * - ``dir_busy``, ``dir_error``, ``dir_pending_bit``,
+       ``dir_pending_count``, ``rb_*``
+     - in
+     - DIR_STATUS, DIR_PENDING and the read-back registers
+   * - ``epoch_cur``, ``seq_last``, ``seq_sync``
+     - in
+     - EPOCH, SEQ_LAST and SEQ_SYNC
+   * - ``occ_cam``, ``occ_purge``, ``occ_inflight``, ``fifo_level``
+     - in
+     - OCCUPANCY and FIFO_LEVEL, the FIFO level registered once
+   * - ``bind_valid``, ``bind_inst``, ``bind_busy``
+     - in
+     - BIND registers, and DIR_BUSY reads ``dir_busy`` or ``bind_busy``
+   * - ``rec_valid``, ``rec_kind``, ``rec_reason``
+     - in
+     - reject counters
+   * - ``fault_valid``, ``fault_inst``, ``hfault_valid``, ``hfault_inst``
+     - in
+     - faults of the cold path and the engines for FAULT, the cold one
+       taken when both come in one cycle
+
 Issue
 -----
 
-ob_hzd holds operations from the check stage in an eight-entry queue and
-issues at most one operation per cycle from the queue, from the operation
-arriving from C2, or from the walk. The oldest candidate that can issue goes
-first. A candidate may pass older ones of other instruments, but never an
-older operation of its own instrument, an older operation on its bucket or an
-older EPOCH, so each instrument and each bucket see stream order. Strict
-in-order issue would give an average spacing of exactly two cycles at the
-rated input, because half of all messages wait one cycle for their bank phase
-and half of the rest wait for their row bank, so any queue in the FIFO would
-never drain. An operation can issue when:
+ob_hzd issues at most one operation per cycle. The choice is made in the
+cycle before the frame and registered onto the issue bus, so an operation
+arriving from C2 can be on the bus in the next cycle without a queue cycle.
+The candidates are the copy request of ob_migr, a walk visit of either bank,
+the entries of an eight-entry queue, oldest first, and the operation
+arriving from C2 as the youngest.
 
-* it reads the order table (``OB_OP_USE_OTAB``) and ``phase`` equals its
-  bank, or it does not read the table;
-* it uses a row (``OB_OP_USE_ROW``) and the operation issued in the previous
-  cycle did not use the same row bank, which also keeps two operations of one
-  instrument two cycles apart;
-* it is a message and both credit counters are above zero.
+Issue frames
+~~~~~~~~~~~~
 
-A walk visit issues when no queued operation can, and a visit that has
-waited 64 cycles goes ahead of the queue in the next cycle where it can
-issue. Each credit counter starts
-at 32 and falls by one for every message issued. ob_pub returns a depth
-credit when ``m_depth`` takes a record and a BBO credit when ``m_bbo`` takes a
-record or when a message produces no ``m_bbo`` record.
+Every operation on the issue bus in cycle F has a frame F to F+1. Its
+order-table read (T0) is in F when ``phase`` equals its bank and in F+1
+otherwise. An operation that does not read the table still passes through
+the lookup stages. It takes F, unless the late operation of the previous
+frame holds F, and then F+1. One operation enters the lookup per cycle, in
+issue order. The book stage B0 is F+4 for every operation, because a late
+operation skips the register that an early one takes after T3. Two
+operations of one instrument issued two frames apart therefore reach the
+book two cycles apart whatever their banks, and one instrument can take one
+message every two cycles. The book bus (``bk_valid``, ``bk_op``,
+``bk_info``) carries the operation and its decision in B0 to ob_cold and
+ob_hot. ob_rebuild keeps the decision bus of T3.
+
+A candidate can take frame F when all of these hold:
+
+* If it reads the table in F (bank equal to the phase of F), the operation
+  of frame F-1 is not late. An operation of the other bank reads in F+1,
+  which is always free.
+* It uses a row (``OB_OP_USE_ROW``) only if the operation of frame F-1 did
+  not use the same row bank.
+* Its instrument is not that of the operation of frame F-1. Messages,
+  copies and fills belong to an instrument, and walk visits to none.
+* No copy of its instrument is on the issue bus or in F+1 to F+7.
+* A message needs both credit counters above zero.
+
+The oldest queue candidate that meets the rules is picked by a daisy chain.
+A candidate may pass older ones of other instruments, but never an older
+operation of its own instrument or an older table operation on its bucket,
+and an EPOCH never passes an older EPOCH. Each instrument, each bucket and
+the markers therefore see stream order. Records of different instruments can
+leave in another order, and the epoch field of each record places it
+against the markers.
+
+The copy goes first when it meets its rule below. Next comes a walk visit
+that has waited ``OB_STARVE`` (64) cycles, then the oldest queue candidate,
+and a walk visit only when no queue candidate can go. A visit of the phase
+bank reads in F and one of the other bank in F+1. A visit that would read in
+F+1 is held back while a waiting table operation wants the lookup of F+1,
+because that operation would slip a frame and the slips of one busy
+instrument add up. Each bank has its own wait counter, which clears when its
+visit is taken.
+
+A copy waits until no operation of its instrument is queued, arriving from
+C2, on the issue bus or in F+1 to F+7, until no other copy is in flight, and
+until it meets the frame rules. Its instrument then issues nothing until the
+copy has passed F+7 (B0+3), by which time the rows or the engine are
+written, so copies never need row forwarding. Two copies are at least nine
+cycles apart.
+
+Each credit counter starts at 32 and falls by one for every message issued.
+ob_pub returns a depth credit when ``m_depth`` takes a record, and a BBO
+credit when ``m_bbo`` takes a record and when a record enters the queues
+without an ``m_bbo`` record, so up to two BBO credits come back in a cycle.
+ob_hzd keeps the instrument of every operation from F to F+7 for the copy
+rule, and ``inflight`` counts the operations in those cycles.
 
 Check stage
 -----------
 
-The FIFO head moves into C0 at most every other cycle, so the state that C1
-updates is read by the next message in its own C1 without forwarding. The
-tick test does not divide. With the tick size ``t = o * 2^s`` (o odd), the
-directory holds ``s``, the inverse ``inv`` of ``o`` modulo 2^32, and
+The message FIFO (ob_msg_fifo) is two single-port banks that take alternate
+entries. Reads come from registered state and take the port ahead of a
+write. A write that meets a read of its bank waits one cycle in that bank's
+stash, and the stash always drains in the following cycle because the next
+read and the next write both go to the other bank. Bank reads feed a
+three-entry prefetch queue whose head is the FIFO output, so the FIFO drains
+one entry per cycle. A beat goes straight into the prefetch queue while the
+banks are empty, and into C0 in its own I1 cycle when the whole FIFO is
+empty. ``s_msg_tready`` is registered from the free count, which must exceed
+the beats of the handshake, I0 and I1.
+
+The head moves into C0 in every cycle in which C1 moves. The message in C0
+reads the directory and its instrument state in the cycle the message ahead
+of it leaves C1, and ob_idir applies the state update and gap marking of
+that cycle to what it returns, so back-to-back messages of one instrument
+need no bubble. The directory entry is valid in the first C1 cycle, and C1
+holds it in a register while the message waits. The head stops while
+``bind_busy`` is high, and C0 does not read while ``dir_rd_hold`` is high.
+ob_idir raises ``dir_rd_hold`` for one cycle when a commit write or a
+read-back needs a directory RAM port, which also keeps an EPOCH flip out of
+that cycle.
+
+C1 forms the stale and snapshot state after the message, in stream order:
+
+* a gap on the channel of the message's own entry marks it before its own
+  effect, so a gap carried by a SNAP_END makes its snapshot unclean and one
+  carried by a SNAP_BEGIN does not;
+* a DISABLED reject marks its instrument stale;
+* an accepted SNAP_END clears stale when ``st_dirty`` and its own gap show
+  that no gap has marked the instrument since its latest SNAP_BEGIN.
+
+The operation carries ``OB_OP_STALE``, set when the instrument is stale or
+has a snapshot open after the message.
+
+The tick test does not divide. With the tick size ``t = o * 2^s`` (o odd),
+the directory holds ``s``, the inverse ``inv`` of ``o`` modulo 2^32, and
 ``limit = floor((2^32-1)/o)``. A price p is a multiple of t exactly when the
-low s bits of p are zero and ``((p >> s) * inv) mod 2^32 <= limit``. ob_idir
-computes ``inv`` and ``limit`` at commit with a sequential multiply and a
-shift-subtract loop.
+low s bits of p are zero and ``((p >> s) * inv) mod 2^32 <= limit``. C1
+shifts the price and forms four 32x8 partial products, and C2 adds them in
+two carry-save levels and one adder and compares the product with the
+limit. ob_idir computes ``inv`` and ``limit`` at commit with a sequential
+multiply and a shift-subtract loop (ob_tick_calc).
 
 A CLEAR or SNAP_BEGIN reserves its purge entry in C1, where it waits while
 ob_rebuild cannot take it. The incarnation of the instrument advances with
-the reservation, so every later message carries the new incarnation.
+the state update as it leaves C1, so it and every later message carry the
+new incarnation.
+
+C2 takes the path from the binding table in the cycle the operation leaves
+C2, so an operation behind a copy sees the new binding. EPOCH and
+BAD_INSTRUMENT messages always take the cold path. An operation reads the
+order table (``OB_OP_USE_OTAB``) when it is an ADD, MODIFY, EXECUTE, CANCEL,
+DELETE or SNAP_LEVEL with no reject so far. It uses a row
+(``OB_OP_USE_ROW``) when it is one of these or a CLEAR, SNAP_BEGIN or
+SNAP_END, has no reject so far and takes the cold path.
 
 Order table
 -----------
@@ -408,28 +670,40 @@ both a way and the CAM is an integrity fault, and the way is used.
 The purge table has one entry per instrument with recent clears: a base
 incarnation, a reserved count and a dead count. A CLEAR reserves in C1 and
 commits in T3, when every earlier operation of the instrument has passed the
-table, and the dead count then covers the old incarnation. The commit also
-invalidates every CAM entry of the instrument. The walk then visits every
-bucket of both banks and frees dead slots. An entry retires once every
-bucket of both banks has been visited with a decision after its last commit.
-A CLEAR waits while its instrument would have eight reserved incarnations,
-or while the table is full and the instrument has none.
+table, and the dead count then covers the old incarnation. The purge table
+shows a commit one cycle after its T3, so until then the T1 compare also
+counts the old incarnation of a CLEAR or SNAP_BEGIN in T2 or T3 as dead. The
+commit also invalidates every CAM entry of the instrument. Every bucket
+write drops the dead slots it holds, and the walk visits every bucket of
+both banks to do the same for the others. An entry retires once every bucket
+of both banks has been visited with a decision two or more cycles after its
+last commit, and every reservation has committed. A CLEAR waits while its
+instrument already has seven reserved incarnations, or while the table is
+full and the instrument has none.
 
 Book rows
 ---------
 
 Each side row is 64 levels of 80 bits split over 16 RAM banks of 320 bits,
 and each side state is 96 bits beside it. One side datapath, ob_side, acts on
-the side named by the decision. Every cell compares the sub and add prices
-in A1 and ob_rank gives the level indices and kept depth. A2 applies the two
-update units and the shift. MODIFY at a new price is a sub at the old level
-and an add at the new one in the same pass, with the add placed against the
-row after the sub. The other side passes through unchanged.
+the side named by the decision for LEVEL-kind messages. Every cell compares
+the sub and add prices in A1 and ob_rank gives the level indices and kept
+depth. A2 applies the two update units and the shift. MODIFY at a new price
+is a sub at the old level and an add at the new one in the same pass, with
+the add placed against the row after the sub. MODIFY at the same price is
+done in the sub unit alone, which takes the old quantity off and adds the
+new one. The other side passes through unchanged. ob_cold handles a CLEAR or
+SNAP_BEGIN itself by writing both rows empty and clearing both side states
+except ``OB_SIDE_PSTALE``. Every cold message that uses a row writes its
+side states back, and row data only for the side it changed (both for a
+clear). An unbind copy writes both rows and side states, and a bind copy
+writes nothing.
 
 The m_bbo record is produced when the BBO state after the operation differs
 from the one before it, with the stale bit before it taken from the
 ``OB_SIDE_PSTALE`` bit of the bid side state, which holds the stale bit of
-the last published record.
+the last published record. The state before is taken from the book before
+the operation, and ob_record_format applies the rule on both paths.
 
 Hot path
 --------
@@ -437,23 +711,11 @@ Hot path
 Eight hot engines (two in the pnr and formal configurations) each serve one
 instrument. Steering is by the ``OB_OP_PATH`` field of an operation, which is
 ``OB_PATH_COLD`` (0) for the cold path and e+1 for engine e. The check stage
-sets it from the binding table of ob_migr. EPOCH and BAD_INSTRUMENT messages
-always take the cold path. A rejected message of a bound instrument travels
-its engine as a bubble so that its record stays in order. Hot messages do not
-use a row bank, so ``OB_OP_USE_ROW`` is 0 for them.
-
-Issue frames
-~~~~~~~~~~~~
-
-Every operation leaving the issue stage in cycle F has a frame F to F+1. Its
-order-table read is in F when ``phase`` equals its bank and in F+1 otherwise,
-and no bank is read twice in one cycle. Its book stage B0 is F+4 for every
-operation, so two operations of one instrument issued two cycles apart reach
-the book two cycles apart whatever their banks. One instrument can therefore
-take one message every two cycles. The book bus (``bk_valid``, ``bk_op``,
-``bk_info``) carries the operation and its order-table decision in B0, at
-most one per cycle, to ob_cold and ob_hot. ob_rebuild keeps the raw decision
-of the order table.
+sets it in C2 from the binding table of ob_migr. EPOCH and BAD_INSTRUMENT
+messages always take the cold path. A rejected message of a bound instrument
+travels its engine as a bubble so that its record stays in order. Hot
+messages do not use a row bank, so ``OB_OP_USE_ROW`` is 0 for them, and
+ob_cold lets them pass untouched.
 
 .. list-table:: book stage timing
    :header-rows: 1
@@ -462,17 +724,62 @@ of the order table.
      - hot engine
      - cold path
    * - B0
-     - compare (A1)
+     - compare (A1) on the engine flops, level 0 price after the operation
      - compare (A1), row from RAM or forwarding
    * - B0+1
-     - update and shift (A2), engine written, records formed
+     - update and shift (A2), records formed, engine written at the end
      - update and shift (A2)
    * - B0+2
      - result bus to ob_pub
-     - result row, records formed, row write
+     - result row, records formed, row write in B0+2 or B0+3
    * - B0+3
-     -
+     - nothing
      - result bus to ob_pub
+
+Both paths are built from shared side modules. They are combinational
+except ob_side_lane, which holds the register between A1 and A2.
+
+.. list-table:: shared side modules
+   :header-rows: 1
+
+   * - module
+     - used by
+     - work
+   * - ob_side_decide
+     - ob_side_lane
+     - A1 cell compares of the sub and add prices, kept depth and sub and
+       add indices from three ob_rank trees, the insert, delete, push and
+       beyond decisions, and which cell becomes level 0
+   * - ob_side_update
+     - ob_side_lane
+     - A2 sub and add units (ob_side_acc, pinned at zero and at the field
+       limit), beyond counters, shift, changes 0 to 2, kept depth and fault
+   * - ob_side_lane
+     - ob_side, ob_hot_engine
+     - ob_side_decide, the A1 to A2 register, and ob_side_update on a row
+       and side state that the caller supplies in A2
+   * - ob_record_format
+     - ob_cold_record, ob_hot_engine
+     - m_depth and m_bbo record fields and the BBO change rule
+
+ob_side gives its lane a registered copy of the A1 row, because that row
+comes from RAM or forwarding, and registers the lane's result into B0+2.
+ob_cold_record forms the records there and registers them into B0+3.
+
+An engine (ob_hot_engine, with its number as the ``engine_id`` port) holds
+both rows and side states of its instrument in flops and runs one lane per
+side on them. The flops are written only through the load port before the
+engine serves an instrument, so they have no reset. In A1 each lane
+compares the decision prices with its cells, and the engine settles the
+level 0 price after the operation from the lane's level 0 prediction. In A2
+the lane works on the engine flops, which still hold the A1 row because
+operations on one engine are at least two cycles apart and a load never
+meets one. A2 compares only the level 0 quantity of the unit that changed
+level 0, forms the records with ob_record_format, and writes the flops at
+the end of B0+1. The results are registered into B0+2. An engine drives zero
+on every result and unload output when it has none, and ob_hot merges the
+engines with an OR, because at most one operation per cycle reaches the
+book.
 
 .. list-table:: ob_hot
    :header-rows: 1
@@ -492,24 +799,28 @@ of the order table.
    * - ``unload_valid``, ``unload_bid_row``, ``unload_ask_row``,
        ``unload_bid_state``, ``unload_ask_state``
      - out
-     - B0+1, registered, both sides of the engine named by a COPY UNBIND
+     - B0+1, from flops, both sides of the engine named by a COPY UNBIND
        operation in B0
    * - ``res_valid``, ``res_depth``, ``res_bbo_valid``, ``res_bbo``
      - out
-     - B0+2, registered, records of every message on an engine
+     - B0+2, registered, records of every message on an engine, to the
+       ``hres_*`` inputs of ob_pub
    * - ``fault_valid``, ``fault_inst``
      - out
-     - B0+2, integrity fault of that message
+     - B0+2, integrity fault of that message, to the ``hfault_*`` inputs of
+       ob_csr
 
 A COPY operation has ``OB_OP_IS_MSG`` 0, kind ``OB_K_COPY``, the direction
 in its type field (``OB_COPY_BIND`` from the cold row to the engine,
-``OB_COPY_UNBIND`` back), the engine in its path field and
-``OB_OP_USE_ROW`` 1. It makes no record. For a bind, ob_cold reads both rows
-and side states of the instrument and drives ``load_*`` in B0+1. For an
-unbind, ob_cold writes ``unload_*`` into the instrument's rows and side
-states. The side state travels whole, including the fault bit and
-``OB_SIDE_PSTALE``, so the m_bbo rule (a record when the BBO state differs
-from the last published one) holds across a change of path.
+``OB_COPY_UNBIND`` back), the engine in its path field, ``OB_OP_USE_OTAB`` 0
+and ``OB_OP_USE_ROW`` 1. It makes no record. For a bind, ob_cold reads both
+rows and side states of the instrument with the usual read placement, takes
+them straight from the RAM outputs in B0 and drives ``load_*`` in B0+1. For
+an unbind, ob_cold holds ``unload_*`` and writes it into both rows and side
+states of the instrument in B0+2 or B0+3. The side state travels whole,
+including the fault bit and ``OB_SIDE_PSTALE``, so the m_bbo rule (a record
+when the BBO state differs from the last published one) holds across a
+change of path.
 
 .. list-table:: ob_migr (binding)
    :header-rows: 1
@@ -519,8 +830,7 @@ from the last published one) holds across a change of path.
      - meaning
    * - ``hot_valid[E]``, ``hot_inst[E*OB_INST_W]``
      - in
-     - active hot requests from ob_idir, at most one per engine, in no
-       particular order
+     - active hot list from ob_idir, sampled while ob_migr is idle
    * - ``hot_apply``
      - in
      - pulse from ob_idir when an APPLY has made its entries active
@@ -529,34 +839,39 @@ from the last published one) holds across a change of path.
      - binding table, read by the check stage and the registers
    * - ``bind_busy``
      - out
-     - high from ``hot_apply`` until the last copy has been written; the
-       check stage takes no FIFO head and DIR_BUSY reads 1 while it is high
+     - high from ``hot_apply`` until nine cycles after the handshake of the
+       last copy. The check stage takes no FIFO head and DIR_BUSY reads 1
+       while it is high
    * - ``copy_req_valid``, ``copy_req_op``, ``copy_req_ready``
-     - out, in
-     - COPY operation to ob_hzd, which issues it ahead of every other
-       candidate when the frame rules allow
+     - out, out, in
+     - COPY operation to ob_hzd, held until ready
 
-Unbinds run first, then binds in rising instrument order, each taking the
-lowest free engine from a daisy chain. An entry of the binding table changes
-when its copy issues.
+ob_migr is idle until ``hot_apply``. In the next cycle it compares the
+binding table with the hot list. Every engine whose instrument is not on the
+list is to be unbound, and every listed instrument without an engine is to
+be bound. It then presents one copy at a time and loads the next one in the
+cycle the previous one is taken. Unbinds go first, lowest engine first, and
+then binds in rising instrument order, each taking the lowest engine that
+is free once the copy now presented has been taken. An entry of the binding
+table changes in the cycle ob_hzd takes its copy, one cycle before the copy
+is on the issue bus. After the last handshake ob_migr holds ``bind_busy``
+for nine more cycles, which covers the copy's write in B0+3, seven cycles
+after it issues. An APPLY that changes no binding still holds ``bind_busy``
+for twelve cycles from ``hot_apply``.
 
-.. list-table:: other new signals
-   :header-rows: 1
+ob_pub takes at most one result per cycle from each bus and pushes one record
+per cycle into its queues. The order is a one-entry skid first, then the hot
+result, then the cold one, and a result that cannot be pushed waits in the
+skid for one cycle. The skid entry is older than both buses. A hot and a cold
+result in one cycle belong to different instruments, so the hot one may go
+first. One issue per cycle over the two fixed latencies brings at most n+1
+results in n cycles, so the skid always has room. An instrument changes path
+only through a copy, which waits for its old path to drain, so its records
+keep message order. The BBO table is written as a record enters the m_bbo
+queue, so it follows m_bbo order.
 
-   * - signal
-     - from, to
-     - meaning
-   * - ``fifo_level[9:0]``
-     - ob_ingress, ob_csr
-     - input FIFO entries now, for FIFO_LEVEL
-   * - ``hres_*``
-     - ob_hot, ob_pub
-     - the hot result bus beside the cold one; ob_pub merges at most one of
-       each per cycle, the hot one first
-   * - ``rec_valid``, ``rec_kind``, ``rec_reason``
-     - ob_pub, ob_csr
-     - the record handed to the m_depth queue, for the reject counters
-
+Binding under traffic at an EPOCH marker, with its replay queue, and the
+rebuild rescan with its fills are not in this release.
 
 RAMs
 ----
@@ -568,7 +883,7 @@ RAMs
      - size (full)
      - ports
    * - ingress FIFO
-     - 2 banks x 256 x 220
+     - 2 banks x 256 x 220, alternate entries
      - 1RW
    * - directory copies
      - 2 x 2,048 x 171
@@ -589,7 +904,9 @@ RAMs
      - 32 x 384 and 32 x 256
      - 1R1W
 
+The FIFO's stashes and prefetch queue, the two-entry heads of the output
+queues, the issue queue, the CAM, the purge table and the engines are flops.
 Every RAM sits behind ``ob_ram_1rw`` or ``ob_ram_1r1w``. Read data appears
-in the cycle after the read, and a 1R1W read and write of one address in one
-cycle returns the old data. The simulation models fill the array with random
-data at time zero.
+in the cycle after the read and holds until the next read of that RAM, and
+a 1R1W read and write of one address in one cycle returns the old data. The
+simulation models fill the array with random data at time zero.
