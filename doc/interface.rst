@@ -783,9 +783,10 @@ access gets an OKAY response.
   instrument with an active hot request and no engine to the lowest free
   engine, in rising instrument order. Each unbind and bind copies both sides
   of the book, with their beyond counters and fault bits, between the cold
-  path and the engine. BUSY stays high until every copy is complete (at most
-  100 cycles after the command at full size), and messages taken meanwhile
-  wait in the FIFO.
+  path and the engine, one copy at a time. BUSY stays high until every copy
+  is complete (at most 200 cycles after the command at full size, where an
+  APPLY can move 8 instruments off the engines and 8 onto them), and
+  messages taken meanwhile wait in the FIFO.
 * READ copies the active copy of entry ``DIR_INDEX`` to the read-back
   registers.
 
@@ -817,7 +818,7 @@ and drops every message and record in flight, including records not yet
 taken from ``m_depth`` and ``m_bbo``. ``m_depth_tvalid``, ``m_bbo_tvalid``
 and ``s_msg_tready`` are low while it is held. Writing it back to 0 starts
 the init walk. The registers CONTROL, INST_COUNT, HASH_KEY, the staging
-registers and IRQ_ENABLE keep their values. The channels, epoch, stale and
+registers, IRQ_ENABLE and the high mark of FIFO_LEVEL keep their values. The channels, epoch, stale and
 snapshot state, directory, reject counters, FAULT and IRQ_STATUS start again
 as after reset.
 
@@ -850,7 +851,7 @@ sustains one message every two cycles, whatever the mix of instruments, also
 when every message is for one instrument. ``s_msg_tready`` falls only when
 the FIFO is close to full, which does not happen at one message every two
 cycles with the outputs ready, and while CLEAR or SNAP_BEGIN wait for the
-purge table (at most 8 CLEARs of one instrument, or 64 instruments with
+purge table (at most 7 CLEARs of one instrument, or 64 instruments with
 recent CLEARs, within one table walk of about 32,768 cycles). A backlog left
 in the FIFO by a stall drains while the input runs at the rated rate.
 

@@ -700,7 +700,7 @@ module tb_top;
   endtask
 
   // APPLY with intake disabled, then BUSY must fall within the limit and the binding must match
-  localparam int APPLY_LIMIT = 100;
+  localparam int APPLY_LIMIT = 200;
   task automatic apply_dir();
     longint start;
     csr_write(`OB_A_DIR_CMD, 2);
