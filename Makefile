@@ -20,7 +20,10 @@ RTL_FILES := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ob.f)
 
 all: ci
 
-ci: lint elab test
+# The checks are independent, so they run side by side with their output
+# kept together per target.
+ci:
+	$(MAKE) -j 6 --output-sync=target lint-full lint-pnr lint-formal elab test-unit test-top
 
 # LINT
 lint: $(addprefix lint-,$(CONFIGS))
