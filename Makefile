@@ -16,7 +16,7 @@ slang_define_formal := -DOB_CFG_FORMAL
 
 RTL_FILES := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ob.f)
 
-.PHONY: all ci lint elab test test-unit test-top synth synth-pnr clean
+.PHONY: all ci lint elab test test-unit test-top synth synth-pnr synth-hot clean
 
 all: ci
 
@@ -46,6 +46,9 @@ synth: | $(BUILD)
 
 synth-pnr: | $(BUILD)
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/syn
+
+synth-hot: | $(BUILD)
+	$(MAKE) -C syn hot BUILD=$(abspath $(BUILD))/syn
 
 # TESTS
 test: test-unit test-top

@@ -1,17 +1,21 @@
 # CONFIGURATION SELECT
-# OB_CFG=full (default) or OB_CFG=pnr, OB_RTL points at the RTL snapshot.
+# OB_CFG=full (default) or OB_CFG=pnr, OB_TOP names the synthesized module,
+# OB_RTL points at the RTL snapshot.
 OB_SYN := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 OB_CFG ?= full
+OB_TOP ?= ob_top
 OB_RTL ?= $(abspath $(OB_SYN)/../rtl)
 
 export PLATFORM = asap7
-export DESIGN_NAME = ob_top
-export DESIGN_NICKNAME = ob_top_$(OB_CFG)
+export DESIGN_NAME = $(OB_TOP)
+export DESIGN_NICKNAME = $(OB_TOP)_$(OB_CFG)
 
 # SOURCES
+# The top module's own file is added in case the file list does not carry it.
 OB_RTL_FILES := $(shell sed -n 's|^rtl/||p' $(OB_RTL)/ob.f)
 export VERILOG_FILES = $(sort $(addprefix $(OB_RTL)/,$(OB_RTL_FILES)) \
-                              $(wildcard $(OB_RTL)/ob_ram_tile_*.v))
+                              $(wildcard $(OB_RTL)/ob_ram_tile_*.v) \
+                              $(OB_RTL)/$(OB_TOP).v)
 export VERILOG_INCLUDE_DIRS = $(OB_RTL)
 export SDC_FILE = $(OB_SYN)/ob_top.sdc
 

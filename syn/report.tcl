@@ -1,7 +1,8 @@
 set work $::env(OB_WORK)
 set cfg $::env(OB_CFG)
+set top $::env(OB_TOP)
 set platform $::env(PLATFORM_DIR)
-set results $work/results/asap7/ob_top_$cfg/base
+set results $work/results/asap7/${top}_$cfg/base
 set netlist $results/1_2_yosys.v
 if {![file exists $netlist]} {
   puts "ERROR: no netlist at $netlist"
@@ -19,7 +20,7 @@ foreach lib [glob $platform/lib/NLDM/fake*.lib] {
   read_liberty $lib
 }
 read_verilog $netlist
-link_design ob_top
+link_design $top
 read_sdc $::env(SDC_FILE)
 
 # CELL COUNTS
@@ -79,7 +80,7 @@ if {$cells == 0} {
   exit 1
 }
 
-puts "Configuration $cfg, netlist $netlist"
+puts "Module $top, configuration $cfg, netlist $netlist"
 puts ""
 puts [format "%-28s %12s" "standard cells" $cells]
 puts [format "%-28s %12s" "macros" $macros]
@@ -105,9 +106,14 @@ if {$nested > 0} {
 puts ""
 
 # SETUP PATHS
-# Before placement the reset net is one unbuffered net to every flop, so
-# paths from rst_n are left out here and timed after placement.
-set_false_path -from [get_ports rst_n]
+# Before placement a reset is one unbuffered net to every flop, so paths
+# from the reset ports are left out here and timed after placement.
+set reset_ports [get_ports -quiet {rst_n book_rst}]
+if {[llength $reset_ports] == 0} {
+  puts "ERROR: no reset port on $top"
+  exit 1
+}
+set_false_path -from $reset_ports
 
 # Bits and tiles of one bus are folded, so each row is a distinct path.
 puts "Worst setup paths at the slow corner (ps), one per start and end group"
