@@ -47,7 +47,7 @@ foreach inst [get_cells -hierarchical *] {
   }
   set unit [lindex [split $name "/."] 0]
   if {![regexp {^u_} $unit]} {
-    set unit ob_top
+    set unit $top
   }
   if {![dict exists $units $unit]} {
     dict set units $unit [list 0 0]
@@ -70,7 +70,7 @@ foreach inst [get_cells -hierarchical *] {
   } else {
     set part "$unit (own)"
   }
-  if {$unit != "ob_top" && [string match fake* $ref] == 0} {
+  if {$unit != $top && [string match fake* $ref] == 0} {
     dict incr parts $part
   }
 }

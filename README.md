@@ -95,29 +95,47 @@ arrays stay in flops.
 | cold path, last beat to `m_bbo_tvalid`, 200,000 uniform messages | at most 24 cycles | mean 15.4, 99th percentile 20, worst 29 cycles | `make test` (`rate_uniform_latency`) |
 | cold path, 20,000 messages on 64 instruments | at most 24 cycles | mean 15.4, 99th percentile 20, worst 25 cycles | `make test` (`latency_cold`) |
 | hot path | at most 14 cycles | not built | `make test` (`latency_hot`) |
-| standard cells, layout configuration | | 305,413 | `make synth-pnr` |
-| macros, layout configuration | | 401 (224,964 um2) | `make synth-pnr` |
-| worst setup slack, layout configuration, slow corner, before placement | 0 ps or more | -1,345 ps, before the timing changes listed below | `make synth-pnr` |
-| standard cells and slack, full configuration | | not measured | `make synth` |
+| standard cells, layout configuration, RTL without hot engines | | 320,791 | `make synth-pnr` |
+| macros, layout configuration, RTL without hot engines | | 401 (224,964 um2) | `make synth-pnr` |
+| worst setup slack, layout configuration, RTL without hot engines, slow corner, before placement | 0 ps or more | -99 ps (three endpoint groups below zero, TNS -496 ps) | `make synth-pnr` |
+| standard cells, one hot engine (ob_hot_engine alone, layout configuration) | | 215,235 | `make synth-hot` |
+| worst setup slack, one hot engine, slow corner, before placement | 0 ps or more | -239 ps (four endpoint groups below zero, TNS -2,208 ps) | `make synth-hot` |
+| standard cells and slack, full configuration, RTL without hot engines | | not measured, ABC did not finish on the 256-entry CAM | `make synth` |
 
-The synthesis figures were taken on the RTL before the timing changes
-listed under known issues, which add a few hundred flops. Cell counts of the
-layout configuration by unit (`make synth-pnr`, hierarchical):
+Every synthesis figure comes from the stock flow with the SDC of the block,
+timed by OpenSTA at the slow corner on data pins before placement, with paths
+from the reset ports left out. The layout and full runs used the top level
+with its timing changes (registered row macro enables and addresses,
+duplicated forwarding selects, state read from the flops ahead of the late
+update) and without hot engines. `make synth-hot` synthesizes one engine
+alone, on the engine RTL as written before it was connected into ob_top, so
+its book bus arrives at input ports with the SDC's port delay of 375 ps
+rather than from the order-table flops.
+
+Cell counts of the layout configuration by unit (`make synth-pnr`,
+hierarchical):
 
 | unit | cells | macros |
 |---|---|---|
-| ob_cold | 172,556 | 328 |
-| ob_otab | 58,940 | 36 |
-| ob_idir | 30,938 | 12 |
-| ob_ingress | 20,452 | 2 |
+| ob_cold | 174,058 | 328 |
+| ob_otab | 59,967 | 36 |
+| ob_idir | 32,995 | 12 |
+| ob_ingress | 20,546 | 2 |
+| ob_hzd | 17,003 | 0 |
 | ob_pub | 8,763 | 23 |
-| ob_hzd | 6,479 | 0 |
-| ob_csr | 5,309 | 0 |
-| ob_rebuild | 1,973 | 0 |
+| ob_csr | 5,498 | 0 |
+| ob_rebuild | 1,958 | 0 |
 
-One side datapath (ob_side) is about 84,000 cells. A hot engine holds two
-sides with the same compare, shift and update logic, so the two engines of the
-layout configuration are estimated at about 336,000 cells more.
+One side datapath of the cold path (ob_side) is 84,560 cells. One hot engine
+(`make synth-hot`) is 215,235 cells: 72,436 at the engine's own level of
+hierarchy and about 71,000 in each side lane. The two engines of the layout
+configuration therefore add about 430,000 cells.
+
+The full configuration is synthesized unit by unit with the ABC area script.
+It has not finished. Coarse synthesis took 26 minutes, and ABC then ran for 13
+minutes on the 256-entry CAM (a 163,000-gate network in one module) without
+finishing. The speed script ran for 27 minutes on the same module without
+finishing.
 
 ## Known issues
 
