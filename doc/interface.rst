@@ -731,7 +731,8 @@ access gets an OKAY response.
      - FIFO_LEVEL
      - RO, write clears
      - 0
-     - bits 9:0 entries of the input FIFO now, bits 25:16 highest number
+     - bits 9:0 messages held in the input FIFO now, counting up to 4 in
+       its read-ahead stage (so at most 516), bits 25:16 highest number
        since reset or since the last write to this address (a write sets it
        to the present number)
    * - 0x060

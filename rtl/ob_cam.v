@@ -59,25 +59,32 @@ module ob_cam (
   end
 
   // LOOKUP
+  // A live key hits at most one entry, so the slot and the index are AND-OR
+  // trees over the entries, one bit column at a time.
+  reg [ENTRIES-1:0] slot_column [0:SLOT_W-1];
+  reg [ENTRIES-1:0] index_column[0:INDEX_W-1];
+  reg [ SLOT_W-1:0] look_slot;
+  integer           look_bit;
+
   always @* begin
-    hit_index = {INDEX_W{1'b0}};
-    hit_slot  = {SLOT_W{1'b0}};
     for (look_entry = 0; look_entry < ENTRIES; look_entry = look_entry + 1) begin
-      if (write_select[look_entry]) begin
-        match[look_entry] = valid_next[look_entry] &&
-            (wr_slot[`OB_SLOT_ID] == look_id) &&
-            (wr_slot[`OB_SLOT_INST] == look_inst) &&
-            (wr_slot[`OB_SLOT_INC] == look_inc);
-      end else begin
-        match[look_entry] = valid_next[look_entry] &&
-            (slot_reg[look_entry][`OB_SLOT_ID] == look_id) &&
-            (slot_reg[look_entry][`OB_SLOT_INST] == look_inst) &&
-            (slot_reg[look_entry][`OB_SLOT_INC] == look_inc);
+      look_slot = write_select[look_entry] ? wr_slot : slot_reg[look_entry];
+      match[look_entry] = valid_next[look_entry] &&
+          (look_slot[`OB_SLOT_ID] == look_id) &&
+          (look_slot[`OB_SLOT_INST] == look_inst) &&
+          (look_slot[`OB_SLOT_INC] == look_inc);
+      for (look_bit = 0; look_bit < SLOT_W; look_bit = look_bit + 1) begin
+        slot_column[look_bit][look_entry] = look_slot[look_bit];
       end
-      if (match[look_entry]) begin
-        hit_index = hit_index | look_entry[INDEX_W-1:0];
-        hit_slot  = hit_slot | (write_select[look_entry] ? wr_slot : slot_reg[look_entry]);
+      for (look_bit = 0; look_bit < INDEX_W; look_bit = look_bit + 1) begin
+        index_column[look_bit][look_entry] = look_entry[look_bit];
       end
+    end
+    for (look_bit = 0; look_bit < SLOT_W; look_bit = look_bit + 1) begin
+      hit_slot[look_bit] = |(match & slot_column[look_bit]);
+    end
+    for (look_bit = 0; look_bit < INDEX_W; look_bit = look_bit + 1) begin
+      hit_index[look_bit] = |(match & index_column[look_bit]);
     end
   end
 

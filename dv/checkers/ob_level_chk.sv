@@ -207,7 +207,7 @@ module ob_level_chk (
           end
         end
       end
-      // Only cold messages, whose records ob_cold makes, are paired here.
+      // Only cold messages, whose records ob_cold makes, are paired with records.
       if (bk_valid && bk_op[`OB_OP_IS_MSG] && bk_op[`OB_OP_PATH] == `OB_PATH_COLD) begin
         d.inst = bk_op[`OB_OP_INST];
         d.seq = bk_op[`OB_OP_SEQ];
@@ -216,6 +216,17 @@ module ob_level_chk (
             bk_op[`OB_OP_REJ];
         d.info = bk_info;
         pending.push_back(d);
+      end
+      // An engine's records are checked elsewhere, but its decisions keep the
+      // levels here, so a book that moves back to the cold path stays exact.
+      if (bk_valid && bk_op[`OB_OP_IS_MSG] && bk_op[`OB_OP_PATH] != `OB_PATH_COLD) begin
+        d.inst = bk_op[`OB_OP_INST];
+        d.seq = bk_op[`OB_OP_SEQ];
+        d.msg_type = bk_op[`OB_OP_TYPE];
+        d.reason = (bk_info[`OB_DEC_REJ] != `OB_R_NONE) ? bk_info[`OB_DEC_REJ] :
+            bk_op[`OB_OP_REJ];
+        d.info = bk_info;
+        apply_decision(d);
       end
     end
   end

@@ -990,7 +990,9 @@ module tb_top;
     csr_read(`OB_A_FIFO_LEVEL, v);
     now  = int'(v[9:0]);
     high = int'(v[25:16]);
-    if (now > `OB_FIFO || high > `OB_FIFO || high < now || v[15:10] != 0 || v[31:26] != 0)
+    // The read-ahead stage of the FIFO holds up to 4 more than its 512 entries.
+    if (now > `OB_FIFO + 4 || high > `OB_FIFO + 4 || high < now || v[15:10] != 0 ||
+        v[31:26] != 0)
       error($sformatf("FIFO_LEVEL read 0x%08x", v));
   endtask
 
