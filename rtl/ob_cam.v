@@ -59,12 +59,12 @@ module ob_cam (
   end
 
   // LOOKUP
-  // A live key hits at most one entry, so the slot and the index are AND-OR
-  // trees over the entries, one bit column at a time.
-  reg [ENTRIES-1:0] slot_column [0:SLOT_W-1];
-  reg [ENTRIES-1:0] index_column[0:INDEX_W-1];
-  reg [ SLOT_W-1:0] look_slot;
-  integer           look_bit;
+  // A live key hits at most one entry, so the slot and the index are ORed
+  // over the entries in a balanced tree.
+  reg     [ SLOT_W-1:0] look_slot;
+  reg     [ SLOT_W-1:0] slot_tree    [0:ENTRIES-1];
+  reg     [INDEX_W-1:0] index_tree   [0:ENTRIES-1];
+  integer               look_span;
 
   always @* begin
     for (look_entry = 0; look_entry < ENTRIES; look_entry = look_entry + 1) begin
@@ -73,19 +73,17 @@ module ob_cam (
           (look_slot[`OB_SLOT_ID] == look_id) &&
           (look_slot[`OB_SLOT_INST] == look_inst) &&
           (look_slot[`OB_SLOT_INC] == look_inc);
-      for (look_bit = 0; look_bit < SLOT_W; look_bit = look_bit + 1) begin
-        slot_column[look_bit][look_entry] = look_slot[look_bit];
+      slot_tree[look_entry] = match[look_entry] ? look_slot : {SLOT_W{1'b0}};
+      index_tree[look_entry] = match[look_entry] ? look_entry[INDEX_W-1:0] : {INDEX_W{1'b0}};
+    end
+    for (look_span = 1; look_span < ENTRIES; look_span = look_span * 2) begin
+      for (look_entry = 0; look_entry < ENTRIES; look_entry = look_entry + 2 * look_span) begin
+        slot_tree[look_entry]  = slot_tree[look_entry] | slot_tree[look_entry+look_span];
+        index_tree[look_entry] = index_tree[look_entry] | index_tree[look_entry+look_span];
       end
-      for (look_bit = 0; look_bit < INDEX_W; look_bit = look_bit + 1) begin
-        index_column[look_bit][look_entry] = look_entry[look_bit];
-      end
     end
-    for (look_bit = 0; look_bit < SLOT_W; look_bit = look_bit + 1) begin
-      hit_slot[look_bit] = |(match & slot_column[look_bit]);
-    end
-    for (look_bit = 0; look_bit < INDEX_W; look_bit = look_bit + 1) begin
-      hit_index[look_bit] = |(match & index_column[look_bit]);
-    end
+    hit_slot  = slot_tree[0];
+    hit_index = index_tree[0];
   end
 
   assign hit_any = |match;

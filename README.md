@@ -8,33 +8,46 @@ as a stream and through a two-cycle read port.
 
 ```
             +-----------+   +--------+   +--------+   +---------+   +--------+
- s_msg ---->| ob_ingress|-->| ob_hzd |-->| ob_otab|-->| ob_cold |-->| ob_pub |--> m_bbo
-            | seq check,|   | issue  |   | bucket |   | rows,   |   |        |--> m_depth
-            | hash, FIFO|   | queue, |   | RMW,   |   | ob_side,|   | queues,|<-> BBO read port
-            | checks    |   | credits|   | CAM    |   | ob_rank |   | table  |
+ s_msg ---->| ob_ingress|-->| ob_hzd |-->| ob_otab|-->| ob_hot  |-->| ob_pub |--> m_bbo
+            | seq check,|   | issue  |   | bucket |   | engines |   |        |--> m_depth
+            | hash, FIFO|   | frames,|   | RMW,   |-->| ob_cold |-->| merge, |<-> BBO read port
+            | checks    |   | credits|   | CAM    |   | rows    |   | table  |
             +-----+-----+   +---+----+   +---+----+   +---------+   +--------+
-                  |             ^            ^
-            +-----+-----+   +---+------------+--+
-            | ob_idir   |   | ob_rebuild        |
-            | directory |   | purge table, walk |
-            +-----------+   +-------------------+
+                  |             ^            ^          ob_side, ob_rank
+            +-----+-----+   +---+----+   +---+---------------+   in both
+            | ob_idir   |   | ob_migr|   | ob_rebuild        |
+            | directory |   | binding|   | purge table, walk |
+            +-----------+   +--------+   +-------------------+
  s_csr <--> ob_csr (configuration, status, reject counters, irq)
 ```
 
 ## Features
 
 - AXI4-Stream message input, 256-bit beats, with a per-channel sequence
-  check on 16 channels, a 512-entry FIFO and the reject checks of the
-  specification (reserved type, stale sequence, instrument, enable, price
-  band, tick size without a divider, quantity, snapshot state).
+  check on 16 channels, a 512-entry FIFO drained at up to one message per
+  cycle, and the reject checks of the specification (reserved type, stale
+  sequence, instrument, enable, price band, tick size without a divider,
+  quantity, snapshot state).
+- A check stage that takes a message every cycle with instrument-state
+  forwarding, so a backlog left by a stall drains at the rated input.
+- Issue frames: every operation reaches the book four cycles after it
+  issues, whichever order-table bank it reads, so one instrument can take
+  every message at one every two cycles.
 - Order table of 16,384 buckets of 16 ways in two single-port banks, with a
   keyed hash, whole-bucket forwarding and a 256-entry overflow CAM.
-- Cold book path with 64 levels per side in row RAM, a two-stage
-  compare-shift datapath with two update units, and row forwarding so that
+- Eight hot engines, each holding both sides of one instrument as 64-cell
+  sorted arrays in flops with parallel compare, shift and two update units,
+  and records one cycle ahead of the cold path. The engines and the cold
+  path share one side datapath (compare, update and shift, kept and beyond
+  rules) and one record formatter, so both paths give the same records.
+- Cold book path with 64 levels per side in row RAM and row forwarding, so
   back-to-back messages to one instrument never stall.
+- Binding of hot requests to engines at APPLY, with both sides of the book
+  copied between the cold rows and the engine.
 - Level-change records that rebuild the published 32 levels exactly, BBO
   records with stale, crossed, locked and depth-incomplete flags, and a BBO
   read port that returns both sides of one update.
+- Stale kept until a clean snapshot after a gap or a DISABLED reject.
 - Shadow and active instrument directory switched by epoch markers in the
   stream.
 - CLEAR and SNAP_BEGIN in constant time through incarnations and a purge
@@ -48,20 +61,24 @@ as a stream and through a two-cycle read port.
   interfaces.
 - The design review lists the faults found in the plan and the tests that
   cover them.
+- The protocol models describe the Murphi models of migration and of the
+  rebuild rescan, their rules and their counterexamples (`make model`).
 - The register header for software is in `sw/`.
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `elab` and `test`.
-`.ci/run` calls it on a clean clone.
+The test command is `make ci`, which runs the lint, elaboration, unit-bench
+and top-level targets side by side. `.ci/run` calls it on a clean clone.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation view of the full, pnr and formal builds |
 | `make elab` | Yosys reads the whole design with the RAM macros as black boxes and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | unit benches of ob_otab, ob_side and ob_cold, then the top-level tests of `dv/tb/tests.txt` with every bound checker |
+| `make test` | unit benches of ob_otab, ob_side, ob_cold, ob_hot, ob_migr and ob_pub, then the top-level tests of `dv/tb/tests.txt` with every bound checker, one simulation per core |
+| `make model` | the Murphi models of migration and of the rebuild rescan with rumur, each under five minutes (outside CI) |
 | `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 and an OpenSTA report (outside CI) |
 | `make synth-pnr` | the same for the layout configuration (outside CI) |
+| `make synth-hot` | the same for one hot engine (`ob_hot_engine`) of the layout configuration alone (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, a C++ compiler, and for
 synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform.
