@@ -107,11 +107,13 @@ arrays stay in flops.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| sustained rate, 200,000 messages uniform over 2,048 instruments, one every two cycles | no backpressure | `s_msg_tready` low in 0 cycles | `make test` (`rate_uniform`) |
-| sustained rate, 60% of messages on one instrument | no backpressure | `s_msg_tready` low in 0 cycles, with a growing FIFO backlog | `make test` (`rate_hot`) |
-| cold path, last beat to `m_bbo_tvalid`, 200,000 uniform messages | at most 24 cycles | mean 15.4, 99th percentile 20, worst 29 cycles | `make test` (`rate_uniform_latency`) |
-| cold path, 20,000 messages on 64 instruments | at most 24 cycles | mean 15.4, 99th percentile 20, worst 25 cycles | `make test` (`latency_cold`) |
-| hot path | at most 14 cycles | not built | `make test` (`latency_hot`) |
+| sustained rate, 200,000 messages uniform over 2,048 instruments, one every two cycles | no backpressure | `s_msg_tready` low in 0 cycles, FIFO high-water mark 0 in each half | `make test` (`rate_uniform`) |
+| sustained rate, 60% of 200,000 messages on one instrument bound to an engine, the rest uniform | no backpressure | `s_msg_tready` low in 0 cycles, FIFO high-water mark 0 in each half | `make test` (`rate_hot`) |
+| one instrument taking every message, 20,000 messages, buckets in alternating banks | no backpressure | `s_msg_tready` low in 0 cycles on the cold path and on an engine | `make test` (`one_inst_rate`, `one_inst_rate_hot`) |
+| cold path, last beat to `m_bbo_tvalid`, 200,000 uniform messages | at most 24 cycles | mean 14.55, 99th percentile 15, worst 15 cycles | `make test` (`rate_uniform_latency`) |
+| cold path, the 40% of `rate_hot` not on the engine | at most 24 cycles | mean 14.59, 99th percentile 16, worst 16 cycles | `make test` (`rate_hot_latency`) |
+| hot path, last beat to `m_bbo_tvalid`, the 60% of `rate_hot` on the engine | at most 14 cycles | mean 13.65, 99th percentile 14, worst 14 cycles | `make test` (`rate_hot_latency`) |
+| hot and cold path, 20,000 messages | at most 14 and 24 cycles | worst 13 hot, 14 cold | `make test` (`latency_hot`, `latency_cold`) |
 | standard cells, layout configuration, RTL without hot engines | | 320,791 | `make synth-pnr` |
 | macros, layout configuration, RTL without hot engines | | 401 (224,964 um2) | `make synth-pnr` |
 | worst setup slack, layout configuration, RTL without hot engines, slow corner, before placement | 0 ps or more | -99 ps (three endpoint groups below zero, TNS -496 ps) | `make synth-pnr` |
@@ -159,56 +161,61 @@ finishing.
 Each line is a test listed as known in `dv/tb/tests.txt`, a missed target,
 a feature not yet built, or a weakness found by a run or by reasoning.
 
-- Hot engines (ob_hot), migration (ob_migr), the rebuild rescan with its
-  refill array and FILL records, and the CSR counters beyond the reject
-  counters are not built. The hot-request bit of the directory has no effect,
-  so `latency_hot` fails against the 14-cycle hot limit.
-- The cold-path latency exceeds 24 cycles now and then at the rated input:
-  `latency_cold` worst 25 cycles, `rate_uniform_latency` worst 29,
-  `rate_hot_latency` worst 597. The mean is about 15 cycles with uniform
-  traffic. For the uniform case the cause is
-  not yet confirmed. The check stage takes at most one message every two
-  cycles, so a short backlog ahead of it cannot drain while the input stays
-  at the rated rate, which is the likely source.
-- With 60% of the messages on one instrument, the cold path keeps
-  `s_msg_tready` high over 200,000 messages (`rate_hot`), but only because the
-  FIFO absorbs a backlog that grows through the run. That instrument's
-  messages are two or three cycles apart and keep its row bank busy. The plan
-  puts such an instrument on a hot engine, which is not built yet.
-- Synthesis of the layout configuration found three setup paths over the
-  clock before placement (`make synth-pnr`): -1,345 ps from the phase flop to
-  the row macro pins, -76 ps from the row forwarding select into the side
-  ranker, and -16 ps in the directory state read. All three are changed in
-  the RTL (registered macro enables and addresses, duplicated forwarding
-  selects, and the state read taken from the flops ahead of the late update),
-  and the first and third were measured clean at unit level. The whole
-  configuration has not been synthesized again since.
-- The full-size synthesis (`make synth`) did not finish within the run time
-  available, so no full-size cell count or slack is given.
-- `make pnr` does not exist yet, and the layout configuration is about
-  305,000 cells, so even one unit (ob_cold at 172,556) is past the 40,000
-  cells that one layout run can take.
-- The row and side-state RAMs are read in T1 and their data is used in T3,
-  so a macro must hold its read data between reads. The PDK's Verilog model
-  of the fakeram macros drives X instead, so the gate-level test of the
-  synthesized netlist needs its own macro models. That test has not been run.
+- Migration under traffic is not built. A hot request made active by an
+  EPOCH marker takes effect at the next APPLY, so target (c) (1,000
+  migrations under traffic) is not measured. The protocol models of
+  `make model` fix its rules first. They place the cold row read in F+1 or
+  F+2 and forward the rows an unbind writes, where the RTL reads in F+2 or
+  F+3 and holds the instrument until a copy has passed its book stage, and
+  they unbind in rising instrument order where ob_migr unbinds the lowest
+  engine first. The models must be brought in line before the migration RTL
+  is written. The input stall bound of the migration model is shown for a
+  replay queue of 2, not 16.
+- The rebuild rescan, its refill array and FILL records are not built, and
+  target (d) (overflow CAM occupancy against Theorem 1's bound) is not
+  measured.
+- The purge table has 64 entries. A gap followed by snapshots of the 128
+  instruments of one channel needs more within one walk, and the 65th
+  SNAP_BEGIN holds the input (`purge_burst`).
+- The counters of the register file beyond the reject counters, FIFO_LEVEL
+  and BIND e are not built.
+- Synthesis before placement at the slow corner, measured on the RTL before
+  the engines were connected: the layout configuration fails by -99 ps from
+  the side bit of the book bus through the row select copies and the
+  64-input ranker to `sub_index_reg` in the side datapath, and by -42 ps
+  from the tick-check adder through the issue pick to the walk cursor
+  (`make synth-pnr`). One engine fails by -239 ps from the book-bus prices
+  through the cell compares and the ranker to `sub_index_reg`
+  (`make synth-hot`). The whole layout configuration with its two engines
+  and the new check stage and issue frames has not been synthesized.
+- The full-size synthesis (`make synth`) did not finish: ABC ran for more
+  than 13 minutes on the 256-entry CAM. The CAM lookup has since been
+  written as balanced OR trees, and the full size has not been run again.
+- `make pnr` does not exist. The layout configuration is about 320,800
+  cells without its engines and about 215,000 per engine, far past the
+  40,000 cells that one layout run can take, so layout must go unit by unit
+  at reduced sizes.
+- A key found both in a bucket and in the CAM is reported in FAULT and the
+  interrupt, but it marks no side faulted, on either path.
+- The row and side-state RAMs are read ahead of their use, so a macro must
+  hold its read data between reads. The PDK's Verilog model of the fakeram
+  macros drives X instead, so the gate-level test of the synthesized netlist
+  needs its own macro models. That test has not been run.
 - `make lint` checks the simulation view. The synthesis view of the RAM
   wrappers is read only by `make elab`.
 - The ob_otab checker is bound in the order-table unit bench only, because
   it reaches internal signals.
-- Not tested at the top level: a directory commit that meets an EPOCH marker
-  at the directory read, DIR_STATUS error 5, and a CLEAR that waits for the
-  purge table (`clear_reuse` and `gap_recovery` saw no stall cycle).
 - The planted-fault table of the checkers (`dv/checkers/faults.tsv`, run by
-  `dv/checkers/run_faults.sh`, outside CI) was last run before the final
-  timing and issue-queue changes, when all 23 faults fired their assertion.
-  Its old lines still match the current RTL once each, but it has not been
-  run again. Several assertions have no planted fault of their own yet, for
-  example the read-port instrument check and the result order checks, and
-  the stream and CSR hold rules of the masters are obligations of the
-  testbench that no RTL fault can show.
-- `.ci/run` took 19.5 minutes on a clean clone on a loaded machine, above
-  the 10-minute aim. About 9 minutes of it is the Verilator build of the
-  full-size top-level testbench.
-- Coverage, SymbiYosys proofs, Murphi models and the mutant table are not
-  yet in the project.
+  `dv/checkers/run_faults.sh`, outside CI) has not been run on this RTL.
+  Three of its lines (f3, f4, f7) name text of the issue stage and the order
+  table that no longer exists.
+- With hot and cold records meeting at the publisher, a hot record waits
+  one cycle behind a cold record already held in the one-entry skid.
+- Walk visits that would read late give way to waiting table operations up
+  to the starvation limit. The walk's lap time under full load has not been
+  measured.
+- Lint of the full configuration and the Verilator build of the full-size
+  testbench each take many minutes, because Verilator processes each of the
+  eight engines on its own, so `.ci/run` is well above its 10-minute aim.
+- Coverage, SymbiYosys proofs and the mutant table are not yet in the
+  project.
