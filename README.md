@@ -177,8 +177,8 @@ a feature not yet built, or a weakness found by a run or by reasoning.
 - The purge table has 64 entries. A gap followed by snapshots of the 128
   instruments of one channel needs more within one walk, and the 65th
   SNAP_BEGIN holds the input (`purge_burst`).
-- The counters of the register file beyond the reject counters, FIFO_LEVEL
-  and BIND e are not built.
+- Of the status registers and counters the plan names, only the reject
+  counters, FIFO_LEVEL, BIND e and the occupancy fields are built.
 - Synthesis before placement at the slow corner, measured on the RTL before
   the engines were connected: the layout configuration fails by -99 ps from
   the side bit of the book bus through the row select copies and the
