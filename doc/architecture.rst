@@ -282,6 +282,9 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``cfg_intake_en``
      - in
      - APPLY is refused while high
+   * - ``bind_busy``
+     - in
+     - from ob_migr, every command is refused with ERROR 5 while high
    * - ``dir_busy``, ``dir_error[3:0]``, ``dir_pending_bit``,
        ``dir_pending_count[15:0]``
      - out

@@ -46,6 +46,7 @@ module ob_idir (
     input wire        cmd_apply,
     input wire        cmd_read,
     input wire        cfg_intake_en,
+    input wire        bind_busy,
 
     output wire        dir_busy,
     output wire [ 3:0] dir_error,
@@ -164,7 +165,8 @@ module ob_idir (
   wire rd_b = dir_rd_valid && rd_copy;
 
   // COMMAND DECODE
-  wire idle = (state_reg == S_IDLE) && init_done_reg;
+  // The copies of an APPLY keep the directory busy, so a command meeting them is refused.
+  wire idle = (state_reg == S_IDLE) && init_done_reg && !bind_busy;
   wire stg_in_range = stg_index < INST_LIMIT;
   wire [INST_W-1:0] stg_slot = stg_index[INST_W-1:0];
   wire [   INST_W:0] hot_after = hot_count_reg - {{INST_W{1'b0}}, hot_reg[stg_slot]} +

@@ -331,6 +331,7 @@ module ob_top (
       .cmd_apply        (cmd_apply),
       .cmd_read         (cmd_read),
       .cfg_intake_en    (cfg_intake_en),
+      .bind_busy        (bind_busy),
       .dir_busy         (dir_busy),
       .dir_error        (dir_error),
       .dir_pending_bit  (dir_pending_bit),
