@@ -329,6 +329,7 @@ package ob_tb_pkg;
     bit [31:0] rb_hi;
     bit [31:0] rb_tick;
     bit irq_enable;
+    bit busy;  // set by a test that writes a command while DIR_STATUS.BUSY is high
 
     // Directory and instrument state
     dir_t active[INSTS];
@@ -400,6 +401,7 @@ package ob_tb_pkg;
       rb_hi = '0;
       rb_tick = '0;
       irq_enable = 0;
+      busy = 0;
       book_state_reset();
     endfunction
 
@@ -484,6 +486,10 @@ package ob_tb_pkg;
     endfunction
 
     function void dir_command(bit [31:0] cmd);
+      if (busy) begin
+        dir_error = 5;
+        return;
+      end
       case (cmd)
         1: begin
           dir_t e;

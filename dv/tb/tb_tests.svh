@@ -1558,6 +1558,599 @@ task automatic commit_hot(int old_set[$], int new_set[$]);
   end
 endtask
 
+// ORDER-TABLE PURGE TESTS
+// Messages of one instrument that reach the order table ahead of its CLEAR: a second ADD of
+// the key, an EXECUTE, a MODIFY or a DELETE, sent right behind the ADD and right ahead of the
+// CLEAR or SNAP_BEGIN. Returns the number of DUP_ORDER rejects the sequence must produce.
+function automatic int older_ops(int inst, int variant, bit snapshot, bit [63:0] id,
+                                 bit [63:0] id2);
+  bit [31:0] mid = stim.mid_price(inst);
+  bit [31:0] tick = model.active[inst].tick;
+  int dups = 0;
+  send_add(inst, 0, id, mid - tick, 10);
+  case (variant)
+    0: begin
+      send_add(inst, 1, id, mid + tick, 7);
+      dups++;
+    end
+    1: send_msg(`OB_T_EXECUTE, inst, 0, id, 0, 4);
+    2: send_msg(`OB_T_EXECUTE, inst, 0, id, 0, 10);
+    3: send_msg(`OB_T_DELETE, inst, 0, id, 0, 0);
+    4: begin
+      send_add(inst, 1, id, mid + tick, 7);
+      send_msg(`OB_T_EXECUTE, inst, 0, id, 0, 3);
+      dups++;
+    end
+    5: send_msg(`OB_T_MODIFY, inst, 0, id, mid - 2 * tick, 6);
+    default: begin
+      send_add(inst, 1, id2, mid + tick, 5);
+      send_add(inst, 0, id, mid, 3);
+      send_msg(`OB_T_DELETE, inst, 0, id2, 0, 0);
+      dups++;
+    end
+  endcase
+  send_msg(snapshot ? `OB_T_SNAP_BEGIN : `OB_T_CLEAR, inst, 0, 0, 0, 0);
+
+  // The same key after the CLEAR behaves as a new order
+  case ($urandom() % 4)
+    0: send_msg(`OB_T_EXECUTE, inst, 0, id, 0, 1);
+    1: send_msg(`OB_T_DELETE, inst, 0, id, 0, 0);
+    2: send_msg(snapshot ? `OB_T_SNAP_LEVEL : `OB_T_ADD, inst, 1, id, mid + 2 * tick, 2);
+    default: ;
+  endcase
+  if (snapshot) send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  return dups;
+endfunction
+
+// Older messages of the same key ahead of a CLEAR, over many instruments and keys, with the
+// table walk running
+task automatic t_clear_older_ops();
+  int clear_insts[$];
+  int filler[$];
+  int dups = 0;
+  int sequences = 0;
+  longint stall_before = input_stall;
+  bit [63:0] id;
+  use_hot('{0, 1, 2, 3, 4, 5, 6, 7});
+  bringup(96);
+  rd_on = 1;
+  for (int i = 0; i < 48; i++) clear_insts.push_back(i);
+  for (int i = 48; i < 96; i++) filler.push_back(i);
+  stim.insts = filler;
+  stim.live_target = 20;
+  watch_tready = 1;
+  tready_low = 0;
+  start_gen(3000);
+  wait_sent();
+
+  // Each instrument is cleared at most six times in a round, and the rounds are a few table
+  // walks apart, so the purge limits are not what this test measures
+  for (int round = 0; round < 3; round++) begin
+    bp_depth_mode = (round == 1) ? 2 : 0;
+    bp_bbo_mode   = (round == 2) ? 2 : 0;
+    for (int pass = 0; pass < 6; pass++) begin
+      foreach (clear_insts[k]) begin
+        int inst = clear_insts[k];
+        int variant = (pass + k + round) % 7;
+        bit snapshot = ((k + pass) % 4 == 3);
+        drv_period = ((k + pass) % 3 == 0) ? 1 : 2;
+        id = 64'(16 * inst + (pass + round) % 4);
+        dups += older_ops(inst, variant, snapshot, id, id + 64'h1_0000);
+        sequences++;
+        start_gen(2 + $urandom() % 4);
+        wait_sent();
+      end
+    end
+    drv_period = 2;
+    bp_depth_mode = 0;
+    bp_bbo_mode = 0;
+    start_gen(8000);
+    wait_cycles(40000);
+    wait_sent();
+  end
+  watch_tready = 0;
+  drain();
+  $display("NOTE clear_older_ops: %0d sequences, %0d DUP_ORDER expected, %0d predicted",
+           sequences, dups, model.rej_count[`OB_R_DUP_ORDER]);
+  $display("NOTE clear_older_ops: s_msg_tready low %0d cycles (longest %0d), input stall %0d",
+           tready_low, tready_run_max, input_stall - stall_before);
+  if (model.rej_count[`OB_R_DUP_ORDER] < dups)
+    error($sformatf(
+          "model predicted %0d DUP_ORDER for %0d second ADDs", model.rej_count[`OB_R_DUP_ORDER],
+          dups));
+  start_gen(1000);
+endtask
+
+// Keys of an instrument that fall in each of the given buckets, n per bucket
+function automatic void keys_in_buckets(int inst, int buckets[$], int n, bit [63:0] start,
+                                        ref bit [63:0] found[int][$]);
+  int want[int];
+  int left = 0;
+  bit [63:0] probe = start;
+  foreach (buckets[k]) begin
+    want[buckets[k]] = n;
+    left += n;
+  end
+  while (left > 0) begin
+    int b = bucket_of(model.hash_key, 16'(inst), probe);
+    if (want.exists(b) && want[b] > 0) begin
+      found[b].push_back(probe);
+      want[b]--;
+      left--;
+    end
+    probe++;
+  end
+endfunction
+
+// Twelve CLEARs and SNAP_BEGINs of one instrument within one table walk, reusing its order IDs,
+// with live orders of two other instruments in the same buckets. The eighth cleared incarnation
+// within one walk must make a CLEAR wait, so the input must stall at least once.
+task automatic t_clear_wrap();
+  bit [127:0] key = {$urandom(), $urandom(), $urandom(), $urandom()};
+  int inst = 3;
+  int others[2] = '{4, 12};
+  bit [63:0] ids[$];
+  int buckets[$];
+  bit [63:0] other_ids[2][int][$];
+  bit open_snap = 0;
+  int rounds = 12;
+  longint stall_cycles;
+  longint first_stall = -1;
+  wait_init();
+  book_reset(key);
+  use_hot('{3, 4});
+  bringup(16);
+  rd_on = 1;
+  drv_period = 2;
+  for (int k = 0; k < 16; k++) begin
+    ids.push_back(64'h7700 + 64'(k));
+    buckets.push_back(bucket_of(key, 16'(inst), ids[k]));
+  end
+  for (int o = 0; o < 2; o++) keys_in_buckets(others[o], buckets, 3, 64'(o) << 40, other_ids[o]);
+
+  // Live orders of the other instruments in every bucket of the reused keys
+  foreach (buckets[k]) begin
+    for (int o = 0; o < 2; o++) begin
+      foreach (other_ids[o][buckets[k]][n])
+        send_add(others[o], 0, other_ids[o][buckets[k]][n], 32'(400000 + 10 * n), 1000);
+    end
+  end
+  drain();
+
+  watch_tready = 1;
+  tready_low = 0;
+  tready_run_max = 0;
+  for (int round = 0; round < rounds + 4; round++) begin
+    bit snapshot = (round % 4 == 3);
+    int o = round % 2;
+
+    // Key k is added in every round divisible by 1 + k % 8, so some incarnations keep their
+    // dead slots for several CLEARs
+    for (int k = 0; k < 16; k++) begin
+      if (round % (1 + k % 8) != 0) continue;
+      send_msg(open_snap ? `OB_T_SNAP_LEVEL : `OB_T_ADD, inst, k[0], ids[k],
+               k[0] ? 32'(600000 + 5 * k) : 32'(500000 - 5 * k), 32'(10 + round));
+    end
+    send_msg(`OB_T_EXECUTE, inst, 0, ids[0], 0, 1);
+    send_msg(`OB_T_MODIFY, inst, 0, ids[0], 500100, 4);
+    send_msg(`OB_T_EXECUTE, others[o], 0, other_ids[o][buckets[round%16]][0], 0, 1);
+    if (open_snap) send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+    open_snap = snapshot;
+    send_msg(snapshot ? `OB_T_SNAP_BEGIN : `OB_T_CLEAR, inst, 0, 0, 0, 0);
+
+    // Every reused key is unknown after the CLEAR
+    for (int k = 0; k < 16; k++) begin
+      case ((k + round) % 4)
+        0: send_msg(`OB_T_MODIFY, inst, 0, ids[k], 500200, 3);
+        1: send_msg(`OB_T_EXECUTE, inst, 0, ids[k], 0, 1);
+        2: send_msg(`OB_T_CANCEL, inst, 0, ids[k], 0, 1);
+        default: send_msg(`OB_T_DELETE, inst, 0, ids[k], 0, 0);
+      endcase
+    end
+    if (round == rounds - 1) begin
+      // Traffic of other instruments behind the CLEARs, enough to fill the FIFO
+      wait_sent();
+      stim.insts = '{0, 1, 2, 5, 6, 7, 8, 9, 10, 11, 13, 14, 15};
+      start_gen(1500);
+      wait_sent();
+      stall_cycles = tready_low;
+      $display("NOTE clear_wrap: %0d CLEARs and SNAP_BEGINs of inst %0d, s_msg_tready low %0d cycles, longest %0d",
+               rounds, inst, stall_cycles, tready_run_max);
+      if (stall_cycles == 0)
+        error($sformatf("no input stall after %0d CLEARs of one instrument in one walk", rounds));
+    end
+  end
+  if (open_snap) send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  wait_sent();
+  watch_tready = 0;
+  $display("NOTE clear_wrap: s_msg_tready low %0d cycles over the whole run, longest %0d",
+           tready_low, tready_run_max);
+
+  // The other instruments' orders are all still live
+  for (int o = 0; o < 2; o++) begin
+    foreach (other_ids[o][b]) begin
+      foreach (other_ids[o][b][n]) send_msg(`OB_T_DELETE, others[o], 0, other_ids[o][b][n], 0, 0);
+    end
+  end
+  drain();
+  if (model.rej_count[`OB_R_UNKNOWN] < 16 * (rounds + 4))
+    error($sformatf("model predicted only %0d UNKNOWN_ORDER", model.rej_count[`OB_R_UNKNOWN]));
+  for (int o = 0; o < 2; o++)
+    if (model.pool[others[o]].size() != 0) error("model: orders of another instrument left over");
+  start_gen(1000);
+endtask
+
+// A gap on one channel, then a snapshot of every one of its 128 instruments at the rated rate
+// with the outputs ready: no input stall and the latency limit
+task automatic t_purge_burst();
+  int chan = 3;
+  int count = 128;
+  longint cycle_before;
+  longint msgs_before;
+  wait_init();
+  for (int c = 0; c < CHANNELS; c++) begin
+    for (int i = c; i < 256; i += CHANNELS) begin
+      dir_t e = default_entry(i);
+      if (i < count) begin
+        e.chan = 4'(chan);
+        e.tick = 1;
+      end else if (e.chan == chan) e.chan = 4;
+      dir_commit(i, e);
+    end
+  end
+  apply_dir();
+  for (int i = 0; i < 256; i++) stim.insts.push_back(i);
+  open_intake();
+  rd_on = 1;
+  drv_period = 2;
+  start_gen(4000);
+  wait_sent();
+  drain();
+
+  measure_start();
+  watch_tready = 1;
+  tready_low = 0;
+  tready_run_max = 0;
+  cycle_before = cyc;
+  msgs_before = msgs_taken;
+  send(mk_beat(`OB_T_ADD, 4'(chan), peek_seq(chan) + 3, 0, 0, 64'hABC, 500000, 1, 0));
+  skip_seq(chan, 4);
+  for (int i = 0; i < count; i++) begin
+    send_msg(`OB_T_SNAP_BEGIN, i, 0, 0, 0, 0);
+    for (int k = 0; k < 32; k++) begin
+      bit side = k[0];
+      bit [31:0] p = side ? 32'(500001 + k) : 32'(500000 - k);
+      send_msg(`OB_T_SNAP_LEVEL, i, side, 64'(1000 + k), p, 32'(1 + k));
+    end
+    send_msg(`OB_T_SNAP_END, i, 0, 0, 0, 0);
+  end
+  wait_sent();
+  watch_tready = 0;
+  drain();
+  $display(
+      "NOTE purge_burst: %0d messages in %0d cycles, s_msg_tready low %0d cycles (longest %0d), worst latency %0d cold, %0d on m_depth",
+      msgs_taken - msgs_before, cyc - cycle_before, tready_low, tready_run_max, lat_max[0],
+      dlat_max);
+  if (tready_low != 0) error($sformatf("s_msg_tready fell in %0d cycles", tready_low));
+  check_latency(1, 0);
+  lat_on = 0;
+  expect_stale(0, 0, 1, "snapshot after the gap");
+  expect_stale(count - 1, 0, 1, "snapshot after the gap");
+  start_gen(2000);
+endtask
+
+// DIRECTORY COMMANDS
+// Writes the staging registers that differ, without a command
+task automatic dir_stage(int index, dir_t e);
+  bit [31:0] ctrl = {24'h0, e.chan, 2'b00, e.hot, e.en};
+  if (model.stg_ctrl != ctrl) csr_write(`OB_A_DIR_CTRL, ctrl);
+  if (model.stg_lo != e.lo) csr_write(`OB_A_DIR_BAND_LO, e.lo);
+  if (model.stg_hi != e.hi) csr_write(`OB_A_DIR_BAND_HI, e.hi);
+  if (model.stg_tick != e.tick) csr_write(`OB_A_DIR_TICK, e.tick);
+  if (model.dir_index != index) csr_write(`OB_A_DIR_INDEX, index);
+endtask
+
+// Reads DIR_STATUS until BUSY is low, giving the cycle at which the last read that still saw
+// BUSY was started (-1 when none did)
+task automatic dir_poll(output bit [31:0] status, output longint last_busy);
+  int guard = 0;
+  longint asked;
+  last_busy = -1;
+  do begin
+    asked = cyc;
+    csr_read(`OB_A_DIR_STATUS, status);
+    if (status[0]) last_busy = asked;
+    if (++guard > 400) begin
+      error("DIR_STATUS.BUSY never fell");
+      return;
+    end
+  end while (status[0]);
+endtask
+
+// Entries of the commit test: the default, a narrow band with tick 7, and disabled
+function automatic dir_t epoch_variant(int inst, int variant);
+  dir_t e = default_entry(inst);
+  if (variant == 1) begin
+    e.hi   = 500000;
+    e.tick = 7;
+  end else if (variant == 2) e.en = 0;
+  return e;
+endfunction
+
+// Messages whose outcome tells the three entries apart
+function automatic void epoch_probe(int inst, bit [63:0] base);
+  send_add(inst, 0, base, 600000, 5);
+  send_add(inst, 1, base + 1, 400002, 6);
+  send_add(inst, 1, base + 2, 400001, 7);
+  send_msg(`OB_T_EXECUTE, inst, 0, base + 2, 0, 1);
+  send_msg(`OB_T_DELETE, inst, 0, base, 0, 0);
+  send_msg(`OB_T_MODIFY, inst, 0, base + 1, 400008, 2);
+endfunction
+
+// Commits meeting EPOCH markers at the directory, swept over the offset between the command
+// and the marker, with other instruments' traffic throughout. PENDING and EPOCH tell which
+// marker made the entry active, and the model follows that outcome.
+task automatic t_dir_commit_epoch();
+  int targets[2] = '{1, 9};
+  int filler[$];
+  int at_marker = 0;
+  int at_next = 0;
+  int trials = 0;
+  bit [15:0] number = 16'd1000;
+  bringup(16);
+  rd_on = 1;
+  drv_period = 2;
+  for (int i = 0; i < 16; i++) if (i != targets[0] && i != targets[1]) filler.push_back(i);
+  stim.insts = filler;
+  start_gen(1000);
+  wait_sent();
+  start_gen(10000000);
+  for (int sweep = 0; sweep < 2; sweep++) begin
+    for (int offset = -24; offset <= 140; offset += 4) begin
+      int inst = targets[trials%2];
+      int variant = (trials / 2) % 3;
+      bit train = (trials % 5 == 4);
+      dir_t old_e = model.active[inst];
+      dir_t new_e = epoch_variant(inst, (variant + 1) % 3);
+      longint cmd_at;
+      longint busy_low_at;
+      longint last_busy;
+      bit [31:0] status;
+      bit pending;
+      trials++;
+      if (new_e == old_e) new_e = epoch_variant(inst, (variant + 2) % 3);
+      wait_epochs();
+      dir_stage(inst, new_e);
+
+      // The command and the marker, or a train of markers around the command
+      fork
+        begin
+          if (offset < 0) wait_cycles(-offset);
+          cmd_at = cyc;
+          csr_write(`OB_A_DIR_CMD, 1);
+          dir_poll(status, last_busy);
+          busy_low_at = cyc;
+        end
+        begin
+          if (offset > 0) wait_cycles(offset);
+          if (train) begin
+            for (int k = 0; k < 8; k++) begin
+              send_epoch(int'($urandom() % CHANNELS), number++);
+              wait_cycles(12);
+            end
+          end else send_epoch(int'($urandom() % CHANNELS), number++);
+        end
+      join
+      wait_epochs();
+
+      // Which marker made the entry active
+      csr_read(`OB_A_DIR_STATUS, status);
+      pending = status[8];
+      if (status[7:4] != 0) error($sformatf("commit of inst %0d ended with ERROR %0d", inst,
+                                            status[7:4]));
+      if (pending && epoch_hs > busy_low_at)
+        error($sformatf(
+              "inst %0d still pending after a marker taken %0d cycles after BUSY fell", inst,
+              epoch_hs - busy_low_at));
+      if (!pending && epoch_out < cmd_at)
+        error($sformatf(
+              "inst %0d made active by a marker that left m_depth before the command", inst));
+      if (pending) begin
+        at_next++;
+        if (!model.pend[inst]) begin
+          model.active[inst] = old_e;
+          model.pend[inst]   = 1;
+        end
+      end else begin
+        at_marker++;
+        if (model.pend[inst]) begin
+          model.active[inst] = model.shadow[inst];
+          model.pend[inst]   = 0;
+        end
+      end
+      csr_check(`OB_A_EPOCH);
+      csr_check(`OB_A_DIR_PENDING);
+
+      // Records between this marker and the next follow the entry in force, then the next
+      // marker makes the new entry active in every case
+      epoch_probe(inst, 64'(trials) << 8);
+      send_epoch(int'($urandom() % CHANNELS), number++);
+      epoch_probe(inst, (64'(trials) << 8) + 16);
+      send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+      send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+      wait_epochs();
+      if (model.active[inst] != new_e) error("model: new entry not active after the next marker");
+      csr_check(`OB_A_DIR_PENDING);
+      csr_write(`OB_A_DIR_CMD, 4);
+      wait_dir();
+      csr_check(`OB_A_RB_CTRL);
+      csr_check(`OB_A_RB_BAND_HI);
+      csr_check(`OB_A_RB_TICK);
+    end
+  end
+
+  // Two commits to one entry before a marker leave the second
+  wait_epochs();
+  dir_commit(targets[0], epoch_variant(targets[0], 1));
+  dir_commit(targets[0], epoch_variant(targets[0], 0));
+  send_epoch(0, number++);
+  epoch_probe(targets[0], 64'hF000);
+  wait_epochs();
+  csr_check(`OB_A_DIR_PENDING);
+  gen_left = 0;
+  $display("NOTE dir_commit_epoch: %0d commits, %0d active at the meeting marker, %0d at the next",
+           trials, at_marker, at_next);
+  if (at_marker == 0 || at_next == 0)
+    error("the sweep never reached both outcomes, so no commit met a marker");
+  if (model.rej_count[`OB_R_PRICE_BAND] == 0 || model.rej_count[`OB_R_TICK] == 0 ||
+      model.rej_count[`OB_R_DISABLED] == 0)
+    error("probe messages did not tell the entries apart");
+endtask
+
+// A command written right behind another while BUSY is high, expected to be refused with ERROR 5.
+// The busy time of the first command is measured on an identical command beforehand and is
+// taken as repeatable; a second command that cannot be placed inside it fails the test.
+task automatic busy_pair(bit [31:0] first, bit [31:0] second, longint busy_len, string what);
+  longint done_first;
+  longint last_busy;
+  bit [31:0] status;
+  csr_write(`OB_A_DIR_CMD, first);
+  done_first = cyc;
+  model.busy = 1;
+  csr_write(`OB_A_DIR_CMD, second);
+  model.busy = 0;
+  if (cyc - done_first >= busy_len)
+    error($sformatf("%s: second command %0d cycles after the first, BUSY lasts %0d", what,
+                    cyc - done_first, busy_len));
+  dir_poll(status, last_busy);
+  $display("NOTE dir_busy_error: %s, DIR_STATUS 0x%03x", what, status);
+  if (status[7:4] != 5) error($sformatf("%s: ERROR %0d, expected 5", what, status[7:4]));
+  csr_check(`OB_A_DIR_STATUS);
+  csr_check(`OB_A_DIR_PENDING);
+endtask
+
+// Measures how long BUSY stays high after a command, from its write response
+task automatic busy_measure(bit [31:0] cmd, output longint busy_len);
+  longint done_cmd;
+  longint last_busy;
+  bit [31:0] status;
+  csr_write(`OB_A_DIR_CMD, cmd);
+  done_cmd = cyc;
+  dir_poll(status, last_busy);
+  busy_len = (last_busy < 0) ? 0 : last_busy - done_cmd;
+  if (cyc - done_cmd > APPLY_LIMIT + 10)
+    error($sformatf("DIR_CMD %0d kept BUSY high past %0d cycles", cmd, cyc - done_cmd));
+  csr_check(`OB_A_DIR_STATUS);
+endtask
+
+task automatic t_dir_busy_error();
+  int hot_set[$] = '{2, 3, 4, 5, 6, 7, 8, 9};
+  dir_t e;
+  dir_t staged;
+  longint commit_len;
+  longint bind_len;
+  longint unbind_len;
+  bringup(32);
+  rd_on = 1;
+  drv_period = 2;
+  start_gen(2000);
+  drain();
+
+  // A COMMIT, then the same COMMIT, a READ, or an APPLY right behind it
+  staged = default_entry(20);
+  staged.lo = 2000;
+  staged.tick = 7;
+  dir_stage(20, staged);
+  busy_measure(1, commit_len);
+  $display("NOTE dir_busy_error: COMMIT keeps BUSY high at least %0d cycles", commit_len);
+  if (commit_len < 6) error($sformatf("COMMIT BUSY seen for %0d cycles, too short to meet",
+                                      commit_len));
+  csr_write(`OB_A_DIR_INDEX, 0);
+  csr_write(`OB_A_DIR_CMD, 4);
+  wait_dir();
+  csr_write(`OB_A_DIR_INDEX, 20);
+  busy_pair(1, 1, commit_len, "COMMIT behind COMMIT");
+  busy_pair(1, 4, commit_len, "READ behind COMMIT");
+  csr_check(`OB_A_RB_CTRL);
+  csr_check(`OB_A_RB_BAND_LO);
+  csr_check(`OB_A_RB_TICK);
+  busy_pair(1, 2, commit_len, "APPLY behind COMMIT with intake enabled");
+  csr_write(`OB_A_CONTROL, 0);
+  intake_ok = 0;
+  busy_pair(1, 2, commit_len, "APPLY behind COMMIT with intake disabled");
+  csr_check(`OB_A_DIR_PENDING);
+  open_intake();
+
+  // The pending entry is made active by a marker, not by the refused APPLY
+  send_add(20, 0, 1, 1500, 1);
+  send_epoch(0, 16'd7);
+  send_add(20, 0, 2, 1500, 1);
+  send_add(20, 0, 3, 2002, 1);
+  drain();
+  csr_check(`OB_A_DIR_PENDING);
+
+  // Deep books on the instruments that move, so that the copies take time
+  foreach (hot_set[k]) deep_book(hot_set[k]);
+  drain();
+  csr_write(`OB_A_CONTROL, 0);
+  intake_ok = 0;
+  for (int round = 0; round < 2; round++) begin
+    foreach (hot_set[k]) begin
+      e = model.active[hot_set[k]];
+      e.hot = 1;
+      dir_commit(hot_set[k], e);
+    end
+    if (round == 0) begin
+      busy_measure(2, bind_len);
+      ctl.check_bind();
+      $display("NOTE dir_busy_error: APPLY binding 8 keeps BUSY high at least %0d cycles",
+               bind_len);
+      if (bind_len < 6) error($sformatf("APPLY BUSY seen for %0d cycles, too short to meet",
+                                        bind_len));
+    end else begin
+      // Staging for a COMMIT of entry 21 that must be refused
+      staged = default_entry(21);
+      staged.hi = 400000;
+      dir_stage(21, staged);
+      busy_pair(2, 1, bind_len, "COMMIT behind APPLY binding 8");
+      ctl.check_bind();
+    end
+    foreach (hot_set[k]) begin
+      e = model.active[hot_set[k]];
+      e.hot = 0;
+      dir_commit(hot_set[k], e);
+    end
+    if (round == 0) begin
+      busy_measure(2, unbind_len);
+      ctl.check_bind();
+      $display("NOTE dir_busy_error: APPLY unbinding 8 keeps BUSY high at least %0d cycles",
+               unbind_len);
+      if (unbind_len < 6) error($sformatf("APPLY BUSY seen for %0d cycles, too short to meet",
+                                          unbind_len));
+    end else begin
+      csr_write(`OB_A_DIR_INDEX, 0);
+      csr_write(`OB_A_DIR_CMD, 4);
+      wait_dir();
+      csr_write(`OB_A_DIR_INDEX, 21);
+      busy_pair(2, 4, unbind_len, "READ behind APPLY unbinding 8");
+      ctl.check_bind();
+      csr_check(`OB_A_RB_CTRL);
+      csr_check(`OB_A_RB_BAND_HI);
+    end
+  end
+  open_intake();
+
+  // Entry 21 kept its band after a marker, and the moved books are intact
+  send_epoch(0, 16'd8);
+  send_add(21, 0, 10, 450000, 1);
+  foreach (hot_set[k]) empty_book(hot_set[k]);
+  drain();
+  csr_write(`OB_A_DIR_INDEX, 21);
+  csr_check(`OB_A_DIR_STATUS);
+  csr_check(`OB_A_DIR_PENDING);
+  start_gen(2000);
+endtask
+
 // A name ending in _hot runs its test with the instruments it names bound to engines
 task automatic run_test(string name);
   string twins[$] = '{
@@ -1578,7 +2171,9 @@ task automatic run_test(string name);
       "rand_mix",
       "snap_gap",
       "disabled_stale",
-      "one_inst_rate"
+      "one_inst_rate",
+      "clear_older_ops",
+      "clear_wrap"
   };
   if (name == "latency_hot") name = "latency_cold_hot";
   if (name.len() > 4 && name.substr(name.len() - 4, name.len() - 1) == "_hot") begin
@@ -1623,6 +2218,11 @@ task automatic run_test(string name);
     "rd_reset_poll": t_rd_reset_poll();
     "fifo_level": t_fifo_level();
     "rebind": t_rebind();
+    "clear_older_ops": t_clear_older_ops();
+    "clear_wrap": t_clear_wrap();
+    "purge_burst": t_purge_burst();
+    "dir_commit_epoch": t_dir_commit_epoch();
+    "dir_busy_error": t_dir_busy_error();
     default: begin
       $display("TEST FAIL %s: no such test", name);
       $fatal(1, "no such test");

@@ -157,7 +157,11 @@ module tb_top;
   longint bbo_taken = 0;
   bit watch_tready = 0;
   longint tready_low = 0;
+  longint tready_run = 0;
+  longint tready_run_max = 0;  // longest run of low cycles while watched
   longint input_stall = 0;
+  longint epoch_hs = -1;  // handshake of the latest EPOCH
+  longint epoch_out = -1;  // cycle the latest EPOCH record was taken from m_depth
 
   // Latency, handshake to the first cycle the record is presented on m_bbo, per path (0 cold, 1 hot)
   localparam int LAT_BINS = 1024;
@@ -279,6 +283,7 @@ module tb_top;
       int key = (r[`OB_DREC_TYPE] == `OB_T_EPOCH) ? KEY_EPOCH : int'(r[`OB_DREC_INST]);
       ob_inst_track t = get_track(key);
       depth_taken++;
+      if (key == KEY_EPOCH) epoch_out = cyc;
       if (t.dq.size() == 0) error($sformatf("unexpected m_depth record %s", drec_str(r)));
       else begin
         exp_depth_t e = t.dq.pop_front();
@@ -417,6 +422,7 @@ module tb_top;
     res = model.apply(s_msg_tdata, s_msg_tlast);
     msgs_taken++;
     last_hs = cyc;
+    if (s_msg_tdata[`OB_MSG_TYPE] == `OB_T_EPOCH) epoch_hs = cyc;
     t = get_track(res.key);
     e.drec = res.drec;
     e.hs = cyc;
@@ -563,7 +569,11 @@ module tb_top;
       if (s_msg_tready && !intake_ok) error("s_msg_tready high before INIT_DONE and INTAKE_EN");
       if (quiet_outputs && (m_depth_tvalid || m_bbo_tvalid || s_msg_tready))
         error("stream valid or s_msg_tready high while the book is held in reset");
-      if (watch_tready && !s_msg_tready) tready_low++;
+      if (watch_tready && !s_msg_tready) begin
+        tready_low++;
+        tready_run++;
+        if (tready_run > tready_run_max) tready_run_max = tready_run;
+      end else tready_run = 0;
       if (s_msg_tvalid && !s_msg_tready && intake_ok) input_stall++;
 
       monitor_depth();
