@@ -1889,7 +1889,8 @@ endfunction
 
 // Commits meeting EPOCH markers at the directory, swept over the offset between the command
 // and the marker, with other instruments' traffic throughout. PENDING and EPOCH tell which
-// marker made the entry active, and the model follows that outcome.
+// marker made the entry active, and the model follows that outcome. No CLEAR or SNAP_BEGIN is
+// sent, so that no purge-table wait moves a marker against its command.
 task automatic t_dir_commit_epoch();
   int targets[2] = '{1, 9};
   int filler[$];
@@ -1897,6 +1898,7 @@ task automatic t_dir_commit_epoch();
   int at_next = 0;
   int trials = 0;
   bit [15:0] number = 16'd1000;
+  longint stall_before;
   bringup(16);
   rd_on = 1;
   drv_period = 2;
@@ -1905,8 +1907,9 @@ task automatic t_dir_commit_epoch();
   start_gen(1000);
   wait_sent();
   start_gen(10000000);
+  stall_before = input_stall;
   for (int sweep = 0; sweep < 2; sweep++) begin
-    for (int offset = -24; offset <= 140; offset += 4) begin
+    for (int offset = -24; offset <= 110; offset += 2) begin
       int inst = targets[trials%2];
       int variant = (trials / 2) % 3;
       bit train = (trials % 5 == 4);
@@ -1976,8 +1979,10 @@ task automatic t_dir_commit_epoch();
       epoch_probe(inst, 64'(trials) << 8);
       send_epoch(int'($urandom() % CHANNELS), number++);
       epoch_probe(inst, (64'(trials) << 8) + 16);
-      send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
-      send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+      for (int k = 0; k < 3; k++) begin
+        send_msg(`OB_T_DELETE, inst, 0, (64'(trials) << 8) + 64'(k), 0, 0);
+        send_msg(`OB_T_DELETE, inst, 0, (64'(trials) << 8) + 64'(16 + k), 0, 0);
+      end
       wait_epochs();
       if (model.active[inst] != new_e) error("model: new entry not active after the next marker");
       csr_check(`OB_A_DIR_PENDING);
@@ -1998,8 +2003,9 @@ task automatic t_dir_commit_epoch();
   wait_epochs();
   csr_check(`OB_A_DIR_PENDING);
   gen_left = 0;
-  $display("NOTE dir_commit_epoch: %0d commits, %0d active at the meeting marker, %0d at the next",
-           trials, at_marker, at_next);
+  $display(
+      "NOTE dir_commit_epoch: %0d commits, %0d active at the meeting marker, %0d at the next, input stall %0d cycles",
+      trials, at_marker, at_next, input_stall - stall_before);
   if (at_marker == 0 || at_next == 0)
     error("the sweep never reached both outcomes, so no commit met a marker");
   if (model.rej_count[`OB_R_PRICE_BAND] == 0 || model.rej_count[`OB_R_TICK] == 0 ||
@@ -2022,8 +2028,10 @@ task automatic busy_pair(bit [31:0] first, bit [31:0] second, longint busy_len, 
   if (cyc - done_first >= busy_len)
     error($sformatf("%s: second command %0d cycles after the first, BUSY lasts %0d", what,
                     cyc - done_first, busy_len));
+  done_first = cyc;
   dir_poll(status, last_busy);
-  $display("NOTE dir_busy_error: %s, DIR_STATUS 0x%03x", what, status);
+  $display("NOTE dir_busy_error: %s, DIR_STATUS 0x%03x, BUSY seen %0d cycles after the second",
+           what, status, (last_busy < 0) ? 0 : last_busy - done_first);
   if (status[7:4] != 5) error($sformatf("%s: ERROR %0d, expected 5", what, status[7:4]));
   csr_check(`OB_A_DIR_STATUS);
   csr_check(`OB_A_DIR_PENDING);
