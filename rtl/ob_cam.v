@@ -59,26 +59,31 @@ module ob_cam (
   end
 
   // LOOKUP
+  // A live key hits at most one entry, so the slot and the index are ORed
+  // over the entries in a balanced tree.
+  reg     [ SLOT_W-1:0] look_slot;
+  reg     [ SLOT_W-1:0] slot_tree    [0:ENTRIES-1];
+  reg     [INDEX_W-1:0] index_tree   [0:ENTRIES-1];
+  integer               look_span;
+
   always @* begin
-    hit_index = {INDEX_W{1'b0}};
-    hit_slot  = {SLOT_W{1'b0}};
     for (look_entry = 0; look_entry < ENTRIES; look_entry = look_entry + 1) begin
-      if (write_select[look_entry]) begin
-        match[look_entry] = valid_next[look_entry] &&
-            (wr_slot[`OB_SLOT_ID] == look_id) &&
-            (wr_slot[`OB_SLOT_INST] == look_inst) &&
-            (wr_slot[`OB_SLOT_INC] == look_inc);
-      end else begin
-        match[look_entry] = valid_next[look_entry] &&
-            (slot_reg[look_entry][`OB_SLOT_ID] == look_id) &&
-            (slot_reg[look_entry][`OB_SLOT_INST] == look_inst) &&
-            (slot_reg[look_entry][`OB_SLOT_INC] == look_inc);
-      end
-      if (match[look_entry]) begin
-        hit_index = hit_index | look_entry[INDEX_W-1:0];
-        hit_slot  = hit_slot | (write_select[look_entry] ? wr_slot : slot_reg[look_entry]);
+      look_slot = write_select[look_entry] ? wr_slot : slot_reg[look_entry];
+      match[look_entry] = valid_next[look_entry] &&
+          (look_slot[`OB_SLOT_ID] == look_id) &&
+          (look_slot[`OB_SLOT_INST] == look_inst) &&
+          (look_slot[`OB_SLOT_INC] == look_inc);
+      slot_tree[look_entry] = match[look_entry] ? look_slot : {SLOT_W{1'b0}};
+      index_tree[look_entry] = match[look_entry] ? look_entry[INDEX_W-1:0] : {INDEX_W{1'b0}};
+    end
+    for (look_span = 1; look_span < ENTRIES; look_span = look_span * 2) begin
+      for (look_entry = 0; look_entry < ENTRIES; look_entry = look_entry + 2 * look_span) begin
+        slot_tree[look_entry]  = slot_tree[look_entry] | slot_tree[look_entry+look_span];
+        index_tree[look_entry] = index_tree[look_entry] | index_tree[look_entry+look_span];
       end
     end
+    hit_slot  = slot_tree[0];
+    hit_index = index_tree[0];
   end
 
   assign hit_any = |match;

@@ -8,33 +8,46 @@ as a stream and through a two-cycle read port.
 
 ```
             +-----------+   +--------+   +--------+   +---------+   +--------+
- s_msg ---->| ob_ingress|-->| ob_hzd |-->| ob_otab|-->| ob_cold |-->| ob_pub |--> m_bbo
-            | seq check,|   | issue  |   | bucket |   | rows,   |   |        |--> m_depth
-            | hash, FIFO|   | queue, |   | RMW,   |   | ob_side,|   | queues,|<-> BBO read port
-            | checks    |   | credits|   | CAM    |   | ob_rank |   | table  |
+ s_msg ---->| ob_ingress|-->| ob_hzd |-->| ob_otab|-->| ob_hot  |-->| ob_pub |--> m_bbo
+            | seq check,|   | issue  |   | bucket |   | engines |   |        |--> m_depth
+            | hash, FIFO|   | frames,|   | RMW,   |-->| ob_cold |-->| merge, |<-> BBO read port
+            | checks    |   | credits|   | CAM    |   | rows    |   | table  |
             +-----+-----+   +---+----+   +---+----+   +---------+   +--------+
-                  |             ^            ^
-            +-----+-----+   +---+------------+--+
-            | ob_idir   |   | ob_rebuild        |
-            | directory |   | purge table, walk |
-            +-----------+   +-------------------+
+                  |             ^            ^          ob_side, ob_rank
+            +-----+-----+   +---+----+   +---+---------------+   in both
+            | ob_idir   |   | ob_migr|   | ob_rebuild        |
+            | directory |   | binding|   | purge table, walk |
+            +-----------+   +--------+   +-------------------+
  s_csr <--> ob_csr (configuration, status, reject counters, irq)
 ```
 
 ## Features
 
 - AXI4-Stream message input, 256-bit beats, with a per-channel sequence
-  check on 16 channels, a 512-entry FIFO and the reject checks of the
-  specification (reserved type, stale sequence, instrument, enable, price
-  band, tick size without a divider, quantity, snapshot state).
+  check on 16 channels, a 512-entry FIFO drained at up to one message per
+  cycle, and the reject checks of the specification (reserved type, stale
+  sequence, instrument, enable, price band, tick size without a divider,
+  quantity, snapshot state).
+- A check stage that takes a message every cycle with instrument-state
+  forwarding, so a backlog left by a stall drains at the rated input.
+- Issue frames: every operation reaches the book four cycles after it
+  issues, whichever order-table bank it reads, so one instrument can take
+  every message at one every two cycles.
 - Order table of 16,384 buckets of 16 ways in two single-port banks, with a
   keyed hash, whole-bucket forwarding and a 256-entry overflow CAM.
-- Cold book path with 64 levels per side in row RAM, a two-stage
-  compare-shift datapath with two update units, and row forwarding so that
+- Eight hot engines, each holding both sides of one instrument as 64-cell
+  sorted arrays in flops with parallel compare, shift and two update units,
+  and records one cycle ahead of the cold path. The engines and the cold
+  path share one side datapath (compare, update and shift, kept and beyond
+  rules) and one record formatter, so both paths give the same records.
+- Cold book path with 64 levels per side in row RAM and row forwarding, so
   back-to-back messages to one instrument never stall.
+- Binding of hot requests to engines at APPLY, with both sides of the book
+  copied between the cold rows and the engine.
 - Level-change records that rebuild the published 32 levels exactly, BBO
   records with stale, crossed, locked and depth-incomplete flags, and a BBO
   read port that returns both sides of one update.
+- Stale kept until a clean snapshot after a gap or a DISABLED reject.
 - Shadow and active instrument directory switched by epoch markers in the
   stream.
 - CLEAR and SNAP_BEGIN in constant time through incarnations and a purge
@@ -48,20 +61,24 @@ as a stream and through a two-cycle read port.
   interfaces.
 - The design review lists the faults found in the plan and the tests that
   cover them.
+- The protocol models describe the Murphi models of migration and of the
+  rebuild rescan, their rules and their counterexamples (`make model`).
 - The register header for software is in `sw/`.
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `elab` and `test`.
-`.ci/run` calls it on a clean clone.
+The test command is `make ci`, which runs the lint, elaboration, unit-bench
+and top-level targets side by side. `.ci/run` calls it on a clean clone.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation view of the full, pnr and formal builds |
 | `make elab` | Yosys reads the whole design with the RAM macros as black boxes and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | unit benches of ob_otab, ob_side and ob_cold, then the top-level tests of `dv/tb/tests.txt` with every bound checker |
+| `make test` | unit benches of ob_otab, ob_side, ob_cold, ob_hot, ob_migr and ob_pub, then the top-level tests of `dv/tb/tests.txt` with every bound checker, one simulation per core |
+| `make model` | the Murphi models of migration and of the rebuild rescan with rumur, each under five minutes (outside CI) |
 | `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 and an OpenSTA report (outside CI) |
 | `make synth-pnr` | the same for the layout configuration (outside CI) |
+| `make synth-hot` | the same for one hot engine (`ob_hot_engine`) of the layout configuration alone (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, a C++ compiler, and for
 synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform.
@@ -95,29 +112,47 @@ arrays stay in flops.
 | cold path, last beat to `m_bbo_tvalid`, 200,000 uniform messages | at most 24 cycles | mean 15.4, 99th percentile 20, worst 29 cycles | `make test` (`rate_uniform_latency`) |
 | cold path, 20,000 messages on 64 instruments | at most 24 cycles | mean 15.4, 99th percentile 20, worst 25 cycles | `make test` (`latency_cold`) |
 | hot path | at most 14 cycles | not built | `make test` (`latency_hot`) |
-| standard cells, layout configuration | | 305,413 | `make synth-pnr` |
-| macros, layout configuration | | 401 (224,964 um2) | `make synth-pnr` |
-| worst setup slack, layout configuration, slow corner, before placement | 0 ps or more | -1,345 ps, before the timing changes listed below | `make synth-pnr` |
-| standard cells and slack, full configuration | | not measured | `make synth` |
+| standard cells, layout configuration, RTL without hot engines | | 320,791 | `make synth-pnr` |
+| macros, layout configuration, RTL without hot engines | | 401 (224,964 um2) | `make synth-pnr` |
+| worst setup slack, layout configuration, RTL without hot engines, slow corner, before placement | 0 ps or more | -99 ps (three endpoint groups below zero, TNS -496 ps) | `make synth-pnr` |
+| standard cells, one hot engine (ob_hot_engine alone, layout configuration) | | 215,235 | `make synth-hot` |
+| worst setup slack, one hot engine, slow corner, before placement | 0 ps or more | -239 ps (four endpoint groups below zero, TNS -2,208 ps) | `make synth-hot` |
+| standard cells and slack, full configuration, RTL without hot engines | | not measured, ABC did not finish on the 256-entry CAM | `make synth` |
 
-The synthesis figures were taken on the RTL before the timing changes
-listed under known issues, which add a few hundred flops. Cell counts of the
-layout configuration by unit (`make synth-pnr`, hierarchical):
+Every synthesis figure comes from the stock flow with the SDC of the block,
+timed by OpenSTA at the slow corner on data pins before placement, with paths
+from the reset ports left out. The layout and full runs used the top level
+with its timing changes (registered row macro enables and addresses,
+duplicated forwarding selects, state read from the flops ahead of the late
+update) and without hot engines. `make synth-hot` synthesizes one engine
+alone, on the engine RTL as written before it was connected into ob_top, so
+its book bus arrives at input ports with the SDC's port delay of 375 ps
+rather than from the order-table flops.
+
+Cell counts of the layout configuration by unit (`make synth-pnr`,
+hierarchical):
 
 | unit | cells | macros |
 |---|---|---|
-| ob_cold | 172,556 | 328 |
-| ob_otab | 58,940 | 36 |
-| ob_idir | 30,938 | 12 |
-| ob_ingress | 20,452 | 2 |
+| ob_cold | 174,058 | 328 |
+| ob_otab | 59,967 | 36 |
+| ob_idir | 32,995 | 12 |
+| ob_ingress | 20,546 | 2 |
+| ob_hzd | 17,003 | 0 |
 | ob_pub | 8,763 | 23 |
-| ob_hzd | 6,479 | 0 |
-| ob_csr | 5,309 | 0 |
-| ob_rebuild | 1,973 | 0 |
+| ob_csr | 5,498 | 0 |
+| ob_rebuild | 1,958 | 0 |
 
-One side datapath (ob_side) is about 84,000 cells. A hot engine holds two
-sides with the same compare, shift and update logic, so the two engines of the
-layout configuration are estimated at about 336,000 cells more.
+One side datapath of the cold path (ob_side) is 84,560 cells. One hot engine
+(`make synth-hot`) is 215,235 cells: 72,436 at the engine's own level of
+hierarchy and about 71,000 in each side lane. The two engines of the layout
+configuration therefore add about 430,000 cells.
+
+The full configuration is synthesized unit by unit with the ABC area script.
+It has not finished. Coarse synthesis took 26 minutes, and ABC then ran for 13
+minutes on the 256-entry CAM (a 163,000-gate network in one module) without
+finishing. The speed script ran for 27 minutes on the same module without
+finishing.
 
 ## Known issues
 
