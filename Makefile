@@ -16,7 +16,7 @@ slang_define_formal := -DOB_CFG_FORMAL
 
 RTL_FILES := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ob.f)
 
-.PHONY: all ci lint elab test test-unit test-top synth synth-pnr clean
+.PHONY: all ci lint elab test test-unit test-top synth synth-pnr model clean
 
 all: ci
 
@@ -55,6 +55,60 @@ test-unit: | $(BUILD)
 
 test-top: | $(BUILD)
 	dv/tb/run_tests.sh $(BUILD)/top dv/checkers/checkers.f
+
+# PROTOCOL MODELS (outside CI)
+RUMUR ?= rumur
+MODEL_CC ?= cc
+MODEL_TIME ?= 300
+MODELS := migration migration_pipe rescan
+
+# Each variant sets one rule constant of a model to false and must end with
+# the counterexample that the rule prevents.
+MODEL_VARIANTS := rescan_old_fill migration_purge_at_check migration_pipe_unload_unforwarded
+variant_rescan_old_fill := rescan FILL_MOVES_BOUNDARY
+variant_migration_purge_at_check := migration PURGE_AT_TABLE
+variant_migration_pipe_unload_unforwarded := migration_pipe UNLOAD_FORWARDED
+expect_rescan_old_fill := invariant "(kept level equals|beyond counters equal)
+expect_migration_purge_at_check := order table outcome differs from stream order
+expect_migration_pipe_unload_unforwarded := cold operation saw a stale row
+model_rparen := )
+
+model: | $(BUILD)
+	@command -v $(RUMUR) > /dev/null 2>&1 || \
+	  (apt-get update -qq && apt-get install -y rumur) || \
+	  { echo "model: cannot install rumur"; exit 1; }
+	@command -v $(RUMUR) > /dev/null 2>&1 || { echo "model: $(RUMUR) not found"; exit 1; }
+	mkdir -p $(BUILD)/model
+	@set -e; $(foreach v,$(MODEL_VARIANTS),\
+	  sed 's/^  $(word 2,$(variant_$(v))) : true;/  $(word 2,$(variant_$(v))) : false;/' \
+	    model/$(word 1,$(variant_$(v))).m > $(BUILD)/model/$(v).m; \
+	  grep -q '^  $(word 2,$(variant_$(v))) : false;' $(BUILD)/model/$(v).m;)
+	@set -e; for m in $(MODELS) $(MODEL_VARIANTS); do \
+	  src=model/$$m.m; [ -f $$src ] || src=$(BUILD)/model/$$m.m; \
+	  $(RUMUR) --quiet --threads 2 --pack-state off --deadlock-detection off \
+	    --output $(BUILD)/model/$$m.c $$src; \
+	  $(MODEL_CC) -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
+	done
+	@fail=0; for m in $(MODELS) $(MODEL_VARIANTS); do \
+	  rc=0; start=$$(date +%s); \
+	  timeout $(MODEL_TIME) $(BUILD)/model/$$m > $(BUILD)/model/$$m.txt 2>&1 || rc=$$?; \
+	  secs=$$(( $$(date +%s) - start )); \
+	  states=$$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states, .* rules fired in .*/\1/p' $(BUILD)/model/$$m.txt | tail -1); \
+	  case " $(MODEL_VARIANTS) " in *" $$m "*) variant=1;; *) variant=0;; esac; \
+	  if [ $$rc -eq 124 ]; then verdict="FAIL (time-out after $(MODEL_TIME) s)"; \
+	  elif [ -z "$$states" ]; then verdict="FAIL (no state count, exit $$rc)"; \
+	  elif [ $$variant -eq 1 ]; then \
+	    case $$m in $(foreach v,$(MODEL_VARIANTS),$(v)$(model_rparen) pattern='$(expect_$(v))';;) esac; \
+	    if [ $$rc -ne 0 ] && grep -Eq "$$pattern" $(BUILD)/model/$$m.txt; then \
+	      verdict="counterexample as expected"; \
+	    else verdict="FAIL (expected counterexample not found, exit $$rc)"; fi; \
+	  elif [ $$rc -eq 0 ] && grep -q 'No error found' $(BUILD)/model/$$m.txt && \
+	       ! grep -q 'not hit' $(BUILD)/model/$$m.txt; then verdict="pass"; \
+	  else verdict="FAIL (exit $$rc)"; fi; \
+	  printf '%-36s %10s states %5s s  %s\n' $$m "$$states" $$secs "$$verdict"; \
+	  case "$$verdict" in FAIL*) fail=1;; esac; \
+	done; \
+	if [ $$fail -ne 0 ]; then echo "model: FAILED, see $(BUILD)/model/*.txt"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)

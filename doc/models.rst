@@ -1,0 +1,273 @@
+Protocol models
+===============
+
+Two protocols of the block are checked in Murphi before their RTL is
+written: migration of an instrument between the cold path and a hot engine
+under traffic (ob_migr with the issue stage of ob_hzd), and the rebuild
+rescan of the order table with its refill array and fills (ob_rebuild).
+Each model is small enough for the requests to collide and for the checker
+to visit every reachable state. ``make model`` runs them outside CI with the
+rumur checker, which it installs from the Debian package when missing.
+
+Every model is run with deadlock detection off and a liveness property in
+its place. The property is a drained state (nothing in flight, no migration
+or rescan pending) that must be reachable from every reachable state, so a
+state with no way forward and a loop with no exit are both reported. Every
+model also has cover properties for the scenarios it was written for, and a
+cover that is never hit fails the run.
+
+Some rules are held in a constant of the model. The target also runs each
+model with that constant set to false, and that run must end with the
+counterexample the rule prevents.
+
+Migration, message level
+------------------------
+
+``model/migration.m`` models the input head, the check stage, one issue
+queue per instrument, the replay queue, the paths after issue as in-order
+queues that move at any relative speed, the order table, the books in the
+cold rows and the engines, the binding table and the migration unit. It
+checks, for every instrument:
+
+* each book is held in exactly one place, and an operation or a copy that
+  reaches a place that does not hold its book is an error;
+* the book applies and the publisher sees the operations in stream order,
+  with none lost or repeated;
+* every record before the marked point comes from the old path and every
+  one after it from the new path;
+* the copy issues only after the old path has drained;
+* an operation finds an order in the order table exactly when stream order
+  says it should, so an EXECUTE parked ahead of a CLEAR still finds its
+  order;
+* no engine is bound twice, and the replay queue holds only the migrating
+  instrument.
+
+Sizes: two instruments, two engines, a replay queue of 2, issue queues of
+2, paths of 2, four incarnation values, one order ID per instrument, four
+messages after the initial load (which may bind either instrument or both)
+and one book reset at any point. Messages are ADD, EXECUTE, CLEAR (which
+stands for SNAP_BEGIN too), an EPOCH with new hot requests and an EPOCH
+that flips an enable bit.
+
+Because its paths have no fixed latency, its scoreboard counts an operation
+until the operation's book stage. The cycle model below shows that counting
+until issue is enough once the latency is fixed.
+
+Left out: timing and credits, the walk's lap (a dead slot may be freed at
+any time and a purge entry retires once no slot or operation holds its
+incarnation), the publisher merge, snapshots beyond SNAP_BEGIN, and the
+epoch field. Five messages gave 13,084,039 states in 632 s on one thread,
+so the run was cut to four.
+
+Migration, cycle by cycle
+-------------------------
+
+``model/migration_pipe.m`` follows one instrument A between the cold path
+and engine 0, with a second instrument B on the cold path competing for
+issue slots. It has the FIFO head, C0 to C2, the issue queue, the replay
+queue, issue with its rules (copy first, then a replay, then the oldest
+queued operation that may go, order-table bank parity, the row-bank rule,
+and two cycles between operations of one instrument), and each operation
+of A after issue with its row read in F+1 or F+2, book stage in F+4,
+engine write at the end of B0+1, row write in F+5 or F+6 and record in
+B0+2 (hot) or B0+3 (cold). It checks that every book stage sees the book
+version its stream position needs, the side of the marked point of every
+operation, record order, the drain of the old path at the copy, and the
+check-stage stall per migration.
+
+Sizes: six messages (A, B or EPOCH, each with either order-table bank) at
+any spacing the FIFO allows, a replay queue of 2, an issue queue of 4.
+
+Left out: CLEAR and the order table contents, credits and the walk, EPOCH
+issue, other engines. The cold path's own row forwarding between messages
+is taken as exact, because that part is built and tested already, and only
+the copies' part in it is modelled.
+
+Rescan
+------
+
+``model/rescan.m`` models one bid side with its kept levels, beyond
+counters, the boundary P, the refill array with its cutoff, the walk over
+the CAM and two buckets (CAM first), the fills, and ADD, MODIFY, EXECUTE,
+CANCEL, DELETE, CLEAR and SNAP_BEGIN at any point of a lap, for orders in
+locations already scanned and not yet scanned. Every operation acts at its
+book stage in one step. It checks at every state:
+
+* kept levels are sorted, unique and contiguous;
+* each kept level's quantity and count equal the live orders at its price;
+* the beyond counters equal the live orders outside kept levels, so no
+  order is counted twice or missed;
+* every beyond order is worse than every kept level, and while a rescan is
+  open kept levels are at or better than P and beyond orders worse;
+* the refill array is sorted with unique prices, holds nothing at or
+  beyond the cutoff or at P or better, and between the cutoff and P holds
+  exactly the live orders of the scanned locations.
+
+Sizes: four order IDs (one in the CAM, one in bucket 0, two in bucket 1),
+four prices, quantities 1 and 2, 3 kept levels standing for 64, a trigger
+of 2 standing for 32, and a refill array of 2. Messages are not counted,
+because the state is finite without a limit.
+
+Left out: the ask side, TABLE_FULL and DUP_ORDER rejects, integrity faults,
+snapshot state, and the pipeline between the order table and the book
+stage. The model assumes that walk visits, messages and fills reach the
+book stage with one fixed latency after the order table, so the order in
+which they meet a bucket is the order in which they meet the array.
+CANCEL acts as EXECUTE and SNAP_BEGIN as CLEAR, so each pair shares a rule.
+
+Rules decided
+-------------
+
+These rules are needed for the models to pass and belong in the
+specification.
+
+Migration:
+
+* Migrations run one at a time. Unbinds go first in rising instrument
+  order, then binds in rising instrument order. A bind starts only when an
+  engine is free and takes the lowest free one. Until it starts, its
+  instrument stays on the cold path.
+* The start point of a migration is the check-stage position in the cycle
+  it starts, which can be later than its EPOCH. Operations checked before it
+  take the old path.
+* The replay queue holds the operations of the migrating instrument only.
+* An engine becomes free when its unbind copy has passed its book stage.
+* The next migration starts only when the copy of the last one has passed
+  its book stage, because a second copy of the same instrument on another
+  path can otherwise reach its book stage first.
+* A marker that changes the hot request of an instrument under migration
+  leaves that migration to finish. The binding is then compared with the
+  hot requests again.
+* Disabling an instrument leaves its binding alone. Its messages are
+  rejected as bubbles, and while it migrates they are parked like any other
+  operation.
+* CLEAR and SNAP_BEGIN advance the incarnation at the check stage, before
+  parking, and make the old incarnation dead only when they reach the order
+  table.
+* The scoreboard counts an operation of an instrument from C1 until it
+  issues, and not while it is parked. Once it reads zero, the copy issues
+  under the two-cycle spacing and the row-bank rule like any operation of
+  the instrument, and the fixed latency after issue then places the copy's
+  book stage after the last old-path one.
+* The marked point is the first cycle in which the replay queue is empty
+  and no parked operation is in C2.
+* The rows an unbind copy writes reach the following cold operations of the
+  instrument by row forwarding, as a result row does.
+* A migration starts in the cycle after its EPOCH passes C0, and C1 reads
+  the migration state from registers.
+* The check stage stalls for at most 3 cycles per migration with a replay
+  queue of 2. The bound at the full size of 16 entries is not derived here.
+* Book reset drops every migration and every parked operation, and every
+  instrument returns to the cold path.
+
+Rescan:
+
+* A fill, at its book stage, appends the head of the array, moves P to the
+  price it appended and removes that entry in the same cycle.
+* While a rescan is open, P alone decides the region of a change to a
+  resting order, as it does for a new order.
+* The rescan closes when an insert or a fill brings the side to 64 kept
+  levels, so an order at P never meets a full side.
+* A rescan that opens with no kept level sets P above every price, so every
+  new order goes beyond until the first fill.
+* The lap end issues as many fills as the smaller of 64 less the kept depth
+  and the array's entries. A fill that finds the array empty or the side
+  full appends nothing.
+* A full array that takes a better price drops its worst entry, and the
+  cutoff becomes that entry's price. A price worse than every entry of a
+  full array sets the cutoff to that price. An entry whose count reaches
+  zero is removed and the cutoff stays.
+* Whether a live change is applied to the array is decided by the location
+  (CAM entry or bucket) that holds the order at its book stage.
+
+Counterexamples and tests
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - found with
+     - counterexample
+     - test and stimulus
+   * - rescan, old fill rule (``FILL_MOVES_BOUNDARY`` false)
+     - Kept level 70 is P, beyond orders at 60 and 59. The first fill
+       appends 60, then an order of 59 is modified to 60. It goes beyond
+       because 60 is worse than P, and level 60 shows one of two orders. A
+       DELETE of the order at 60 in the same place leaves the phantom level
+       of the second plan review's case 2.
+     - ``rescan_fill_race``: bid levels 70 (kept) and 60 and 59 (beyond),
+       rescan, then between the two FILL records a DELETE at 60 and, in a
+       second run, a MODIFY from 59 to 60.
+   * - rescan, first run
+     - A fill has moved P to 59, and the side keeps 80, 70 and 59. The order
+       at 59 moves to 60, so level 59 goes and level 60 fills the side. An
+       order then moved to 59 is at P but worse than every level of a full
+       side.
+     - ``rescan_full_side``: rescan with fills, then while fills are still
+       due, move the order at P one tick better and another order to P.
+   * - migration, first run
+     - An unbind's copy is still in flight on the cold path when a second
+       EPOCH rebinds the instrument. The new bind copy reaches its engine
+       first and finds no book in the cold row.
+     - ``migr_rebind``: EPOCH unbinding a hot instrument, EPOCH rebinding
+       it one message later, its messages every two cycles throughout.
+   * - migration, ``PURGE_AT_TABLE`` false
+     - ADD, ADD of the same ID, CLEAR. The CLEAR makes the incarnation dead
+       at the check stage, the walk frees the order, and the second ADD,
+       older than the CLEAR, is taken instead of rejected as DUP_ORDER.
+     - ``clear_older_ops``: ADD, then ADD or EXECUTE of the same ID, then
+       CLEAR, back to back with the walk running, on the cold path and
+       during a migration.
+   * - migration_pipe, first run
+     - The copy issues in the cycle a parked operation moves from C2 into
+       the empty replay queue. The migration ended and the operation stayed
+       in the queue.
+     - ``migr_park_at_copy``: EPOCH binding an instrument with its messages
+       every two cycles, swept over the offset between the marker and the
+       messages.
+   * - migration_pipe, ``UNLOAD_FORWARDED`` false
+     - The first replay after an unbind copy reads the row RAM before the
+       copy has written it and loses the engine's updates.
+     - ``migr_unbind_replay``: EPOCH unbinding a hot instrument, then
+       messages of it every two cycles, so that replays follow the copy by
+       two cycles.
+
+Runs
+----
+
+Figures from ``make model`` on two cores (``taskset -c 6-7``), with the
+verifier using two threads. The seconds are wall-clock time on a shared
+machine, and the state counts of the runs that stop at a counterexample
+vary with thread timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - states
+     - seconds
+     - result
+   * - migration
+     - 1,307,319
+     - 41
+     - no error, every cover hit
+   * - migration_pipe
+     - 4,815,730
+     - 115
+     - no error, every cover hit
+   * - rescan
+     - 198,911
+     - 143
+     - no error, every cover hit
+   * - rescan, ``FILL_MOVES_BOUNDARY`` false
+     - 111,737
+     - 37
+     - counterexample, kept level 60 short of its live orders
+   * - migration, ``PURGE_AT_TABLE`` false
+     - 116,567
+     - 1
+     - counterexample, order-table outcome differs from stream order
+   * - migration_pipe, ``UNLOAD_FORWARDED`` false
+     - 568,053
+     - 5
+     - counterexample, cold operation saw a stale row
