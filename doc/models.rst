@@ -193,8 +193,8 @@ Counterexamples and tests
      - Kept level 70 is P, beyond orders at 60 and 59. The first fill
        appends 60, then an order of 59 is modified to 60. It goes beyond
        because 60 is worse than P, and level 60 shows one of two orders. A
-       DELETE of the order at 60 in the same place leaves the phantom level
-       of the second plan review's case 2.
+       DELETE of the order at 60 in the same place goes beyond too and
+       leaves a phantom level 60 of 10.
      - ``rescan_fill_race``: bid levels 70 (kept) and 60 and 59 (beyond),
        rescan, then between the two FILL records a DELETE at 60 and, in a
        second run, a MODIFY from 59 to 60.

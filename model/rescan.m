@@ -570,7 +570,7 @@ liveness "rescan closes and none is left pending"
   rescan = IDLE & !(kept_depth < TRIGGER & beyond_count > 0);
 
 -- SCENARIOS THAT MUST BE REACHED
--- Second plan review, case 2: kept level 70 = P, array 60 (one order) and 59.
+-- Fill race: kept level 70 is P, the array holds 60 (one order) and 59.
 cover "fill phase, P above two refill entries, one order at the first"
   rescan = FILL & fills_left = 2 & kept_depth = 1 & refill_count = 2 &
   refill[0].count = 1 & boundary = kept[0].price;
