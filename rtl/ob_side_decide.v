@@ -16,15 +16,14 @@ module ob_side_decide (
     output wire                  out_clear,
     output wire                  out_same,
     output wire [`OB_LEVELS-1:0] out_cell_valid,
+    output wire [`OB_LEVELS-1:0] out_sub_better,
+    output wire [`OB_LEVELS-1:0] out_add_better,
     output wire [`OB_LEVELS-1:0] out_sub_equal,
     output wire [`OB_LEVELS-1:0] out_add_equal,
     output wire [          31:0] out_sub_level_qty,
     output wire [          15:0] out_sub_level_count,
     output wire [          31:0] out_add_level_qty,
     output wire [          15:0] out_add_level_count,
-    output wire [ `OB_LEVEL_W:0] out_kept,
-    output wire [ `OB_LEVEL_W:0] out_sub_index,
-    output wire [ `OB_LEVEL_W:0] out_add_index,
     output wire                  out_sub_kept,
     output wire                  out_sub_delete,
     output wire                  out_add_kept,
@@ -44,7 +43,6 @@ module ob_side_decide (
   // WIDTHS
   localparam integer LEVELS = `OB_LEVELS;
   localparam integer LVL_W = `OB_LVL_W;
-  localparam integer KEPT_W = `OB_LEVEL_W + 1;
   localparam integer BCNT_W = `OB_BCNT_W;
 
   // Field widths come from the layout macros, read as all-ones masks plus one.
@@ -115,42 +113,6 @@ module ob_side_decide (
     end
   endgenerate
 
-  // RANKS
-  // Only the totals are used here, so the per-bit ranks are left for synthesis to trim.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LEVELS*`OB_LEVEL_W-1:0] kept_rank;
-  wire [LEVELS*`OB_LEVEL_W-1:0] sub_rank;
-  wire [LEVELS*`OB_LEVEL_W-1:0] add_rank;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [KEPT_W-1:0] kept;
-
-  ob_rank #(
-      .N(LEVELS)
-  ) u_rank_kept (
-      .clk      (1'b0),
-      .in_bits  (cell_valid),
-      .out_rank (kept_rank),
-      .out_total(kept)
-  );
-
-  ob_rank #(
-      .N(LEVELS)
-  ) u_rank_sub (
-      .clk      (1'b0),
-      .in_bits  (sub_better),
-      .out_rank (sub_rank),
-      .out_total(out_sub_index)
-  );
-
-  ob_rank #(
-      .N(LEVELS)
-  ) u_rank_add (
-      .clk      (1'b0),
-      .in_bits  (add_better),
-      .out_rank (add_rank),
-      .out_total(out_add_index)
-  );
-
   // DECISIONS
   wire [LEVELS-1:0] deleted = sub_equal & count_low;
   wire [LEVELS-1:0] add_worse = cell_valid & ~add_better & ~add_equal;
@@ -172,9 +134,10 @@ module ob_side_decide (
   assign out_clear = clear;
   assign out_same = same;
   assign out_cell_valid = cell_valid;
+  assign out_sub_better = sub_better;
+  assign out_add_better = add_better;
   assign out_sub_equal = sub_equal;
   assign out_add_equal = add_equal;
-  assign out_kept = kept;
   assign out_sub_kept = sub_kept;
   assign out_sub_delete = sub_delete;
   assign out_add_kept = add_kept;

@@ -37,24 +37,19 @@ module ob_side_lane (
 );
 
   localparam integer LEVELS = `OB_LEVELS;
-  localparam integer KEPT_W = `OB_LEVEL_W + 1;
 
   // A1 COMPARE AND DECISIONS
   wire              clear;
   wire              same;
-  // The valid vector feeds the rank here, and the engines read level 0 only.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [LEVELS-1:0] cell_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LEVELS-1:0] sub_better;
+  wire [LEVELS-1:0] add_better;
   wire [LEVELS-1:0] sub_equal;
   wire [LEVELS-1:0] add_equal;
   wire [      31:0] sub_level_qty;
   wire [      15:0] sub_level_count;
   wire [      31:0] add_level_qty;
   wire [      15:0] add_level_count;
-  wire [KEPT_W-1:0] kept;
-  wire [KEPT_W-1:0] sub_index;
-  wire [KEPT_W-1:0] add_index;
   wire              sub_kept;
   wire              sub_delete;
   wire              add_kept;
@@ -80,6 +75,8 @@ module ob_side_lane (
       .out_clear          (clear),
       .out_same           (same),
       .out_cell_valid     (cell_valid),
+      .out_sub_better     (sub_better),
+      .out_add_better     (add_better),
       .out_best_valid     (a1_best_valid),
       .out_sub_equal      (sub_equal),
       .out_add_equal      (add_equal),
@@ -87,9 +84,6 @@ module ob_side_lane (
       .out_sub_level_count(sub_level_count),
       .out_add_level_qty  (add_level_qty),
       .out_add_level_count(add_level_count),
-      .out_kept           (kept),
-      .out_sub_index      (sub_index),
-      .out_add_index      (add_index),
       .out_sub_kept       (sub_kept),
       .out_sub_delete     (sub_delete),
       .out_add_kept       (add_kept),
@@ -106,6 +100,8 @@ module ob_side_lane (
   );
 
   // A1 TO A2 REGISTERS
+  // The compare vectors cross the register instead of their ranks. This keeps
+  // the rank trees out of A1, where they followed the price compares.
   reg              valid_reg;
   reg              clear_reg;
   reg [LEVELS-1:0] sub_equal_reg;
@@ -121,9 +117,9 @@ module ob_side_lane (
   reg [      15:0] sub_level_count_reg;
   reg [      31:0] add_level_qty_reg;
   reg [      15:0] add_level_count_reg;
-  reg [KEPT_W-1:0] kept_reg;
-  reg [KEPT_W-1:0] sub_index_reg;
-  reg [KEPT_W-1:0] add_index_reg;
+  reg [LEVELS-1:0] cell_valid_reg;
+  reg [LEVELS-1:0] sub_better_reg;
+  reg [LEVELS-1:0] add_better_reg;
   reg              sub_kept_reg;
   reg              sub_delete_reg;
   reg              add_kept_reg;
@@ -157,9 +153,9 @@ module ob_side_lane (
     sub_level_count_reg <= sub_level_count;
     add_level_qty_reg   <= add_level_qty;
     add_level_count_reg <= add_level_count;
-    kept_reg            <= kept;
-    sub_index_reg       <= sub_index;
-    add_index_reg       <= add_index;
+    cell_valid_reg      <= cell_valid;
+    sub_better_reg      <= sub_better;
+    add_better_reg      <= add_better;
     sub_kept_reg        <= sub_kept;
     sub_delete_reg      <= sub_delete;
     add_kept_reg        <= add_kept;
@@ -191,9 +187,9 @@ module ob_side_lane (
       .in_sub_level_count(sub_level_count_reg),
       .in_add_level_qty  (add_level_qty_reg),
       .in_add_level_count(add_level_count_reg),
-      .in_kept           (kept_reg),
-      .in_sub_index      (sub_index_reg),
-      .in_add_index      (add_index_reg),
+      .in_cell_valid     (cell_valid_reg),
+      .in_sub_better     (sub_better_reg),
+      .in_add_better     (add_better_reg),
       .in_sub_kept       (sub_kept_reg),
       .in_sub_delete     (sub_delete_reg),
       .in_add_kept       (add_kept_reg),

@@ -18,9 +18,9 @@ module ob_side_update (
     input  wire [          15:0] in_sub_level_count,
     input  wire [          31:0] in_add_level_qty,
     input  wire [          15:0] in_add_level_count,
-    input  wire [ `OB_LEVEL_W:0] in_kept,
-    input  wire [ `OB_LEVEL_W:0] in_sub_index,
-    input  wire [ `OB_LEVEL_W:0] in_add_index,
+    input  wire [`OB_LEVELS-1:0] in_cell_valid,
+    input  wire [`OB_LEVELS-1:0] in_sub_better,
+    input  wire [`OB_LEVELS-1:0] in_add_better,
     input  wire                  in_sub_kept,
     input  wire                  in_sub_delete,
     input  wire                  in_add_kept,
@@ -58,10 +58,59 @@ module ob_side_update (
   localparam integer COUNT_W = $clog2({1'b0, LVL_ONES[`OB_LVL_COUNT]} + 1'b1);
   localparam integer INDEX_W = $clog2({1'b0, CHG_ONES[`OB_CHG_INDEX]} + 1'b1);
 
-  localparam [KEPT_W-1:0] KEPT_PUB = PUB[KEPT_W-1:0];
-  localparam [KEPT_W-1:0] KEPT_ONE = {{(KEPT_W - 1) {1'b0}}, 1'b1};
-
   genvar k;
+
+  // DEPTH VECTORS
+  // A side row is sorted and packed from cell 0, so the valid and better
+  // vectors are thermometer codes, in which bit k is set when k is below the
+  // rank. A rank compared with a cell number is read as one vector bit, and
+  // the shift select never waits for a rank tree.
+  wire kept_down = in_sub_delete & ~(in_insert & ~in_push);
+  wire kept_up = in_insert & ~in_push & ~in_sub_delete;
+  wire [LEVELS-1:0] valid_after = kept_down ? {1'b0, in_cell_valid[LEVELS-1:1]} :
+      kept_up ? {in_cell_valid[LEVELS-2:0], 1'b1} : in_cell_valid;
+
+  // The deleted sub level sits ahead of the add price when the index shifts.
+  wire [LEVELS-1:0] add_post_better = in_index_shift ? {1'b0, in_add_better[LEVELS-1:1]} :
+      in_add_better;
+
+  // RANKS
+  // Binary ranks feed only the change indices and the kept depth.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LEVELS*`OB_LEVEL_W-1:0] sub_rank;
+  wire [LEVELS*`OB_LEVEL_W-1:0] add_rank;
+  wire [LEVELS*`OB_LEVEL_W-1:0] kept_rank;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [KEPT_W-1:0] sub_index;
+  wire [KEPT_W-1:0] add_post_index;
+  wire [KEPT_W-1:0] kept_after;
+
+  ob_rank #(
+      .N(LEVELS)
+  ) u_rank_sub (
+      .clk      (1'b0),
+      .in_bits  (in_sub_better),
+      .out_rank (sub_rank),
+      .out_total(sub_index)
+  );
+
+  ob_rank #(
+      .N(LEVELS)
+  ) u_rank_add (
+      .clk      (1'b0),
+      .in_bits  (add_post_better),
+      .out_rank (add_rank),
+      .out_total(add_post_index)
+  );
+
+  ob_rank #(
+      .N(LEVELS)
+  ) u_rank_kept (
+      .clk      (1'b0),
+      .in_bits  (valid_after),
+      .out_rank (kept_rank),
+      .out_total(kept_after)
+  );
 
   // SUB UNIT
   // A same-price change adds the new quantity in this unit, so the add unit stays idle.
@@ -201,7 +250,6 @@ module ob_side_update (
   // or the new level, with both unit results loaded at their source cells.
   // The longest path of A2 runs from the quantity adders through this load
   // and the shift select into the row.
-  wire [KEPT_W-1:0] add_post_index = in_add_index - {{(KEPT_W - 1) {1'b0}}, in_index_shift};
   wire [LVL_W-1:0] new_level;
   wire [ROW_W-1:0] row_next;
 
@@ -227,15 +275,16 @@ module ob_side_update (
     end
 
     for (k = 0; k < LEVELS; k = k + 1) begin : g_shift
-      localparam [KEPT_W-1:0] HERE = k;
       wire take_prev;
-      wire behind_delete = in_sub_delete & (HERE >= in_sub_index);
-      wire take_next = behind_delete & (~in_insert | (HERE < add_post_index));
-      wire take_new = in_insert & (HERE == add_post_index);
+      wire take_new;
+      wire behind_delete = in_sub_delete & ~in_sub_better[k];
+      wire take_next = behind_delete & (~in_insert | add_post_better[k]);
       if (k == 0) begin : g_first
+        assign take_new  = in_insert & ~add_post_better[k];
         assign take_prev = 1'b0;
       end else begin : g_rest
-        assign take_prev = in_insert & (HERE > add_post_index) & ~g_shift[k-1].behind_delete;
+        assign take_new  = in_insert & ~add_post_better[k] & add_post_better[k-1];
+        assign take_prev = in_insert & ~add_post_better[k-1] & ~g_shift[k-1].behind_delete;
       end
       assign row_next[k*LVL_W+:LVL_W] = take_new ? new_level :
           take_next ? g_load[k+2].level : take_prev ? g_load[k].level : g_load[k+1].level;
@@ -243,20 +292,25 @@ module ob_side_update (
   endgenerate
 
   // CHANGES
-  wire sub_published = in_sub_kept & (in_sub_index < KEPT_PUB);
-  wire add_published = (in_insert | in_add_kept) & (add_post_index < KEPT_PUB);
+  wire sub_published = in_sub_kept & ~in_sub_better[PUB-1];
+  wire add_published = (in_insert | in_add_kept) & ~add_post_better[PUB-1];
 
   // A level that moves up into the published range enters the list as an insert
-  wire add_enter = in_add_kept & ~in_insert & (in_add_index >= KEPT_PUB);
+  wire add_enter = in_add_kept & ~in_insert & in_add_better[PUB-1];
   wire add_listed = in_insert | add_enter;
-  wire [KEPT_W-1:0] kept_after = in_kept - {{(KEPT_W - 1) {1'b0}}, in_sub_delete} +
-      {{(KEPT_W - 1) {1'b0}}, in_insert & ~in_push};
 
-  // Length of the published list after changes 0 and 1
-  wire [KEPT_W:0] list_before = {1'b0, (in_kept > KEPT_PUB) ? KEPT_PUB : in_kept};
-  wire [KEPT_W:0] list_sub = list_before - {{KEPT_W{1'b0}}, sub_published & in_sub_delete};
-  wire [KEPT_W:0] list_add = list_sub + {{KEPT_W{1'b0}}, add_published & add_listed};
-  wire refill = (list_add == {1'b0, KEPT_PUB - KEPT_ONE}) & (kept_after >= KEPT_PUB);
+  // The published list ends one short of full after changes 0 and 1 when it
+  // started one short with no net change, full with a delete, or two short
+  // with an insert. Bit n of kept_at_least is set when the side held n levels or more.
+  wire [LEVELS:0] kept_at_least = {in_cell_valid, 1'b1};
+  wire list_shorter = sub_published & in_sub_delete;
+  wire list_longer = add_published & add_listed;
+  wire list_full = kept_at_least[PUB];
+  wire list_one_short = kept_at_least[PUB-1] & ~kept_at_least[PUB];
+  wire list_two_short = kept_at_least[PUB-2] & ~kept_at_least[PUB-1];
+  wire list_after_short = (list_shorter == list_longer) ? list_one_short :
+      list_shorter ? list_full : list_two_short;
+  wire refill = list_after_short & valid_after[PUB-1];
 
   wire [LVL_W-1:0] refill_level = row_next[(PUB-1)*LVL_W+:LVL_W];
 
@@ -268,7 +322,7 @@ module ob_side_update (
     chg0 = {CHG_W{1'b0}};
     if (sub_published) begin
       chg0[`OB_CHG_OP]    = in_sub_delete ? `OB_CHG_DELETE : `OB_CHG_UPDATE;
-      chg0[`OB_CHG_INDEX] = {{(INDEX_W - KEPT_W) {1'b0}}, in_sub_index};
+      chg0[`OB_CHG_INDEX] = {{(INDEX_W - KEPT_W) {1'b0}}, sub_index};
       chg0[`OB_CHG_PRICE] = in_sub_price;
       chg0[`OB_CHG_QTY]   = in_sub_delete ? {QTY_W{1'b0}} : sub_qty_after;
       chg0[`OB_CHG_COUNT] = in_sub_delete ? {COUNT_W{1'b0}} : sub_count_after;
