@@ -690,8 +690,13 @@ Book rows
 Each side row is 64 levels of 80 bits split over 16 RAM banks of 320 bits,
 and each side state is 96 bits beside it. One side datapath, ob_side, acts on
 the side named by the decision for LEVEL-kind messages. Every cell compares
-the sub and add prices in A1 and ob_rank gives the level indices and kept
-depth. A2 applies the two update units and the shift. MODIFY at a new price
+the sub and add prices in A1. A sorted row packed from cell 0 makes the
+valid vector and the two better-than vectors thermometer codes, so A1
+registers the vectors themselves, and every rank test of A2 (shift select,
+published or not, refill of the last published index) is a single vector
+bit. A2 applies the two update units and the shift, and ob_rank gives the
+binary level indices of the change records and the kept depth beside them,
+off the row path. MODIFY at a new price
 is a sub at the old level and an add at the new one in the same pass, with
 the add placed against the row after the sub. MODIFY at the same price is
 done in the sub unit alone, which takes the old quantity off and adds the
@@ -750,13 +755,14 @@ except ob_side_lane, which holds the register between A1 and A2.
      - work
    * - ob_side_decide
      - ob_side_lane
-     - A1 cell compares of the sub and add prices, kept depth and sub and
-       add indices from three ob_rank trees, the insert, delete, push and
-       beyond decisions, and which cell becomes level 0
+     - A1 cell compares of the sub and add prices, the valid and
+       better-than vectors, the insert, delete, push and beyond decisions,
+       and which cell becomes level 0
    * - ob_side_update
      - ob_side_lane
      - A2 sub and add units (ob_side_acc, pinned at zero and at the field
-       limit), beyond counters, shift, changes 0 to 2, kept depth and fault
+       limit), beyond counters, shift from the vector bits, changes 0 to 2
+       with their indices from three ob_rank trees, kept depth and fault
    * - ob_side_lane
      - ob_side, ob_hot_engine
      - ob_side_decide, the A1 to A2 register, and ob_side_update on a row

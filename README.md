@@ -117,8 +117,8 @@ arrays stay in flops.
 | standard cells, layout configuration, RTL without hot engines | | 320,791 | `make synth-pnr` |
 | macros, layout configuration, RTL without hot engines | | 401 (224,964 um2) | `make synth-pnr` |
 | worst setup slack, layout configuration, RTL without hot engines, slow corner, before placement | 0 ps or more | -99 ps (three endpoint groups below zero, TNS -496 ps) | `make synth-pnr` |
-| standard cells, one hot engine (ob_hot_engine alone, layout configuration) | | 215,235 | `make synth-hot` |
-| worst setup slack, one hot engine, slow corner, before placement | 0 ps or more | -239 ps (four endpoint groups below zero, TNS -2,208 ps) | `make synth-hot` |
+| standard cells, one hot engine (ob_hot_engine alone, layout configuration) | | 206,421 | `make synth-hot` |
+| worst setup slack, one hot engine, slow corner, before placement | 0 ps or more | +46 ps, from the insert decision of A2 through the kept-depth ranker to `res_bbo_valid` | `make synth-hot` |
 | standard cells and slack, full configuration, RTL without hot engines | | not measured, ABC did not finish on the 256-entry CAM | `make synth` |
 
 Every synthesis figure comes from the stock flow with the SDC of the block,
@@ -126,10 +126,12 @@ timed by OpenSTA at the slow corner on data pins before placement, with paths
 from the reset ports left out. The layout and full runs used the top level
 with its timing changes (registered row macro enables and addresses,
 duplicated forwarding selects, state read from the flops ahead of the late
-update) and without hot engines. `make synth-hot` synthesizes one engine
-alone, on the engine RTL as written before it was connected into ob_top, so
-its book bus arrives at input ports with the SDC's port delay of 375 ps
-rather than from the order-table flops.
+update) and without hot engines, before this release's check stage, issue
+frames and side datapath. `make synth-hot` synthesizes one engine alone, on
+the RTL of this release, so its book bus arrives at input ports with the
+SDC's port delay of 375 ps rather than from the order-table flops. Before
+the ranker was moved out of the compare stage the same engine was 215,235
+cells at -239 ps.
 
 Cell counts of the layout configuration by unit (`make synth-pnr`,
 hierarchical):
@@ -145,10 +147,9 @@ hierarchical):
 | ob_csr | 5,498 | 0 |
 | ob_rebuild | 1,958 | 0 |
 
-One side datapath of the cold path (ob_side) is 84,560 cells. One hot engine
-(`make synth-hot`) is 215,235 cells: 72,436 at the engine's own level of
-hierarchy and about 71,000 in each side lane. The two engines of the layout
-configuration therefore add about 430,000 cells.
+One side datapath of the cold path (ob_side) was 84,560 cells. One hot
+engine (`make synth-hot`) is 206,421 cells, so the two engines of the layout
+configuration add about 410,000 cells.
 
 The full configuration is synthesized unit by unit with the ABC area script.
 It has not finished. Coarse synthesis took 26 minutes, and ABC then ran for 13
@@ -180,14 +181,15 @@ a feature not yet built, or a weakness found by a run or by reasoning.
 - Of the status registers and counters the plan names, only the reject
   counters, FIFO_LEVEL, BIND e and the occupancy fields are built.
 - Synthesis before placement at the slow corner, measured on the RTL before
-  the engines were connected: the layout configuration fails by -99 ps from
-  the side bit of the book bus through the row select copies and the
-  64-input ranker to `sub_index_reg` in the side datapath, and by -42 ps
-  from the tick-check adder through the issue pick to the walk cursor
-  (`make synth-pnr`). One engine fails by -239 ps from the book-bus prices
-  through the cell compares and the ranker to `sub_index_reg`
-  (`make synth-hot`). The whole layout configuration with its two engines
-  and the new check stage and issue frames has not been synthesized.
+  this release's check stage, issue frames and side datapath: the layout
+  configuration failed by -99 ps from the side bit of the book bus through
+  the row select copies and the 64-input ranker to `sub_index_reg` in the
+  side datapath, and by -42 ps from the tick-check adder through the issue
+  pick to the walk cursor (`make synth-pnr`). The ranker has since moved out
+  of the compare stage, which took one engine from -239 ps to +46 ps
+  (`make synth-hot`), but the whole layout configuration with its engines
+  has not been synthesized again, so neither path is confirmed fixed. The
+  engine's +46 ps margin before placement is thin.
 - The full-size synthesis (`make synth`) did not finish: ABC ran for more
   than 13 minutes on the 256-entry CAM. The CAM lookup has since been
   written as balanced OR trees, and the full size has not been run again.
