@@ -218,6 +218,7 @@ a feature not yet built, or a weakness found by a run or by reasoning.
   measured.
 - Lint of the full configuration and the Verilator build of the full-size
   testbench each take many minutes, because Verilator processes each of the
-  eight engines on its own, so `.ci/run` is well above its 10-minute aim.
+  eight engines on its own, so `.ci/run` took 28 minutes on a clean clone
+  on 8 cores, well above its 10-minute aim.
 - Coverage, SymbiYosys proofs and the mutant table are not yet in the
   project.
