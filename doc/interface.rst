@@ -318,21 +318,40 @@ ascending price, with no duplicate price, and no level has a zero count.
 Level 0 is the best. The side also has two beyond counters, the number of
 orders and their total quantity, for orders that are not in a kept level.
 
+While a side has beyond orders it also has a boundary price P. Every kept
+level is at or better than P and every beyond order is worse than P. P
+becomes the price of the worst kept level whenever the side comes to keep 64
+levels (by an insert or a fill) and whenever a level is pushed out, and the
+price appended by a fill (below). Deleting kept levels does not move P.
+
 An order is placed when it is created:
 
 * in the kept level of its price if there is one;
-* else in a new kept level if its price is better than the worst kept level,
-  or if the side has fewer than 64 kept levels and no beyond orders;
-* else in the beyond counters.
+* else, when the side has beyond orders, in a new kept level if its price is
+  at or better than P and in the beyond counters if it is worse;
+* else, when the side has no beyond orders, in a new kept level if the side
+  keeps fewer than 64 levels or the price is better than the worst kept
+  level, and in the beyond counters otherwise.
 
 A new level inserted into a side that already keeps 64 levels pushes the
 worst level out. Its count and quantity are added to the beyond counters.
 
 An order that is reduced or removed is taken from its kept level if one has
 its price, and from the beyond counters otherwise. A level whose count
-reaches zero is deleted and the levels behind it close up. Levels are never
-pulled back from the beyond counters in this release, so a side can keep
-fewer than 64 levels while beyond orders exist.
+reaches zero is deleted and the levels behind it close up.
+
+A side that keeps fewer than 32 levels while it has beyond orders is
+refilled in the background. The block scans the order table in spare cycles
+and then appends levels to the side. Each fill appends one level at the end
+of the kept levels: the best price among the side's beyond orders, with the
+total quantity and the number of the beyond orders at that price, which
+leave the beyond counters, and P becomes that price. Every fill produces one
+FILL record. Messages of the instrument go on meanwhile, and every fill acts
+on the book as it stands at its place among the instrument's records. A
+refill ends when the side keeps 64 levels or has no beyond orders, or after
+the fills of one scan, and a side that still keeps fewer than 32 levels
+with beyond orders is then refilled again. The rebuild section gives the
+bound on the time from the moment a side needs a refill to its fills.
 
 A side is depth-incomplete while it keeps fewer than 32 levels and has at
 least one beyond order.
@@ -391,11 +410,20 @@ entry is disabled with channel 0, band 0 to 0, tick size 1 and hot request 0.
 
 The hot-request bit asks for the instrument to be served by one of the 8
 hot engines instead of the shared cold path. The path changes latency and
-nothing else: every record is the same on either path. In this release the
-binding follows the hot requests of the active entries when an APPLY
-completes (below). A hot request made active by an EPOCH marker is kept in
-the entry and takes effect at the next APPLY; binding under traffic at the
-marker itself is not in this release.
+nothing else: every record is the same on either path. The binding follows
+the hot requests of the active entries. When an EPOCH marker or an APPLY
+changes them, the block migrates instruments one at a time while messages
+flow. It first unbinds every engine whose instrument no longer has an
+active hot request, lowest engine first, and then binds every instrument
+with an active hot request and no engine, in rising instrument order, each
+to the lowest free engine. A migration copies both sides of the book between
+the cold path and the engine. Messages of the instrument taken meanwhile are
+held back and replayed after the copy in their order, so a migration loses,
+duplicates or reorders nothing. The binding is compared with the hot
+requests again after every migration, so a marker that changes them while
+migrations run takes effect when the running migration is done. Each
+migration completes within 4,096 cycles of the marker that caused it and
+holds the check stage for at most 32 cycles (MIGR_WORST).
 
 Records
 -------
@@ -449,7 +477,7 @@ The kinds are:
 * CLEAR for an accepted CLEAR or SNAP_BEGIN, which empty both sides;
 * INFO for an accepted EPOCH or SNAP_END;
 * LEVEL for an accepted ADD, MODIFY, EXECUTE, CANCEL, DELETE or SNAP_LEVEL;
-* FILL is reserved for levels that return to the published window.
+* FILL for a fill (above), which appends one level to one side.
 
 Only LEVEL and FILL records carry changes. Side is 0 in the other kinds. A
 change is 96 bits:
@@ -507,6 +535,12 @@ The changes are produced as follows:
 A LEVEL record with no change means that the message changed the book beyond
 the published levels only.
 
+A FILL record has the side of its fill, the instrument, and the epoch in
+force at the check stage when the fill was issued. Its type, reason,
+channel and sequence are zero. Change 1 is an insert at index k of the
+appended level when its kept index k is below 32, and the record has no
+change otherwise. Changes 0 and 2 are none.
+
 m_bbo record
 ~~~~~~~~~~~~
 
@@ -562,9 +596,10 @@ m_bbo record
 Other bits are zero. The BBO state of an instrument is the fields from bit
 36 to bit 41 and from bit 80 to bit 207. After reset and book reset every
 instrument's last published BBO state is all zero. An accepted message
-produces an ``m_bbo`` record exactly when the BBO state after it differs from
-the last published BBO state of its instrument, which then becomes the new
-one. Rejected messages produce none. A gap therefore produces no burst of
+or a fill produces an ``m_bbo`` record exactly when the BBO state after it
+differs from the last published BBO state of its instrument, which then
+becomes the new one. The record of a fill has the epoch of its FILL record
+and zero channel and sequence. Rejected messages produce none. A gap therefore produces no burst of
 records, and the other instruments of the channel show stale on their next
 record.
 
@@ -735,6 +770,12 @@ access gets an OKAY response.
        its read-ahead stage (so at most 516), bits 25:16 highest number
        since reset or since the last write to this address (a write sets it
        to the present number)
+   * - 0x05C
+     - CAM_HWM
+     - RO, write clears
+     - 0
+     - bits 8:0 highest number of valid CAM entries since reset or since the
+       last write to this address (a write sets it to the present number)
    * - 0x060
      - FAULT
      - RO
@@ -766,6 +807,38 @@ access gets an OKAY response.
      - 0
      - bit 31 BOUND, bits 15:0 instrument served by hot engine e, e from 0
        to 7
+   * - 0x0E0
+     - MIGR_STATUS
+     - RO
+     - 0
+     - bit 0 BUSY, a migration is pending or running
+   * - 0x0E4
+     - MIGR_COUNT
+     - RO
+     - 0
+     - migrations completed, wrapping
+   * - 0x0E8
+     - MIGR_WORST
+     - RO, write clears
+     - 0
+     - bits 15:0 longest migration in cycles from its marker to the end of
+       its replay, bits 31:16 most check-stage stall cycles of one
+       migration, each saturating at 65,535
+   * - 0x0F0
+     - RESCAN_STATUS
+     - RO
+     - 0
+     - bit 0 BUSY, a scan is open, bits 27:16 sides waiting for a refill
+   * - 0x0F4
+     - RESCAN_COUNT
+     - RO
+     - 0
+     - scans closed with their fills, wrapping
+   * - 0x0F8
+     - RESCAN_ABORT
+     - RO
+     - 0
+     - scans aborted, wrapping
    * - 0x100 + 4c
      - SEQ_LAST c
      - RO

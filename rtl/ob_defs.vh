@@ -293,12 +293,19 @@
 `define OB_A_EPOCH     12'h050
 `define OB_A_OCCUPANCY 12'h054
 `define OB_A_FIFO_LEVEL 12'h058
+`define OB_A_CAM_HWM   12'h05C
 `define OB_A_FAULT     12'h060
 `define OB_A_IRQ_STATUS 12'h064
 `define OB_A_IRQ_ENABLE 12'h068
 `define OB_A_SEQ_SYNC  12'h070
 `define OB_A_REJ_BASE  12'h080
 `define OB_A_BIND_BASE 12'h0C0
+`define OB_A_MIGR_STATUS 12'h0E0
+`define OB_A_MIGR_COUNT 12'h0E4
+`define OB_A_MIGR_WORST 12'h0E8
+`define OB_A_RESCAN_STATUS 12'h0F0
+`define OB_A_RESCAN_COUNT 12'h0F4
+`define OB_A_RESCAN_ABORT 12'h0F8
 `define OB_A_SEQ_BASE  12'h100
 
 `define OB_ID_VALUE    32'h4F42_0100
