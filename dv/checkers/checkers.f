@@ -4,6 +4,7 @@ dv/checkers/ob_flow_chk.sv
 dv/checkers/ob_level_chk.sv
 dv/checkers/ob_book_chk.sv
 dv/checkers/ob_ingress_chk.sv
+dv/checkers/ob_otab_chk.sv
 dv/checkers/ob_idir_chk.sv
 dv/checkers/ob_hzd_chk.sv
 dv/checkers/ob_rebuild_chk.sv
@@ -15,3 +16,4 @@ dv/checkers/ob_hot_chk.sv
 dv/checkers/ob_csr_chk.sv
 dv/checkers/ob_binds.sv
 dv/checkers/ob_hot_binds.sv
+dv/checkers/ob_otab_bind.sv
