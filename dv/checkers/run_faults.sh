@@ -1,9 +1,15 @@
 #!/usr/bin/env bash
-# Usage: dv/checkers/run_faults.sh <build-dir> [fault id ...]
+# Usage: dv/checkers/run_faults.sh [--pnr] [--report] <build-dir> [fault id ...]
 set -u
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
-build="${1:?usage: run_faults.sh <build-dir> [fault id ...]}"
+config=full
+report_only=0
+while [ "${1:-}" = "--pnr" ] || [ "${1:-}" = "--report" ]; do
+  if [ "$1" = "--pnr" ]; then config=pnr; else report_only=1; fi
+  shift
+done
+build="${1:?usage: run_faults.sh [--pnr] [--report] <build-dir> [fault id ...]}"
 shift
 only=" $* "
 mkdir -p "$build"
@@ -13,7 +19,8 @@ table="$root/dv/checkers/faults.tsv"
 # SCRATCH TREE
 # Each run gets its own copy of rtl/ and dv/. The copy's test list lets an
 # assertion failure continue, so every checker that fires is logged and not
-# only the first one.
+# only the first one. With --pnr the copy builds the layout configuration
+# (256 instruments, two engines) instead of the full one.
 prepare() {
   local work="$1"
   rm -rf "$work"
@@ -23,6 +30,10 @@ prepare() {
        /^#/ || NF < 4 { print; next }
        { $3 = ($3 == "-") ? "+verilator+error+limit+100000" : $3 ",+verilator+error+limit+100000"; print }' \
     "$root/dv/tb/tests.txt" >"$work/dv/tb/tests.txt"
+  {
+    if [ "$config" = pnr ]; then echo "+define+OB_CFG_PNR"; fi
+    cat "$root/dv/checkers/checkers.f"
+  } >"$work/dv/checkers/faults.f"
 }
 
 patch_line() {
@@ -42,9 +53,16 @@ with open(path, "w") as f:
 EOF
 }
 
+# An assertion is named alone for the checker of its line, or as
+# checker.assertion. It is matched under that checker's instance.
 fired() {
-  local logs="$1" assertion="$2"
-  cat $logs 2>/dev/null | grep -q "Assertion failed in [^ ]*\.${assertion}:"
+  local logs="$1" checker="$2" assertion="$3"
+  if [[ "$assertion" == *.* ]]; then
+    checker="${assertion%%.*}"
+    assertion="${assertion#*.}"
+  fi
+  cat $logs 2>/dev/null |
+    grep -q "Assertion failed in [^ ]*\.u_${checker#ob_}\.\([^ ]*\.\)*${assertion}:"
 }
 
 fired_names() {
@@ -68,8 +86,9 @@ run_baseline() {
   tests=$(grep -v '^#' "$table" | awk -F'\t' 'NF >= 7 && $1 != "id" { print $7 }' | sort -u)
   prepare "$base"
   # shellcheck disable=SC2086
-  (cd "$base" && bash dv/tb/run_tests.sh "$base/build" dv/checkers/checkers.f $tests) \
+  (cd "$base" && bash dv/tb/run_tests.sh "$base/build" dv/checkers/faults.f $tests) \
     >"$base/run.log" 2>&1
+  echo "$config" >"$base/config"
   rm -rf "$base/build/obj"
 }
 
@@ -81,54 +100,73 @@ run_fault() {
   if ! patch_line "$work/$file" "$old" "$new" >"$work/patch.log" 2>&1; then
     echo "not applied: $(cat "$work/patch.log")" >"$work/result"
   else
-    (cd "$work" && bash dv/tb/run_tests.sh "$work/build" dv/checkers/checkers.f "$test") \
+    (cd "$work" && bash dv/tb/run_tests.sh "$work/build" dv/checkers/faults.f "$test") \
       >"$work/run.log" 2>&1
     echo "ran" >"$work/result"
   fi
   rm -rf "$work/build/obj"
 }
 
-# Faults and the baseline build and run in parallel, FAULT_JOBS at a time.
+# The baseline and the faults build FAULT_JOBS at a time, the baseline first.
+# With fault ids a baseline of the same configuration is kept.
 base="$build/baseline"
-run_baseline &
+jobs_max="${FAULT_JOBS:-2}"
+# --report only reads the logs of an earlier run.
+if [ "$report_only" = 0 ] &&
+  { [ "$only" = "  " ] || [ "$(cat "$base/config" 2>/dev/null)" != "$config" ]; }; then
+  run_baseline &
+fi
 ids=()
 while IFS=$'\t' read -r id checker assertion file old new test; do
   case "$id" in \#* | "" | id) continue ;; esac
   if [ "$only" != "  " ] && [[ "$only" != *" $id "* ]]; then continue; fi
   ids+=("$id")
-  while [ "$(jobs -rp | wc -l)" -ge "${FAULT_JOBS:-2}" ]; do wait -n; done
+  [ "$report_only" = 1 ] && continue
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
   run_fault "$id" "$file" "$old" "$new" "$test" &
 done <"$table"
 wait
 
 # RESULTS
-if grep -q "SUMMARY build failed" "$base/run.log"; then
-  echo "baseline build failed, see $base/build/build.log"
+# A fault is shown when every assertion of its line fires in its test and
+# none of them fires there on the unchanged tree.
+if [ "$(cat "$base/config" 2>/dev/null)" != "$config" ] ||
+  grep -q "SUMMARY build failed" "$base/run.log"; then
+  echo "baseline build failed or did not run, see $base"
   exit 1
 fi
 shown=0
 for id in "${ids[@]}"; do
-  IFS=$'\t' read -r checker assertion test < <(awk -F'\t' -v id="$id" \
+  IFS=$'\t' read -r checker assertions test < <(awk -F'\t' -v id="$id" \
     '$1 == id { print $2 "\t" $3 "\t" $7 }' "$table")
   work="$build/$id"
   logs="$work/build/$test.*.log"
+  base_logs="$base/build/$test.*.log"
   status=$(cat "$work/result" 2>/dev/null || echo "no result")
+  missing=""
+  baseline_hit=""
+  for assertion in ${assertions//,/ }; do
+    if fired "$base_logs" "$checker" "$assertion"; then baseline_hit="$baseline_hit $assertion"; fi
+    if ! fired "$logs" "$checker" "$assertion"; then missing="$missing $assertion"; fi
+  done
   if [ "$status" != ran ]; then
     result="not fired, $status"
   elif grep -q "SUMMARY build failed" "$work/run.log"; then
     result="not fired, build failed"
   elif ! ls $logs >/dev/null 2>&1; then
     result="not fired, test $test did not run"
-  elif fired "$base/build/$test.*.log" "$assertion"; then
-    result="not shown, fires without the fault"
-  elif fired "$logs" "$assertion"; then
-    result="fired, also: $(new_names "$logs" "$base/build/$test.*.log")"
+  elif ! ls $base_logs >/dev/null 2>&1; then
+    result="not shown, test $test did not run on the unchanged tree"
+  elif [ -n "$baseline_hit" ]; then
+    result="not shown, fires without the fault:$baseline_hit"
+  elif [ -z "$missing" ]; then
+    result="fired, also: $(new_names "$logs" "$base_logs")"
     shown=$((shown + 1))
   else
-    result="not fired, fired instead: $(new_names "$logs" "$base/build/$test.*.log")"
+    result="not fired:$missing, fired instead: $(new_names "$logs" "$base_logs")"
   fi
-  printf '%-4s %-12s %-18s %-18s %s\n' "$id" "$checker" "$assertion" "$test" "$result"
+  printf '%-4s %-14s %-34s %-18s %s\n' "$id" "$checker" "$assertions" "$test" "$result"
 done
 
-echo "SUMMARY faults fired $shown of ${#ids[@]}"
+echo "SUMMARY $config faults fired $shown of ${#ids[@]}"
 [ "${#ids[@]}" -gt 0 ] && [ "$shown" -eq "${#ids[@]}" ]
