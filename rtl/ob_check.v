@@ -31,6 +31,7 @@ module ob_check (
     input  wire                              st_stale,
     input  wire                              st_snap_open,
     input  wire                              st_dirty,
+    input  wire [             `OB_INC_W-1:0] st_base,
     input  wire                              dir_rd_hold,
     output wire                              epoch_flip,
     output wire                              st_upd_valid,
@@ -42,11 +43,6 @@ module ob_check (
     output wire                              st_upd_fresh,
     output wire                              gap_valid,
     output wire [                       3:0] gap_chan,
-    // purge reservation
-    output wire                              clr_req_valid,
-    output wire [            `OB_INST_W-1:0] clr_req_inst,
-    output wire [             `OB_INC_W-1:0] clr_req_inc,
-    input  wire                              clr_req_ready,
     // engine binding
     input  wire [           `OB_ENGINES-1:0] bind_valid,
     input  wire [`OB_ENGINES*`OB_INST_W-1:0] bind_inst,
@@ -261,16 +257,12 @@ module ob_check (
   wire [7:0] c1_term3 = c1_reduced[7:0] * c1_inverse[31:24];
 
   // C1 EXIT AND STATE UPDATE
-  // A CLEAR or SNAP_BEGIN reserves its purge entry while it sits in C1 and
-  // leaves once reserved and C2 is free, so the request never drops.
-  reg c1_reserved_reg;
+  // A CLEAR or SNAP_BEGIN waits in C1 while its instrument would come back to
+  // its oldest unretired incarnation. st_base follows a retirement while the
+  // read is held, so the wait ends without a new directory read.
   wire c2_free = !c2_valid_reg || chk_ready;
-  wire c1_need_clear = c1_valid_reg && c1_take_clear;
-  assign c1_leave = c1_valid_reg && c2_free && (!c1_take_clear || c1_reserved_reg || clr_req_ready);
-
-  assign clr_req_valid = c1_need_clear && !c1_reserved_reg;
-  assign clr_req_inst = c1_inst_reg[`OB_INST_W-1:0];
-  assign clr_req_inc = c1_inc;
+  wire c1_wrap_wait = c1_take_clear && ((c1_inc + INC_ONE) == st_base);
+  assign c1_leave = c1_valid_reg && c2_free && !c1_wrap_wait;
 
   assign st_upd_valid = c1_leave && (c1_take_clear || c1_take_end || c1_mark);
   assign st_upd_inst = c1_inst_reg[`OB_INST_W-1:0];
@@ -282,16 +274,6 @@ module ob_check (
 
   assign gap_valid = c1_leave && c1_gap_reg;
   assign gap_chan = c1_chan_reg;
-
-  always @(posedge clk) begin
-    if (book_rst) begin
-      c1_reserved_reg <= 1'b0;
-    end else if (c1_leave) begin
-      c1_reserved_reg <= 1'b0;
-    end else if (clr_req_valid && clr_req_ready) begin
-      c1_reserved_reg <= 1'b1;
-    end
-  end
 
   always @(posedge clk) begin
     if (book_rst) begin

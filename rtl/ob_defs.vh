@@ -67,8 +67,8 @@
 `define OB_WAY_W       4
 `define OB_CAM         256
 `define OB_CAM_W       8
-`define OB_PURGE       64
-`define OB_PURGE_W     6
+`define OB_PURGE       16
+`define OB_PURGE_W     4
 `define OB_FIFO        512
 `define OB_FIFO_W      9
 `define OB_REPLAY      16
@@ -194,6 +194,7 @@
 `define OB_SLOT_PRICE  111:80
 `define OB_SLOT_QTY    143:112
 `define OB_INC_W       3
+`define OB_INC_VALS    8
 
 // LEVEL ENTRY (80 bits) and SIDE STATE
 `define OB_LVL_W       80

@@ -11,10 +11,8 @@ module ob_otab (
     input  wire                            phase,
     input  wire                            iss_valid,
     input  wire [            `OB_OP_W-1:0] iss_op,
-    input  wire [           `OB_PURGE-1:0] purge_valid,
     input  wire [`OB_PURGE*`OB_INST_W-1:0] purge_inst,
-    input  wire [ `OB_PURGE*`OB_INC_W-1:0] purge_base,
-    input  wire [ `OB_PURGE*`OB_INC_W-1:0] purge_dead,
+    input  wire [`OB_PURGE*`OB_INC_VALS-1:0] purge_mask,
     output wire                            dec_valid,
     output wire [            `OB_OP_W-1:0] dec_op,
     output wire [           `OB_DEC_W-1:0] dec_info,
@@ -33,8 +31,7 @@ module ob_otab (
   localparam integer ROW_W = `OB_BANK_ROW_W;
   localparam integer PURGE = `OB_PURGE;
   localparam integer INST_W = `OB_INST_W;
-  localparam integer INC_W = `OB_INC_W;
-  localparam integer INC_VALUES = 1 << `OB_INC_W;
+  localparam integer INC_VALS = `OB_INC_VALS;
   localparam integer CAM_W = `OB_CAM_W;
   localparam integer SLOT_INST_W = `OB_OTAB_MSB(`OB_SLOT_INST) - `OB_OTAB_LSB(`OB_SLOT_INST) + 1;
   localparam integer OP_INST_LSB = `OB_OTAB_LSB(`OB_OP_INST);
@@ -43,7 +40,6 @@ module ob_otab (
 
   integer way;
   integer image_way;
-  integer value;
 
   // ISSUE FRAME (F)
   // A table operation reads its bank in F when phase equals the bank and in
@@ -195,41 +191,28 @@ module ob_otab (
   assign t1_inst = t1_op_reg[OP_INST_LSB+:SLOT_INST_W];
   assign t1_inc = t1_op_reg[`OB_OP_INC];
 
-  // COMMITS NOT YET IN THE PURGE TABLE
-  // The purge table shows a commit one cycle after its T3, so the lookup adds
-  // the old incarnation of a CLEAR or SNAP_BEGIN now in T3 or T2 to the dead
-  // slots. The op in T2 reaches its decision while that one is in T3.
+  // CAM KILL OF A COMMIT
+  // A committed CLEAR or SNAP_BEGIN invalidates every CAM entry of its
+  // instrument in T3. Its dead ways need nothing here, because the next
+  // operation of the instrument finds them by its own incarnation.
   wire t2_commit_next;
   wire [`OB_SLOT_INST] t3_commit_inst;
-  wire [`OB_SLOT_INC] t3_commit_inc;
-  wire [`OB_SLOT_INST] t2_commit_inst;
-  wire [`OB_SLOT_INC] t2_commit_inc;
 
   assign t2_commit_next = t1_valid_reg && t1_op_reg[`OB_OP_IS_MSG] &&
       (t1_op_reg[`OB_OP_REJ] == `OB_R_NONE) &&
       ((t1_op_reg[`OB_OP_TYPE] == `OB_T_CLEAR) || (t1_op_reg[`OB_OP_TYPE] == `OB_T_SNAP_BEGIN));
   assign t3_commit_inst = dec_op_reg[OP_INST_LSB+:SLOT_INST_W];
-  assign t3_commit_inc = dec_op_reg[`OB_OP_INC] - 1'b1;
-  assign t2_commit_inst = t2_op_reg[OP_INST_LSB+:SLOT_INST_W];
-  assign t2_commit_inc = t2_op_reg[`OB_OP_INC] - 1'b1;
 
-  // PURGE DEAD MASKS
-  reg [INC_VALUES-1:0] purge_mask[0:PURGE-1];
-  reg [INC_W-1:0] purge_offset;
-  integer mask_entry;
-  integer purge_index;
-
-  always @* begin
-    for (mask_entry = 0; mask_entry < PURGE; mask_entry = mask_entry + 1) begin
-      for (value = 0; value < INC_VALUES; value = value + 1) begin
-        purge_offset = value[INC_W-1:0] - purge_base[mask_entry*INC_W+:INC_W];
-        purge_mask[mask_entry][value] = purge_valid[mask_entry] &&
-            (purge_offset < purge_dead[mask_entry*INC_W+:INC_W]);
-      end
-    end
-  end
+  // DEAD WAYS
+  // A slot of the operation's own instrument with another incarnation is
+  // dead, because every older operation of the instrument has passed the
+  // table. Slots of other instruments are dead only while the purge table
+  // holds their instrument with their incarnation in its mask.
+  wire t1_own = t1_op_reg[`OB_OP_IS_MSG];
 
   // T1 WAY COMPARE
+  integer purge_index;
+  reg [INC_VALS-1:0] entry_mask;
   reg [SLOT_W-1:0] way_slot;
   reg [  WAYS-1:0] way_hit;
   reg [  WAYS-1:0] way_dead;
@@ -244,13 +227,12 @@ module ob_otab (
       way_slot = t1_bucket[way*SLOT_W+:SLOT_W];
       way_hit[way] = way_slot[`OB_SLOT_VALID] && (way_slot[`OB_SLOT_ID] == t1_id) &&
           (way_slot[`OB_SLOT_INST] == t1_inst) && (way_slot[`OB_SLOT_INC] == t1_inc);
-      way_dead[way] = (t3_commit_reg && (way_slot[`OB_SLOT_INST] == t3_commit_inst) &&
-                       (way_slot[`OB_SLOT_INC] == t3_commit_inc)) ||
-          (t2_commit_reg && (way_slot[`OB_SLOT_INST] == t2_commit_inst) &&
-           (way_slot[`OB_SLOT_INC] == t2_commit_inc));
+      way_dead[way] = way_slot[`OB_SLOT_VALID] && t1_own &&
+          (way_slot[`OB_SLOT_INST] == t1_inst) && (way_slot[`OB_SLOT_INC] != t1_inc);
       for (purge_index = 0; purge_index < PURGE; purge_index = purge_index + 1) begin
+        entry_mask = purge_mask[purge_index*INC_VALS+:INC_VALS];
         if ((way_slot[SLOT_INST_LSB+:INST_W] == purge_inst[purge_index*INST_W+:INST_W]) &&
-            purge_mask[purge_index][way_slot[`OB_SLOT_INC]]) begin
+            entry_mask[way_slot[`OB_SLOT_INC]]) begin
           way_dead[way] = 1'b1;
         end
       end

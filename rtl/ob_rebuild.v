@@ -1,64 +1,58 @@
-// Purge table of cleared instruments and the order-table walk.
+// Dead-incarnation state of every instrument, the purge table and the order-table walk.
 `include "ob_defs.vh"
 
 // Low bit of a field range from the shared definitions
 `define OB_REBUILD_LOW(range) (0 ? range)
 
 module ob_rebuild (
-    input  wire                            clk,
-    input  wire                            book_rst,
-    input  wire                            clr_req_valid,
-    input  wire [          `OB_INST_W-1:0] clr_req_inst,
-    input  wire [           `OB_INC_W-1:0] clr_req_inc,
-    output wire                            clr_req_ready,
-    input  wire                            dec_valid,
+    input  wire                             clk,
+    input  wire                             book_rst,
+    input  wire                             dir_rd_valid,
+    input  wire [           `OB_INST_W-1:0] dir_rd_inst,
+    output wire [            `OB_INC_W-1:0] st_base,
+    input  wire                             dec_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the type, kind, instrument and bank of a decision matter here.
-    input  wire [            `OB_OP_W-1:0] dec_op,
-    input  wire [           `OB_DEC_W-1:0] dec_info,
+    // Only the type, kind, incarnation, instrument and bank of a decision matter here.
+    input  wire [             `OB_OP_W-1:0] dec_op,
+    input  wire [            `OB_DEC_W-1:0] dec_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [           `OB_PURGE-1:0] purge_valid,
-    output wire [`OB_PURGE*`OB_INST_W-1:0] purge_inst,
-    output wire [ `OB_PURGE*`OB_INC_W-1:0] purge_base,
-    output wire [ `OB_PURGE*`OB_INC_W-1:0] purge_dead,
-    output wire [                     1:0] walk_req_valid,
-    output wire [      `OB_BANK_ROW_W-1:0] walk_req_row0,
-    output wire [      `OB_BANK_ROW_W-1:0] walk_req_row1,
-    input  wire [                     1:0] walk_req_ready,
-    output wire [           `OB_PURGE_W:0] purge_used
+    output wire [`OB_PURGE*`OB_INST_W-1:0]  purge_inst,
+    output wire [`OB_PURGE*`OB_INC_VALS-1:0] purge_mask,
+    output wire [                      1:0] walk_req_valid,
+    output wire [       `OB_BANK_ROW_W-1:0] walk_req_row0,
+    output wire [       `OB_BANK_ROW_W-1:0] walk_req_row1,
+    input  wire [                      1:0] walk_req_ready,
+    output wire [            `OB_PURGE_W:0] purge_used
 );
 
   // SIZES AND FIELDS
-  localparam integer ENTRIES = `OB_PURGE;
+  localparam integer INST = `OB_INST;
   localparam integer INST_W = `OB_INST_W;
+  localparam integer ENTRIES = `OB_PURGE;
   localparam integer INC_W = `OB_INC_W;
+  localparam integer INC_VALS = `OB_INC_VALS;
   localparam integer ROW_W = `OB_BANK_ROW_W;
   localparam integer LAP_W = ROW_W + 1;  // top bit set once every row is seen
   localparam integer USED_W = `OB_PURGE_W + 1;
   localparam integer INST_LSB = `OB_REBUILD_LOW(`OB_OP_INST);
+  localparam integer INC_LSB = `OB_REBUILD_LOW(`OB_OP_INC);
 
-  // Eight incarnations exist, so at most seven can be held dead or reserved
-  // while the eighth is live.
-  localparam [INC_W-1:0] RESERVE_MAX = {INC_W{1'b1}};
+  // The pending set is searched one chunk of instruments per cycle.
+  localparam integer CHUNK_W = (INST_W > 6) ? 6 : INST_W;
+  localparam integer CHUNK = 1 << CHUNK_W;
+  localparam integer CHUNKS = INST / CHUNK;
+  localparam integer PTR_W = (INST_W > CHUNK_W) ? INST_W - CHUNK_W : 1;
+  localparam integer CHUNK_LAST = CHUNKS - 1;
+  localparam [PTR_W-1:0] PTR_LAST = CHUNK_LAST[PTR_W-1:0];
+  localparam [PTR_W-1:0] PTR_ONE = 1;
 
-  // TABLE STATE
-  reg [ENTRIES-1:0] valid_reg;
-  reg [INST_W-1:0] inst_reg[0:ENTRIES-1];
-  reg [INC_W-1:0] base_reg[0:ENTRIES-1];
-  reg [INC_W-1:0] reserved_reg[0:ENTRIES-1];
-  reg [INC_W-1:0] dead_reg[0:ENTRIES-1];
-  reg [LAP_W-1:0] lap0_reg[0:ENTRIES-1];
-  reg [LAP_W-1:0] lap1_reg[0:ENTRIES-1];
-  reg [ENTRIES-1:0] fresh_reg;  // committed in the previous cycle
-
-  // WALK STATE
-  reg [ROW_W-1:0] cursor0_reg;
-  reg [ROW_W-1:0] cursor1_reg;
-  reg [1:0] walk_valid_reg;
-  reg [USED_W-1:0] used_reg;
+  // A visit counts toward a lap only when its lookup saw the new entry, which
+  // is visible one cycle after allocation and reaches T3 two cycles later.
+  localparam [1:0] SETTLE_START = 2'b11;
 
   // DECISION DECODE
   wire [INST_W-1:0] dec_inst = dec_op[INST_LSB+:INST_W];
+  wire [INC_W-1:0] dec_inc = dec_op[INC_LSB+:INC_W];
   wire               dec_clear = (dec_op[`OB_OP_TYPE] == `OB_T_CLEAR) ||
                                  (dec_op[`OB_OP_TYPE] == `OB_T_SNAP_BEGIN);
   wire               commit_valid = dec_valid && dec_op[`OB_OP_IS_MSG] && dec_clear &&
@@ -66,30 +60,67 @@ module ob_rebuild (
   wire visit_valid = dec_valid && !dec_op[`OB_OP_IS_MSG] && (dec_op[`OB_OP_KIND] == `OB_K_WALK);
   wire visit_bank = dec_op[`OB_OP_BANK];
 
-  // INSTRUMENT LOOKUP
-  reg [ENTRIES-1:0] req_match;
-  reg [ENTRIES-1:0] dec_match;
-  reg [INC_W-1:0] hit_reserved;
-  integer look_entry;
+  // PER-INSTRUMENT STATE
+  // live: incarnation committed at the table. base: oldest incarnation that
+  // may still have slots. pend: dead incarnations not covered by an entry.
+  reg [INST*INC_W-1:0] live_reg;
+  reg [INST*INC_W-1:0] base_reg;
+  reg [INST-1:0] pend_reg;
+  wire [INST*INC_W-1:0] live_next;
+  wire [INST*INC_W-1:0] base_next;
+  wire [INST-1:0] pend_next;
+
+  // PURGE TABLE
+  reg [ENTRIES-1:0] valid_reg;
+  reg [INST_W-1:0] inst_reg[0:ENTRIES-1];
+  reg [INC_W-1:0] cover_reg[0:ENTRIES-1];  // live incarnation at allocation
+  reg [INC_W-1:0] newer_reg[0:ENTRIES-1];  // commits since allocation
+  reg [LAP_W-1:0] lap0_reg[0:ENTRIES-1];
+  reg [LAP_W-1:0] lap1_reg[0:ENTRIES-1];
+  reg [1:0] settle_reg[0:ENTRIES-1];
+  reg [ENTRIES*INC_VALS-1:0] mask_reg;
+
+  // WALK AND STATUS
+  reg [ROW_W-1:0] cursor0_reg;
+  reg [ROW_W-1:0] cursor1_reg;
+  reg [1:0] walk_valid_reg;
+  reg [USED_W-1:0] used_reg;
+  reg [PTR_W-1:0] ptr_reg;
+
+  // ENTRY MATCH OF A COMMIT
+  reg [ENTRIES-1:0] entry_commit;
+  integer match_entry;
 
   always @* begin
-    hit_reserved = {INC_W{1'b0}};
-    for (look_entry = 0; look_entry < ENTRIES; look_entry = look_entry + 1) begin
-      req_match[look_entry] = valid_reg[look_entry] && (inst_reg[look_entry] == clr_req_inst);
-      dec_match[look_entry] = valid_reg[look_entry] && (inst_reg[look_entry] == dec_inst);
-      hit_reserved = hit_reserved | (reserved_reg[look_entry] & {INC_W{req_match[look_entry]}});
+    for (match_entry = 0; match_entry < ENTRIES; match_entry = match_entry + 1) begin
+      entry_commit[match_entry] = commit_valid && valid_reg[match_entry] &&
+          (inst_reg[match_entry] == dec_inst);
     end
   end
 
-  wire req_hit = |req_match;
+  wire commit_in_table = |entry_commit;
 
-  // FIRST FREE ENTRY
-  wire [ENTRIES-1:0] free_grant;
-  wire free_any;
+  // PENDING SEARCH
+  wire [CHUNK-1:0] chunk_pend = pend_reg[ptr_reg*CHUNK+:CHUNK];
   /* verilator lint_off UNUSEDSIGNAL */
-  // The allocation uses the one-hot grant.
+  // The allocation uses the index of the pending bit and the grant of the entry.
+  wire [CHUNK-1:0] chunk_grant;
   wire [`OB_PURGE_W-1:0] free_index;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [CHUNK_W-1:0] chunk_index;
+  wire chunk_any;
+  wire [ENTRIES-1:0] free_grant;
+  wire free_any;
+
+  ob_daisy #(
+      .WIDTH  (CHUNK),
+      .INDEX_W(CHUNK_W)
+  ) u_pend (
+      .req  (chunk_pend),
+      .grant(chunk_grant),
+      .index(chunk_index),
+      .any  (chunk_any)
+  );
 
   ob_daisy #(
       .WIDTH  (ENTRIES),
@@ -101,74 +132,140 @@ module ob_rebuild (
       .any  (free_any)
   );
 
-  // RESERVATION
-  assign clr_req_ready = req_hit ? (hit_reserved != RESERVE_MAX) : free_any;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // In the formal configuration one chunk holds every instrument.
+  wire [PTR_W+CHUNK_W-1:0] alloc_wide = {ptr_reg, chunk_index};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [INST_W-1:0] alloc_inst = alloc_wide[INST_W-1:0];
+  wire alloc_go = chunk_any && free_any;
+  wire [ENTRIES-1:0] alloc = free_grant & {ENTRIES{alloc_go}};
 
-  wire clr_accept = clr_req_valid && clr_req_ready;
-  wire [ENTRIES-1:0] reserve = req_match & {ENTRIES{clr_accept}};
-  wire [ENTRIES-1:0] alloc = free_grant & {ENTRIES{clr_accept && !req_hit}};
-  wire [ENTRIES-1:0] commit = dec_match & {ENTRIES{commit_valid}};
+  // A commit of the instrument in the allocation cycle is covered by the new
+  // entry, so the entry starts from the incarnation after it.
+  wire alloc_commit = commit_valid && (dec_inst == alloc_inst);
+  wire [INC_W-1:0] alloc_cover = alloc_commit ? dec_inc : live_reg[alloc_inst*INC_W+:INC_W];
 
-  // ENTRY UPDATE
-  // A visit decided before a commit is visible saw the old dead range, so only
-  // visits arriving two or more cycles after the commit count toward its lap.
+  // LAPS AND RETIREMENT
   reg [ENTRIES-1:0] lap_done;
-  reg [ENTRIES-1:0] settled;  // every reservation committed
-  wire [ENTRIES-1:0] retire;
   reg [ENTRIES-1:0] need0;
   reg [ENTRIES-1:0] need1;
+  reg [INC_W-1:0] newer_after[0:ENTRIES-1];
   integer rule_entry;
 
   always @* begin
     for (rule_entry = 0; rule_entry < ENTRIES; rule_entry = rule_entry + 1) begin
-      lap_done[rule_entry] = lap0_reg[rule_entry][LAP_W-1] && lap1_reg[rule_entry][LAP_W-1];
-      settled[rule_entry] = (dead_reg[rule_entry] == reserved_reg[rule_entry]);
-      need0[rule_entry] = valid_reg[rule_entry] && (dead_reg[rule_entry] != {INC_W{1'b0}}) &&
-          !lap0_reg[rule_entry][LAP_W-1];
-      need1[rule_entry] = valid_reg[rule_entry] && (dead_reg[rule_entry] != {INC_W{1'b0}}) &&
-          !lap1_reg[rule_entry][LAP_W-1];
+      lap_done[rule_entry] = valid_reg[rule_entry] && lap0_reg[rule_entry][LAP_W-1] &&
+          lap1_reg[rule_entry][LAP_W-1];
+      need0[rule_entry] = valid_reg[rule_entry] && !lap0_reg[rule_entry][LAP_W-1];
+      need1[rule_entry] = valid_reg[rule_entry] && !lap1_reg[rule_entry][LAP_W-1];
+      newer_after[rule_entry] = newer_reg[rule_entry] +
+          {{(INC_W - 1) {1'b0}}, entry_commit[rule_entry]};
     end
   end
 
-  assign retire = valid_reg & lap_done & settled & ~reserve & ~commit;
+  // One entry retires per cycle, which is one base update per cycle.
+  wire [ENTRIES-1:0] retire;
+  wire retire_go;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`OB_PURGE_W-1:0] retire_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  ob_daisy #(
+      .WIDTH  (ENTRIES),
+      .INDEX_W(`OB_PURGE_W)
+  ) u_retire (
+      .req  (lap_done),
+      .grant(retire),
+      .index(retire_index),
+      .any  (retire_go)
+  );
+
+  reg [INST_W-1:0] retire_inst;
+  reg [INC_W-1:0] retire_base;
+  reg retire_rearm;  // commits during the lap left dead incarnations
+  integer pick_entry;
+
+  always @* begin
+    retire_inst  = {INST_W{1'b0}};
+    retire_base  = {INC_W{1'b0}};
+    retire_rearm = 1'b0;
+    for (pick_entry = 0; pick_entry < ENTRIES; pick_entry = pick_entry + 1) begin
+      if (retire[pick_entry]) begin
+        retire_inst  = retire_inst | inst_reg[pick_entry];
+        retire_base  = retire_base | cover_reg[pick_entry];
+        retire_rearm = retire_rearm | (newer_after[pick_entry] != {INC_W{1'b0}});
+      end
+    end
+  end
+
+  // INSTRUMENT UPDATE
+  genvar inst;
+  generate
+    for (inst = 0; inst < INST; inst = inst + 1) begin : g_inst
+      localparam [INST_W-1:0] INDEX = inst;
+      wire commit_hit = commit_valid && (dec_inst == INDEX);
+      wire alloc_hit = alloc_go && (alloc_inst == INDEX);
+      wire retire_hit = retire_go && (retire_inst == INDEX);
+
+      assign live_next[inst*INC_W+:INC_W] = commit_hit ? dec_inc : live_reg[inst*INC_W+:INC_W];
+      assign base_next[inst*INC_W+:INC_W] = retire_hit ? retire_base :
+                                                         base_reg[inst*INC_W+:INC_W];
+      assign pend_next[inst] = !alloc_hit && (pend_reg[inst] ||
+                               (commit_hit && !commit_in_table) || (retire_hit && retire_rearm));
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      live_reg <= {(INST * INC_W) {1'b0}};
+      base_reg <= {(INST * INC_W) {1'b0}};
+      pend_reg <= {INST{1'b0}};
+    end else begin
+      live_reg <= live_next;
+      base_reg <= base_next;
+      pend_reg <= pend_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      ptr_reg <= {PTR_W{1'b0}};
+    end else if (!chunk_any) begin
+      ptr_reg <= (ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : ptr_reg + PTR_ONE;
+    end
+  end
+
+  // ENTRY UPDATE
   integer entry;
 
   always @(posedge clk) begin
     if (book_rst) begin
       valid_reg <= {ENTRIES{1'b0}};
-      fresh_reg <= {ENTRIES{1'b0}};
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        inst_reg[entry]     <= {INST_W{1'b0}};
-        base_reg[entry]     <= {INC_W{1'b0}};
-        reserved_reg[entry] <= {INC_W{1'b0}};
-        dead_reg[entry]     <= {INC_W{1'b0}};
-        lap0_reg[entry]     <= {LAP_W{1'b0}};
-        lap1_reg[entry]     <= {LAP_W{1'b0}};
+        inst_reg[entry]   <= {INST_W{1'b0}};
+        cover_reg[entry]  <= {INC_W{1'b0}};
+        newer_reg[entry]  <= {INC_W{1'b0}};
+        lap0_reg[entry]   <= {LAP_W{1'b0}};
+        lap1_reg[entry]   <= {LAP_W{1'b0}};
+        settle_reg[entry] <= 2'b00;
       end
     end else begin
-      fresh_reg <= commit;
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
         if (alloc[entry]) begin
-          valid_reg[entry]    <= 1'b1;
-          inst_reg[entry]     <= clr_req_inst;
-          base_reg[entry]     <= clr_req_inc;
-          reserved_reg[entry] <= {{(INC_W - 1) {1'b0}}, 1'b1};
-          dead_reg[entry]     <= {INC_W{1'b0}};
-          lap0_reg[entry]     <= {LAP_W{1'b0}};
-          lap1_reg[entry]     <= {LAP_W{1'b0}};
+          valid_reg[entry]  <= 1'b1;
+          inst_reg[entry]   <= alloc_inst;
+          cover_reg[entry]  <= alloc_cover;
+          newer_reg[entry]  <= {INC_W{1'b0}};
+          lap0_reg[entry]   <= {LAP_W{1'b0}};
+          lap1_reg[entry]   <= {LAP_W{1'b0}};
+          settle_reg[entry] <= SETTLE_START;
         end else begin
           if (retire[entry]) begin
             valid_reg[entry] <= 1'b0;
           end
-          if (reserve[entry]) begin
-            reserved_reg[entry] <= reserved_reg[entry] + 1'b1;
-          end
-          if (commit[entry]) begin
-            dead_reg[entry] <= dead_reg[entry] + 1'b1;
-            lap0_reg[entry] <= {LAP_W{1'b0}};
-            lap1_reg[entry] <= {LAP_W{1'b0}};
-          end else if (visit_valid && !fresh_reg[entry]) begin
+          newer_reg[entry]  <= newer_after[entry];
+          settle_reg[entry] <= settle_reg[entry] >> 1;
+          if (visit_valid && (settle_reg[entry] == 2'b00)) begin
             if (!visit_bank && !lap0_reg[entry][LAP_W-1]) begin
               lap0_reg[entry] <= lap0_reg[entry] + 1'b1;
             end
@@ -180,6 +277,60 @@ module ob_rebuild (
       end
     end
   end
+
+  // DEAD MASKS
+  // An entry kills every incarnation of its instrument outside the span from
+  // its cover to the latest commit. The wrap wait at the check stage keeps
+  // every slot of the instrument within eight values of that span's end, so
+  // the rest of the circle holds only incarnations dead before allocation.
+  reg [ENTRIES*INC_VALS-1:0] mask_next;
+  reg [INC_W-1:0] mask_cover;
+  reg [INC_W-1:0] mask_newer;
+  reg [INC_W-1:0] mask_offset;
+  reg mask_valid;
+  integer mask_entry;
+  integer value;
+
+  always @* begin
+    for (mask_entry = 0; mask_entry < ENTRIES; mask_entry = mask_entry + 1) begin
+      mask_valid = alloc[mask_entry] || (valid_reg[mask_entry] && !retire[mask_entry]);
+      mask_cover = alloc[mask_entry] ? alloc_cover : cover_reg[mask_entry];
+      mask_newer = alloc[mask_entry] ? {INC_W{1'b0}} : newer_after[mask_entry];
+      for (value = 0; value < INC_VALS; value = value + 1) begin
+        mask_offset = value[INC_W-1:0] - mask_cover;
+        mask_next[mask_entry*INC_VALS+value] = mask_valid && (mask_offset > mask_newer);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      mask_reg <= {(ENTRIES * INC_VALS) {1'b0}};
+    end else begin
+      mask_reg <= mask_next;
+    end
+  end
+
+  // CHECK-STAGE READ
+  // Registered with the read of the check stage. A CLEAR that waits in C1
+  // holds the read, so a retirement of its instrument is applied here.
+  reg [INC_W-1:0] st_base_reg;
+  reg [INST_W-1:0] st_inst_reg;
+  wire [INC_W-1:0] rd_base = base_reg[dir_rd_inst*INC_W+:INC_W];
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      st_base_reg <= {INC_W{1'b0}};
+      st_inst_reg <= {INST_W{1'b0}};
+    end else if (dir_rd_valid) begin
+      st_inst_reg <= dir_rd_inst;
+      st_base_reg <= (retire_go && (retire_inst == dir_rd_inst)) ? retire_base : rd_base;
+    end else if (retire_go && (retire_inst == st_inst_reg)) begin
+      st_base_reg <= retire_base;
+    end
+  end
+
+  assign st_base = st_base_reg;
 
   // WALK CURSORS
   always @(posedge clk) begin
@@ -228,12 +379,10 @@ module ob_rebuild (
   generate
     for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_out
       assign purge_inst[slot*INST_W+:INST_W] = inst_reg[slot];
-      assign purge_base[slot*INC_W+:INC_W]   = base_reg[slot];
-      assign purge_dead[slot*INC_W+:INC_W]   = dead_reg[slot];
     end
   endgenerate
 
-  assign purge_valid = valid_reg;
+  assign purge_mask = mask_reg;
 
 endmodule
 

@@ -76,6 +76,7 @@ module ob_top (
   wire                            st_stale;
   wire                            st_snap_open;
   wire                            st_dirty;
+  wire [           `OB_INC_W-1:0] st_base;
   wire                            dir_rd_hold;
   wire                            epoch_flip;
   wire                            st_upd_valid;
@@ -98,10 +99,6 @@ module ob_top (
   wire [                    31:0] rb_tick;
 
   // CHECK STAGE
-  wire                            clr_req_valid;
-  wire [          `OB_INST_W-1:0] clr_req_inst;
-  wire [           `OB_INC_W-1:0] clr_req_inc;
-  wire                            clr_req_ready;
   wire                            chk_valid;
   wire [            `OB_OP_W-1:0] chk_op;
   wire                            chk_ready;
@@ -122,10 +119,8 @@ module ob_top (
   wire [                     7:0] inflight;
 
   // ORDER TABLE AND PURGE TABLE
-  wire [           `OB_PURGE-1:0] purge_valid;
   wire [`OB_PURGE*`OB_INST_W-1:0] purge_inst;
-  wire [`OB_PURGE*`OB_INC_W-1:0] purge_base;
-  wire [`OB_PURGE*`OB_INC_W-1:0] purge_dead;
+  wire [`OB_PURGE*`OB_INC_VALS-1:0] purge_mask;
   wire [           `OB_PURGE_W:0] purge_used;
   wire                            dec_valid;
   wire [            `OB_OP_W-1:0] dec_op;
@@ -269,6 +264,7 @@ module ob_top (
       .st_stale      (st_stale),
       .st_snap_open  (st_snap_open),
       .st_dirty      (st_dirty),
+      .st_base       (st_base),
       .dir_rd_hold   (dir_rd_hold),
       .epoch_flip    (epoch_flip),
       .st_upd_valid  (st_upd_valid),
@@ -280,10 +276,6 @@ module ob_top (
       .st_upd_fresh  (st_upd_fresh),
       .gap_valid     (gap_valid),
       .gap_chan      (gap_chan),
-      .clr_req_valid (clr_req_valid),
-      .clr_req_inst  (clr_req_inst),
-      .clr_req_inc   (clr_req_inc),
-      .clr_req_ready (clr_req_ready),
       .bind_valid    (bind_valid),
       .bind_inst     (bind_inst),
       .bind_busy     (bind_busy),
@@ -372,10 +364,8 @@ module ob_top (
       .phase      (phase),
       .iss_valid  (iss_valid),
       .iss_op     (iss_op),
-      .purge_valid(purge_valid),
       .purge_inst (purge_inst),
-      .purge_base (purge_base),
-      .purge_dead (purge_dead),
+      .purge_mask (purge_mask),
       .dec_valid  (dec_valid),
       .dec_op     (dec_op),
       .dec_info   (dec_info),
@@ -386,21 +376,18 @@ module ob_top (
       .init_done  (otab_init_done)
   );
 
-  // PURGE TABLE AND WALK
+  // DEAD INCARNATIONS, PURGE TABLE AND WALK
   ob_rebuild u_rebuild (
       .clk           (clk),
       .book_rst      (book_rst),
-      .clr_req_valid (clr_req_valid),
-      .clr_req_inst  (clr_req_inst),
-      .clr_req_inc   (clr_req_inc),
-      .clr_req_ready (clr_req_ready),
+      .dir_rd_valid  (dir_rd_valid),
+      .dir_rd_inst   (dir_rd_inst),
+      .st_base       (st_base),
       .dec_valid     (dec_valid),
       .dec_op        (dec_op),
       .dec_info      (dec_info),
-      .purge_valid   (purge_valid),
       .purge_inst    (purge_inst),
-      .purge_base    (purge_base),
-      .purge_dead    (purge_dead),
+      .purge_mask    (purge_mask),
       .walk_req_valid(walk_req_valid),
       .walk_req_row0 (walk_req_row0),
       .walk_req_row1 (walk_req_row1),

@@ -35,10 +35,7 @@ module ob_ingress_chk #(
     input logic                              st_upd_fresh,
     input logic                              gap_valid,
     input logic [                       3:0] gap_chan,
-    input logic                              clr_req_valid,
-    input logic [            `OB_INST_W-1:0] clr_req_inst,
-    input logic [             `OB_INC_W-1:0] clr_req_inc,
-    input logic                              clr_req_ready,
+    input logic [             `OB_INC_W-1:0] st_base,
     input logic [           `OB_ENGINES-1:0] bind_valid,
     input logic [`OB_ENGINES*`OB_INST_W-1:0] bind_inst,
     input logic                              bind_busy,
@@ -66,7 +63,7 @@ module ob_ingress_chk #(
     input logic                              c1_valid,
     input logic                              c1_first,
     input logic                              c1_leave,
-    input logic                              c1_reserved,
+    input logic                              c1_wrap_wait,
     input logic                              c1_uses_state,
     input logic                              c1_take_clear,
     input logic [                      15:0] c1_inst,
@@ -107,7 +104,6 @@ module ob_ingress_chk #(
 
   wire                msg_take = s_msg_tvalid && s_msg_tready;
   wire                chk_take = chk_valid && chk_ready;
-  wire                clr_take = clr_req_valid && clr_req_ready;
 
   beat_t              beat_in;
   assign beat_in = '{
@@ -222,39 +218,22 @@ module ob_ingress_chk #(
   assert property (@(posedge clk) disable iff (checks_off) bind_busy |-> !(fifo_rd_valid &&
                                                                            fifo_rd_ready));
 
-  // PURGE RESERVATION
-  // A CLEAR or SNAP_BEGIN reserves exactly once while in C1 and advances the
-  // incarnation when it leaves.
-  logic reserve_held;
-  always_ff @(posedge clk) begin
-    if (book_rst) reserve_held <= 1'b0;
-    else if (st_upd_adv_inc) reserve_held <= 1'b0;
-    else if (clr_take) reserve_held <= 1'b1;
-  end
-
-  a_clr_hold :
+  // INCARNATION WRAP
+  // A CLEAR or SNAP_BEGIN leaves C1 only when its new incarnation is not the
+  // oldest one that may still have slots, and only it waits for that.
+  a_wrap_leave :
   assert property (@(posedge clk) disable iff (checks_off)
-      (clr_req_valid && !clr_req_ready) |=>
-      (clr_req_valid && $stable(
-      clr_req_inst
-  ) && $stable(
-      clr_req_inc
-  )));
+      c1_leave && c1_take_clear |-> c1_op_inc != st_base)
+  else $error("ob_ingress_chk a_wrap_leave: incarnation %0d wrapped onto the base", c1_op_inc);
 
-  a_clr_once :
-  assert property (@(posedge clk) disable iff (checks_off) clr_take |-> !reserve_held);
-
-  a_advance_needs_clr :
+  a_wrap_wait_only :
   assert property (@(posedge clk) disable iff (checks_off)
-      st_upd_adv_inc |-> (clr_take || reserve_held));
+      c1_wrap_wait |-> c1_valid && c1_take_clear && c1_op_inc == st_base)
+  else $error("ob_ingress_chk a_wrap_wait_only: C1 held without a wrap");
 
-  a_reserved_matches :
-  assert property (@(posedge clk) disable iff (checks_off) c1_reserved == reserve_held);
-
-  a_clr_with_update :
+  a_advance_on_clear :
   assert property (@(posedge clk) disable iff (checks_off)
-      (clr_req_valid || c1_reserved) |-> (c1_valid && c1_take_clear &&
-                                         (c1_inst[`OB_INST_W-1:0] == clr_req_inst)));
+      st_upd_adv_inc |-> c1_leave && c1_take_clear);
 
   // STATE UPDATE
   a_update_kind :
@@ -433,10 +412,7 @@ bind ob_ingress ob_ingress_chk #(
     .st_upd_fresh    (st_upd_fresh),
     .gap_valid       (gap_valid),
     .gap_chan        (gap_chan),
-    .clr_req_valid   (clr_req_valid),
-    .clr_req_inst    (clr_req_inst),
-    .clr_req_inc     (clr_req_inc),
-    .clr_req_ready   (clr_req_ready),
+    .st_base         (st_base),
     .bind_valid      (bind_valid),
     .bind_inst       (bind_inst),
     .bind_busy       (bind_busy),
@@ -462,7 +438,7 @@ bind ob_ingress ob_ingress_chk #(
     .c1_valid        (u_check.c1_valid_reg),
     .c1_first        (u_check.c1_first_reg),
     .c1_leave        (u_check.c1_leave),
-    .c1_reserved     (u_check.c1_reserved_reg),
+    .c1_wrap_wait    (u_check.c1_wrap_wait),
     .c1_uses_state   (u_check.c1_uses_state),
     .c1_take_clear   (u_check.c1_take_clear),
     .c1_inst         (u_check.c1_inst_reg),

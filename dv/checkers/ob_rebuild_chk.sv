@@ -1,35 +1,38 @@
-// Purge-table and walk checker of ob_rebuild.
+// Dead-incarnation, purge-table and walk checker of ob_rebuild.
 `include "ob_defs.vh"
 
 // A checker watches whole buses and reads only the fields it checks.
 /* verilator lint_off UNUSEDSIGNAL */
 
 module ob_rebuild_chk (
-    input logic                            clk,
-    input logic                            book_rst,
-    input logic                            clr_req_valid,
-    input logic [          `OB_INST_W-1:0] clr_req_inst,
-    input logic [           `OB_INC_W-1:0] clr_req_inc,
-    input logic                            clr_req_ready,
-    input logic                            dec_valid,
-    input logic [            `OB_OP_W-1:0] dec_op,
-    input logic [           `OB_DEC_W-1:0] dec_info,
-    input logic [           `OB_PURGE-1:0] purge_valid,
-    input logic [`OB_PURGE*`OB_INST_W-1:0] purge_inst,
-    input logic [ `OB_PURGE*`OB_INC_W-1:0] purge_base,
-    input logic [ `OB_PURGE*`OB_INC_W-1:0] purge_dead,
-    input logic [                     1:0] walk_req_valid,
-    input logic [      `OB_BANK_ROW_W-1:0] walk_req_row0,
-    input logic [      `OB_BANK_ROW_W-1:0] walk_req_row1,
-    input logic [                     1:0] walk_req_ready,
-    input logic [           `OB_PURGE_W:0] purge_used
+    input logic                              clk,
+    input logic                              book_rst,
+    input logic                              dir_rd_valid,
+    input logic [            `OB_INST_W-1:0] dir_rd_inst,
+    input logic [             `OB_INC_W-1:0] st_base,
+    input logic                              dec_valid,
+    input logic [              `OB_OP_W-1:0] dec_op,
+    input logic [             `OB_DEC_W-1:0] dec_info,
+    input logic [  `OB_PURGE*`OB_INST_W-1:0] purge_inst,
+    input logic [`OB_PURGE*`OB_INC_VALS-1:0] purge_mask,
+    input logic [                       1:0] walk_req_valid,
+    input logic [        `OB_BANK_ROW_W-1:0] walk_req_row0,
+    input logic [        `OB_BANK_ROW_W-1:0] walk_req_row1,
+    input logic [                       1:0] walk_req_ready,
+    input logic [             `OB_PURGE_W:0] purge_used,
+    // internal state
+    input logic [             `OB_PURGE-1:0] entry_valid,
+    input logic [             `OB_PURGE-1:0] retire,
+    input logic [              `OB_INST-1:0] pend,
+    input logic [    `OB_INST*`OB_INC_W-1:0] base
 );
 
   localparam int Entries = `OB_PURGE;
+  localparam int Insts = `OB_INST;
   localparam int InstW = `OB_INST_W;
   localparam int IncW = `OB_INC_W;
+  localparam int IncVals = `OB_INC_VALS;
   localparam int Rows = `OB_BANK_ROWS;
-  localparam int ReserveMax = (1 << `OB_INC_W) - 1;
 
   // Nothing is checked before the first book_rst, because the state is
   // random until then.
@@ -38,233 +41,220 @@ module ob_rebuild_chk (
   always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
   wire idle = book_rst || !reset_seen;
 
-  // FIELDS OF THE TABLE
-  logic [InstW-1:0] inst[Entries];
-  int base[Entries];
-  int dead[Entries];
-
-  always_comb begin
-    for (int entry = 0; entry < Entries; entry++) begin
-      inst[entry] = purge_inst[entry*InstW+:InstW];
-      base[entry] = int'(purge_base[entry*IncW+:IncW]);
-      dead[entry] = int'(purge_dead[entry*IncW+:IncW]);
-    end
-  end
-
+  // DECODE
   wire [15:0] dec_inst_field = dec_op[`OB_OP_INST];
   wire [InstW-1:0] dec_inst = dec_inst_field[InstW-1:0];
+  wire [IncW-1:0] dec_inc = dec_op[`OB_OP_INC];
   wire dec_clear = dec_op[`OB_OP_TYPE] == `OB_T_CLEAR || dec_op[`OB_OP_TYPE] == `OB_T_SNAP_BEGIN;
   wire commit_now = dec_valid && dec_op[`OB_OP_IS_MSG] && dec_clear &&
       dec_info[`OB_DEC_REJ] == `OB_R_NONE;
   wire visit_now = dec_valid && !dec_op[`OB_OP_IS_MSG] && dec_op[`OB_OP_KIND] == `OB_K_WALK;
   wire visit_bank = dec_op[`OB_OP_BANK];
-  wire clr_take = clr_req_valid && clr_req_ready;
 
-  // MODEL OF THE RESERVED COUNTS AND LAPS
-  int reserved[Entries];
-  int lap[Entries][2];
-  logic [Entries-1:0] commit_last;
-
-  logic [Entries-1:0] req_match;
-  logic [Entries-1:0] dec_match;
-  int hit_entry;
-  int free_entry;
-  logic expect_ready;
-  int dup_pairs;
-  logic [Entries-1:0] need[2];
-  logic [Entries-1:0] retire_due;
-  logic [Entries-1:0] retire_ok;
-
+  logic [InstW-1:0] inst[Entries];
+  logic [IncVals-1:0] mask[Entries];
   always_comb begin
-    hit_entry  = -1;
-    free_entry = -1;
-    dup_pairs  = 0;
-    for (int entry = Entries - 1; entry >= 0; entry--) begin
-      req_match[entry] = purge_valid[entry] && inst[entry] == clr_req_inst;
-      dec_match[entry] = purge_valid[entry] && inst[entry] == dec_inst;
-      if (req_match[entry]) hit_entry = entry;
-      if (!purge_valid[entry]) free_entry = entry;
-      for (int other = 0; other < entry; other++) begin
-        if (purge_valid[entry] && purge_valid[other] && inst[entry] == inst[other]) begin
-          dup_pairs++;
-        end
-      end
-      retire_ok[entry] = purge_valid[entry] && dead[entry] == reserved[entry] &&
-          lap[entry][0] >= Rows && lap[entry][1] >= Rows;
-      retire_due[entry] = retire_ok[entry] && !(clr_take && req_match[entry]) &&
-          !(commit_now && dec_match[entry]);
-      for (int bank = 0; bank < 2; bank++) begin
-        need[bank][entry] = purge_valid[entry] && dead[entry] != 0 && lap[entry][bank] < Rows;
-      end
+    for (int entry = 0; entry < Entries; entry++) begin
+      inst[entry] = purge_inst[entry*InstW+:InstW];
+      mask[entry] = purge_mask[entry*IncVals+:IncVals];
     end
-    expect_ready = (hit_entry >= 0) ? reserved[hit_entry] < ReserveMax : free_entry >= 0;
   end
+
+  // REFERENCE OF EVERY INSTRUMENT
+  // m_live follows the commits at the table. m_base moves only at a
+  // retirement that this checker has found legal.
+  logic [IncW-1:0] m_live[Insts];
+  logic [IncW-1:0] m_base[Insts];
+
+  // Dead incarnations of an instrument: from its base up to its live one
+  function automatic logic [IncVals-1:0] dead_set(int i);
+    logic [IncVals-1:0] set = '0;
+    for (int v = 0; v < IncVals; v++) begin
+      logic [IncW-1:0] offset = IncW'(v) - m_base[i];
+      set[v] = offset < IncW'(m_live[i] - m_base[i]);
+    end
+    return set;
+  endfunction
+
+  // ENTRY REFERENCE
+  logic [Entries-1:0] valid_last;
+  longint rise_cycle[Entries];
+  logic [IncW-1:0] cover_inc[Entries];
+  int lap[Entries][2];
+  int done_wait[Entries];
+  longint cycle;
 
   always_ff @(posedge clk) begin
     if (book_rst) begin
-      for (int entry = 0; entry < Entries; entry++) begin
-        reserved[entry] <= 0;
-        lap[entry][0]   <= 0;
-        lap[entry][1]   <= 0;
+      cycle <= 0;
+      valid_last <= '0;
+      for (int i = 0; i < Insts; i++) begin
+        m_live[i] <= '0;
+        m_base[i] <= '0;
       end
-      commit_last <= '0;
+      for (int entry = 0; entry < Entries; entry++) begin
+        lap[entry][0] <= 0;
+        lap[entry][1] <= 0;
+        done_wait[entry] <= 0;
+      end
     end else begin
+      cycle <= cycle + 1;
+      valid_last <= entry_valid;
+      if (commit_now) m_live[dec_inst] <= dec_inc;
       for (int entry = 0; entry < Entries; entry++) begin
-        commit_last[entry] <= commit_now && dec_match[entry];
-        if (clr_take && hit_entry < 0 && entry == free_entry) begin
-          reserved[entry] <= 1;
-          lap[entry][0]   <= 0;
-          lap[entry][1]   <= 0;
-        end else begin
-          if (clr_take && req_match[entry]) reserved[entry] <= reserved[entry] + 1;
-          if (commit_now && dec_match[entry]) begin
-            lap[entry][0] <= 0;
-            lap[entry][1] <= 0;
-          end else if (visit_now && !commit_last[entry]) begin
-            lap[entry][visit_bank] <= lap[entry][visit_bank] + 1;
-          end
+        if (entry_valid[entry] && !valid_last[entry]) begin
+          rise_cycle[entry] <= cycle;
+          cover_inc[entry] <= m_live[inst[entry]];
+          lap[entry][0] <= 0;
+          lap[entry][1] <= 0;
+        end else if (visit_now && cycle >= rise_cycle[entry] + 2) begin
+          lap[entry][visit_bank] <= lap[entry][visit_bank] + 1;
         end
+        if (retire[entry]) m_base[inst[entry]] <= cover_inc[entry];
+        done_wait[entry] <= (entry_valid[entry] && lap[entry][0] >= Rows &&
+                             lap[entry][1] >= Rows) ? done_wait[entry] + 1 : 0;
       end
     end
   end
 
-  // PREVIOUS CYCLE
-  logic valid_last[Entries];
-  int dead_last[Entries];
-  int base_last[Entries];
-  logic [InstW-1:0] inst_last[Entries];
-  logic [Entries-1:0] retire_ok_last;
-  logic [Entries-1:0] retire_due_last;
-  logic alloc_last;
-  int alloc_entry;
-  logic [InstW-1:0] alloc_inst;
-  int alloc_inc;
-  logic [1:0] need_last;
-  logic [1:0] ready_last;
-  logic [`OB_BANK_ROW_W-1:0] row_last[2];
-  logic [Entries-1:0] purge_valid_last;
+  // COMMITS
+  a_commit_step :
+  assert property (@(posedge clk) disable iff (idle)
+      commit_now |-> dec_inc == IncW'(m_live[dec_inst] + 1'b1))
+  else $error("ob_rebuild_chk a_commit_step: instrument %0d committed %0d after %0d", dec_inst,
+              dec_inc, m_live[dec_inst]);
 
-  always_ff @(posedge clk) begin
+  a_no_wrap :
+  assert property (@(posedge clk) disable iff (idle) commit_now |-> dec_inc != m_base[dec_inst])
+  else $error("ob_rebuild_chk a_no_wrap: instrument %0d wrapped onto its base %0d", dec_inst,
+              m_base[dec_inst]);
+
+  // TABLE
+  int dup_pairs;
+  always_comb begin
+    dup_pairs = 0;
     for (int entry = 0; entry < Entries; entry++) begin
-      valid_last[entry] <= purge_valid[entry] && !book_rst;
-      dead_last[entry]  <= dead[entry];
-      base_last[entry]  <= base[entry];
-      inst_last[entry]  <= inst[entry];
+      for (int other = 0; other < entry; other++) begin
+        if (entry_valid[entry] && entry_valid[other] && inst[entry] == inst[other]) dup_pairs++;
+      end
     end
-    retire_ok_last <= retire_ok;
-    retire_due_last <= book_rst ? '0 : retire_due;
-    alloc_last <= !book_rst && clr_take && hit_entry < 0;
-    alloc_entry <= free_entry;
-    alloc_inst <= clr_req_inst;
-    alloc_inc <= int'(clr_req_inc);
-    need_last <= book_rst ? 2'b00 : {|need[1], |need[0]};
-    ready_last <= book_rst ? 2'b00 : walk_req_ready;
-    row_last[0] <= walk_req_row0;
-    row_last[1] <= walk_req_row1;
-    purge_valid_last <= book_rst ? '0 : purge_valid;
   end
 
-  // RESERVATION
   a_unique :
   assert property (@(posedge clk) disable iff (idle) dup_pairs == 0)
   else $error("ob_rebuild_chk a_unique: two entries hold one instrument");
 
-  a_ready :
-  assert property (@(posedge clk) disable iff (idle) clr_req_ready == expect_ready)
-  else
-    $error(
-        "ob_rebuild_chk a_ready: clr_req_ready %0d for instrument %0d", clr_req_ready, clr_req_inst
-    );
-
-  logic wait_last;  // a request waited in the previous cycle
-  logic [InstW+IncW-1:0] wait_key;
-
-  always_ff @(posedge clk) begin
-    wait_last <= !book_rst && clr_req_valid && !clr_req_ready;
-    wait_key  <= {clr_req_inst, clr_req_inc};
-  end
-
-  a_req_hold :
-  assert property (@(posedge clk) disable iff (idle)
-      wait_last |-> clr_req_valid && {clr_req_inst, clr_req_inc} == wait_key)
-  else $error("ob_rebuild_chk a_req_hold: request dropped or changed while waiting");
-
-  a_req_inc :
-  assert property (@(posedge clk) disable iff (idle)
-      clr_take && hit_entry >= 0 |->
-      int'(clr_req_inc) == (base[hit_entry] + reserved[hit_entry]) % (ReserveMax + 1))
-  else $error("ob_rebuild_chk a_req_inc: incarnation %0d does not follow the entry", clr_req_inc);
-
-  a_alloc :
-  assert property (@(posedge clk) disable iff (idle)
-      alloc_last |-> !valid_last[alloc_entry] && purge_valid[alloc_entry] &&
-      inst[alloc_entry] == alloc_inst && base[alloc_entry] == alloc_inc && dead[alloc_entry] == 0)
-  else $error("ob_rebuild_chk a_alloc: entry %0d not allocated as requested", alloc_entry);
-
-  // COUNTS
   generate
     for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
-      a_counts :
+      // The mask never holds the live incarnation or one not yet committed.
+      a_mask_dead :
       assert property (@(posedge clk) disable iff (idle)
-          purge_valid[entry] |->
-          reserved[entry] >= 1 && reserved[entry] <= ReserveMax && dead[entry] <= reserved[entry])
+          (mask[entry] & ~(entry_valid[entry] ? dead_set(int'(inst[entry])) : '0)) == '0)
       else
         $error(
-            "ob_rebuild_chk a_counts: entry %0d reserved %0d dead %0d",
+            "ob_rebuild_chk a_mask_dead: entry %0d of instrument %0d masks %b, dead %b",
             entry,
-            reserved[entry],
-            dead[entry]
+            inst[entry],
+            mask[entry],
+            dead_set(
+                int'(inst[entry])
+            )
         );
 
-      a_dead_step :
+      // A new entry covers every dead incarnation of its instrument.
+      a_mask_alloc :
       assert property (@(posedge clk) disable iff (idle)
-          valid_last[entry] && purge_valid[entry] |->
-          dead[entry] == dead_last[entry] + int'(commit_last[entry]))
+          entry_valid[entry] && !valid_last[entry] |->
+          mask[entry] == dead_set(int'(inst[entry])) && mask[entry] != '0)
       else
         $error(
-            "ob_rebuild_chk a_dead_step: entry %0d dead %0d after %0d",
+            "ob_rebuild_chk a_mask_alloc: entry %0d of instrument %0d allocated with mask %b",
             entry,
-            dead[entry],
-            dead_last[entry]
+            inst[entry],
+            mask[entry]
         );
 
-      a_fields_stable :
+      a_retire_lap :
       assert property (@(posedge clk) disable iff (idle)
-          valid_last[entry] && purge_valid[entry] |->
-          base[entry] == base_last[entry] && inst[entry] == inst_last[entry])
-      else $error("ob_rebuild_chk a_fields_stable: entry %0d changed its key", entry);
-
-      a_retire_ok :
-      assert property (@(posedge clk) disable iff (idle)
-          valid_last[entry] && !purge_valid[entry] |-> retire_ok_last[entry])
-      else $error("ob_rebuild_chk a_retire_ok: entry %0d retired early", entry);
+          retire[entry] |-> entry_valid[entry] && lap[entry][0] >= Rows && lap[entry][1] >= Rows)
+      else
+        $error(
+            "ob_rebuild_chk a_retire_lap: entry %0d retired after %0d and %0d visits",
+            entry,
+            lap[entry][0],
+            lap[entry][1]
+        );
 
       a_retire_due :
-      assert property (@(posedge clk) disable iff (idle)
-          retire_due_last[entry] |-> !purge_valid[entry])
-      else $error("ob_rebuild_chk a_retire_due: entry %0d not retired", entry);
+      assert property (@(posedge clk) disable iff (idle) done_wait[entry] <= Entries)
+      else $error("ob_rebuild_chk a_retire_due: entry %0d not retired after its lap", entry);
     end
   endgenerate
 
-  // COMMIT
-  a_commit_entry :
-  assert property (@(posedge clk) disable iff (idle) commit_now |-> dec_match != '0)
-  else $error("ob_rebuild_chk a_commit_entry: commit of instrument %0d without an entry", dec_inst);
-
-  int commit_entry;
+  // EVERY INSTRUMENT, ONE PER CYCLE
+  int probe;
+  logic probe_in_table;
   always_comb begin
-    commit_entry = 0;
+    probe = int'(cycle % Insts);
+    probe_in_table = 1'b0;
     for (int entry = 0; entry < Entries; entry++) begin
-      if (dec_match[entry]) commit_entry = entry;
+      if (entry_valid[entry] && int'(inst[entry]) == probe) probe_in_table = 1'b1;
     end
   end
 
-  a_commit_reserved :
+  a_covered :
   assert property (@(posedge clk) disable iff (idle)
-      commit_now && dec_match != '0 |-> dead[commit_entry] < reserved[commit_entry])
-  else $error("ob_rebuild_chk a_commit_reserved: commit beyond the reservations");
+      m_live[probe] != m_base[probe] |-> pend[probe] || probe_in_table)
+  else $error("ob_rebuild_chk a_covered: instrument %0d has dead incarnations in no place", probe);
+
+  a_pend_table :
+  assert property (@(posedge clk) disable iff (idle) !(pend[probe] && probe_in_table))
+  else $error("ob_rebuild_chk a_pend_table: instrument %0d pending and in the table", probe);
+
+  a_base :
+  assert property (@(posedge clk) disable iff (idle) base[probe*IncW+:IncW] == m_base[probe])
+  else $error("ob_rebuild_chk a_base: base of instrument %0d is %0d, expected %0d", probe,
+              base[probe*IncW+:IncW], m_base[probe]);
+
+  // CHECK-STAGE READ
+  logic read_seen;
+  logic [InstW-1:0] read_inst;
+  always_ff @(posedge clk) begin
+    if (book_rst) read_seen <= 1'b0;
+    else if (dir_rd_valid) read_seen <= 1'b1;
+    if (dir_rd_valid) read_inst <= dir_rd_inst;
+  end
+
+  a_st_base :
+  assert property (@(posedge clk) disable iff (idle) read_seen |-> st_base == m_base[read_inst])
+  else $error("ob_rebuild_chk a_st_base: st_base %0d for instrument %0d, expected %0d", st_base,
+              read_inst, m_base[read_inst]);
 
   // WALK
+  logic [1:0] need;
+  logic [1:0] need_last;
+  logic [1:0] ready_last;
+  logic [`OB_BANK_ROW_W-1:0] row_last[2];
+  logic [Entries-1:0] valid_used_last;
+
+  always_comb begin
+    need = 2'b00;
+    for (int entry = 0; entry < Entries; entry++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (entry_valid[entry] && (valid_last[entry] ? lap[entry][bank] < Rows : 1'b1))
+          need[bank] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    need_last <= book_rst ? 2'b00 : need;
+    ready_last <= book_rst ? 2'b00 : walk_req_ready;
+    row_last[0] <= walk_req_row0;
+    row_last[1] <= walk_req_row1;
+    valid_used_last <= book_rst ? '0 : entry_valid;
+  end
+
   a_walk_valid :
   assert property (@(posedge clk) disable iff (idle) walk_req_valid == need_last)
   else
@@ -289,29 +279,37 @@ module ob_rebuild_chk (
   assert property (@(posedge clk) disable iff (idle) !$past(
       book_rst
   ) |-> int'(purge_used) == $countones(
-      purge_valid_last
+      valid_used_last
   ))
   else $error("ob_rebuild_chk a_used: purge_used %0d", purge_used);
+
+  // COVERAGE
+  c_table_full :
+  cover property (@(posedge clk) disable iff (idle) &entry_valid && pend != '0);
+
+  c_rearm :
+  cover property (@(posedge clk) disable iff (idle) |retire && |(pend & ~$past(pend)));
 
 endmodule
 
 bind ob_rebuild ob_rebuild_chk u_rebuild_chk (
     .clk           (clk),
     .book_rst      (book_rst),
-    .clr_req_valid (clr_req_valid),
-    .clr_req_inst  (clr_req_inst),
-    .clr_req_inc   (clr_req_inc),
-    .clr_req_ready (clr_req_ready),
+    .dir_rd_valid  (dir_rd_valid),
+    .dir_rd_inst   (dir_rd_inst),
+    .st_base       (st_base),
     .dec_valid     (dec_valid),
     .dec_op        (dec_op),
     .dec_info      (dec_info),
-    .purge_valid   (purge_valid),
     .purge_inst    (purge_inst),
-    .purge_base    (purge_base),
-    .purge_dead    (purge_dead),
+    .purge_mask    (purge_mask),
     .walk_req_valid(walk_req_valid),
     .walk_req_row0 (walk_req_row0),
     .walk_req_row1 (walk_req_row1),
     .walk_req_ready(walk_req_ready),
-    .purge_used    (purge_used)
+    .purge_used    (purge_used),
+    .entry_valid   (valid_reg),
+    .retire        (retire),
+    .pend          (pend_reg),
+    .base          (base_reg)
 );
