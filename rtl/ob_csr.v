@@ -290,6 +290,20 @@ module ob_csr (
     end
   end
 
+  // CAM HIGH MARK
+  // Kept over a book reset like the FIFO mark. A write sets it to the present
+  // occupancy, which is itself one cycle behind the CAM entries.
+  wire cam_mark_write = write_ok && (waddr == `OB_A_CAM_HWM);
+  reg [`OB_CAM_W:0] cam_high_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cam_high_reg <= {(`OB_CAM_W + 1) {1'b0}};
+    end else if (cam_mark_write || (occ_cam > cam_high_reg)) begin
+      cam_high_reg <= occ_cam;
+    end
+  end
+
   // ENGINE BINDING
   reg [ENGINES*32-1:0] bind_words;
   integer engine;
@@ -352,6 +366,7 @@ module ob_csr (
         rdata_next[31:24] = occ_inflight;
       end
       `OB_A_FIFO_LEVEL: rdata_next = {6'd0, fifo_high_reg, 6'd0, fifo_level_reg};
+      `OB_A_CAM_HWM: rdata_next[`OB_CAM_W:0] = cam_high_reg;
       `OB_A_FAULT: rdata_next = {fault_held_reg, 15'd0, fault_inst_reg};
       `OB_A_IRQ_STATUS: rdata_next = {31'd0, fault_held_reg};
       `OB_A_IRQ_ENABLE: rdata_next = {31'd0, irq_enable_reg};

@@ -26,6 +26,7 @@
 #define OB_REG_EPOCH         0x050u
 #define OB_REG_OCCUPANCY     0x054u
 #define OB_REG_FIFO_LEVEL    0x058u
+#define OB_REG_CAM_HWM       0x05Cu
 #define OB_REG_FAULT         0x060u
 #define OB_REG_IRQ_STATUS    0x064u
 #define OB_REG_IRQ_ENABLE    0x068u
@@ -98,6 +99,10 @@
 #define OB_FIFO_LEVEL_NOW_MASK       0x000003FFu
 #define OB_FIFO_LEVEL_HIGH_SHIFT     16u
 #define OB_FIFO_LEVEL_HIGH_MASK      0x03FF0000u
+
+/* CAM_HWM (a write of any value sets it to the present CAM occupancy) */
+#define OB_CAM_HWM_SHIFT             0u
+#define OB_CAM_HWM_MASK              0x000001FFu
 
 /* FAULT */
 #define OB_FAULT_INST_SHIFT          0

@@ -1016,10 +1016,9 @@ task automatic t_csr_regs();
   csr_check(`OB_A_DIR_BAND_HI);
   csr_write(`OB_A_DIR_CTRL, 32'h0000_0053);
   csr_check(`OB_A_DIR_CTRL);
-  for (int k = 0; k < 9; k++) begin
-    bit [11:0] unlisted[9] = '{
+  for (int k = 0; k < 8; k++) begin
+    bit [11:0] unlisted[8] = '{
         12'h054,
-        12'h05C,
         12'h06C,
         12'h074,
         12'h0AC,
@@ -1839,6 +1838,61 @@ task automatic t_purge_burst();
   start_gen(2000);
 endtask
 
+// CAM_HWM follows the peak of the CAM occupancy and restarts on a write
+task automatic cam_expect(int now, int high, string what);
+  bit [31:0] occ;
+  bit [31:0] hwm;
+  csr_read(`OB_A_OCCUPANCY, occ);
+  csr_read(`OB_A_CAM_HWM, hwm);
+  if (int'(occ[8:0]) != now || hwm != 32'(high))
+    error($sformatf("%s: OCCUPANCY CAM %0d, CAM_HWM 0x%08x, expected %0d and %0d", what, occ[8:0],
+                    hwm, now, high));
+endtask
+
+task automatic t_cam_hwm();
+  bit [127:0] key = {$urandom(), $urandom(), $urandom(), $urandom()};
+  bit [63:0] ids[$];
+  bit [63:0] probe = {$urandom(), 32'h0};
+  int inst = 5;
+  int target;
+  int peak;
+  wait_init();
+  book_reset(key);
+  bringup(16);
+  target = bucket_of(key, 16'(inst), probe);
+  while (ids.size() < WAYS + 12) begin
+    if (bucket_of(key, 16'(inst), probe) == target) ids.push_back(probe);
+    probe++;
+  end
+  cam_expect(0, 0, "before any order");
+
+  drv_period = 2;
+  for (int n = 0; n < WAYS + 9; n++) send_add(inst, n[0], ids[n], 32'(400000 + 10 * n), 2);
+  drain();
+  peak = model.cam_used;
+  if (peak != 9) error($sformatf("model holds %0d CAM entries, expected 9", peak));
+  cam_expect(model.cam_used, peak, "after the CAM fill");
+
+  for (int n = 0; n < 6; n++) send_msg(`OB_T_DELETE, inst, 0, ids[WAYS+n], 0, 0);
+  drain();
+  cam_expect(model.cam_used, peak, "after deletes");
+  csr_write(`OB_A_CAM_HWM, 32'hFFFF_FFFF);
+  cam_expect(model.cam_used, model.cam_used, "after a write");
+
+  for (int n = WAYS + 9; n < WAYS + 12; n++) send_add(inst, 1, ids[n], 32'(400500 + n), 1);
+  drain();
+  peak = model.cam_used;
+  cam_expect(model.cam_used, peak, "after a second fill");
+
+  // A CLEAR invalidates the CAM entries of its instrument at once
+  send_msg(`OB_T_CLEAR, inst, 0, 0, 0, 0);
+  drain();
+  cam_expect(0, peak, "after CLEAR");
+  csr_write(`OB_A_CAM_HWM, 0);
+  cam_expect(0, 0, "after CLEAR and a write");
+  start_gen(1000);
+endtask
+
 // DIRECTORY COMMANDS
 // Writes the staging registers that differ, without a command
 task automatic dir_stage(int index, dir_t e);
@@ -2229,6 +2283,7 @@ task automatic run_test(string name);
     "clear_older_ops": t_clear_older_ops();
     "clear_wrap": t_clear_wrap();
     "purge_burst": t_purge_burst();
+    "cam_hwm": t_cam_hwm();
     "dir_commit_epoch": t_dir_commit_epoch();
     "dir_busy_error": t_dir_busy_error();
     default: begin
