@@ -69,9 +69,8 @@ F or F+1 (below), and B0 is the book stage, always F+4.
    * - C1
      - ingress
      - decode, rejects BAD_INSTRUMENT to PRICE_BAND, stale and snapshot
-       state after the message, tick shift and partial products, purge
-       reservation of a CLEAR or SNAP_BEGIN, state update as the message
-       leaves
+       state after the message, tick shift and partial products, wrap wait
+       of a CLEAR or SNAP_BEGIN, state update as the message leaves
    * - C2
      - ingress, hzd
      - tick product and limit compare, TICK and BAD_QTY, path from the
@@ -217,11 +216,10 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``gap_valid``, ``gap_chan[3:0]``
      - out
      - gap marking, with the timing of the state update
-   * - ``clr_req_valid``, ``clr_req_inst``, ``clr_req_inc``,
-       ``clr_req_ready``
-     - out, out, out, in
-     - C1 purge reservation of an accepted CLEAR or SNAP_BEGIN with the
-       incarnation before it, held until ready
+   * - ``st_base``
+     - in
+     - C1 oldest incarnation of the instrument read in C0 that may still
+       have slots, from ob_rebuild
    * - ``bind_valid[E]``, ``bind_inst[E*OB_INST_W]``
      - in
      - binding table, read by C2 for the path
@@ -338,10 +336,10 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``iss_valid``, ``iss_op``
      - in
      - F operation
-   * - ``purge_valid[P]``, ``purge_inst[P*OB_INST_W]``,
-       ``purge_base[P*3]``, ``purge_dead[P*3]``
+   * - ``purge_inst[P*OB_INST_W]``, ``purge_mask[P*8]``
      - in
-     - purge table from ob_rebuild
+     - purge table from ob_rebuild, an instrument and a mask of its dead
+       incarnations per entry, zero in a free entry
    * - ``dec_valid``, ``dec_op``, ``dec_info``
      - out
      - T3 decision, registered, for every operation issued
@@ -361,15 +359,18 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - signal
      - dir
      - meaning
-   * - ``clr_req_valid``, ``clr_req_inst``, ``clr_req_inc``,
-       ``clr_req_ready``
-     - in, in, in, out
-     - purge reservation from the check stage
+   * - ``dir_rd_valid``, ``dir_rd_inst``
+     - in
+     - C0 read of the check stage
+   * - ``st_base``
+     - out
+     - base incarnation of the instrument read, registered at the read and
+       updated by a retirement of that instrument until the next read
    * - ``dec_valid``, ``dec_op``, ``dec_info``
      - in
      - T3 decisions, for commits of CLEAR and SNAP_BEGIN and finished
        visits
-   * - ``purge_valid``, ``purge_inst``, ``purge_base``, ``purge_dead``
+   * - ``purge_inst``, ``purge_mask``
      - out
      - purge table to ob_otab, registered
    * - ``walk_req_valid``, ``walk_req_row0``, ``walk_req_row1``,
@@ -646,10 +647,11 @@ two carry-save levels and one adder and compares the product with the
 limit. ob_idir computes ``inv`` and ``limit`` at commit with a sequential
 multiply and a shift-subtract loop (ob_tick_calc).
 
-A CLEAR or SNAP_BEGIN reserves its purge entry in C1, where it waits while
-ob_rebuild cannot take it. The incarnation of the instrument advances with
-the state update as it leaves C1, so it and every later message carry the
-new incarnation.
+A CLEAR or SNAP_BEGIN waits in C1 while the incarnation it would make live
+is the instrument's base (``st_base``), which is the only wait the order
+table imposes (below). The incarnation of the instrument advances with the
+state update as it leaves C1, so it and every later message carry the new
+incarnation.
 
 C2 takes the path from the binding table in the cycle the operation leaves
 C2, so an operation behind a copy sees the new binding. EPOCH and
@@ -664,25 +666,92 @@ Order table
 
 A slot (``OB_SLOT_*``) is live for an operation when it is valid, its key
 matches and its incarnation equals the operation's. A slot is free when it
-is not valid or when it is dead, meaning that the purge table has an entry
-for its instrument whose dead range holds its incarnation. The first free
+is not valid or when it is dead for the operation (below). The first free
 way and the first free CAM entry come from daisy-chain concentrators after
 the reference paper's space-division constructions (section 4.1). A hit in
 both a way and the CAM is an integrity fault, and the way is used.
 
-The purge table has one entry per instrument with recent clears: a base
-incarnation, a reserved count and a dead count. A CLEAR reserves in C1 and
-commits in T3, when every earlier operation of the instrument has passed the
-table, and the dead count then covers the old incarnation. The purge table
-shows a commit one cycle after its T3, so until then the T1 compare also
-counts the old incarnation of a CLEAR or SNAP_BEGIN in T2 or T3 as dead. The
-commit also invalidates every CAM entry of the instrument. Every bucket
-write drops the dead slots it holds, and the walk visits every bucket of
-both banks to do the same for the others. An entry retires once every bucket
-of both banks has been visited with a decision two or more cycles after its
-last commit, and every reservation has committed. A CLEAR waits while its
-instrument already has seven reserved incarnations, or while the table is
-full and the instrument has none.
+Dead incarnations
+~~~~~~~~~~~~~~~~~
+
+A CLEAR or SNAP_BEGIN advances its instrument's incarnation in C1 and
+commits in T3, when every older operation of the instrument has passed the
+table. The commit invalidates every CAM entry of the instrument, and the
+ways of the old incarnation are dead from then on. They are freed lazily,
+by any write of their bucket and by the walk. ob_rebuild keeps three
+things per instrument in flops:
+
+* ``live``, the incarnation of the latest commit;
+* ``base``, the oldest incarnation that may still have slots, so every slot
+  of the instrument has an incarnation from ``base`` to ``live``;
+* ``pend``, set while the instrument has dead incarnations that no purge
+  entry covers.
+
+A way is dead for an operation in T1 in two cases.
+
+* It holds the operation's own instrument with another incarnation. Every
+  older operation of the instrument is at least two frames ahead of a CLEAR
+  that is itself ahead of this one, so all of them have written their
+  buckets and none will read a slot of an old incarnation again. This rule
+  needs no table, so an instrument reuses its own ways at once after a
+  CLEAR, also in the cycle after the commit.
+* The purge table holds its instrument and its incarnation is set in the
+  entry's mask. This rule serves the walk and the operations of other
+  instruments.
+
+The purge table has 16 entries (8 and 2 in the smaller configurations),
+each with an instrument, ``cover`` (its ``live`` at allocation) and
+``newer`` (commits since). The mask of an entry marks every incarnation
+outside the span from ``cover`` to ``cover + newer``. The span ends at the
+live incarnation, so the mask never holds a live slot. Of the values outside
+it, those from ``base`` to ``cover`` are the incarnations dead at
+allocation, and the rest have no slots at all, because an incarnation after
+``live`` is written only after its own commit has moved ``live`` onto it.
+The masks are registered, so an allocation or a commit is seen by lookups
+from the next cycle. An ADD behind a CLEAR writes its slot at the earliest
+in the cycle after the CLEAR's commit, so no lookup ever sees a slot of an
+incarnation that its mask still marks. Each of the 16 x 16 way compares
+is one 11-bit match and one bit of an 8-bit mask.
+
+A commit of an instrument that has an entry increments ``newer``. Any other
+commit sets ``pend``. Each cycle ob_rebuild looks at one chunk of 64
+``pend`` bits and moves the first one it finds into a free entry, taking
+``cover`` from ``live`` after any commit of that cycle. The search moves to
+the next chunk after every allocation and whenever the chunk is empty, so
+the chunks take turns. A CLEAR therefore
+never waits for a table entry. The dead ways of an instrument that is still
+pending count as taken for other instruments until it gets an entry, and
+those instruments see the bucket as fuller than its live orders.
+
+Walk and retirement
+~~~~~~~~~~~~~~~~~~~
+
+The walk visits the buckets of both banks with one cursor per bank while any
+entry needs visits, and a visit writes its bucket back without the slots
+dead by the table. An entry counts a visit toward its lap when the visit's
+decision comes three or more cycles after the allocation, because only then
+did its lookup see the new mask. An entry whose two counters have each seen
+every row of their bank retires, one entry per cycle:
+
+* every slot of an incarnation from ``base`` to ``cover`` has been written
+  back empty by a visit or a later write that saw the mask, and no such slot
+  can be written again, so ``base`` takes ``cover``;
+* when commits came during the lap (``newer`` not zero), their incarnations
+  are dead but not covered, and ``pend`` is set again.
+
+The check stage compares the incarnation a CLEAR would make live with
+``base`` and waits while they are equal, so at most seven incarnations per
+instrument are dead or in flight and the span from ``base`` to the check
+stage's incarnation never covers all eight values. This keeps both the
+own-instrument rule and the mask exact. ``st_base`` is read in C0 with the
+directory and instrument state, and follows a retirement while a CLEAR waits
+in C1, because C0 makes no other read while C1 is held.
+
+Every instrument with dead incarnations is pending or in the table, and
+every entry retires one lap after allocation. With n instruments pending,
+an instrument gets an entry within about ``ceil(n/16)`` laps, and its
+``base`` moves one lap later. Only the wrap wait remains, for the eighth CLEAR of one instrument
+within that time.
 
 Book rows
 ---------
@@ -914,7 +983,8 @@ RAMs
      - 1R1W
 
 The FIFO's stashes and prefetch queue, the two-entry heads of the output
-queues, the issue queue, the CAM, the purge table and the engines are flops.
+queues, the issue queue, the CAM, the purge table with the per-instrument
+dead-incarnation state and the engines are flops.
 Every RAM sits behind ``ob_ram_1rw`` or ``ob_ram_1r1w``. Read data appears
 in the cycle after the read and holds until the next read of that RAM, and
 a 1R1W read and write of one address in one cycle returns the old data. The

@@ -31,17 +31,21 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        incarnation onto a value still in the purge table, so old orders come
        back live.
      - serious
-     - A CLEAR or SNAP_BEGIN waits while its instrument would have eight
-       reserved incarnations.
-     - ``clear_reuse``, ob_rebuild checker
+     - Each instrument keeps the oldest incarnation that may still have
+       slots. A CLEAR or SNAP_BEGIN waits in C1 while the incarnation it
+       would make live is that one, and it moves only when a purge entry
+       has seen a whole walk after its allocation.
+     - ``clear_reuse``, ``clear_wrap``, ``clear_wrap_hot``, ob_otab unit
+       bench (wrap test), ob_rebuild and ob_ingress checkers
    * - R3
      - A gap recovered by a snapshot of every instrument of the channel
        overflows a small purge table, and each further SNAP_BEGIN waits a
        walk.
      - serious
-     - One purge entry per instrument with a dead range, 64 entries,
-       reserved at the check stage.
-     - ``gap_recovery``, ``clear_inflight``
+     - Dead-incarnation state for every instrument in flops, so no CLEAR
+       waits for a table entry. The purge table of the walk takes pending
+       instruments as entries come free (see R24).
+     - ``gap_recovery``, ``purge_burst``, ``clear_inflight``
    * - R4
      - Stale cleared only at publish lets a message after SNAP_END read
        stale, and a gapped message after SNAP_END lose its stale.
@@ -198,7 +202,12 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        uses every purge entry within a walk, and the 65th SNAP_BEGIN holds
        the input for most of a walk.
      - serious
-     - Not fixed in this release. The purge state must cover every
-       instrument while the per-way dead test stays cheap, which needs a
-       new structure. Listed as a known issue.
-     - ``purge_burst`` (listed known)
+     - Per-instrument live and base incarnations and a pending bit beside
+       the check-stage read. A way of the operation's own instrument with
+       another incarnation is dead without any table. A 16-entry purge table
+       of cleared instruments, filled from the pending set, serves the walk
+       and the operations of other instruments, whose dead ways stay taken
+       until their instrument has an entry. The only wait left is the
+       incarnation wrap of R2.
+     - ``purge_burst``, ob_otab unit bench (burst and walk tests),
+       ob_rebuild checker

@@ -628,10 +628,20 @@ Order table and hash
 
 Live orders are held in 16,384 buckets of 16 ways and a 256-entry overflow
 CAM. The bucket of a key is the low 14 bits of the hash below. An ADD takes a
-free way of its bucket if there is one and a free CAM entry otherwise. A
-removed order frees its way or entry at once. The table is rated for 65,536
-live orders. The CAM is expected to hold a few entries at that load, and
-TABLE_FULL is only seen with a bucket of 16 live orders and a full CAM.
+free way of its bucket if there is one and a free CAM entry otherwise. An
+order removed by MODIFY, EXECUTE, CANCEL or DELETE frees its way or entry at
+once. The table is rated for 65,536 live orders. The CAM is expected to hold
+a few entries at that load.
+
+Orders removed by a CLEAR or SNAP_BEGIN free their CAM entries at once, and
+their ways at once for later orders of the same instrument. For orders of
+other instruments those ways stay taken until a background walk of the
+table has removed them. The walk works on up to 16 cleared instruments at a
+time and needs one pass of the table for each, which is about 32,768 cycles
+at the rated input, so the ways of an instrument cleared behind n others
+are free for everyone within about ceil(n/16) + 1 passes. TABLE_FULL is only
+seen with a full CAM and a bucket whose 16 ways hold live orders or such
+orders of another instrument.
 
 The hash uses the 128-bit key ``K`` from ``HASH_KEY3`` to ``HASH_KEY0``
 (``HASH_KEY0`` holds bits 31:0). With ``x`` the 64-bit order ID, ``i`` the
@@ -760,7 +770,8 @@ access gets an OKAY response.
      - OCCUPANCY
      - RO
      - 0
-     - bits 8:0 valid CAM entries, bits 22:16 valid purge entries, bits
+     - bits 8:0 valid CAM entries, bits 22:16 cleared instruments that the
+       table walk is working on (at most 16), bits
        31:24 operations between issue and the book result
    * - 0x058
      - FIFO_LEVEL
@@ -892,7 +903,8 @@ and drops every message and record in flight, including records not yet
 taken from ``m_depth`` and ``m_bbo``. ``m_depth_tvalid``, ``m_bbo_tvalid``
 and ``s_msg_tready`` are low while it is held. Writing it back to 0 starts
 the init walk. The registers CONTROL, INST_COUNT, HASH_KEY, the staging
-registers, IRQ_ENABLE and the high mark of FIFO_LEVEL keep their values. The channels, epoch, stale and
+registers, IRQ_ENABLE and the high marks of FIFO_LEVEL and CAM_HWM keep
+their values. The channels, epoch, stale and
 snapshot state, directory, reject counters, FAULT and IRQ_STATUS start again
 as after reset.
 
@@ -908,6 +920,11 @@ outcome.
 * A message and a table-walk visit on one bucket: the visit frees only slots
   of cleared instruments, and the message sees the bucket after the visit
   when the visit was issued first.
+* An ADD of one instrument and the ways of orders that a CLEAR or
+  SNAP_BEGIN of another instrument removed, on one bucket: the ADD takes
+  such a way once the walk has reached the cleared instrument. Until then
+  it is placed in the CAM, or rejected with TABLE_FULL if the CAM is full,
+  so the outcome depends on the walk's progress.
 * A BBO read and the queuing of a record of the same instrument in one cycle:
   the read returns the older record.
 * A directory commit and an EPOCH marker: the entry becomes active at that
@@ -924,10 +941,15 @@ Latency and rate
 sustains one message every two cycles, whatever the mix of instruments, also
 when every message is for one instrument. ``s_msg_tready`` falls only when
 the FIFO is close to full, which does not happen at one message every two
-cycles with the outputs ready, and while CLEAR or SNAP_BEGIN wait for the
-purge table (at most 7 CLEARs of one instrument, or 64 instruments with
-recent CLEARs, within one table walk of about 32,768 cycles). A backlog left
-in the FIFO by a stall drains while the input runs at the rated rate.
+cycles with the outputs ready. A CLEAR or SNAP_BEGIN never waits for other
+instruments, however many have been cleared. It waits only when seven
+earlier CLEARs and SNAP_BEGINs of its own instrument are still held by the
+table walk (above), because the instrument then has no incarnation left.
+Each of them is released one pass after the walk has reached the
+instrument, so the eighth CLEAR of one instrument within about
+ceil(n/16) + 1 passes, with n cleared instruments ahead of it, can hold the
+input, and the FIFO then fills behind it. A backlog left in the FIFO by a
+stall drains while the input runs at the rated rate.
 
 From the handshake of a message to ``m_bbo_tvalid`` of its record, with the
 outputs ready and the input at no more than the rated rate, the latency is at
@@ -960,8 +982,8 @@ Configurations
      - 256
      - 16
      - 2
-   * - purge table entries
-     - 64
+   * - instruments purged by the walk at a time
+     - 16
      - 8
      - 2
    * - ingress FIFO
