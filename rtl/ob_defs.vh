@@ -83,6 +83,9 @@
 `define OB_BANK_ROW_W  (`OB_BUCKET_W - 1)
 `define OB_ROW_DEPTH   (`OB_INST / 2)
 
+// Dead-incarnation masks of the purge table
+`define OB_PURGE_MASK_W (`OB_PURGE * `OB_INC_VALS)
+
 // Output queues and issue credits
 `define OB_OUTQ        32
 `define OB_OUTQ_W      5

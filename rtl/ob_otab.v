@@ -12,7 +12,7 @@ module ob_otab (
     input  wire                            iss_valid,
     input  wire [            `OB_OP_W-1:0] iss_op,
     input  wire [`OB_PURGE*`OB_INST_W-1:0] purge_inst,
-    input  wire [`OB_PURGE*`OB_INC_VALS-1:0] purge_mask,
+    input  wire [    `OB_PURGE_MASK_W-1:0] purge_mask,
     output wire                            dec_valid,
     output wire [            `OB_OP_W-1:0] dec_op,
     output wire [           `OB_DEC_W-1:0] dec_info,

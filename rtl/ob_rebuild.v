@@ -5,24 +5,24 @@
 `define OB_REBUILD_LOW(range) (0 ? range)
 
 module ob_rebuild (
-    input  wire                             clk,
-    input  wire                             book_rst,
-    input  wire                             dir_rd_valid,
-    input  wire [           `OB_INST_W-1:0] dir_rd_inst,
-    output wire [            `OB_INC_W-1:0] st_base,
-    input  wire                             dec_valid,
+    input  wire                            clk,
+    input  wire                            book_rst,
+    input  wire                            dir_rd_valid,
+    input  wire [          `OB_INST_W-1:0] dir_rd_inst,
+    output wire [           `OB_INC_W-1:0] st_base,
+    input  wire                            dec_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the type, kind, incarnation, instrument and bank of a decision matter here.
-    input  wire [             `OB_OP_W-1:0] dec_op,
-    input  wire [            `OB_DEC_W-1:0] dec_info,
+    input  wire [            `OB_OP_W-1:0] dec_op,
+    input  wire [           `OB_DEC_W-1:0] dec_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [`OB_PURGE*`OB_INST_W-1:0]  purge_inst,
-    output wire [`OB_PURGE*`OB_INC_VALS-1:0] purge_mask,
-    output wire [                      1:0] walk_req_valid,
-    output wire [       `OB_BANK_ROW_W-1:0] walk_req_row0,
-    output wire [       `OB_BANK_ROW_W-1:0] walk_req_row1,
-    input  wire [                      1:0] walk_req_ready,
-    output wire [            `OB_PURGE_W:0] purge_used
+    output wire [`OB_PURGE*`OB_INST_W-1:0] purge_inst,
+    output wire [    `OB_PURGE_MASK_W-1:0] purge_mask,
+    output wire [                     1:0] walk_req_valid,
+    output wire [      `OB_BANK_ROW_W-1:0] walk_req_row0,
+    output wire [      `OB_BANK_ROW_W-1:0] walk_req_row1,
+    input  wire [                     1:0] walk_req_ready,
+    output wire [           `OB_PURGE_W:0] purge_used
 );
 
   // SIZES AND FIELDS
@@ -37,7 +37,9 @@ module ob_rebuild (
   localparam integer INST_LSB = `OB_REBUILD_LOW(`OB_OP_INST);
   localparam integer INC_LSB = `OB_REBUILD_LOW(`OB_OP_INC);
 
-  // The pending set is searched one chunk of instruments per cycle.
+  // The pending set is searched one chunk of instruments per cycle. The
+  // search moves on after every allocation, so instruments cleared again and
+  // again in one chunk cannot keep the others out of the table.
   localparam integer CHUNK_W = (INST_W > 6) ? 6 : INST_W;
   localparam integer CHUNK = 1 << CHUNK_W;
   localparam integer CHUNKS = INST / CHUNK;
@@ -208,8 +210,7 @@ module ob_rebuild (
       wire retire_hit = retire_go && (retire_inst == INDEX);
 
       assign live_next[inst*INC_W+:INC_W] = commit_hit ? dec_inc : live_reg[inst*INC_W+:INC_W];
-      assign base_next[inst*INC_W+:INC_W] = retire_hit ? retire_base :
-                                                         base_reg[inst*INC_W+:INC_W];
+      assign base_next[inst*INC_W+:INC_W] = retire_hit ? retire_base : base_reg[inst*INC_W+:INC_W];
       assign pend_next[inst] = !alloc_hit && (pend_reg[inst] ||
                                (commit_hit && !commit_in_table) || (retire_hit && retire_rearm));
     end
@@ -230,7 +231,7 @@ module ob_rebuild (
   always @(posedge clk) begin
     if (book_rst) begin
       ptr_reg <= {PTR_W{1'b0}};
-    end else if (!chunk_any) begin
+    end else if (!chunk_any || alloc_go) begin
       ptr_reg <= (ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : ptr_reg + PTR_ONE;
     end
   end
@@ -314,9 +315,9 @@ module ob_rebuild (
   // CHECK-STAGE READ
   // Registered with the read of the check stage. A CLEAR that waits in C1
   // holds the read, so a retirement of its instrument is applied here.
-  reg [INC_W-1:0] st_base_reg;
-  reg [INST_W-1:0] st_inst_reg;
-  wire [INC_W-1:0] rd_base = base_reg[dir_rd_inst*INC_W+:INC_W];
+  reg  [ INC_W-1:0] st_base_reg;
+  reg  [INST_W-1:0] st_inst_reg;
+  wire [ INC_W-1:0] rd_base = base_reg[dir_rd_inst*INC_W+:INC_W];
 
   always @(posedge clk) begin
     if (book_rst) begin

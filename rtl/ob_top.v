@@ -120,7 +120,7 @@ module ob_top (
 
   // ORDER TABLE AND PURGE TABLE
   wire [`OB_PURGE*`OB_INST_W-1:0] purge_inst;
-  wire [`OB_PURGE*`OB_INC_VALS-1:0] purge_mask;
+  wire [    `OB_PURGE_MASK_W-1:0] purge_mask;
   wire [           `OB_PURGE_W:0] purge_used;
   wire                            dec_valid;
   wire [            `OB_OP_W-1:0] dec_op;
@@ -359,21 +359,21 @@ module ob_top (
 
   // ORDER TABLE
   ob_otab u_otab (
-      .clk        (clk),
-      .book_rst   (book_rst),
-      .phase      (phase),
-      .iss_valid  (iss_valid),
-      .iss_op     (iss_op),
-      .purge_inst (purge_inst),
-      .purge_mask (purge_mask),
-      .dec_valid  (dec_valid),
-      .dec_op     (dec_op),
-      .dec_info   (dec_info),
-      .bk_valid   (bk_valid),
-      .bk_op      (bk_op),
-      .bk_info    (bk_info),
-      .cam_used   (cam_used),
-      .init_done  (otab_init_done)
+      .clk       (clk),
+      .book_rst  (book_rst),
+      .phase     (phase),
+      .iss_valid (iss_valid),
+      .iss_op    (iss_op),
+      .purge_inst(purge_inst),
+      .purge_mask(purge_mask),
+      .dec_valid (dec_valid),
+      .dec_op    (dec_op),
+      .dec_info  (dec_info),
+      .bk_valid  (bk_valid),
+      .bk_op     (bk_op),
+      .bk_info   (bk_info),
+      .cam_used  (cam_used),
+      .init_done (otab_init_done)
   );
 
   // DEAD INCARNATIONS, PURGE TABLE AND WALK

@@ -32,6 +32,7 @@ module ob_otab_chk (
     input logic                       write_bank,
     input logic                       lookup_valid,
     input logic [       `OB_WAYS-1:0] way_hit,
+    input logic [       `OB_WAYS-1:0] way_dead,
     input logic [        `OB_CAM-1:0] cam_match,
     input logic                       decide_touch,
     input logic [       `OB_OP_W-1:0] decide_op,
@@ -197,6 +198,12 @@ module ob_otab_chk (
   a_way_hit_onehot :
   assert property (@(posedge clk) disable iff (checks_off) lookup_valid |-> $onehot0(way_hit))
   else $error("ob_otab_chk a_way_hit_onehot: key live in several ways");
+
+  // A dead way is never the live hit of the operation, so a purge mask or the
+  // own-incarnation rule can never free a slot that the operation still finds.
+  a_dead_no_hit :
+  assert property (@(posedge clk) disable iff (checks_off) lookup_valid |-> (way_hit & way_dead) == '0)
+  else $error("ob_otab_chk a_dead_no_hit: ways %b hit and dead", way_hit & way_dead);
 
   a_cam_hit_onehot :
   assert property (@(posedge clk) disable iff (checks_off) lookup_valid |-> $onehot0(cam_match))

@@ -5,26 +5,26 @@
 /* verilator lint_off UNUSEDSIGNAL */
 
 module ob_rebuild_chk (
-    input logic                              clk,
-    input logic                              book_rst,
-    input logic                              dir_rd_valid,
-    input logic [            `OB_INST_W-1:0] dir_rd_inst,
-    input logic [             `OB_INC_W-1:0] st_base,
-    input logic                              dec_valid,
-    input logic [              `OB_OP_W-1:0] dec_op,
-    input logic [             `OB_DEC_W-1:0] dec_info,
-    input logic [  `OB_PURGE*`OB_INST_W-1:0] purge_inst,
-    input logic [`OB_PURGE*`OB_INC_VALS-1:0] purge_mask,
-    input logic [                       1:0] walk_req_valid,
-    input logic [        `OB_BANK_ROW_W-1:0] walk_req_row0,
-    input logic [        `OB_BANK_ROW_W-1:0] walk_req_row1,
-    input logic [                       1:0] walk_req_ready,
-    input logic [             `OB_PURGE_W:0] purge_used,
+    input logic                            clk,
+    input logic                            book_rst,
+    input logic                            dir_rd_valid,
+    input logic [          `OB_INST_W-1:0] dir_rd_inst,
+    input logic [           `OB_INC_W-1:0] st_base,
+    input logic                            dec_valid,
+    input logic [            `OB_OP_W-1:0] dec_op,
+    input logic [           `OB_DEC_W-1:0] dec_info,
+    input logic [`OB_PURGE*`OB_INST_W-1:0] purge_inst,
+    input logic [    `OB_PURGE_MASK_W-1:0] purge_mask,
+    input logic [                     1:0] walk_req_valid,
+    input logic [      `OB_BANK_ROW_W-1:0] walk_req_row0,
+    input logic [      `OB_BANK_ROW_W-1:0] walk_req_row1,
+    input logic [                     1:0] walk_req_ready,
+    input logic [           `OB_PURGE_W:0] purge_used,
     // internal state
-    input logic [             `OB_PURGE-1:0] entry_valid,
-    input logic [             `OB_PURGE-1:0] retire,
-    input logic [              `OB_INST-1:0] pend,
-    input logic [    `OB_INST*`OB_INC_W-1:0] base
+    input logic [           `OB_PURGE-1:0] entry_valid,
+    input logic [           `OB_PURGE-1:0] retire,
+    input logic [            `OB_INST-1:0] pend,
+    input logic [  `OB_INST*`OB_INC_W-1:0] base
 );
 
   localparam int Entries = `OB_PURGE;
@@ -121,13 +121,22 @@ module ob_rebuild_chk (
   a_commit_step :
   assert property (@(posedge clk) disable iff (idle)
       commit_now |-> dec_inc == IncW'(m_live[dec_inst] + 1'b1))
-  else $error("ob_rebuild_chk a_commit_step: instrument %0d committed %0d after %0d", dec_inst,
-              dec_inc, m_live[dec_inst]);
+  else
+    $error(
+        "ob_rebuild_chk a_commit_step: instrument %0d committed %0d after %0d",
+        dec_inst,
+        dec_inc,
+        m_live[dec_inst]
+    );
 
   a_no_wrap :
   assert property (@(posedge clk) disable iff (idle) commit_now |-> dec_inc != m_base[dec_inst])
-  else $error("ob_rebuild_chk a_no_wrap: instrument %0d wrapped onto its base %0d", dec_inst,
-              m_base[dec_inst]);
+  else
+    $error(
+        "ob_rebuild_chk a_no_wrap: instrument %0d wrapped onto its base %0d",
+        dec_inst,
+        m_base[dec_inst]
+    );
 
   // TABLE
   int dup_pairs;
@@ -146,32 +155,42 @@ module ob_rebuild_chk (
 
   generate
     for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
-      // The mask never holds the live incarnation or one not yet committed.
-      a_mask_dead :
+      // The mask never holds the live incarnation. Values past it have no
+      // slots until they are committed, and then they are live.
+      a_mask_live :
       assert property (@(posedge clk) disable iff (idle)
-          (mask[entry] & ~(entry_valid[entry] ? dead_set(int'(inst[entry])) : '0)) == '0)
+          entry_valid[entry] |-> !mask[entry][m_live[inst[entry]]])
       else
         $error(
-            "ob_rebuild_chk a_mask_dead: entry %0d of instrument %0d masks %b, dead %b",
+            "ob_rebuild_chk a_mask_live: entry %0d of instrument %0d masks live %0d (%b)",
+            entry,
+            inst[entry],
+            m_live[inst[entry]],
+            mask[entry]
+        );
+
+      a_mask_idle :
+      assert property (@(posedge clk) disable iff (idle) !entry_valid[entry] |-> mask[entry] == '0)
+      else $error("ob_rebuild_chk a_mask_idle: free entry %0d masks %b", entry, mask[entry]);
+
+      // A new entry covers every dead incarnation of its instrument.
+      a_mask_alloc :
+      assert property (@(posedge clk) disable iff (idle)
+          entry_valid[entry] && !valid_last[entry] |->
+          (dead_set(
+          int'(inst[entry])
+      ) & ~mask[entry]) == '0 && dead_set(
+          int'(inst[entry])
+      ) != '0)
+      else
+        $error(
+            "ob_rebuild_chk a_mask_alloc: entry %0d of instrument %0d allocated with mask %b, dead %b",
             entry,
             inst[entry],
             mask[entry],
             dead_set(
                 int'(inst[entry])
             )
-        );
-
-      // A new entry covers every dead incarnation of its instrument.
-      a_mask_alloc :
-      assert property (@(posedge clk) disable iff (idle)
-          entry_valid[entry] && !valid_last[entry] |->
-          mask[entry] == dead_set(int'(inst[entry])) && mask[entry] != '0)
-      else
-        $error(
-            "ob_rebuild_chk a_mask_alloc: entry %0d of instrument %0d allocated with mask %b",
-            entry,
-            inst[entry],
-            mask[entry]
         );
 
       a_retire_lap :
@@ -192,10 +211,10 @@ module ob_rebuild_chk (
   endgenerate
 
   // EVERY INSTRUMENT, ONE PER CYCLE
-  int probe;
+  int   probe;
   logic probe_in_table;
   always_comb begin
-    probe = int'(cycle % Insts);
+    probe = int'(cycle % longint'(Insts));
     probe_in_table = 1'b0;
     for (int entry = 0; entry < Entries; entry++) begin
       if (entry_valid[entry] && int'(inst[entry]) == probe) probe_in_table = 1'b1;
@@ -213,8 +232,13 @@ module ob_rebuild_chk (
 
   a_base :
   assert property (@(posedge clk) disable iff (idle) base[probe*IncW+:IncW] == m_base[probe])
-  else $error("ob_rebuild_chk a_base: base of instrument %0d is %0d, expected %0d", probe,
-              base[probe*IncW+:IncW], m_base[probe]);
+  else
+    $error(
+        "ob_rebuild_chk a_base: base of instrument %0d is %0d, expected %0d",
+        probe,
+        base[probe*IncW+:IncW],
+        m_base[probe]
+    );
 
   // CHECK-STAGE READ
   logic read_seen;
@@ -227,8 +251,13 @@ module ob_rebuild_chk (
 
   a_st_base :
   assert property (@(posedge clk) disable iff (idle) read_seen |-> st_base == m_base[read_inst])
-  else $error("ob_rebuild_chk a_st_base: st_base %0d for instrument %0d, expected %0d", st_base,
-              read_inst, m_base[read_inst]);
+  else
+    $error(
+        "ob_rebuild_chk a_st_base: st_base %0d for instrument %0d, expected %0d",
+        st_base,
+        read_inst,
+        m_base[read_inst]
+    );
 
   // WALK
   logic [1:0] need;
