@@ -12,7 +12,8 @@ compile() {
     +define+OB_CFG_"$cfg" -I"$root/rtl" \
     --top-module tb_otab -Mdir "$build/$cfg" -o tb_otab \
     "$root/rtl/ob_ram_1rw.v" "$root/rtl/ob_daisy.v" "$root/rtl/ob_cam.v" \
-    "$root/rtl/ob_otab.v" "$root/dv/checkers/ob_otab_chk.sv" \
+    "$root/rtl/ob_otab.v" "$root/rtl/ob_rebuild.v" "$root/dv/checkers/ob_otab_chk.sv" \
+    "$root/dv/checkers/ob_rebuild_chk.sv" \
     "$root/dv/unit/otab/tb_otab.sv" >"$build/$cfg.build.log" 2>&1 ||
     { cat "$build/$cfg.build.log"; exit 1; }
 }

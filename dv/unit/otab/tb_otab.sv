@@ -13,59 +13,49 @@ typedef struct {
   bit          in_cam;
 } order_t;
 
-typedef struct {
-  longint due;
-  int     entry;
-} purge_event_t;
-
 // Reference model of the order table and the stimulus source. It knows the
-// operations in stream order only and nothing of the pipeline inside.
+// operations in stream order only and nothing of the pipeline inside. The
+// purge table is an input of the order table, so the model takes the table
+// that the order table sees in the lookup cycle of each operation.
 class otab_model;
   localparam int Ways = `OB_WAYS;
   localparam int Buckets = `OB_BUCKETS;
   localparam int CamEntries = `OB_CAM;
   localparam int Purge = `OB_PURGE;
   localparam int Insts = `OB_INST;
-  localparam int InstW = `OB_INST_W;
   localparam int IncW = `OB_INC_W;
+  localparam int IncVals = `OB_INC_VALS;
   localparam int BankRows = `OB_BANK_ROWS;
-  // Dead incarnations the bench lets one instrument hold
-  localparam int DeadCap = 6;
 
   logic [63:0] rng_state = 64'h9E37_79B9_7F4A_7C15;
   int errors = 0;
 
   // table in stream order
   order_t orders[key_t];
-  int bucket_live[int];
+  key_t bucket_slots[int][$];  // keys held in the ways, live or dead
   int cam_live = 0;
   int key_bucket[name_t];
   logic [IncW-1:0] inst_inc[Insts];
+
+  // purge table in the lookup cycle of the operation being predicted
+  int table_inst[Purge];
+  logic [IncVals-1:0] table_mask[Purge];
 
   // live keys per bank, for picking targets
   key_t live_list[2][$];
   int live_pos[key_t];
 
-  // purge table as driven to the DUT
-  bit pv[Purge];
-  int pi[Purge];
-  logic [IncW-1:0] pb[Purge];
-  int pd[Purge];
-  int p_reserved[Purge];
-  int p_visits[Purge];  // walk visits issued since the last CLEAR
-  longint p_retire_due[Purge];
-  purge_event_t commit_events[$];
-  logic [Purge-1:0] purge_valid;
-  logic [Purge*InstW-1:0] purge_inst;
-  logic [Purge*IncW-1:0] purge_base;
-  logic [Purge*IncW-1:0] purge_dead;
-
-  int walk_cursor = 0;
   key_t last_key[2];  // last order key used in each bank
   int id_pool;
   int hot_rows;
   int live_target;
   int next_id = 1;
+
+  // what the predictions met
+  int own_reuse = 0;  // ADD into a way of its own cleared incarnation
+  int other_taken = 0;  // dead slot of another instrument not yet in the table
+  int other_reuse = 0;  // dead slot of another instrument freed through the table
+  int walk_drops = 0;
 
   function new(int seed);
     rng_state = rng_state ^ (64'(seed) * 64'hD1B5_4A32_D192_ED03);
@@ -97,27 +87,20 @@ class otab_model;
   endfunction
 
   // RESET
+  // Incarnations restart at zero with the book, as the instrument state does.
   function void reset();
     orders.delete();
-    bucket_live.delete();
+    bucket_slots.delete();
     key_bucket.delete();
     live_list[0].delete();
     live_list[1].delete();
     live_pos.delete();
     cam_live = 0;
-    commit_events.delete();
-    walk_cursor = 0;
-    for (int entry = 0; entry < Purge; entry++) begin
-      pv[entry] = 1'b0;
-      pi[entry] = 0;
-      pb[entry] = '0;
-      pd[entry] = 0;
-      p_reserved[entry] = 0;
-      p_visits[entry] = 0;
-      p_retire_due[entry] = -1;
+    foreach (inst_inc[inst]) inst_inc[inst] = '0;
+    foreach (table_inst[entry]) begin
+      table_inst[entry] = -1;
+      table_mask[entry] = '0;
     end
-    foreach (inst_inc[inst]) inst_inc[inst] = 3'(rnd());
-    pack_purge();
   endfunction
 
   // KEYS
@@ -127,6 +110,10 @@ class otab_model;
 
   function int key_inst(key_t key);
     return int'(key[82:67]);
+  endfunction
+
+  function logic [IncW-1:0] key_inc(key_t key);
+    return key[IncW-1:0];
   endfunction
 
   function void live_add(key_t key, int bank);
@@ -164,12 +151,6 @@ class otab_model;
     return op;
   endfunction
 
-  function int bucket_of(int inst, logic [63:0] id, int bank);
-    name_t name = {inst[15:0], id};
-    if (!key_bucket.exists(name)) key_bucket[name] = rnd_below(BankRows) * 2 + bank;
-    return key_bucket[name];
-  endfunction
-
   function op_t order_op(logic [3:0] op_type, int inst, logic [63:0] id, logic side,
                          logic [31:0] price, logic [31:0] qty);
     name_t name = {inst[15:0], id};
@@ -188,11 +169,9 @@ class otab_model;
                    inst_inc[inst], {rnd(), rnd()}, rnd(), rnd());
   endfunction
 
-  function op_t walk_op();
-    op_t op = make_op(4'(rnd()), `OB_R_NONE, 1'b0, `OB_K_WALK, 1'b1, rnd_below(Insts),
-                      walk_cursor, rnd_below(2) == 1, 3'(rnd()), {rnd(), rnd()}, rnd(), rnd());
-    walk_cursor = (walk_cursor + 1) % Buckets;
-    return op;
+  function op_t walk_op(int bucket);
+    return make_op(4'(rnd()), `OB_R_NONE, 1'b0, `OB_K_WALK, 1'b1, rnd_below(Insts), bucket,
+                   rnd_below(2) == 1, 3'(rnd()), {rnd(), rnd()}, rnd(), rnd());
   endfunction
 
   function op_t filler_op();
@@ -201,6 +180,78 @@ class otab_model;
     int inst = rnd_below(Insts);
     return make_op(types[rnd_below(4)], rej, 1'b1, `OB_K_WALK, 1'b0, inst, rnd_below(Buckets),
                    rnd_below(2) == 1, inst_inc[inst], {rnd(), rnd()}, rnd(), rnd());
+  endfunction
+
+  // DEAD SLOTS
+  function bit in_table(key_t key);
+    foreach (table_inst[entry])
+    if (table_inst[entry] == key_inst(key) && table_mask[entry][key_inc(key)]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A way that holds no live order is free for the operation when it is the
+  // operation's own instrument with another incarnation, or when the purge
+  // table holds its instrument and incarnation.
+  function bit dead_for(op_t op, key_t key);
+    bit own = op[`OB_OP_IS_MSG] && key_inst(key) == int'(op[`OB_OP_INST]);
+    if (orders.exists(key)) begin
+      if (in_table(key)) begin
+        $error("tb_otab: purge table marks live order %0d/%0h dead", key_inst(key), key[66:3]);
+        errors++;
+      end
+      return 1'b0;
+    end
+    if (own && key_inc(key) == op[`OB_OP_INC]) begin
+      $error("tb_otab: incarnation %0d of instrument %0d wrapped onto a slot still held",
+             key_inc(key), key_inst(key));
+      errors++;
+    end
+    return (own && key_inc(key) != op[`OB_OP_INC]) || in_table(key);
+  endfunction
+
+  // The ways after a write of the bucket, which drops every slot dead for
+  // the writer.
+  function void drop_dead(op_t op, int bucket);
+    key_t kept[$];
+    if (!bucket_slots.exists(bucket)) return;
+    foreach (bucket_slots[bucket][k]) begin
+      if (!dead_for(op, bucket_slots[bucket][k])) kept.push_back(bucket_slots[bucket][k]);
+      else if (!op[`OB_OP_IS_MSG]) walk_drops++;
+    end
+    bucket_slots[bucket] = kept;
+  endfunction
+
+  function int free_ways(op_t op, int bucket);
+    int free = Ways;
+    if (!bucket_slots.exists(bucket)) return free;
+    foreach (bucket_slots[bucket][k]) begin
+      key_t key = bucket_slots[bucket][k];
+      if (!dead_for(op, key)) begin
+        free--;
+        if (!orders.exists(key)) other_taken++;
+      end else if (key_inst(key) == int'(op[`OB_OP_INST])) begin
+        own_reuse++;
+      end else begin
+        other_reuse++;
+      end
+    end
+    return free;
+  endfunction
+
+  function void remove_key(key_t key, int bucket);
+    foreach (bucket_slots[bucket][k]) begin
+      if (bucket_slots[bucket][k] == key) begin
+        bucket_slots[bucket].delete(k);
+        return;
+      end
+    end
+  endfunction
+
+  function int dead_slots(int bucket);
+    int count = 0;
+    if (!bucket_slots.exists(bucket)) return 0;
+    foreach (bucket_slots[bucket][k]) if (!orders.exists(bucket_slots[bucket][k])) count++;
+    return count;
   endfunction
 
   // PREDICTION
@@ -219,14 +270,20 @@ class otab_model;
     info[`OB_DEC_REJ] = op[`OB_OP_REJ];
     info[`OB_DEC_SIDE] = op[`OB_OP_SIDE];
 
+    if (!op[`OB_OP_IS_MSG] && op[`OB_OP_USE_OTAB] && op[`OB_OP_KIND] == `OB_K_WALK) begin
+      drop_dead(op, bucket);
+      return info;
+    end
+
+    // CLEAR: the orders of the old incarnation are dead, and their CAM
+    // entries are free at once
     if (accepted && (op_type == `OB_T_CLEAR || op_type == `OB_T_SNAP_BEGIN)) begin
       logic [IncW-1:0] old_inc = op[`OB_OP_INC] - 1'b1;
       key_t gone[$];
-      foreach (orders[k]) if (key_inst(k) == inst && k[IncW-1:0] == old_inc) gone.push_back(k);
+      foreach (orders[k]) if (key_inst(k) == inst && key_inc(k) == old_inc) gone.push_back(k);
       foreach (gone[g]) begin
         order = orders[gone[g]];
         if (order.in_cam) cam_live--;
-        else bucket_live[order.bucket]--;
         live_remove(gone[g], order.bucket % 2);
         orders.delete(gone[g]);
       end
@@ -239,17 +296,20 @@ class otab_model;
         if (orders.exists(key)) begin
           info[`OB_DEC_REJ] = `OB_R_DUP_ORDER;
         end else begin
-          if (!bucket_live.exists(bucket)) bucket_live[bucket] = 0;
           order.side = op[`OB_OP_SIDE];
           order.price = op[`OB_OP_PRICE];
           order.qty = qty;
           order.bucket = bucket;
-          order.in_cam = bucket_live[bucket] >= Ways;
+          order.in_cam = free_ways(op, bucket) == 0;
           if (order.in_cam && cam_live >= CamEntries) begin
             info[`OB_DEC_REJ] = `OB_R_TABLE_FULL;
           end else begin
-            if (order.in_cam) cam_live++;
-            else bucket_live[bucket]++;
+            if (order.in_cam) begin
+              cam_live++;
+            end else begin
+              drop_dead(op, bucket);
+              bucket_slots[bucket].push_back(key);
+            end
             orders[key] = order;
             live_add(key, bucket % 2);
             info[`OB_DEC_ADD_V] = 1'b1;
@@ -278,6 +338,7 @@ class otab_model;
             order.price = op[`OB_OP_PRICE];
             order.qty = qty;
             orders[key] = order;
+            if (!order.in_cam) drop_dead(op, bucket);
           end else if (op_type != `OB_T_DELETE && qty > order.qty) begin
             info[`OB_DEC_REJ] = `OB_R_BAD_QTY;
           end else begin
@@ -286,9 +347,10 @@ class otab_model;
             info[`OB_DEC_SUB_CNT] = gone;
             info[`OB_DEC_SUB_PRICE] = order.price;
             info[`OB_DEC_SUB_QTY] = (op_type == `OB_T_DELETE) ? order.qty : qty;
+            if (!order.in_cam) drop_dead(op, bucket);
             if (gone) begin
               if (order.in_cam) cam_live--;
-              else bucket_live[order.bucket]--;
+              else remove_key(key, bucket);
               live_remove(key, order.bucket % 2);
               orders.delete(key);
             end else begin
@@ -303,94 +365,6 @@ class otab_model;
       end
     endcase
     return info;
-  endfunction
-
-  // PURGE TABLE
-  // Reservation at issue, commit visible in T4, retirement once a full walk
-  // lap has been issued after the last CLEAR and has passed T3.
-  function int purge_find(int inst);
-    for (int entry = 0; entry < Purge; entry++) if (pv[entry] && pi[entry] == inst) return entry;
-    return -1;
-  endfunction
-
-  function int purge_free();
-    for (int entry = 0; entry < Purge; entry++) if (!pv[entry]) return entry;
-    return -1;
-  endfunction
-
-  function bit clear_allowed(int inst);
-    int entry = purge_find(inst);
-    if (entry >= 0) return p_reserved[entry] < DeadCap;
-    return purge_free() >= 0;
-  endfunction
-
-  function void pack_purge();
-    for (int entry = 0; entry < Purge; entry++) begin
-      purge_valid[entry] = pv[entry];
-      purge_inst[entry*InstW+:InstW] = pi[entry][InstW-1:0];
-      purge_base[entry*IncW+:IncW] = pb[entry];
-      purge_dead[entry*IncW+:IncW] = pd[entry][IncW-1:0];
-    end
-  endfunction
-
-  function void purge_issue(op_t op, longint cycle);
-    int inst = int'(op[`OB_OP_INST]);
-    bit is_clear = op[`OB_OP_IS_MSG] && (op[`OB_OP_REJ] == `OB_R_NONE) &&
-        (op[`OB_OP_TYPE] == `OB_T_CLEAR || op[`OB_OP_TYPE] == `OB_T_SNAP_BEGIN);
-    bit is_walk = !op[`OB_OP_IS_MSG] && op[`OB_OP_USE_OTAB] && (op[`OB_OP_KIND] == `OB_K_WALK);
-    if (is_clear) begin
-      int entry = purge_find(inst);
-      if (entry < 0) begin
-        entry = purge_free();
-        if (entry < 0) begin
-          $error("tb_otab: CLEAR issued with the purge table full");
-          errors++;
-          return;
-        end
-        pv[entry] = 1'b1;
-        pi[entry] = inst;
-        pb[entry] = op[`OB_OP_INC] - 1'b1;
-        pd[entry] = 0;
-        p_reserved[entry] = 0;
-      end
-      if (p_reserved[entry] >= DeadCap) begin
-        $error("tb_otab: CLEAR of %0d beyond the dead range limit", inst);
-        errors++;
-      end
-      p_reserved[entry]++;
-      p_visits[entry] = 0;
-      p_retire_due[entry] = -1;
-      commit_events.push_back('{due: cycle + 4, entry: entry});
-    end
-    if (is_walk) begin
-      for (int entry = 0; entry < Purge; entry++) begin
-        if (pv[entry] && p_retire_due[entry] < 0) begin
-          p_visits[entry]++;
-          if (p_visits[entry] >= Buckets) p_retire_due[entry] = cycle + 4;
-        end
-      end
-    end
-  endfunction
-
-  function void purge_tick(longint cycle);
-    while (commit_events.size() > 0 && commit_events[0].due <= cycle) begin
-      pd[commit_events[0].entry]++;
-      void'(commit_events.pop_front());
-    end
-    for (int entry = 0; entry < Purge; entry++) begin
-      if (pv[entry] && p_retire_due[entry] >= 0 && p_retire_due[entry] <= cycle &&
-          pd[entry] == p_reserved[entry]) begin
-        pv[entry] = 1'b0;
-        pd[entry] = 0;
-        p_reserved[entry] = 0;
-      end
-    end
-    pack_purge();
-  endfunction
-
-  function bit purge_busy();
-    foreach (pv[entry]) if (pv[entry]) return 1'b1;
-    return 1'b0;
   endfunction
 
   // RANDOM TRAFFIC
@@ -430,35 +404,27 @@ class otab_model;
       1: qty = order.qty + 1;
       default: qty = 32'(1 + rnd_below(int'(order.qty)));
     endcase
-    op = order_op(op_type, key_inst(key), key[66:3], rnd_below(2) == 1,
-                  (op_type == `OB_T_MODIFY && chance(50)) ? order.price : 32'(100 + rnd_below(50)),
-                  qty);
-    // A wrong incarnation never falls in a dead range, because the bench
-    // keeps at most six dead incarnations per instrument.
-    if (op_type != `OB_T_ADD && chance(3)) op[`OB_OP_INC] = op[`OB_OP_INC] + 1'b1;
-    return op;
+    return order_op(op_type, key_inst(key), key[66:3], rnd_below(2) == 1,
+                    (op_type == `OB_T_MODIFY && chance(50)) ? order.price : 32'(100 + rnd_below(50)),
+                    qty);
   endfunction
 
-  // One cycle of random traffic for the bank of the given phase; returns 0
-  // for an idle cycle.
+  // One operation of random traffic for the bank of the given phase; returns
+  // 0 for an idle cycle. CLEARs are sent by the bench, which checks the wrap
+  // first.
   function op_t random_cycle(int bank, output bit valid);
     op_t op = '0;
     int pick = rnd_below(100);
     int live = live_list[0].size() + live_list[1].size();
     valid = 1'b1;
-    if (pick < 4) begin
+    if (pick < 6) begin
       valid = 1'b0;
-    end else if (pick < 22 && walk_cursor % 2 == bank) begin
-      op = walk_op();
-    end else if (pick < 27) begin
+    end else if (pick < 13) begin
       op = filler_op();
-    end else if (pick < 29) begin
-      int inst = rnd_below(Insts);
-      if (clear_allowed(inst)) op = clear_op(inst, chance(50) ? `OB_T_CLEAR : `OB_T_SNAP_BEGIN);
-    end else if (pick < 32) begin
+    end else if (pick < 17) begin
       op = random_new_add(bank, 1'b0);
       if (op != '0) op[`OB_OP_REJ] = 4'(1 + rnd_below(`OB_REASONS));
-    end else if (pick < 62 - (live > live_target ? 25 : 0)) begin
+    end else if (pick < 55 - (live > live_target ? 25 : 0)) begin
       op = random_new_add(bank, chance(15));
     end else begin
       op = random_live_op(bank);
@@ -476,8 +442,10 @@ module tb_otab;
   localparam int Buckets = `OB_BUCKETS;
   localparam int CamEntries = `OB_CAM;
   localparam int Purge = `OB_PURGE;
+  localparam int Insts = `OB_INST;
   localparam int InstW = `OB_INST_W;
   localparam int IncW = `OB_INC_W;
+  localparam int IncVals = `OB_INC_VALS;
   localparam int BankRows = `OB_BANK_ROWS;
   localparam int BucketBits = `OB_WAYS * `OB_SLOT_W;
   // Cycles from the lookup to the cam_used change it causes
@@ -485,6 +453,8 @@ module tb_otab;
   // Lookup to raw decision, and frame to book bus
   localparam longint LookupToDecision = 3;
   localparam longint FrameToBook = 4;
+  // Incarnations one instrument can hold besides its live one
+  localparam int IncHeld = (1 << `OB_INC_W) - 1;
 
   typedef struct {
     longint cycle;  // frame F
@@ -501,10 +471,16 @@ module tb_otab;
   logic phase = 1'b0;
   logic iss_valid = 1'b0;
   op_t iss_op = '0;
-  logic [Purge-1:0] purge_valid = '0;
-  logic [Purge*InstW-1:0] purge_inst = '0;
-  logic [Purge*IncW-1:0] purge_base = '0;
-  logic [Purge*IncW-1:0] purge_dead = '0;
+  logic dir_rd_valid = 1'b0;
+  logic [InstW-1:0] dir_rd_inst = '0;
+  logic [1:0] walk_req_ready = 2'b00;
+  wire [IncW-1:0] st_base;
+  wire [Purge*InstW-1:0] purge_inst;
+  wire [`OB_PURGE_MASK_W-1:0] purge_mask;
+  wire [1:0] walk_req_valid;
+  wire [`OB_BANK_ROW_W-1:0] walk_req_row0;
+  wire [`OB_BANK_ROW_W-1:0] walk_req_row1;
+  wire [`OB_PURGE_W:0] purge_used;
   wire dec_valid;
   op_t dec_op;
   info_t dec_info;
@@ -515,23 +491,39 @@ module tb_otab;
   wire init_done;
 
   ob_otab dut (
-      .clk        (clk),
-      .book_rst   (book_rst),
-      .phase      (phase),
-      .iss_valid  (iss_valid),
-      .iss_op     (iss_op),
-      .purge_valid(purge_valid),
-      .purge_inst (purge_inst),
-      .purge_base (purge_base),
-      .purge_dead (purge_dead),
-      .dec_valid  (dec_valid),
-      .dec_op     (dec_op),
-      .dec_info   (dec_info),
-      .bk_valid   (bk_valid),
-      .bk_op      (bk_op),
-      .bk_info    (bk_info),
-      .cam_used   (cam_used),
-      .init_done  (init_done)
+      .clk       (clk),
+      .book_rst  (book_rst),
+      .phase     (phase),
+      .iss_valid (iss_valid),
+      .iss_op    (iss_op),
+      .purge_inst(purge_inst),
+      .purge_mask(purge_mask),
+      .dec_valid (dec_valid),
+      .dec_op    (dec_op),
+      .dec_info  (dec_info),
+      .bk_valid  (bk_valid),
+      .bk_op     (bk_op),
+      .bk_info   (bk_info),
+      .cam_used  (cam_used),
+      .init_done (init_done)
+  );
+
+  ob_rebuild u_rebuild (
+      .clk           (clk),
+      .book_rst      (book_rst),
+      .dir_rd_valid  (dir_rd_valid),
+      .dir_rd_inst   (dir_rd_inst),
+      .st_base       (st_base),
+      .dec_valid     (dec_valid),
+      .dec_op        (dec_op),
+      .dec_info      (dec_info),
+      .purge_inst    (purge_inst),
+      .purge_mask    (purge_mask),
+      .walk_req_valid(walk_req_valid),
+      .walk_req_row0 (walk_req_row0),
+      .walk_req_row1 (walk_req_row1),
+      .walk_req_ready(walk_req_ready),
+      .purge_used    (purge_used)
   );
 
   // BENCH STATE
@@ -542,17 +534,32 @@ module tb_otab;
   bit cur_phase = 1'b0;
   bit late_last = 1'b0;  // the operation of the previous frame reads in this cycle
   bit fill_mode = 1'b0;
+  bit walk_on = 1'b1;  // grant walk visits that ob_rebuild asks for
+  int walk_rate = 100;  // percent of the cycles in which a visit may be granted
+  int visit_bank = -1;  // visit granted in the previous cycle, on the bus now
+  bit read_req = 1'b0;  // check-stage read of read_inst in the next driven cycle
+  int read_inst = 0;
   int late_reads = 0;
   int errors = 0;
   int checked = 0;
   int checked_bk = 0;
   int forwards = 0;
+  int visits = 0;
   int t1_commit_cases = 0;
   int t2_commit_cases = 0;
+  int wrap_waits = 0;
   int reject_count[int];
+  expect_t to_predict[$];
   expect_t expected[$];
   expect_t expected_bk[$];
-  int cam_level[longint];
+  longint cam_read[$];  // lookup cycle of each prediction, with the CAM level after it
+  int cam_after[$];
+  int cam_ref = 0;
+
+  // values seen at the falling edge, for the driver of the next cycle
+  logic [1:0] walk_valid_seen = 2'b00;
+  logic [`OB_BANK_ROW_W-1:0] walk_row_seen[2];
+  logic [IncW-1:0] st_base_seen = '0;
 
   // DRIVER
   // The frame rules: a table operation reads its bank in F when the phase
@@ -566,36 +573,48 @@ module tb_otab;
     return !(op[`OB_OP_USE_OTAB] && op[`OB_OP_BANK] == cur_phase && late_last);
   endfunction
 
-  // Called at a rising edge, drives one cycle and waits for the next edge.
-  task automatic drive(bit valid, op_t op);
+  // Called at a rising edge, drives one cycle and waits for the next edge. A
+  // visit granted in the previous cycle takes the cycle instead, and the
+  // return value says whether the given operation went.
+  task automatic drive(bit valid, op_t op, output bit taken);
     longint read;
-    int live_before;
     bit late;
+    bit bank_ok[2];
     expect_t want;
-    m.purge_tick(cycle);
+    taken = 1'b1;
+    if (visit_bank >= 0) begin
+      op = m.walk_op(int'(walk_row_seen[visit_bank]) * 2 + visit_bank);
+      valid = 1'b1;
+      taken = 1'b0;
+      visits++;
+    end
     late = valid && frame_late(op);
     read = late ? cycle + 1 : cycle;
-    live_before = m.cam_live;
     if (valid) begin
       if (!frame_ok(op)) begin
-        $error("tb_otab: bench broke the frame rule");
+        $error("tb_otab: bench broke the frame rule at cycle %0d", cycle);
         errors++;
       end
       if (late && op[`OB_OP_USE_OTAB]) late_reads++;
-      m.purge_issue(op, read);
-      m.pack_purge();
-      want = '{cycle: cycle, read: read, op: op, info: m.predict(op)};
-      expected.push_back(want);
-      expected_bk.push_back(want);
+      to_predict.push_back('{cycle: cycle, read: read, op: op, info: '0});
     end
-    purge_valid <= m.purge_valid;
-    purge_inst <= m.purge_inst;
-    purge_base <= m.purge_base;
-    purge_dead <= m.purge_dead;
     iss_valid <= valid;
     iss_op <= op;
     phase <= cur_phase;
-    cam_level[cycle] = late ? live_before : m.cam_live;
+    dir_rd_valid <= read_req;
+    dir_rd_inst <= read_inst[InstW-1:0];
+    read_req = 1'b0;
+
+    // Grant a visit for the next frame in a bank that reads legally there.
+    visit_bank = -1;
+    bank_ok[0] = walk_valid_seen[0] && !(cur_phase == 1'b1 && late);
+    bank_ok[1] = walk_valid_seen[1] && !(cur_phase == 1'b0 && late);
+    if (walk_on && m.chance(walk_rate)) begin
+      if (bank_ok[!cur_phase]) visit_bank = int'(!cur_phase);
+      else if (bank_ok[cur_phase]) visit_bank = int'(cur_phase);
+    end
+    walk_req_ready <= (visit_bank >= 0) ? 2'(1 << visit_bank) : 2'b00;
+
     cur_phase = !cur_phase;
     late_last = late;
     @(posedge clk);
@@ -604,27 +623,34 @@ module tb_otab;
 
   // Issue one operation at the first cycle the frame rules allow.
   task automatic send(op_t op);
-    while (!frame_ok(op)) begin
-      drive(fill_mode, m.filler_op());
+    bit taken = 1'b0;
+    bit filler_taken;
+    while (!taken) begin
+      if (visit_bank < 0 && frame_ok(op)) drive(1'b1, op, taken);
+      else drive(fill_mode, m.filler_op(), filler_taken);
     end
-    drive(1'b1, op);
   endtask
 
   task automatic idle(int count);
-    repeat (count) drive(1'b0, '0);
+    bit taken;
+    repeat (count) drive(1'b0, '0, taken);
   endtask
 
   // The next frame has the given phase and a free lookup.
   task automatic align(bit phase);
-    while (cur_phase != phase || late_last) drive(1'b0, '0);
+    while (cur_phase != phase || late_last || visit_bank >= 0) idle(1);
   endtask
 
   task automatic drain();
-    idle(7);
-    if (expected.size() != 0 || expected_bk.size() != 0) begin
+    bit was_on = walk_on;
+    walk_on = 1'b0;
+    idle(8);
+    walk_on = was_on;
+    if (to_predict.size() != 0 || expected.size() != 0 || expected_bk.size() != 0) begin
       $error("tb_otab: %0d decisions and %0d book-bus operations missing after drain",
-             expected.size(), expected_bk.size());
+             expected.size() + to_predict.size(), expected_bk.size());
       errors++;
+      to_predict.delete();
       expected.delete();
       expected_bk.delete();
     end
@@ -641,36 +667,74 @@ module tb_otab;
     send(m.order_op(op_type, inst, id, m.rnd_below(2) == 1, price, qty));
   endtask
 
-  task automatic clear(int inst, logic [3:0] op_type = `OB_T_CLEAR);
-    if (!m.clear_allowed(inst)) begin
-      $error("tb_otab: directed CLEAR of %0d not allowed by the purge table", inst);
-      errors++;
+  // The check stage: read the base of the instrument, wait while its next
+  // incarnation is the base, then send the CLEAR. Returns the cycles waited.
+  task automatic clear_wait(int inst, logic [3:0] op_type, int limit, output int waited);
+    logic [IncW-1:0] next_inc = m.inst_inc[inst] + 1'b1;
+    read_req = 1'b1;
+    read_inst = inst;
+    idle(2);
+    waited = 0;
+    while (st_base_seen == next_inc) begin
+      if (waited == 0) wrap_waits++;
+      if (fill_mode) send(m.filler_op());
+      else idle(1);
+      waited++;
+      if (waited > limit) begin
+        $error("tb_otab: CLEAR of %0d waited %0d cycles for its incarnations", inst, waited);
+        errors++;
+        return;
+      end
     end
     send(m.clear_op(inst, op_type));
   endtask
 
-  task automatic walk_lap();
-    repeat (Buckets) send(m.walk_op());
+  task automatic clear(int inst, logic [3:0] op_type = `OB_T_CLEAR);
+    int waited;
+    clear_wait(inst, op_type, 0, waited);
+  endtask
+
+  // Visits until ob_rebuild has no instrument left, within the given laps
+  task automatic walk_until_idle(int laps, string what);
+    longint start = cycle;
+    bit was_on = walk_on;
+    walk_on = 1'b1;
+    while (walk_valid_seen != 2'b00 || purge_used != 0 || u_rebuild.pend_reg != '0) begin
+      idle(1);
+      if (cycle - start > longint'(laps * (Buckets + 64))) begin
+        $error("tb_otab: %s: purge state not idle after %0d laps", what, laps);
+        errors++;
+        break;
+      end
+    end
+    walk_on = was_on;
+    drain();
   endtask
 
   // RESET
   task automatic book_reset();
     book_rst  <= 1'b1;
     iss_valid <= 1'b0;
+    walk_req_ready <= 2'b00;
+    dir_rd_valid <= 1'b0;
+    read_req = 1'b0;
+    visit_bank = -1;
     repeat (3) begin
       @(posedge clk);
       cycle++;
     end
+    to_predict.delete();
     expected.delete();
     expected_bk.delete();
-    cam_level.delete();
+    cam_read.delete();
+    cam_after.delete();
+    cam_ref = 0;
     m.reset();
-    purge_valid <= m.purge_valid;
     book_rst <= 1'b0;
     release_cycle = cycle;
     cur_phase = 1'b0;
     late_last = 1'b0;
-    while (!init_done) drive(1'b0, '0);
+    while (!init_done) idle(1);
   endtask
 
   // MONITOR
@@ -682,7 +746,29 @@ module tb_otab;
     int key;
     logic [BucketBits-1:0] latest;
     expect_t want;
+    walk_valid_seen = walk_req_valid;
+    walk_row_seen[0] = walk_req_row0;
+    walk_row_seen[1] = walk_req_row1;
+    st_base_seen = st_base;
     if (!book_rst) begin
+      // predictions in the lookup cycle T1, with the purge table of that cycle
+      while (to_predict.size() > 0 && to_predict[0].read + 1 <= cycle) begin
+        want = to_predict.pop_front();
+        if (want.read + 1 != cycle) begin
+          $error("tb_otab: prediction of frame %0d is late", want.cycle);
+          errors++;
+        end
+        for (int entry = 0; entry < Purge; entry++) begin
+          m.table_inst[entry] = int'(purge_inst[entry*InstW+:InstW]);
+          m.table_mask[entry] = purge_mask[entry*IncVals+:IncVals];
+        end
+        want.info = m.predict(want.op);
+        expected.push_back(want);
+        expected_bk.push_back(want);
+        cam_read.push_back(want.read);
+        cam_after.push_back(m.cam_live);
+      end
+
       if (dut.t1_touch_reg) begin
         key = int'(dut.t1_row) * 2 + int'(dut.t1_bank);
         if (dut.t3_we_reg && dut.t3_bank_reg == dut.t1_bank && dut.t3_row_reg == dut.t1_row) begin
@@ -767,13 +853,14 @@ module tb_otab;
         void'(expected_bk.pop_front());
       end
 
-      // occupancy
-      if (cycle >= release_cycle + CamUsedLag && cam_level.exists(cycle - CamUsedLag)) begin
-        if (int'(cam_used) != cam_level[cycle-CamUsedLag]) begin
-          $error("tb_otab: cam_used %0d, expected %0d at cycle %0d", cam_used,
-                 cam_level[cycle-CamUsedLag], cycle);
-          errors++;
-        end
+      // occupancy, after every lookup at least CamUsedLag cycles old
+      while (cam_read.size() > 0 && cam_read[0] + CamUsedLag <= cycle) begin
+        void'(cam_read.pop_front());
+        cam_ref = cam_after.pop_front();
+      end
+      if (cycle >= release_cycle + CamUsedLag && int'(cam_used) != cam_ref) begin
+        $error("tb_otab: cam_used %0d, expected %0d at cycle %0d", cam_used, cam_ref, cycle);
+        errors++;
       end
 
       if (errors + m.errors > 20) $fatal(1, "tb_otab: FAIL, too many errors");
@@ -884,38 +971,139 @@ module tb_otab;
     expect_count("TABLE_FULL", rejects(`OB_R_TABLE_FULL) - full_before, 4);
   endtask
 
-  // Walk visits free dead slots, shown after the purge entry retires
+  // Dead slots of another instrument: taken for others until the walk has
+  // them in the purge table, then free, and gone once the walk is done
   task automatic test_walk();
     int bucket = 1;
+    int drops_before;
+    int reuse_before;
     logic [63:0] ids[$];
+    walk_on = 1'b0;
     for (int way = 0; way < Ways; way++) begin
       ids.push_back(m.fresh_id());
       add_at(1, ids[way], bucket);
     end
     clear(1);
     msg(`OB_T_EXECUTE, 1, ids[0], 0, 1);
-    walk_lap();
-    idle(8);
-    if (m.purge_busy()) begin
-      $error("tb_otab: purge entry did not retire after a lap");
+    idle(Insts / 8 + 16);
+    if (purge_used == 0) begin
+      $error("tb_otab: the cleared instrument has no purge entry");
       errors++;
     end
+    reuse_before = m.other_reuse;
     for (int way = 0; way < Ways; way++) add_at(0, m.fresh_id(), bucket);
+    drain();
+    expect_count("dead ways of another instrument taken through the table",
+                 m.other_reuse - reuse_before, Ways);
+    walk_until_idle(2, "single CLEAR");
+    if (m.dead_slots(bucket) != 0) begin
+      $error("tb_otab: %0d dead slots left after the walk", m.dead_slots(bucket));
+      errors++;
+    end
     for (int entry = 0; entry < CamEntries; entry++) add_at(0, m.fresh_id(), bucket);
     add_at(0, m.fresh_id(), bucket);
     drain();
 
-    // walk visits between messages of the same bucket
+    // walk visits among messages of the same bucket, and visits that free
+    // dead ways no message touches
+    book_reset();
+    walk_on = 1'b0;
+    for (int way = 0; way < Ways; way++) begin
+      add_at(0, m.fresh_id(), bucket);
+      add_at(0, m.fresh_id(), (bucket + 2) % Buckets);
+    end
     fill_mode = 1'b1;
     clear(0);
-    m.walk_cursor = bucket;
-    send(m.walk_op());
-    add_at(1, m.fresh_id(), bucket);
-    m.walk_cursor = bucket;
-    send(m.walk_op());
-    add_at(1, m.fresh_id(), bucket);
+    drops_before = m.walk_drops;
+    walk_on = 1'b1;
+    for (int k = 0; k < 24; k++) add_at(1, m.fresh_id(), bucket);
     fill_mode = 1'b0;
     drain();
+    walk_until_idle(2, "visits among messages");
+    expect_count("dead ways freed by walk visits", m.walk_drops - drops_before, Ways);
+    if (m.dead_slots(bucket) + m.dead_slots((bucket + 2) % Buckets) != 0) begin
+      $error("tb_otab: dead slots left after the walk");
+      errors++;
+    end
+  endtask
+
+  // CLEARs of more instruments than the purge table holds, none waiting, with
+  // the dead ways of the first one taken by another instrument
+  task automatic test_burst();
+    int count = (Insts - 2 < 3 * Purge) ? Insts - 2 : 3 * Purge;
+    int bucket = 2 % Buckets;
+    int other = Insts - 1;
+    int waited;
+    int total_wait = 0;
+    int taken_before;
+    longint start;
+    if (count <= Purge) begin
+      $display("tb_otab: burst skipped, %0d instruments do not exceed the %0d-entry purge table",
+               Insts, Purge);
+      return;
+    end
+    walk_on = 1'b0;
+    for (int way = 0; way < Ways; way++) add_at(0, m.fresh_id(), bucket);
+    for (int inst = 1; inst < count; inst++) add_at(inst, m.fresh_id(), m.rnd_below(Buckets));
+    start = cycle;
+    for (int inst = count - 1; inst >= 0; inst--) begin
+      clear_wait(inst, inst[0] ? `OB_T_SNAP_BEGIN : `OB_T_CLEAR, 0, waited);
+      total_wait += waited;
+    end
+    $display("tb_otab: burst of %0d CLEARs in %0d cycles, %0d cycles of wrap wait", count,
+             cycle - start, total_wait);
+
+    // Instrument 0 came last, so the table is full ahead of it
+    idle(8);
+    if (int'(purge_used) != Purge) begin
+      $error("tb_otab: purge table holds %0d entries after the burst", purge_used);
+      errors++;
+    end
+    taken_before = m.other_taken;
+    for (int way = 0; way < 2; way++) add_at(other, m.fresh_id(), bucket);
+    drain();
+    expect_count("dead ways of a pending instrument held", m.other_taken - taken_before, Ways);
+    walk_until_idle(count / Purge + 2, "burst");
+    if (m.dead_slots(bucket) != 0) begin
+      $error("tb_otab: %0d dead slots left after the burst", m.dead_slots(bucket));
+      errors++;
+    end
+    for (int way = 0; way < Ways; way++) add_at(other, m.fresh_id(), bucket);
+    drain();
+  endtask
+
+  // More CLEARs of one instrument than it has incarnations: the one that would
+  // come back to a held incarnation waits for the walk, then goes
+  task automatic test_wrap();
+    int inst = 0;
+    int bucket = 3 % Buckets;
+    int waited;
+    logic [63:0] ids[$];
+    walk_on = 1'b0;
+    for (int round = 0; round < IncHeld + 3; round++) begin
+      ids.push_back(m.fresh_id());
+      add_at(inst, ids[round], bucket, 1000 + round, 5);
+      if (round == IncHeld) walk_on = 1'b1;
+      clear_wait(inst, round % 3 == 2 ? `OB_T_SNAP_BEGIN : `OB_T_CLEAR, 3 * (Buckets + 64),
+                 waited);
+      if (round < IncHeld && waited != 0) begin
+        $error("tb_otab: CLEAR %0d of one instrument waited %0d cycles", round + 1, waited);
+        errors++;
+      end
+      if (round == IncHeld) begin
+        $display("tb_otab: CLEAR %0d of one instrument waited %0d cycles for the walk",
+                 round + 1, waited);
+        if (waited == 0) begin
+          $error("tb_otab: CLEAR %0d of one instrument did not wait", round + 1);
+          errors++;
+        end
+      end
+    end
+    // Every old key is unknown after the wrap, and the old slots stay dead
+    foreach (ids[k]) msg(`OB_T_EXECUTE, inst, ids[k], 0, 1);
+    for (int way = 0; way < Ways; way++) add_at(inst, m.fresh_id(), bucket);
+    drain();
+    walk_until_idle(4, "wrap");
   endtask
 
   // CLEAR commit seen by the ops right behind it, one to four cycles later
@@ -926,6 +1114,7 @@ module tb_otab;
     logic [63:0] id;
     int t1_before = t1_commit_cases;
     int t2_before = t2_commit_cases;
+    int reuse_before = m.own_reuse;
     for (int offset = 1; offset <= 4; offset++) begin
       old_ids.delete();
       for (int way = 0; way < Ways; way++) begin
@@ -936,9 +1125,9 @@ module tb_otab;
       for (int entry = 0; entry < CamEntries; entry++) add_at(0, m.fresh_id(), bucket_x % Buckets);
       for (int way = 0; way < Ways; way++) add_at(1, m.fresh_id(), bucket_y % Buckets);
 
-      // ADD of the cleared instrument into the dead ways
+      // ADD of the cleared instrument into its own dead ways
       align(((bucket_x % 2) + offset) % 2 == 1);
-      clear(0);
+      send(m.clear_op(0, `OB_T_CLEAR));
       idle(offset - 1);
       add_at(0, m.fresh_id(), bucket_x % Buckets);
       msg(`OB_T_EXECUTE, 0, old_ids[0], 0, 1);
@@ -949,7 +1138,7 @@ module tb_otab;
       // ADD of another instrument into the killed CAM entries
       for (int entry = 0; entry < CamEntries; entry++) add_at(0, m.fresh_id(), bucket_x % Buckets);
       align(((bucket_y % 2) + offset) % 2 == 1);
-      clear(0);
+      send(m.clear_op(0, `OB_T_CLEAR));
       idle(offset - 1);
       add_at(1, m.fresh_id(), bucket_y % Buckets);
       drain();
@@ -957,18 +1146,22 @@ module tb_otab;
     end
     expect_count("commit in T3 during a lookup", t1_commit_cases - t1_before, 2);
     expect_count("commit in T2 during a lookup", t2_commit_cases - t2_before, 2);
+    expect_count("ADDs into their own dead ways", m.own_reuse - reuse_before, 4 * Ways);
   endtask
 
   // Several CLEARs of one instrument, so the dead range spans incarnations
   task automatic test_dead_range();
     int bucket = 0;
+    walk_on = 1'b0;
     for (int round = 0; round < 3; round++) begin
       for (int way = 0; way < Ways / 2; way++) add_at(1, m.fresh_id(), bucket);
       clear(1, round % 2 == 0 ? `OB_T_CLEAR : `OB_T_SNAP_BEGIN);
       idle(m.rnd_below(4));
     end
-    for (int way = 0; way < Ways + CamEntries + 1; way++) add_at(1, m.fresh_id(), bucket);
+    for (int way = 0; way < Ways + CamEntries + 1; way++) add_at(0, m.fresh_id(), bucket);
+    for (int way = 0; way < Ways + 1; way++) add_at(1, m.fresh_id(), bucket);
     drain();
+    walk_until_idle(3, "dead range");
   endtask
 
   // Incarnation mismatch misses the live order
@@ -989,17 +1182,49 @@ module tb_otab;
   endtask
 
   // RANDOM TEST
+  // Every few hundred operations one instrument is read for a CLEAR, and the
+  // CLEAR goes two cycles later unless its incarnations would wrap.
   task automatic test_random(int ops);
     int sent = 0;
+    int clear_inst = -1;
+    int clear_age = 0;
+    int clears = 0;
+    int clears_held = 0;
     bit valid;
+    bit taken;
     op_t op;
+    walk_on = 1'b1;
+    walk_rate = 30;
     while (sent < ops) begin
+      if (clear_inst < 0 && m.chance(3)) begin
+        clear_inst = m.rnd_below(Insts);
+        clear_age = 0;
+        read_req = 1'b1;
+        read_inst = clear_inst;
+      end else if (clear_inst >= 0 && clear_age >= 2) begin
+        if (st_base_seen == m.inst_inc[clear_inst] + 1'b1) begin
+          clears_held++;
+          wrap_waits++;
+        end else begin
+          op = m.clear_op(clear_inst, m.chance(50) ? `OB_T_CLEAR : `OB_T_SNAP_BEGIN);
+          send(op);
+          clears++;
+          sent++;
+        end
+        clear_inst = -1;
+      end
+      if (clear_inst >= 0) clear_age++;
       // Any bank may go in a frame, except the phase bank behind a late read.
       op = m.random_cycle(late_last ? int'(!cur_phase) : m.rnd_below(2), valid);
+      if (visit_bank >= 0 || !frame_ok(op)) valid = 1'b0;
       if (valid) sent++;
-      drive(valid, op);
+      drive(valid, op, taken);
     end
     drain();
+    walk_until_idle(Insts / Purge + 3, "random");
+    $display("tb_otab: random: %0d CLEARs, %0d held for the wrap, %0d visits", clears, clears_held,
+             visits);
+    walk_rate = 100;
   endtask
 
   // MAIN
@@ -1011,9 +1236,9 @@ module tb_otab;
     void'($value$plusargs("ops=%d", random_ops));
     void'($value$plusargs("mode=%s", mode));
     m = new(seed);
-    watchdog_limit = 64'(BankRows) * 40 + 64'(random_ops) * 4 + 200000;
-    $display("tb_otab: seed %0d mode %s, %0d buckets of %0d ways, %0d CAM entries", seed, mode,
-             Buckets, Ways, CamEntries);
+    watchdog_limit = 64'(Buckets) * 160 + 64'(random_ops) * 6 + 400000;
+    $display("tb_otab: seed %0d mode %s, %0d buckets of %0d ways, %0d CAM entries, %0d purge entries",
+             seed, mode, Buckets, Ways, CamEntries, Purge);
 
     @(posedge clk);
     cycle++;
@@ -1031,16 +1256,24 @@ module tb_otab;
       book_reset();
       test_incarnation();
       book_reset();
+      test_burst();
+      book_reset();
+      test_wrap();
+      book_reset();
       test_clear_commit();
     end
     if (mode == "all" || mode == "random") begin
+      book_reset();
       test_random(random_ops);
     end
 
     errors += m.errors;
     $display("tb_otab: %0d decisions and %0d book-bus operations checked, %0d late reads",
              checked, checked_bk, late_reads);
-    $display("tb_otab: %0d forwarded images, %0d errors", forwards, errors);
+    $display("tb_otab: %0d forwarded images, %0d walk visits, %0d wrap waits, %0d errors", forwards,
+             visits, wrap_waits, errors);
+    $display("tb_otab: own dead ways reused %0d, other dead ways held %0d and reused %0d, walk drops %0d",
+             m.own_reuse, m.other_taken, m.other_reuse, m.walk_drops);
     if (late_reads == 0 || checked_bk != checked) begin
       $error("tb_otab: %0d late reads, %0d book-bus operations for %0d decisions", late_reads,
              checked_bk, checked);
@@ -1082,6 +1315,7 @@ bind ob_otab ob_otab_chk u_otab_chk (
     .write_bank      (t3_bank_reg),
     .lookup_valid    (t1_touch_reg),
     .way_hit         (way_hit),
+    .way_dead        (way_dead),
     .cam_match       (u_cam.match),
     .decide_touch    (t2_touch_reg),
     .decide_op       (t2_op_reg),
