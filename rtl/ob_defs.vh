@@ -67,8 +67,8 @@
 `define OB_WAY_W       4
 `define OB_CAM         256
 `define OB_CAM_W       8
-`define OB_PURGE       64
-`define OB_PURGE_W     6
+`define OB_PURGE       16
+`define OB_PURGE_W     4
 `define OB_FIFO        512
 `define OB_FIFO_W      9
 `define OB_REPLAY      16
@@ -82,6 +82,9 @@
 `define OB_BANK_ROWS   (`OB_BUCKETS / 2)
 `define OB_BANK_ROW_W  (`OB_BUCKET_W - 1)
 `define OB_ROW_DEPTH   (`OB_INST / 2)
+
+// Dead-incarnation masks of the purge table
+`define OB_PURGE_MASK_W (`OB_PURGE * `OB_INC_VALS)
 
 // Output queues and issue credits
 `define OB_OUTQ        32
@@ -194,6 +197,7 @@
 `define OB_SLOT_PRICE  111:80
 `define OB_SLOT_QTY    143:112
 `define OB_INC_W       3
+`define OB_INC_VALS    8
 
 // LEVEL ENTRY (80 bits) and SIDE STATE
 `define OB_LVL_W       80
