@@ -70,13 +70,16 @@ MODELS := migration migration_pipe rescan
 
 # Each variant sets one rule constant of a model to false and must end with
 # the counterexample that the rule prevents.
-MODEL_VARIANTS := rescan_old_fill migration_purge_at_check migration_pipe_unload_unforwarded
+MODEL_VARIANTS := rescan_old_fill migration_purge_at_check migration_pipe_no_copy_hold \
+  migration_pipe_mark_ignores_c2
 variant_rescan_old_fill := rescan FILL_MOVES_BOUNDARY
 variant_migration_purge_at_check := migration PURGE_AT_TABLE
-variant_migration_pipe_unload_unforwarded := migration_pipe UNLOAD_FORWARDED
+variant_migration_pipe_no_copy_hold := migration_pipe COPY_HOLD
+variant_migration_pipe_mark_ignores_c2 := migration_pipe MARK_WAITS_C2
 expect_rescan_old_fill := invariant "(kept level equals|beyond counters equal)
 expect_migration_purge_at_check := order table outcome differs from stream order
-expect_migration_pipe_unload_unforwarded := cold operation saw a stale row
+expect_migration_pipe_no_copy_hold := cold operation saw a stale row
+expect_migration_pipe_mark_ignores_c2 := replay queue holds operations only while parking
 model_rparen := )
 
 model: | $(BUILD)

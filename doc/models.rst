@@ -50,38 +50,67 @@ stands for SNAP_BEGIN too), an EPOCH with new hot requests and an EPOCH
 that flips an enable bit.
 
 Because its paths have no fixed latency, its scoreboard counts an operation
-until the operation's book stage. The cycle model below shows that counting
-until issue is enough once the latency is fixed.
+until the operation's book stage, which the RTL reaches by counting it until
+F+7. Replays wait until the copy has passed its book stage, and the marked
+point needs the copy written and the replay queue empty, as in the RTL.
 
 Left out: timing and credits, the walk's lap (a dead slot may be freed at
 any time and a purge entry retires once no slot or operation holds its
-incarnation), the publisher merge, snapshots beyond SNAP_BEGIN, and the
-epoch field. Five messages gave 13,084,039 states in 632 s on one thread,
-so the run was cut to four.
+incarnation), the publisher merge, snapshots beyond SNAP_BEGIN, the epoch
+field, and order-table buckets shared by two instruments (each instrument
+has its own slot, so the TABLE_FULL race of the specification's meeting
+points cannot occur). Five messages gave 13,084,039 states in 632 s on one
+thread, so the run was cut to four.
 
 Migration, cycle by cycle
 -------------------------
 
 ``model/migration_pipe.m`` follows one instrument A between the cold path
 and engine 0, with a second instrument B on the cold path competing for
-issue slots. It has the FIFO head, C0 to C2, the issue queue, the replay
-queue, issue with its rules (copy first, then a replay, then the oldest
-queued operation that may go, order-table bank parity, the row-bank rule,
-and two cycles between operations of one instrument), and each operation
-of A after issue with its row read in F+1 or F+2, book stage in F+4,
-engine write at the end of B0+1, row write in F+5 or F+6 and record in
-B0+2 (hot) or B0+3 (cold). It checks that every book stage sees the book
-version its stream position needs, the side of the marked point of every
-operation, record order, the drain of the old path at the copy, and the
-check-stage stall per migration.
+issue slots. It is written to the RTL's cycles:
+
+* a one-entry FIFO head fed at most every other cycle, C0 (where an EPOCH
+  flips the hot request), C1 and C2, each moving when the stage ahead
+  moves;
+* ob_migr seeing the new hot list one cycle after the flip and starting
+  two cycles later, parking from the next cycle's C2, and ending at the
+  first cycle with the copy past F+7, the registered replay queue empty and
+  no parked operation leaving C2;
+* C2 leaving into the replay queue or the issue queue by their registered
+  counts, and stalling only on a full replay queue;
+* issue with copy first, then a replay, then the oldest queued operation
+  that may go, under the frame rules (a table read in F is refused after a
+  late operation, no row bank in two frames in a row, two frames between
+  operations of A, nine frames from the last operation of A to its copy and
+  from the copy to the next operation of A), and a replay entry only from
+  the cycle after it was written;
+* each operation of A with its row read in F+2 or F+3 by the row bank's
+  phase, book stage in F+4, engine write at the end of B0+1, row write in
+  F+6 or F+7 and record in B0+2 (hot) or B0+3 (cold). A bind copy takes
+  the row from the RAM, and an unbind copy's rows are never forwarded.
+
+It checks that every book stage sees the book version its stream position
+needs, the side of the marked point of every operation, record order, the
+drain of the old path at the copy, and the check-stage stall per migration.
 
 Sizes: six messages (A, B or EPOCH, each with either order-table bank) at
-any spacing the FIFO allows, a replay queue of 2, an issue queue of 4.
+any spacing the input rate allows, a replay queue of 2, an issue queue of 4.
+With these sizes the longest stall of one migration is 14 cycles
+(``STALL_LIMIT``): 13 fails and 14 passes. The stall bound at 16 entries is
+not checked here, because 17 parked messages are far past what the checker
+can visit. It follows from the same rules: the replay queue drains at one
+entry every two frames, never slower than the rated input fills it, so the
+queue peaks at the messages parked between the start and the first replay,
+which is the drain (at most eight frames of flight plus the issue-queue
+entries ahead of the copy), the copy's nine-frame hold and the start delay.
+Under the rated input with no FIFO backlog this is below 16 entries, and
+target (c) measures the stall at full size (``MIGR_WORST``).
 
 Left out: CLEAR and the order table contents, credits and the walk, EPOCH
-issue, other engines. The cold path's own row forwarding between messages
-is taken as exact, because that part is built and tested already, and only
-the copies' part in it is modelled.
+issue, other engines, and a FIFO backlog deeper than one message. The cold
+path's own row forwarding between messages is taken as exact, because that
+part is built and tested already, and only the copies' part in it is
+modelled.
 
 Rescan
 ------
@@ -123,13 +152,13 @@ specification.
 
 Migration:
 
-* Migrations run one at a time. Unbinds go first in rising instrument
-  order, then binds in rising instrument order. A bind starts only when an
-  engine is free and takes the lowest free one. Until it starts, its
-  instrument stays on the cold path.
-* The start point of a migration is the check-stage position in the cycle
-  it starts, which can be later than its EPOCH. Operations checked before it
-  take the old path.
+* Migrations run one at a time. Unbinds go first, lowest engine first, then
+  binds in rising instrument order. A bind starts only when an engine is
+  free and takes the lowest free one. Until it starts, its instrument stays
+  on the cold path.
+* The start point of a migration is the position in the stream of the
+  operation leaving C2 in the cycle after it starts, which can be later
+  than its EPOCH. Operations that left C2 before it take the old path.
 * The replay queue holds the operations of the migrating instrument only.
 * An engine becomes free when its unbind copy has passed its book stage.
 * The next migration starts only when the copy of the last one has passed
@@ -144,19 +173,20 @@ Migration:
 * CLEAR and SNAP_BEGIN advance the incarnation at the check stage, before
   parking, and make the old incarnation dead only when they reach the order
   table.
-* The scoreboard counts an operation of an instrument from C1 until it
-  issues, and not while it is parked. Once it reads zero, the copy issues
-  under the two-cycle spacing and the row-bank rule like any operation of
-  the instrument, and the fixed latency after issue then places the copy's
-  book stage after the last old-path one.
-* The marked point is the first cycle in which the replay queue is empty
-  and no parked operation is in C2.
-* The rows an unbind copy writes reach the following cold operations of the
-  instrument by row forwarding, as a result row does.
-* A migration starts in the cycle after its EPOCH passes C0, and C1 reads
-  the migration state from registers.
-* The check stage stalls for at most 3 cycles per migration with a replay
-  queue of 2. The bound at the full size of 16 entries is not derived here.
+* The copy issues when no operation of the instrument is in the issue
+  queue, on the issue bus or in F+1 to F+7, so the old path has written
+  its last row or engine update. It then issues under the frame rules like
+  any operation of the instrument.
+* The instrument issues nothing until its copy has passed F+7. The rows of
+  an unbind copy are never forwarded, so the first replay reads them from
+  the RAM.
+* The marked point is the first cycle in which the copy has passed F+7,
+  the replay queue is empty and no parked operation leaves C2.
+* A migration starts three cycles after the hot list changes, from
+  registered comparisons, and C2 reads the migration state from registers.
+  The next migration can start in the cycle of the marked point.
+* The check stage stalls for at most 14 cycles per migration with a replay
+  queue of 2.
 * Book reset drops every migration and every parked operation, and every
   instrument returns to the cold path.
 
@@ -218,24 +248,24 @@ Counterexamples and tests
      - ``clear_older_ops``: ADD, then ADD or EXECUTE of the same ID, then
        CLEAR, back to back with the walk running, on the cold path and
        during a migration.
-   * - migration_pipe, first run
-     - The copy issues in the cycle a parked operation moves from C2 into
-       the empty replay queue. The migration ended and the operation stayed
-       in the queue.
+   * - migration_pipe, ``MARK_WAITS_C2`` false
+     - The replay queue empties as a parked operation leaves C2 into it.
+       The migration ends, and the operation stays in the queue with no
+       migration to release it.
      - ``migr_park_at_copy``: EPOCH binding an instrument with its messages
        every two cycles, swept over the offset between the marker and the
        messages.
-   * - migration_pipe, ``UNLOAD_FORWARDED`` false
+   * - migration_pipe, ``COPY_HOLD`` false
      - The first replay after an unbind copy reads the row RAM before the
        copy has written it and loses the engine's updates.
      - ``migr_unbind_replay``: EPOCH unbinding a hot instrument, then
-       messages of it every two cycles, so that replays follow the copy by
-       two cycles.
+       messages of it every two cycles, so that replays follow the copy as
+       closely as the rules allow.
 
 Runs
 ----
 
-Figures from ``make model`` on two cores (``taskset -c 6-7``), with the
+Figures from ``make model`` on two cores (``taskset -c 0-1``), with the
 verifier using two threads. The seconds are wall-clock time on a shared
 machine, and the state counts of the runs that stop at a counterexample
 vary with thread timing.
@@ -248,26 +278,30 @@ vary with thread timing.
      - seconds
      - result
    * - migration
-     - 1,307,319
+     - 1,510,224
      - 41
      - no error, every cover hit
    * - migration_pipe
-     - 4,815,730
-     - 115
+     - 1,979,309
+     - 121
      - no error, every cover hit
    * - rescan
      - 198,911
-     - 143
+     - 190
      - no error, every cover hit
    * - rescan, ``FILL_MOVES_BOUNDARY`` false
-     - 111,737
-     - 37
+     - 111,658
+     - 46
      - counterexample, kept level 60 short of its live orders
    * - migration, ``PURGE_AT_TABLE`` false
-     - 116,567
-     - 1
+     - 116,956
+     - 2
      - counterexample, order-table outcome differs from stream order
-   * - migration_pipe, ``UNLOAD_FORWARDED`` false
-     - 568,053
-     - 5
+   * - migration_pipe, ``COPY_HOLD`` false
+     - 402,821
+     - 6
      - counterexample, cold operation saw a stale row
+   * - migration_pipe, ``MARK_WAITS_C2`` false
+     - 62,336
+     - 0
+     - counterexample, replay queue holds operations with no migration

@@ -51,7 +51,7 @@ type
     applied : seq_t;        -- operations applied, in order
   end;
 
-  migr_phase_t : enum { MIGR_IDLE, MIGR_PARK, MIGR_REPLAY, MIGR_SETTLE };
+  migr_phase_t : enum { MIGR_IDLE, MIGR_PARK, MIGR_REPLAY };
 
 var
   -- input and check stage
@@ -406,12 +406,13 @@ ruleset i : inst_t do
 end;
 
 -- MIGRATION UNIT
--- One migration at a time: unbinds first, then binds in rising instrument
--- order, each bind taking the lowest engine that is free.
+-- One migration at a time: unbinds first, lowest engine first, then binds in
+-- rising instrument order, each bind taking the lowest engine that is free.
 ruleset i : inst_t do
   rule "start migration"
     migr_phase = MIGR_IDLE &
-    (wants_unbind(i) & !exists j : inst_t do j < i & wants_unbind(j) endexists |
+    (wants_unbind(i) &
+     !exists j : inst_t do wants_unbind(j) & binding[j] < binding[i] endexists |
      wants_bind(i) & free_engine() < NUM_ENGINES &
      !exists j : inst_t do wants_unbind(j) | j < i & wants_bind(j) endexists)
   ==>
@@ -450,15 +451,13 @@ begin
   if migr_to != 0 then op.copy_engine := migr_to - 1; else op.copy_engine := binding[i] - 1; endif;
   pipe_push(migr_to, op);
   binding[i] := migr_to;
-  if replay_count = 0 then
-    migr_phase := MIGR_SETTLE;
-  else
-    migr_phase := MIGR_REPLAY;
-  endif;
+  migr_phase := MIGR_REPLAY;
 end;
 
+-- The instrument issues nothing until its copy has written the rows or the
+-- engine, so replays wait for the copy's book stage.
 rule "replay"
-  migr_phase = MIGR_REPLAY & replay_count > 0 & pipe_count[migr_to] < PATH_DEPTH
+  migr_phase = MIGR_REPLAY & copy_passed & replay_count > 0 & pipe_count[migr_to] < PATH_DEPTH
 ==>
 var op : op_t;
 begin
@@ -472,18 +471,19 @@ begin
   scoreboard[op.inst] := scoreboard[op.inst] + 1;
   order_table(op);
   pipe_push(migr_to, op);
+end;
 
-  -- marked point
-  if replay_count = 0 then
-    if copy_passed then
-      migr_phase := MIGR_IDLE;
-      undefine migr_inst;
-      undefine migr_to;
-      copy_passed := false;
-    else
-      migr_phase := MIGR_SETTLE;
-    endif;
-  endif;
+-- The marked point needs the copy written and the replay queue empty. The
+-- next migration can start only after it, so a second copy of the same
+-- instrument never overtakes the first.
+rule "marked point"
+  migr_phase = MIGR_REPLAY & copy_passed & replay_count = 0
+==>
+begin
+  migr_phase := MIGR_IDLE;
+  undefine migr_inst;
+  undefine migr_to;
+  copy_passed := false;
 end;
 
 -- BOOK STAGE OF EACH PATH
@@ -497,17 +497,7 @@ ruleset p : path_t do
     pipe_pop(p);
     if op.kind = OP_COPY then
       do_copy(op);
-
-      -- The next migration waits for the copy, because a second copy of the
-      -- same instrument on another path could overtake it.
-      if migr_phase = MIGR_SETTLE then
-        migr_phase := MIGR_IDLE;
-        undefine migr_inst;
-        undefine migr_to;
-        copy_passed := false;
-      else
-        copy_passed := true;
-      endif;
+      copy_passed := true;
     else
       if p = 0 then
         apply_at(cold_row[op.inst], op);
@@ -594,3 +584,7 @@ cover "parked EXECUTE older than a parked CLEAR"
 
 cover "disabled instrument migrating"
   migr_phase != MIGR_IDLE & !enabled[migr_inst] & replay_count > 0;
+
+cover "unbind of the lower engine ahead of the lower instrument"
+  migr_phase != MIGR_IDLE & migr_to = 0 &
+  (exists j : inst_t do j < migr_inst & wants_unbind(j) & binding[j] > binding[migr_inst] endexists);

@@ -1,39 +1,42 @@
 -- Migration of one instrument between the cold path and engine 0, cycle by
--- cycle, from the check stage through issue to the book stage.
+-- cycle, from the FIFO head through the check stage and issue to the book.
 
 -- SIZES
 const
   NUM_MESSAGES : 6;     -- messages of instrument A, B or EPOCH per run
   REPLAY_DEPTH : 2;
   ISSUE_DEPTH : 4;
-  NUM_FLIGHT : 4;       -- operations of A and copies after issue
-  STALL_LIMIT : 3;      -- check-stage stall cycles per migration
+  NUM_FLIGHT : 4;       -- operations of A and copies from F to F+7
+  STALL_LIMIT : 14;     -- check-stage stall cycles per migration
+  COPY_CLEAR : 9;       -- frames from an operation of A to its copy, and back
 
-  -- Whether the rows written by an unbind copy reach a following cold
-  -- operation of the instrument through row forwarding. With false, such an
-  -- operation sees only what the row RAM held when it read it.
-  UNLOAD_FORWARDED : true;
+  -- Whether the instrument issues nothing until its copy has passed F+7.
+  -- With false, only the two-frame spacing holds it.
+  COPY_HOLD : true;
+
+  -- Whether the marked point waits for a parked operation that leaves C2
+  -- in the same cycle. With false, only the replay queue is looked at.
+  MARK_WAITS_C2 : true;
 
 type
   seq_t : 0..NUM_MESSAGES;
   source_t : enum { IN_NONE, IN_A, IN_B, IN_EPOCH };
   flight_kind_t : enum { F_OP, F_BIND, F_UNBIND };
-  migr_phase_t : enum { MIGR_IDLE, MIGR_PARK, MIGR_REPLAY, MIGR_SETTLE };
+  migr_phase_t : enum { MIGR_IDLE, MIGR_PARK, MIGR_REPLAY };
+  since_t : 0..COPY_CLEAR;
 
   stage_t : record
     valid : boolean;
     source : source_t;
-    bank : 0..1;
-    seq : seq_t;
-    park : boolean;
-    hot : boolean;        -- path chosen at C1
+    bank : 0..1;          -- order-table bank
+    seq : seq_t;          -- stream position of an operation of A
   end;
 
   queued_t : record
     source : source_t;
     bank : 0..1;
     seq : seq_t;
-    hot : boolean;
+    hot : boolean;        -- path taken from the binding at C2
   end;
 
   flight_t : record
@@ -41,46 +44,52 @@ type
     kind : flight_kind_t;
     seq : seq_t;
     hot : boolean;
-    age : 0..7;
+    age : 0..7;           -- cycles since F
     issue_phase : 0..1;
-    snapshot : seq_t;     -- row RAM value read in F+1 or F+2
-    value : seq_t;        -- book version at the book stage
+    snapshot : seq_t;     -- row RAM value read in F+2 or F+3
+    value : seq_t;        -- book version after the book stage
   end;
 
 var
   phase : 0..1;
   messages_left : 0..NUM_MESSAGES;
+  arrived : boolean;           -- a beat arrived in the last cycle
   head : stage_t;              -- FIFO head
-  c0_took : boolean;           -- C0 took a message in the last cycle
   c0 : stage_t;
   c1 : stage_t;
   c2 : stage_t;
-  next_seq : seq_t;            -- next operation number of A, given at C1
+  next_seq : seq_t;            -- next stream position of A, given as C1 leaves
 
   issue_q : array [0..ISSUE_DEPTH-1] of queued_t;
   issue_count : 0..ISSUE_DEPTH;
-  replay_q : array [0..REPLAY_DEPTH-1] of queued_t;
+  replay_q : array [0..REPLAY_DEPTH-1] of stage_t;
   replay_count : 0..REPLAY_DEPTH;
-  scoreboard : 0..ISSUE_DEPTH + 2;   -- A operations from C1 to issue
-  a_gap : 0..2;                 -- cycles since A last issued less one, saturating
-  b_gap : 0..2;
-  last_row_bank : 0..2;         -- row bank used by last cycle's issue, 2 none
+  replay_young : boolean;      -- the head entry arrived in the last cycle
+
+  -- frame F-1
+  last_late : boolean;         -- its order-table read holds F
+  last_row_bank : 0..2;        -- row bank it used, 2 none (A 0, B 1)
+  a_since : since_t;           -- frames since A or its copy last issued
+  a_last_copy : boolean;       -- that was the copy
+  b_since : 0..2;
 
   flight : array [0..NUM_FLIGHT-1] of flight_t;
 
   -- book of A
   row_ram : seq_t;
-  row_writer_forwarded : boolean;   -- last cold writer reaches readers by forwarding
-  row_latest : seq_t;               -- version of the last cold writer at its book stage
+  row_writer_forwarded : boolean;   -- the last cold writer reaches readers by forwarding
+  row_latest : seq_t;               -- version written by the last cold writer
   engine_cells : seq_t;
   engine_held : boolean;
   cold_held : boolean;
 
-  -- binding and migration
-  hot_request : boolean;
+  -- directory and migration unit
+  hot_request : boolean;       -- active hot list, written as an EPOCH leaves C0
+  hot_seen : boolean;          -- the list as ob_migr registers it
+  settle : 0..2;
   bound : boolean;
   migr_phase : migr_phase_t;
-  copy_passed : boolean;
+  copy_written : boolean;
   mark : seq_t;
   mark_old_hot : boolean;
   mark_new_hot : boolean;
@@ -102,12 +111,14 @@ begin
   return NUM_FLIGHT;
 end;
 
--- A cold read at the book stage: forwarding where the last writer is
--- forwarded, else the RAM value read in F+1 or F+2.
-function cold_input(f : flight_t) : seq_t;
+-- Frame rules of an operation of A: bank parity, row bank, two frames
+-- between operations of A, and the hold after a copy.
+function a_may_issue(bank : 0..1; hot : boolean) : boolean;
 begin
-  if row_writer_forwarded then return row_latest; endif;
-  return f.snapshot;
+  return !(bank = phase & last_late) &
+         (hot | last_row_bank != 0) &
+         a_since >= 2 &
+         (!COPY_HOLD | !a_last_copy | a_since >= COPY_CLEAR);
 end;
 
 procedure launch(kind : flight_kind_t; seq : seq_t; hot : boolean);
@@ -121,7 +132,7 @@ begin
   flight[n].hot := hot;
   flight[n].age := 0;
   flight[n].issue_phase := phase;
-  flight[n].snapshot := row_ram;
+  flight[n].snapshot := 0;
   flight[n].value := 0;
 end;
 
@@ -130,18 +141,20 @@ startstate "book reset"
 begin
   phase := 0;
   messages_left := NUM_MESSAGES;
+  arrived := false;
   head.valid := false;
-  c0_took := false;
   c0.valid := false;
   c1.valid := false;
   c2.valid := false;
   next_seq := 0;
   issue_count := 0;
   replay_count := 0;
-  scoreboard := 0;
-  a_gap := 2;
-  b_gap := 2;
+  replay_young := false;
+  last_late := false;
   last_row_bank := 2;
+  a_since := COPY_CLEAR;
+  a_last_copy := false;
+  b_since := 2;
   for n : 0..NUM_FLIGHT-1 do flight[n].valid := false; endfor;
   row_ram := 0;
   row_writer_forwarded := true;
@@ -150,9 +163,11 @@ begin
   engine_held := false;
   cold_held := true;
   hot_request := false;
+  hot_seen := false;
+  settle := 0;
   bound := false;
   migr_phase := MIGR_IDLE;
-  copy_passed := false;
+  copy_written := false;
   mark := 0;
   mark_old_hot := false;
   mark_new_hot := false;
@@ -161,59 +176,63 @@ begin
 end;
 
 -- ONE CYCLE
--- Every stage reads the registers as they were at the start of the cycle.
+-- Every decision reads the registers as they were at the start of the cycle.
 ruleset source : source_t; bank : 0..1 do
   rule "cycle"
     (source = IN_NONE & bank = 0) |
-    (source != IN_NONE & messages_left > 0 & !head.valid)
+    (source != IN_NONE & messages_left > 0 & !arrived)
   ==>
   var f : flight_t;
-  var issued : boolean;
   var pick : 0..ISSUE_DEPTH;
   var older_a : boolean;
   var older_b : boolean;
   var ok : boolean;
-  var c1_moves : boolean;
-  var c0_moves : boolean;
-  var a_passed_c1 : boolean;
-  var a_issued : boolean;
-  var b_issued : boolean;
+  var issued : boolean;
+  var issued_a : boolean;
+  var issued_copy : boolean;
+  var issued_b : boolean;
+  var issued_late : boolean;
+  var row_bank : 0..2;
   var engine_write : boolean;
   var engine_value : seq_t;
   var bind_loaded : boolean;
-  var start_migr : boolean;
+  var row_write : boolean;
+  var row_value : seq_t;
   var start_phase : migr_phase_t;
-  var start_bound : boolean;
-  var start_scoreboard : 0..ISSUE_DEPTH + 2;
-  var start_replay_count : 0..REPLAY_DEPTH;
-  var start_row_bank : 0..2;
-  var row_bank : 0..2;
+  var start_replay : 0..REPLAY_DEPTH;
+  var start_issue : 0..ISSUE_DEPTH;
+  var c2_park : boolean;
+  var c2_leaves : boolean;
+  var c1_moves : boolean;
+  var c0_moves : boolean;
+  var head_moves : boolean;
+  var pushed_replay : boolean;
   var entry : queued_t;
+  var parked : stage_t;
   begin
     start_phase := migr_phase;
-    start_bound := bound;
-    start_scoreboard := scoreboard;
-    start_replay_count := replay_count;
-    start_row_bank := last_row_bank;
+    start_replay := replay_count;
+    start_issue := issue_count;
 
-    a_issued := false;
-    b_issued := false;
+    -- BOOK STAGES
+    -- Reads see the state from the start of the cycle, writes land at its end.
     engine_write := false;
     engine_value := 0;
     bind_loaded := false;
-
-    -- BOOK STAGES
+    row_write := false;
+    row_value := 0;
     for n : 0..NUM_FLIGHT-1 do
       if flight[n].valid then
         f := flight[n];
+        f.age := f.age + 1;
 
-        -- row RAM read in F+1 or F+2, whichever has phase 0 (row bank of A)
-        if (f.age = 0 & f.issue_phase = 1) | (f.age = 1 & f.issue_phase = 0) then
+        -- row read in F+2 or F+3, whichever has the phase of A's row bank (0)
+        if (f.age = 2 & f.issue_phase = 0) | (f.age = 3 & f.issue_phase = 1) then
           f.snapshot := row_ram;
         endif;
 
-        if f.age = 3 then
-          -- B0 is F+4, the next cycle
+        -- B0 = F+4
+        if f.age = 4 then
           if f.kind = F_OP then
             if (f.seq < mark ? mark_old_hot : mark_new_hot) != f.hot then
               error "operation on the wrong side of the marked point";
@@ -223,116 +242,120 @@ ruleset source : source_t; bank : 0..1 do
               assert engine_cells = f.seq "hot operation saw a stale engine";
             else
               if !cold_held then error "cold operation met a row without the book"; endif;
-              assert cold_input(f) = f.seq "cold operation saw a stale row";
+              if row_writer_forwarded then
+                assert row_latest = f.seq "cold operation saw a stale row";
+              else
+                assert f.snapshot = f.seq "cold operation saw a stale row";
+              endif;
               row_latest := f.seq + 1;
               row_writer_forwarded := true;
             endif;
             f.value := f.seq + 1;
           elsif f.kind = F_BIND then
+            -- a copy takes the RAM outputs, never forwarding
             if !cold_held | engine_held then error "bind copy met an unexpected book state"; endif;
-            f.value := cold_input(f);
+            f.value := f.snapshot;
             assert f.value = mark "bind copy took a book that had not drained";
           else
             if !engine_held | cold_held then error "unbind copy met an unexpected book state"; endif;
             f.value := engine_cells;
             assert f.value = mark "unbind copy took a book that had not drained";
             row_latest := f.value;
-            row_writer_forwarded := UNLOAD_FORWARDED;
+            row_writer_forwarded := false;
             engine_held := false;
             cold_held := true;
           endif;
         endif;
 
         -- engine written at the end of B0+1
-        if f.age = 4 then
-          if f.kind = F_OP & f.hot then
-            engine_write := true;
-            engine_value := f.value;
-          endif;
-          if f.kind = F_BIND then
-            engine_write := true;
-            engine_value := f.value;
-            bind_loaded := true;
-          endif;
-          if f.kind != F_OP then
-            if migr_phase = MIGR_SETTLE then
-              migr_phase := MIGR_IDLE;
-            else
-              copy_passed := true;
-            endif;
-          endif;
+        if f.age = 5 & (f.kind = F_BIND | f.kind = F_OP & f.hot) then
+          engine_write := true;
+          engine_value := f.value;
+          if f.kind = F_BIND then bind_loaded := true; endif;
         endif;
 
-        -- row RAM written in F+5 or F+6, whichever has phase 1
-        if ((f.age = 4 & f.issue_phase = 0) | (f.age = 5 & f.issue_phase = 1)) &
+        -- row written in F+6 or F+7, whichever has the other phase
+        if ((f.age = 6 & f.issue_phase = 1) | (f.age = 7 & f.issue_phase = 0)) &
            (f.kind = F_UNBIND | f.kind = F_OP & !f.hot) then
-          row_ram := f.value;
+          row_write := true;
+          row_value := f.value;
         endif;
 
-        -- records: hot at B0+2, cold at B0+3
-        if f.kind = F_OP & ((f.hot & f.age = 5) | (!f.hot & f.age = 6)) then
+        -- records in B0+2 (hot) and B0+3 (cold), copies leave after F+7
+        if f.kind = F_OP & ((f.hot & f.age = 6) | (!f.hot & f.age = 7)) then
           assert published = f.seq "record lost, duplicated or reordered";
           published := published + 1;
           f.valid := false;
-        elsif f.kind != F_OP & f.age = 5 then
+        elsif f.kind != F_OP & f.age = 7 then
+          copy_written := true;
           f.valid := false;
-        elsif f.age < 7 then
-          f.age := f.age + 1;
         endif;
-        flight[n] := f;
+        if f.valid then
+          flight[n] := f;
+        else
+          undefine flight[n];
+          flight[n].valid := false;
+        endif;
       endif;
     endfor;
     if engine_write then engine_cells := engine_value; endif;
+    if row_write then row_ram := row_value; endif;
     if bind_loaded then
       engine_held := true;
       cold_held := false;
     endif;
 
     -- ISSUE
+    -- copy first, once A has drained, then a replay, then the oldest queued
+    -- operation that may go
     issued := false;
+    issued_a := false;
+    issued_copy := false;
+    issued_b := false;
+    issued_late := false;
     row_bank := 2;
 
-    -- copy first, once A has drained
-    if start_phase = MIGR_PARK & start_scoreboard = 0 & a_gap >= 1 & start_row_bank != 0 then
-      assert issue_count = 0 | !exists n : 0..ISSUE_DEPTH-1 do n < issue_count & issue_q[n].source = IN_A endexists
-        "copy issued before the old path drained";
+    if start_phase = MIGR_PARK & a_since >= COPY_CLEAR & last_row_bank != 0 &
+       !exists n : 0..ISSUE_DEPTH-1 do n < start_issue & issue_q[n].source = IN_A endexists then
       if bound then launch(F_UNBIND, 0, false); else launch(F_BIND, 0, true); endif;
       bound := !bound;
       issued := true;
-      a_issued := true;
+      issued_a := true;
+      issued_copy := true;
+      issued_late := last_late;
       row_bank := 0;
-      copy_passed := false;
+      copy_written := false;
       migr_phase := MIGR_REPLAY;
     endif;
 
-    -- then a replayed operation
-    if !issued & start_phase = MIGR_REPLAY & replay_count > 0 & a_gap >= 1 &
-       replay_q[0].bank = phase & (bound | start_row_bank != 0) then
-      entry := replay_q[0];
+    if !issued & start_phase = MIGR_REPLAY & start_replay > 0 & !replay_young &
+       a_may_issue(replay_q[0].bank, bound) then
+      parked := replay_q[0];
       for n : 0..REPLAY_DEPTH-2 do
         if n + 1 < replay_count then replay_q[n] := replay_q[n+1]; endif;
       endfor;
       replay_count := replay_count - 1;
       undefine replay_q[replay_count];
-      launch(F_OP, entry.seq, bound);
+      replay_q[replay_count].valid := false;
+      launch(F_OP, parked.seq, bound);
       issued := true;
-      a_issued := true;
+      issued_a := true;
+      issued_late := parked.bank != phase;
       if !bound then row_bank := 0; endif;
     endif;
 
-    -- then the oldest queued operation that may go
     if !issued then
       pick := ISSUE_DEPTH;
       older_a := false;
       older_b := false;
       for n : 0..ISSUE_DEPTH-1 do
-        if n < issue_count & pick = ISSUE_DEPTH then
+        if n < start_issue & pick = ISSUE_DEPTH then
           if issue_q[n].source = IN_A then
-            ok := !older_a & a_gap >= 1 & issue_q[n].bank = phase &
-                  (issue_q[n].hot | start_row_bank != 0);
+            ok := !older_a & a_may_issue(issue_q[n].bank, issue_q[n].hot);
             older_a := true;
           else
-            ok := !older_b & b_gap >= 1 & issue_q[n].bank = phase & start_row_bank != 1;
+            ok := !older_b & b_since >= 2 & !(issue_q[n].bank = phase & last_late) &
+                  last_row_bank != 1;
             older_b := true;
           endif;
           if ok then pick := n; endif;
@@ -346,112 +369,121 @@ ruleset source : source_t; bank : 0..1 do
         issue_count := issue_count - 1;
         undefine issue_q[issue_count];
         issued := true;
+        issued_late := entry.bank != phase;
         if entry.source = IN_A then
           launch(F_OP, entry.seq, entry.hot);
-          scoreboard := scoreboard - 1;
-          a_issued := true;
+          issued_a := true;
           if !entry.hot then row_bank := 0; endif;
         else
-          b_issued := true;
+          issued_b := true;
           row_bank := 1;
         endif;
       endif;
     endif;
+
+    last_late := issued & issued_late;
     last_row_bank := row_bank;
-    if a_issued then a_gap := 0; elsif a_gap < 2 then a_gap := a_gap + 1; endif;
-    if b_issued then b_gap := 0; elsif b_gap < 2 then b_gap := b_gap + 1; endif;
+    if issued_a then
+      a_since := 1;
+      a_last_copy := issued_copy;
+    elsif a_since < COPY_CLEAR then
+      a_since := a_since + 1;
+    endif;
+    if issued_b then b_since := 1; elsif b_since < 2 then b_since := b_since + 1; endif;
 
     -- CHECK STAGES
-    -- C2 to the issue queue or the replay queue
-    if c2.valid then
-      if c2.source = IN_A & c2.park then
-        assert replay_count < REPLAY_DEPTH "replay queue overflow";
-        replay_q[replay_count].source := IN_A;
-        replay_q[replay_count].bank := c2.bank;
-        replay_q[replay_count].seq := c2.seq;
-        replay_q[replay_count].hot := false;
+    -- C2 leaves into the replay queue (parked) or the issue queue. Both
+    -- ready signals come from the registered counts.
+    c2_park := c2.valid & c2.source = IN_A & (start_phase = MIGR_PARK | start_phase = MIGR_REPLAY);
+    if c2_park then
+      c2_leaves := start_replay < REPLAY_DEPTH;
+      if !c2_leaves then
+        stall_cycles := stall_cycles + 1;
+        assert stall_cycles <= STALL_LIMIT "input stall above its bound";
+      endif;
+    elsif c2.valid & c2.source != IN_EPOCH then
+      c2_leaves := start_issue < ISSUE_DEPTH;
+    else
+      c2_leaves := c2.valid;
+    endif;
+    c1_moves := c1.valid & (!c2.valid | c2_leaves);
+    c0_moves := c0.valid & (!c1.valid | c1_moves);
+    head_moves := head.valid & (!c0.valid | c0_moves);
+
+    pushed_replay := false;
+    if c2_leaves then
+      if c2_park then
+        replay_young := replay_count = 0;
+        replay_q[replay_count] := c2;
         replay_count := replay_count + 1;
+        pushed_replay := true;
       elsif c2.source != IN_EPOCH then
-        assert issue_count < ISSUE_DEPTH "issue queue overflow";
         issue_q[issue_count].source := c2.source;
         issue_q[issue_count].bank := c2.bank;
         issue_q[issue_count].seq := c2.seq;
-        issue_q[issue_count].hot := c2.hot;
+        issue_q[issue_count].hot := c2.source = IN_A & bound;
         issue_count := issue_count + 1;
       endif;
+      undefine c2;
       c2.valid := false;
     endif;
+    if !pushed_replay then replay_young := false; endif;
 
-    -- C1 reads the migration state and parks; it stalls on a full replay queue
-    c1_moves := true;
-    a_passed_c1 := false;
-    if c1.valid & c1.source = IN_A then
-      if start_phase = MIGR_PARK | start_phase = MIGR_REPLAY then
-        if start_replay_count + (c2.valid & c2.park ? 1 : 0) >= REPLAY_DEPTH then
-          c1_moves := false;
-          stall_cycles := stall_cycles + 1;
-          assert stall_cycles <= STALL_LIMIT "input stall above its bound";
-        else
-          c1.park := true;
-        endif;
-      else
-        c1.park := false;
-        c1.hot := start_bound;
-        scoreboard := scoreboard + 1;
-        a_passed_c1 := true;
-      endif;
-      if c1_moves then
-        c1.seq := next_seq;
+    if c1_moves then
+      c2 := c1;
+      if c2.source = IN_A then
+        c2.seq := next_seq;
         next_seq := next_seq + 1;
       endif;
-    endif;
-    if c1.valid & c1_moves then
-      c2 := c1;
+      undefine c1;
       c1.valid := false;
     endif;
 
     -- C0: the directory flips here for an EPOCH
-    c0_moves := c0.valid & !c1.valid;
     if c0_moves then
       if c0.source = IN_EPOCH then hot_request := !hot_request; endif;
       c1 := c0;
+      undefine c0;
       c0.valid := false;
     endif;
 
-    -- FIFO head into C0, at most one message every two cycles
-    if head.valid & !c0.valid & !c0_took then
+    if head_moves then
       c0 := head;
+      undefine head;
       head.valid := false;
-      c0_took := true;
-    else
-      c0_took := false;
     endif;
 
-    if source != IN_NONE then
+    -- a beat at most every other cycle, held in the FIFO head, and held off
+    -- while the head has not moved on
+    arrived := source != IN_NONE & !head.valid;
+    if arrived then
       head.valid := true;
       head.source := source;
       head.bank := bank;
       head.seq := 0;
-      head.park := false;
-      head.hot := false;
       messages_left := messages_left - 1;
     endif;
 
-    -- Marked point. A parked operation between C1 and the replay queue still
-    -- counts, so the queue and C2 must both be empty.
-    if migr_phase = MIGR_REPLAY & replay_count = 0 & !(c2.valid & c2.park) then
-      if copy_passed then migr_phase := MIGR_IDLE; else migr_phase := MIGR_SETTLE; endif;
-    endif;
-
-    -- MIGRATION START, seen by C1 from the next cycle
-    start_migr := start_phase = MIGR_IDLE & migr_phase = MIGR_IDLE & hot_request != bound;
-    if start_migr then
+    -- MIGRATION UNIT
+    -- Marked point: the copy has passed F+7, the replay queue is empty and
+    -- no parked operation leaves C2 in this cycle.
+    if start_phase = MIGR_REPLAY & copy_written & start_replay = 0 &
+       (!MARK_WAITS_C2 | !pushed_replay) then
+      migr_phase := MIGR_IDLE;
+      settle := 2;
+    elsif hot_seen != hot_request then
+      hot_seen := hot_request;
+      settle := 2;
+    elsif settle > 0 then
+      settle := settle - 1;
+    elsif start_phase = MIGR_IDLE & hot_seen != bound then
+      -- parking starts with the next cycle's C2
       migr_phase := MIGR_PARK;
-      mark := next_seq;
+      if c2.valid & c2.source = IN_A then mark := c2.seq; else mark := next_seq; endif;
       mark_old_hot := bound;
       mark_new_hot := !bound;
       stall_cycles := 0;
-      copy_passed := false;
+      copy_written := false;
     endif;
 
     phase := 1 - phase;
@@ -475,12 +507,21 @@ liveness "every operation retires and the binding follows the request"
 cover "input stalled on a full replay queue"
   stall_cycles > 0;
 
-cover "unbind with parked operations"
+cover "unbind with a full replay queue"
   migr_phase = MIGR_PARK & bound & replay_count = REPLAY_DEPTH;
 
 cover "bind with parked operations"
   migr_phase = MIGR_PARK & !bound & replay_count > 0;
 
+cover "replay at the first frame after an unbind copy"
+  migr_phase = MIGR_REPLAY & !bound & a_since = 1 & !a_last_copy &
+  exists n : 0..NUM_FLIGHT-1 do
+    flight[n].valid & flight[n].kind = F_OP & flight[n].age = 0 & flight[n].seq = mark
+  endexists;
+
+cover "parked operation leaves C2 as the queue empties"
+  migr_phase = MIGR_REPLAY & copy_written & replay_count = 1 & replay_young;
+
 cover "second marker during a migration"
   migr_phase = MIGR_PARK & hot_request = bound |
-  (migr_phase = MIGR_REPLAY | migr_phase = MIGR_SETTLE) & hot_request != bound;
+  migr_phase = MIGR_REPLAY & hot_request != bound;
