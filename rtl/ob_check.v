@@ -47,13 +47,17 @@ module ob_check (
     output wire [            `OB_INST_W-1:0] clr_req_inst,
     output wire [             `OB_INC_W-1:0] clr_req_inc,
     input  wire                              clr_req_ready,
-    // engine binding
+    // engine binding and migration
     input  wire [           `OB_ENGINES-1:0] bind_valid,
     input  wire [`OB_ENGINES*`OB_INST_W-1:0] bind_inst,
     input  wire                              bind_busy,
+    input  wire                              park_valid,
+    input  wire [            `OB_INST_W-1:0] park_inst,
+    input  wire [                       3:0] park_path,
     // issue queue
     output wire                              chk_valid,
     output wire [              `OB_OP_W-1:0] chk_op,
+    output wire                              chk_park,
     input  wire                              chk_ready,
     output wire [                      15:0] epoch_cur
 );
@@ -424,7 +428,13 @@ module ob_check (
 
   // PATH
   // Taken from the binding table in the cycle the operation leaves C2, so a
-  // binding changed by a copy ahead of it is seen.
+  // binding changed by a copy ahead of it is seen. An operation of the
+  // migrating instrument is parked from the start of its migration to the
+  // marked point and carries the path it will be replayed on. EPOCH and
+  // out-of-range messages belong to no instrument and are never parked.
+  wire c2_owned = !c2_range_reg && (c2_type_reg != `OB_T_EPOCH);
+  wire c2_park = park_valid && c2_owned && (c2_inst_reg[`OB_INST_W-1:0] == park_inst);
+
   reg [3:0] c2_path;
   integer engine;
   always @* begin
@@ -435,7 +445,10 @@ module ob_check (
         c2_path = engine[3:0] + 4'd1;
       end
     end
-    if (c2_range_reg || (c2_type_reg == `OB_T_EPOCH)) begin
+    if (c2_park) begin
+      c2_path = park_path;
+    end
+    if (!c2_owned) begin
       c2_path = `OB_PATH_COLD;
     end
   end
@@ -468,5 +481,6 @@ module ob_check (
 
   assign chk_valid = c2_valid_reg;
   assign chk_op = c2_op;
+  assign chk_park = c2_park;
 
 endmodule

@@ -65,6 +65,11 @@ module ob_csr (
     input wire [`OB_ENGINES*`OB_INST_W-1:0] bind_inst,
     input wire                              bind_busy,
 
+    input wire        migr_pending,
+    input wire        migr_done,
+    input wire [15:0] migr_length,
+    input wire [15:0] migr_stall,
+
     input wire        rec_valid,
     input wire [ 2:0] rec_kind,
     input wire [ 3:0] rec_reason,
@@ -305,6 +310,39 @@ module ob_csr (
 
   wire                    dir_busy_any = dir_busy || bind_busy;
 
+  // MIGRATION STATUS
+  // A migration that ends in the cycle of a clearing write is kept, so its
+  // figures are never lost.
+  wire migr_worst_write = write_ok && (waddr == `OB_A_MIGR_WORST);
+  reg [31:0] migr_count_reg;
+  reg [15:0] migr_worst_length_reg;
+  reg [15:0] migr_worst_stall_reg;
+
+  always @(posedge clk) begin
+    if (clear_stats) begin
+      migr_count_reg <= 32'd0;
+    end else if (migr_done) begin
+      migr_count_reg <= migr_count_reg + COUNT_ONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear_stats) begin
+      migr_worst_length_reg <= 16'd0;
+      migr_worst_stall_reg  <= 16'd0;
+    end else if (migr_worst_write) begin
+      migr_worst_length_reg <= migr_done ? migr_length : 16'd0;
+      migr_worst_stall_reg  <= migr_done ? migr_stall : 16'd0;
+    end else if (migr_done) begin
+      if (migr_length > migr_worst_length_reg) begin
+        migr_worst_length_reg <= migr_length;
+      end
+      if (migr_stall > migr_worst_stall_reg) begin
+        migr_worst_stall_reg <= migr_stall;
+      end
+    end
+  end
+
   // READ CHANNEL
   reg                     rvalid_reg;
   reg  [            31:0] rdata_reg;
@@ -356,6 +394,9 @@ module ob_csr (
       `OB_A_IRQ_STATUS: rdata_next = {31'd0, fault_held_reg};
       `OB_A_IRQ_ENABLE: rdata_next = {31'd0, irq_enable_reg};
       `OB_A_SEQ_SYNC: rdata_next = {16'd0, seq_sync};
+      `OB_A_MIGR_STATUS: rdata_next = {31'd0, migr_pending};
+      `OB_A_MIGR_COUNT: rdata_next = migr_count_reg;
+      `OB_A_MIGR_WORST: rdata_next = {migr_worst_stall_reg, migr_worst_length_reg};
       default: begin
         if (in_rej) begin
           rdata_next = rej_count_reg[rej_slot*32+:32];

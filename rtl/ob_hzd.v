@@ -9,6 +9,7 @@ module ob_hzd (
     input  wire                      book_rst,
     input  wire                      chk_valid,
     input  wire [      `OB_OP_W-1:0] chk_op,
+    input  wire                      chk_park,
     output wire                      chk_ready,
     input  wire [               1:0] walk_req_valid,
     input  wire [`OB_BANK_ROW_W-1:0] walk_req_row0,
@@ -17,6 +18,9 @@ module ob_hzd (
     input  wire                      copy_req_valid,
     input  wire [      `OB_OP_W-1:0] copy_req_op,
     output wire                      copy_req_ready,
+    input  wire                      park_release,
+    output wire                      replay_idle,
+    output wire                      park_stall,
     input  wire                      credit_depth_ret,
     input  wire [               1:0] credit_bbo_ret,
     output wire                      iss_valid,
@@ -52,6 +56,14 @@ module ob_hzd (
   localparam [CREDIT_W-1:0] CREDIT_INIT = `OB_OUTQ;
   localparam [WAIT_W-1:0] STARVE_LIMIT = `OB_STARVE;
 
+  localparam integer REPLAY_DEPTH = `OB_REPLAY;
+  localparam integer REPLAY_W = bits_for(REPLAY_DEPTH - 1);
+  localparam integer REPLAY_COUNT_W = REPLAY_W + 1;
+  localparam [REPLAY_COUNT_W-1:0] REPLAY_FULL = REPLAY_DEPTH[REPLAY_COUNT_W-1:0];
+  localparam [REPLAY_COUNT_W-1:0] REPLAY_ONE = 1;
+  localparam [REPLAY_W-1:0] REPLAY_STEP = 1;
+  localparam [REPLAY_W-1:0] REPLAY_LAST = REPLAY_DEPTH[REPLAY_W-1:0] - REPLAY_STEP;
+
   // STATE
   reg                  phase_reg;
   reg [  `OB_OP_W-1:0] queue_reg        [0:QUEUE_DEPTH-1];
@@ -75,7 +87,22 @@ module ob_hzd (
 
   wire queue_full = (count_reg == QUEUE_FULL);
 
-  assign chk_ready = !queue_full;
+  // REPLAY QUEUE
+  // Operations of the migrating instrument leave C2 into the replay queue
+  // until the marked point. C2 waits only while the queue it needs is full.
+  reg  [      `OB_OP_W-1:0] replay_reg        [0:REPLAY_DEPTH-1];
+  reg  [      REPLAY_W-1:0] replay_head_reg;
+  reg  [      REPLAY_W-1:0] replay_tail_reg;
+  reg  [REPLAY_COUNT_W-1:0] replay_count_reg;
+
+  wire                      replay_full = (replay_count_reg == REPLAY_FULL);
+  wire                      replay_any = (replay_count_reg != {REPLAY_COUNT_W{1'b0}});
+  wire [      `OB_OP_W-1:0] replay_op = replay_reg[replay_head_reg];
+  wire                      park_push = chk_valid && chk_park && !replay_full;
+
+  assign chk_ready   = chk_park ? !replay_full : !queue_full;
+  assign replay_idle = !replay_any && !park_push;
+  assign park_stall  = chk_valid && chk_park && replay_full;
 
   reg     [CANDIDATES-1:0] cand_valid;
   reg     [  `OB_OP_W-1:0] cand_op    [0:CANDIDATES-1];
@@ -86,7 +113,7 @@ module ob_hzd (
       cand_valid[fill] = (fill < count_reg);
       cand_op[fill]    = queue_reg[fill];
     end
-    cand_valid[QUEUE_DEPTH] = chk_valid && !queue_full;
+    cand_valid[QUEUE_DEPTH] = chk_valid && !chk_park && !queue_full;
     cand_op[QUEUE_DEPTH]    = chk_op;
   end
 
@@ -237,6 +264,10 @@ module ob_hzd (
         next_read_wanted = 1'b1;
       end
     end
+    if (park_release && replay_any && replay_op[`OB_OP_USE_OTAB] &&
+        (replay_op[`OB_OP_BANK] == phase_reg)) begin
+      next_read_wanted = 1'b1;
+    end
   end
 
   wire walk_late = (walk_bank != issue_phase);
@@ -266,11 +297,20 @@ module ob_hzd (
   wire copy_ok = copy_req_valid && !copy_busy && (copy_inst_busy == {(TRACK_LAST + 1) {1'b0}}) &&
       (copy_inst_queued == {CANDIDATES{1'b0}}) && frame_ok(copy_req_op);
 
+  // REPLAY CANDIDATE
+  // Parked operations go in order once the binding has switched. The frame
+  // rules also hold them back until the copy has passed F+7.
+  wire replay_ok = park_release && replay_any && frame_ok(replay_op);
+
   // SELECTION
+  // Copy, then a replay, then an urgent walk visit, then the queue, and a
+  // walk visit when nothing else can go.
   wire take_copy = !book_rst && copy_ok;
-  wire take_walk = !book_rst && !copy_ok && (walk_urgent || (walk_fill && !head_ok));
-  wire take_head = !book_rst && !copy_ok && head_ok && !take_walk;
-  wire take_msg = take_head && head_op[`OB_OP_IS_MSG];
+  wire take_replay = !book_rst && !copy_ok && replay_ok;
+  wire take_walk = !book_rst && !copy_ok && !replay_ok &&
+      (walk_urgent || (walk_fill && !head_ok));
+  wire take_head = !book_rst && !copy_ok && !replay_ok && head_ok && !take_walk;
+  wire take_msg = (take_head && head_op[`OB_OP_IS_MSG]) || take_replay;
 
   assign walk_req_ready[0] = take_walk && !walk_bank;
   assign walk_req_ready[1] = take_walk && walk_bank;
@@ -280,6 +320,8 @@ module ob_hzd (
   always @* begin
     if (take_copy) begin
       take_op = copy_req_op;
+    end else if (take_replay) begin
+      take_op = replay_op;
     end else if (take_walk) begin
       take_op = walk_op;
     end else begin
@@ -335,8 +377,35 @@ module ob_hzd (
     end
   end
 
+  // REPLAY QUEUE POINTERS
+  // Parked operations are never reset, because the count guards them.
+  always @(posedge clk) begin
+    if (park_push) begin
+      replay_reg[replay_tail_reg] <= chk_op;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      replay_head_reg  <= {REPLAY_W{1'b0}};
+      replay_tail_reg  <= {REPLAY_W{1'b0}};
+      replay_count_reg <= {REPLAY_COUNT_W{1'b0}};
+    end else begin
+      if (park_push) begin
+        replay_tail_reg <= (replay_tail_reg == REPLAY_LAST) ? {REPLAY_W{1'b0}} :
+            replay_tail_reg + REPLAY_STEP;
+      end
+      if (take_replay) begin
+        replay_head_reg <= (replay_head_reg == REPLAY_LAST) ? {REPLAY_W{1'b0}} :
+            replay_head_reg + REPLAY_STEP;
+      end
+      replay_count_reg <= replay_count_reg + (park_push ? REPLAY_ONE : {REPLAY_COUNT_W{1'b0}}) -
+          (take_replay ? REPLAY_ONE : {REPLAY_COUNT_W{1'b0}});
+    end
+  end
+
   // ISSUE REGISTER
-  wire take_any = take_copy || take_walk || take_head;
+  wire take_any = take_copy || take_replay || take_walk || take_head;
 
   always @(posedge clk) begin
     if (book_rst) begin

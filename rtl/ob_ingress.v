@@ -45,9 +45,13 @@ module ob_ingress (
     input  wire [           `OB_ENGINES-1:0] bind_valid,
     input  wire [`OB_ENGINES*`OB_INST_W-1:0] bind_inst,
     input  wire                              bind_busy,
+    input  wire                              park_valid,
+    input  wire [            `OB_INST_W-1:0] park_inst,
+    input  wire [                       3:0] park_path,
     // issue queue
     output wire                              chk_valid,
     output wire [              `OB_OP_W-1:0] chk_op,
+    output wire                              chk_park,
     input  wire                              chk_ready,
     // status
     output wire [                 16*32-1:0] seq_last,
@@ -300,8 +304,12 @@ module ob_ingress (
       .bind_valid    (bind_valid),
       .bind_inst     (bind_inst),
       .bind_busy     (bind_busy),
+      .park_valid    (park_valid),
+      .park_inst     (park_inst),
+      .park_path     (park_path),
       .chk_valid     (chk_valid),
       .chk_op        (chk_op),
+      .chk_park      (chk_park),
       .chk_ready     (chk_ready),
       .epoch_cur     (epoch_cur)
   );

@@ -1,4 +1,4 @@
-// Hot-engine binding table and the copy sequence of an APPLY.
+// Hot-engine binding table and the migrations that follow the hot requests under traffic.
 `include "ob_defs.vh"
 
 module ob_migr (
@@ -15,7 +15,21 @@ module ob_migr (
 
     output wire                copy_req_valid,
     output wire [`OB_OP_W-1:0] copy_req_op,
-    input  wire                copy_req_ready
+    input  wire                copy_req_ready,
+
+    output wire                  park_valid,
+    output wire [`OB_INST_W-1:0] park_inst,
+    output wire [           3:0] park_path,
+    output wire                  park_release,
+    input  wire                  replay_idle,
+    input  wire                  park_stall,
+
+    output wire                  migr_busy,
+    output wire [          15:0] migr_inst,
+    output wire                  migr_pending,
+    output wire                  migr_done,
+    output wire [          15:0] migr_length,
+    output wire [          15:0] migr_stall
 );
 
   localparam integer ENGINES = `OB_ENGINES;
@@ -23,38 +37,61 @@ module ob_migr (
   localparam integer INST_W = `OB_INST_W;
   localparam integer OP_W = `OB_OP_W;
 
-  // A copy is written in B0+3, seven cycles after it issues. Busy is held
-  // nine cycles past the handshake, which also covers a ready given one
-  // cycle before the issue bus shows the copy.
-  localparam integer DRAIN_W = 4;
-  localparam [DRAIN_W-1:0] COPY_WRITTEN = 4'd9;
-  localparam [DRAIN_W-1:0] DRAIN_ONE = 1;
-  localparam [DRAIN_W-1:0] DRAIN_LOAD = COPY_WRITTEN - DRAIN_ONE;
+  // A copy writes its rows in B0+3, which is F+7, eight cycles after the
+  // cycle it is taken. The marked point waits for that write.
+  localparam integer WRITTEN_W = 4;
+  localparam [WRITTEN_W-1:0] COPY_WRITTEN = 4'd9;
+  localparam [WRITTEN_W-1:0] WRITTEN_ONE = 1;
+
+  localparam integer SETTLE_W = 2;
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 2'd2;
+  localparam [SETTLE_W-1:0] SETTLE_ONE = 1;
+
+  localparam integer COUNT_W = 16;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_MATCH = 2'd1;
-  localparam [1:0] ST_RUN = 2'd2;
-  localparam [1:0] ST_DRAIN = 2'd3;
+  localparam [1:0] ST_DRAIN = 2'd1;  // parking, copy presented
+  localparam [1:0] ST_REPLAY = 2'd2;  // binding switched, replays released
 
   // STATE
   reg [1:0] state_reg;
-  reg [DRAIN_W-1:0] drain_reg;
   reg [ENGINES-1:0] bind_valid_reg;
   reg [INST_W-1:0] bind_inst_reg[0:ENGINES-1];
-  reg [ENGINES-1:0] hot_valid_reg;  // hot list taken at the APPLY
+  reg [ENGINES-1:0] hot_valid_reg;
   reg [INST_W-1:0] hot_inst_reg[0:ENGINES-1];
-  reg [ENGINES-1:0] unbind_mask_reg;  // engines still to unbind
-  reg [ENGINES-1:0] need_mask_reg;  // hot slots still to bind
+  reg [SETTLE_W-1:0] settle_reg;
+  reg [ENGINES-1:0] unbind_mask_reg;  // bound engines whose instrument is not requested
+  reg [ENGINES-1:0] need_mask_reg;  // requested slots without an engine
   reg [ENGINES*ENGINES-1:0] before_reg;  // bit k*E+j: slot j binds before slot k
+  reg apply_busy_reg;
 
-  reg copy_valid_reg;
   reg copy_bind_reg;
   reg [ENGINE_W-1:0] copy_engine_reg;
   reg [INST_W-1:0] copy_inst_reg;
+  reg [WRITTEN_W-1:0] written_reg;
+  reg [COUNT_W-1:0] age_reg;
+  reg [COUNT_W-1:0] stall_reg;
 
   integer engine;
   integer slot;
   integer other;
+
+  // HOT LIST CHANGE
+  // The hot list changes at a flip. Decisions wait until the match below has
+  // been formed from the new list.
+  reg hot_change;
+
+  always @* begin
+    hot_change = hot_apply;
+    for (slot = 0; slot < ENGINES; slot = slot + 1) begin
+      if ((hot_valid[slot] != hot_valid_reg[slot]) ||
+          (hot_valid[slot] && (hot_inst[slot*INST_W+:INST_W] != hot_inst_reg[slot]))) begin
+        hot_change = 1'b1;
+      end
+    end
+  end
 
   // HOT LIST AGAINST THE TABLE
   reg [ENGINES-1:0] listed;  // engine serves an instrument of the hot list
@@ -88,8 +125,11 @@ module ob_migr (
     end
   end
 
-  // NEXT UNBIND
+  // NEXT UNBIND, LOWEST ENGINE FIRST
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The engine is taken by its index.
   wire [ ENGINES-1:0] unbind_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ENGINE_W-1:0] unbind_engine;
   wire                unbind_any;
 
@@ -103,13 +143,9 @@ module ob_migr (
       .any  (unbind_any)
   );
 
-  // NEXT BIND
-  // The lowest instrument still to bind, and the lowest engine that is free
-  // once the copy now presented has issued.
+  // NEXT BIND, LOWEST INSTRUMENT TO THE LOWEST FREE ENGINE
   reg [ENGINES-1:0] bind_first;
   reg [ INST_W-1:0] bind_first_inst;
-  reg [ENGINES-1:0] free_mask;
-  reg [ENGINES-1:0] current_onehot;
 
   always @* begin
     bind_first = {ENGINES{1'b0}};
@@ -123,20 +159,8 @@ module ob_migr (
     end
   end
 
-  always @* begin
-    current_onehot = {ENGINES{1'b0}};
-    for (engine = 0; engine < ENGINES; engine = engine + 1) begin
-      current_onehot[engine] = copy_valid_reg && (copy_engine_reg == engine[ENGINE_W-1:0]);
-    end
-    if (copy_bind_reg) begin
-      free_mask = ~bind_valid_reg & ~current_onehot;
-    end else begin
-      free_mask = ~bind_valid_reg | current_onehot;
-    end
-  end
-
   /* verilator lint_off UNUSEDSIGNAL */
-  // The grant and the any flag of the engine pick are implied by need_mask.
+  // Only the index is used, and a bind starts only with a free engine.
   wire [ ENGINES-1:0] free_grant;
   wire                free_any;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -146,86 +170,89 @@ module ob_migr (
       .WIDTH  (ENGINES),
       .INDEX_W(ENGINE_W)
   ) u_free_pick (
-      .req  (free_mask),
+      .req  (~bind_valid_reg),
       .grant(free_grant),
       .index(free_engine),
       .any  (free_any)
   );
 
-  // COPY SEQUENCE
-  wire copy_fire = copy_valid_reg && copy_req_ready;
-  wire copy_load = (state_reg == ST_RUN) && (!copy_valid_reg || copy_req_ready);
-  wire load_unbind = copy_load && unbind_any;
-  wire load_bind = copy_load && !unbind_any && (need_mask_reg != {ENGINES{1'b0}});
-  wire run_done = copy_load && !unbind_any && (need_mask_reg == {ENGINES{1'b0}});
+  // MIGRATION SEQUENCE
+  // The masks are registered from the table and the list of the cycle
+  // before, and the table changes only when a copy is taken, so a decision
+  // at the marked point already sees the switch of the migration ending.
+  wire bind_any = (need_mask_reg != {ENGINES{1'b0}});
+  wire work = unbind_any || bind_any;
+  wire settled = (settle_reg == {SETTLE_W{1'b0}}) && !hot_change;
+  wire copy_fire = (state_reg == ST_DRAIN) && copy_req_ready;
+  wire copy_written = (written_reg == {WRITTEN_W{1'b0}});
+  wire mark_point = (state_reg == ST_REPLAY) && copy_written && replay_idle;
+  wire may_start = (state_reg == ST_IDLE) || mark_point;
+  wire start = may_start && settled && work;
+  wire start_unbind = start && unbind_any;
+  wire start_bind = start && !unbind_any;
 
   always @(posedge clk) begin
     if (book_rst) begin
       state_reg <= ST_IDLE;
-      drain_reg <= {DRAIN_W{1'b0}};
-      unbind_mask_reg <= {ENGINES{1'b0}};
-      need_mask_reg <= {ENGINES{1'b0}};
-      before_reg <= {(ENGINES * ENGINES) {1'b0}};
-      copy_valid_reg <= 1'b0;
-      copy_bind_reg <= 1'b0;
+      written_reg <= {WRITTEN_W{1'b0}};
     end else begin
-      case (state_reg)
-        ST_IDLE: begin
-          if (hot_apply) begin
-            state_reg <= ST_MATCH;
-          end
-        end
-        ST_MATCH: begin
-          unbind_mask_reg <= bind_valid_reg & ~listed;
-          need_mask_reg <= hot_valid_reg & ~has_engine;
-          before_reg <= before_next;
-          state_reg <= ST_RUN;
-        end
-        ST_RUN: begin
-          if (load_unbind) begin
-            copy_valid_reg  <= 1'b1;
-            copy_bind_reg   <= 1'b0;
-            unbind_mask_reg <= unbind_mask_reg & ~unbind_grant;
-          end else if (load_bind) begin
-            copy_valid_reg <= 1'b1;
-            copy_bind_reg  <= 1'b1;
-            need_mask_reg  <= need_mask_reg & ~bind_first;
-          end else if (run_done) begin
-            copy_valid_reg <= 1'b0;
-            drain_reg <= DRAIN_LOAD;
-            state_reg <= ST_DRAIN;
-          end
-        end
-        default: begin
-          if (drain_reg == {DRAIN_W{1'b0}}) begin
-            state_reg <= ST_IDLE;
-          end else begin
-            drain_reg <= drain_reg - DRAIN_ONE;
-          end
-        end
-      endcase
+      if (start) begin
+        state_reg <= ST_DRAIN;
+      end else if (mark_point) begin
+        state_reg <= ST_IDLE;
+      end else if (copy_fire) begin
+        state_reg <= ST_REPLAY;
+      end
+      if (copy_fire) begin
+        written_reg <= COPY_WRITTEN - WRITTEN_ONE;
+      end else if (!copy_written) begin
+        written_reg <= written_reg - WRITTEN_ONE;
+      end
     end
   end
 
-  // Copy fields and the hot list are guarded by the state and need no reset.
   always @(posedge clk) begin
-    if (state_reg == ST_IDLE) begin
+    if (book_rst) begin
+      hot_valid_reg <= {ENGINES{1'b0}};
+      settle_reg <= {SETTLE_W{1'b0}};
+      unbind_mask_reg <= {ENGINES{1'b0}};
+      need_mask_reg <= {ENGINES{1'b0}};
+      before_reg <= {(ENGINES * ENGINES) {1'b0}};
+      for (slot = 0; slot < ENGINES; slot = slot + 1) begin
+        hot_inst_reg[slot] <= {INST_W{1'b0}};
+      end
+    end else begin
       hot_valid_reg <= hot_valid;
       for (slot = 0; slot < ENGINES; slot = slot + 1) begin
         hot_inst_reg[slot] <= hot_inst[slot*INST_W+:INST_W];
       end
+      if (hot_change) begin
+        settle_reg <= SETTLE_CYCLES;
+      end else if (settle_reg != {SETTLE_W{1'b0}}) begin
+        settle_reg <= settle_reg - SETTLE_ONE;
+      end
+      unbind_mask_reg <= bind_valid_reg & ~listed;
+      need_mask_reg <= hot_valid_reg & ~has_engine;
+      before_reg <= before_next;
     end
-    if (load_unbind) begin
+  end
+
+  // Copy fields are loaded at the start and read only while a migration runs.
+  always @(posedge clk) begin
+    if (start_unbind) begin
+      copy_bind_reg   <= 1'b0;
       copy_engine_reg <= unbind_engine;
       copy_inst_reg   <= bind_inst_reg[unbind_engine];
-    end else if (load_bind) begin
+    end else if (start_bind) begin
+      copy_bind_reg   <= 1'b1;
       copy_engine_reg <= free_engine;
       copy_inst_reg   <= bind_first_inst;
     end
   end
 
   // BINDING TABLE
-  // An entry changes in the cycle its copy issues.
+  // An entry changes in the cycle its copy is taken, one cycle before the
+  // copy is on the issue bus.
   always @(posedge clk) begin
     if (book_rst) begin
       bind_valid_reg <= {ENGINES{1'b0}};
@@ -235,6 +262,42 @@ module ob_migr (
     end else if (copy_fire) begin
       bind_valid_reg[copy_engine_reg] <= copy_bind_reg;
       bind_inst_reg[copy_engine_reg]  <= copy_bind_reg ? copy_inst_reg : {INST_W{1'b0}};
+    end
+  end
+
+  // APPLY BUSY
+  // Held from an APPLY until the binding follows the hot list it made active.
+  always @(posedge clk) begin
+    if (book_rst) begin
+      apply_busy_reg <= 1'b0;
+    end else if (hot_apply) begin
+      apply_busy_reg <= 1'b1;
+    end else if ((state_reg == ST_IDLE) && settled && !work) begin
+      apply_busy_reg <= 1'b0;
+    end
+  end
+
+  // MIGRATION FIGURES
+  // The age runs from the first list change that the binding does not yet
+  // follow, so a migration that waits behind others counts its wait.
+  wire age_run = hot_change || (settle_reg != {SETTLE_W{1'b0}}) || work ||
+      (state_reg != ST_IDLE);
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      age_reg   <= {COUNT_W{1'b0}};
+      stall_reg <= {COUNT_W{1'b0}};
+    end else begin
+      if (!age_run) begin
+        age_reg <= {COUNT_W{1'b0}};
+      end else if (age_reg != COUNT_MAX) begin
+        age_reg <= age_reg + COUNT_ONE;
+      end
+      if (start) begin
+        stall_reg <= {COUNT_W{1'b0}};
+      end else if (park_stall && (stall_reg != COUNT_MAX)) begin
+        stall_reg <= stall_reg + COUNT_ONE;
+      end
     end
   end
 
@@ -258,9 +321,21 @@ module ob_migr (
     end
   endgenerate
 
+  wire parking = (state_reg != ST_IDLE);
+
   assign bind_valid = bind_valid_reg;
-  assign bind_busy = (state_reg != ST_IDLE) || hot_apply;
-  assign copy_req_valid = copy_valid_reg;
+  assign bind_busy = apply_busy_reg || hot_apply;
+  assign copy_req_valid = (state_reg == ST_DRAIN);
   assign copy_req_op = copy_op;
+  assign park_valid = parking;
+  assign park_inst = copy_inst_reg;
+  assign park_path = copy_bind_reg ? copy_op[`OB_OP_PATH] : `OB_PATH_COLD;
+  assign park_release = (state_reg == ST_REPLAY);
+  assign migr_busy = parking;
+  assign migr_inst = {{(16 - INST_W) {1'b0}}, copy_inst_reg};
+  assign migr_pending = age_run;
+  assign migr_done = mark_point;
+  assign migr_length = (age_reg == COUNT_MAX) ? COUNT_MAX : age_reg + COUNT_ONE;
+  assign migr_stall = stall_reg;
 
 endmodule

@@ -180,6 +180,24 @@ module ob_top (
   wire                              copy_req_valid;
   wire [              `OB_OP_W-1:0] copy_req_op;
   wire                              copy_req_ready;
+
+  // MIGRATION
+  wire                              park_valid;
+  wire [            `OB_INST_W-1:0] park_inst;
+  wire [                       3:0] park_path;
+  wire                              park_release;
+  wire                              replay_idle;
+  wire                              park_stall;
+  wire                              chk_park;
+  wire                              migr_pending;
+  wire                              migr_done;
+  wire [                      15:0] migr_length;
+  wire [                      15:0] migr_stall;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The running migration, for the rescan of ob_rebuild, which does not read it yet.
+  wire                              migr_busy;
+  wire [                      15:0] migr_inst;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                       9:0] fifo_level;
 
   // PUBLISHED RECORDS
@@ -241,6 +259,10 @@ module ob_top (
       .bind_valid       (bind_valid),
       .bind_inst        (bind_inst),
       .bind_busy        (bind_busy),
+      .migr_pending     (migr_pending),
+      .migr_done        (migr_done),
+      .migr_length      (migr_length),
+      .migr_stall       (migr_stall),
       .rec_valid        (rec_valid),
       .rec_kind         (rec_kind),
       .rec_reason       (rec_reason),
@@ -287,8 +309,12 @@ module ob_top (
       .bind_valid    (bind_valid),
       .bind_inst     (bind_inst),
       .bind_busy     (bind_busy),
+      .park_valid    (park_valid),
+      .park_inst     (park_inst),
+      .park_path     (park_path),
       .chk_valid     (chk_valid),
       .chk_op        (chk_op),
+      .chk_park      (chk_park),
       .chk_ready     (chk_ready),
       .seq_last      (seq_last),
       .seq_sync      (seq_sync),
@@ -349,6 +375,7 @@ module ob_top (
       .book_rst        (book_rst),
       .chk_valid       (chk_valid),
       .chk_op          (chk_op),
+      .chk_park        (chk_park),
       .chk_ready       (chk_ready),
       .walk_req_valid  (walk_req_valid),
       .walk_req_row0   (walk_req_row0),
@@ -357,6 +384,9 @@ module ob_top (
       .copy_req_valid  (copy_req_valid),
       .copy_req_op     (copy_req_op),
       .copy_req_ready  (copy_req_ready),
+      .park_release    (park_release),
+      .replay_idle     (replay_idle),
+      .park_stall      (park_stall),
       .credit_depth_ret(credit_depth_ret),
       .credit_bbo_ret  (credit_bbo_ret),
       .iss_valid       (iss_valid),
@@ -476,7 +506,19 @@ module ob_top (
       .bind_busy     (bind_busy),
       .copy_req_valid(copy_req_valid),
       .copy_req_op   (copy_req_op),
-      .copy_req_ready(copy_req_ready)
+      .copy_req_ready(copy_req_ready),
+      .park_valid    (park_valid),
+      .park_inst     (park_inst),
+      .park_path     (park_path),
+      .park_release  (park_release),
+      .replay_idle   (replay_idle),
+      .park_stall    (park_stall),
+      .migr_busy     (migr_busy),
+      .migr_inst     (migr_inst),
+      .migr_pending  (migr_pending),
+      .migr_done     (migr_done),
+      .migr_length   (migr_length),
+      .migr_stall    (migr_stall)
   );
 
   // PUBLISHER
