@@ -11,6 +11,7 @@ dv/checkers/ob_cold_chk.sv
 dv/checkers/ob_pub_chk.sv
 dv/checkers/ob_outq_chk.sv
 dv/checkers/ob_migr_chk.sv
+dv/checkers/ob_retire_chk.sv
 dv/checkers/ob_hot_chk.sv
 dv/checkers/ob_csr_chk.sv
 dv/checkers/ob_binds.sv

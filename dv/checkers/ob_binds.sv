@@ -67,6 +67,15 @@ bind ob_top ob_flow_chk u_flow_chk (
     .m_bbo_tready  (m_bbo_tready)
 );
 
+bind ob_top ob_retire_chk u_retire_chk (
+    .clk       (clk),
+    .book_rst  (u_hzd.book_rst),
+    .iss_valid (u_hzd.iss_valid),
+    .iss_op    (u_hzd.iss_op),
+    .res_valid (u_cold.res_valid),
+    .hres_valid(u_hot.res_valid)
+);
+
 bind ob_top ob_level_chk u_level_chk (
     .clk        (clk),
     .rst_n      (rst_n),

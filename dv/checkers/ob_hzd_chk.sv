@@ -9,6 +9,7 @@ module ob_hzd_chk (
     input logic                      book_rst,
     input logic                      chk_valid,
     input logic [      `OB_OP_W-1:0] chk_op,
+    input logic                      chk_park,
     input logic                      chk_ready,
     input logic [               1:0] walk_req_valid,
     input logic [`OB_BANK_ROW_W-1:0] walk_req_row0,
@@ -17,6 +18,9 @@ module ob_hzd_chk (
     input logic                      copy_req_valid,
     input logic [      `OB_OP_W-1:0] copy_req_op,
     input logic                      copy_req_ready,
+    input logic                      park_release,
+    input logic                      replay_idle,
+    input logic                      park_stall,
     input logic                      credit_depth_ret,
     input logic [               1:0] credit_bbo_ret,
     input logic                      iss_valid,
@@ -45,7 +49,8 @@ module ob_hzd_chk (
   wire iss_copy = iss_valid && !iss_op[`OB_OP_IS_MSG] && (iss_op[`OB_OP_KIND] == `OB_K_COPY);
   wire iss_queued = iss_valid && !iss_walk && !iss_copy;
   wire iss_msg = iss_valid && iss_op[`OB_OP_IS_MSG];
-  wire chk_take = chk_valid && chk_ready;
+  wire chk_take = chk_valid && chk_ready && !chk_park;
+  wire park_take = chk_valid && chk_ready && chk_park;
   wire [15:0] iss_inst = iss_op[`OB_OP_INST];
   logic row_last;  // the previous cycle presented a row user
   logic row_bank_last;
@@ -198,30 +203,89 @@ module ob_hzd_chk (
     end
   end
 
+  // REPLAY ORDER
+  // Parked operations are held apart. Each one is presented exactly once, in
+  // the order it was parked, only after the replays were released, and no
+  // other operation of its instrument goes while any is left.
+  logic [`OB_OP_W-1:0] parked[$];
+  logic release_last;
+  wire iss_replay = iss_queued && parked.size() != 0 && iss_op == parked[0] && release_last;
+  wire iss_from_queue = iss_queued && !iss_replay;
+
   always_ff @(posedge clk) begin
+    release_last <= !book_rst && park_release;
     if (book_rst) begin
       pending.delete();
+      parked.delete();
     end else begin
-      if (iss_queued && match_index >= 0) begin
+      if (iss_from_queue && match_index >= 0) begin
         pending.delete(match_index);
+      end
+      if (iss_replay) begin
+        void'(parked.pop_front());
       end
       if (chk_take) begin
         pending.push_back(chk_op);
+      end
+      if (park_take) begin
+        parked.push_back(chk_op);
       end
     end
   end
 
   a_order :
   assert property (@(posedge clk) disable iff (idle)
-      iss_queued |-> match_index >= 0 && !match_conflict)
+      iss_from_queue |-> match_index >= 0 && !match_conflict)
   else $error("ob_hzd_chk a_order: presented operation passed an older one it must follow");
+
+  a_replay_in_order :
+  assert property (@(posedge clk) disable iff (idle)
+      iss_owner && parked.size() != 0 && iss_inst == parked[0][`OB_OP_INST] |-> iss_replay)
+  else $error("ob_hzd_chk a_replay_in_order: instrument %0d issued ahead of its parked operations",
+              iss_inst);
+
+  a_replay_one_instrument :
+  assert property (@(posedge clk) disable iff (idle)
+      park_take && parked.size() != 0 |-> chk_op[`OB_OP_INST] == parked[0][`OB_OP_INST])
+  else $error("ob_hzd_chk a_replay_one_instrument: two instruments parked at once");
+
+  a_replay_bound :
+  assert property (@(posedge clk) disable iff (idle) parked.size() <= `OB_REPLAY)
+  else $error("ob_hzd_chk a_replay_bound: %0d operations parked", parked.size());
+
+  a_replay_ready :
+  assert property (@(posedge clk) disable iff (idle)
+      chk_park |-> chk_ready == (parked.size() < `OB_REPLAY))
+  else $error("ob_hzd_chk a_replay_ready: parked operation refused or taken wrongly");
+
+  a_replay_idle :
+  assert property (@(posedge clk) disable iff (idle)
+      replay_idle == (parked.size() == 0 && !park_take))
+  else $error("ob_hzd_chk a_replay_idle: replay_idle disagrees with the parked operations");
+
+  a_park_stall :
+  assert property (@(posedge clk) disable iff (idle)
+      park_stall == (chk_valid && chk_park && !chk_ready))
+  else $error("ob_hzd_chk a_park_stall: stall flag disagrees with the handshake");
+
+  // Nothing stays parked once the replays are withdrawn at the marked point.
+  a_replay_drained :
+  assert property (@(posedge clk) disable iff (idle) $fell(park_release) |-> parked.size() == 0)
+  else $error("ob_hzd_chk a_replay_drained: %0d parked operations left at the marked point",
+              parked.size());
+
+  c_replay :
+  cover property (@(posedge clk) disable iff (idle) iss_replay);
+  c_replay_full :
+  cover property (@(posedge clk) disable iff (idle) park_stall);
 
   a_pending_bound :
   assert property (@(posedge clk) disable iff (idle) pending_count <= PendingMax)
   else $error("ob_hzd_chk a_pending_bound: %0d operations held", pending_count);
 
   a_ready_not_full :
-  assert property (@(posedge clk) disable iff (idle) pending_count < QueueDepth |-> chk_ready)
+  assert property (@(posedge clk) disable iff (idle)
+      !chk_park && pending_count < QueueDepth |-> chk_ready)
   else $error("ob_hzd_chk a_ready_not_full: chk_ready low with room in the queue");
 
   // COPY HANDSHAKE
@@ -345,6 +409,7 @@ bind ob_hzd ob_hzd_chk u_hzd_chk (
     .book_rst        (book_rst),
     .chk_valid       (chk_valid),
     .chk_op          (chk_op),
+    .chk_park        (chk_park),
     .chk_ready       (chk_ready),
     .walk_req_valid  (walk_req_valid),
     .walk_req_row0   (walk_req_row0),
@@ -353,6 +418,9 @@ bind ob_hzd ob_hzd_chk u_hzd_chk (
     .copy_req_valid  (copy_req_valid),
     .copy_req_op     (copy_req_op),
     .copy_req_ready  (copy_req_ready),
+    .park_release    (park_release),
+    .replay_idle     (replay_idle),
+    .park_stall      (park_stall),
     .credit_depth_ret(credit_depth_ret),
     .credit_bbo_ret  (credit_bbo_ret),
     .iss_valid       (iss_valid),

@@ -1,4 +1,4 @@
-// Binding rules: unique bindings, copy handshake and fields, and the APPLY bound.
+// Migration rules: unique bindings, order of migrations, one switch each, marked point and bounds.
 `include "ob_defs.vh"
 
 // A checker watches whole buses and reads only the fields it checks.
@@ -16,9 +16,18 @@ module ob_migr_chk (
     input logic                              copy_req_valid,
     input logic [              `OB_OP_W-1:0] copy_req_op,
     input logic                              copy_req_ready,
-    input logic [                       1:0] state_reg,
-    input logic [           `OB_ENGINES-1:0] unbind_mask_reg,
-    input logic [           `OB_ENGINES-1:0] need_mask_reg
+    input logic                              park_valid,
+    input logic [            `OB_INST_W-1:0] park_inst,
+    input logic [                       3:0] park_path,
+    input logic                              park_release,
+    input logic                              replay_idle,
+    input logic                              park_stall,
+    input logic                              migr_busy,
+    input logic [                      15:0] migr_inst,
+    input logic                              migr_pending,
+    input logic                              migr_done,
+    input logic [                      15:0] migr_length,
+    input logic [                      15:0] migr_stall
 );
 
   // Checks start once a reset has been seen, because book_rst is itself a
@@ -28,12 +37,19 @@ module ob_migr_chk (
   always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
   wire checks_off = book_rst || !reset_seen;
 
+  // The stall and length bounds hold for the block under its rated input.
+  // The ob_migr unit bench parks faster than that on purpose and turns
+  // them off with +migr_unit_bench.
+  bit bounds_on;
+  initial bounds_on = !$test$plusargs("migr_unit_bench");
+
   localparam int Engines = `OB_ENGINES;
   localparam int InstW = `OB_INST_W;
-  localparam int BusyLimit = 100;  // cycles from hot_apply to bind_busy low
-  localparam int CopyWritten = 7;  // cycles from a copy's issue to its row or engine write
-  localparam logic [1:0] StateIdle = 2'd0;
-  localparam logic [1:0] StateRun = 2'd2;
+  localparam int CopyWritten = 9;  // cycles from taking a copy to the end of its F+7 write
+  localparam int StartLimit = 4;  // cycles from a settled mismatch to the next start
+  localparam int StallLimit = 32;  // check-stage stall cycles of one migration
+  localparam int MigrLimit = 4096;  // cycles from the marker to the marked point
+  localparam int ApplyLimit = 200;  // cycles from hot_apply to bind_busy low
 
   wire copy_fire = copy_req_valid && copy_req_ready;
   wire [3:0] copy_path = copy_req_op[`OB_OP_PATH];
@@ -41,6 +57,20 @@ module ob_migr_chk (
   wire [15:0] copy_inst = copy_req_op[`OB_OP_INST];
   wire copy_is_bind = copy_type == `OB_COPY_BIND;
   wire [`OB_ENGINE_W-1:0] copy_engine = copy_path[`OB_ENGINE_W-1:0] - 1'b1;
+
+  // A migration is seen starting when its copy is first offered, one cycle
+  // after ob_migr decided it, so the rules below read the hot list of that
+  // cycle.
+  logic copy_valid_q;
+  logic [Engines-1:0] hot_valid_q;
+  logic [Engines*InstW-1:0] hot_inst_q;
+  always_ff @(posedge clk) begin
+    copy_valid_q <= copy_req_valid && !checks_off;
+    hot_valid_q  <= hot_valid;
+    hot_inst_q   <= hot_inst;
+  end
+  wire start = copy_req_valid && !copy_valid_q;
+  wire hot_same = (hot_valid == hot_valid_q) && (hot_inst == hot_inst_q);
 
   function automatic logic [InstW-1:0] inst_of(input logic [Engines*InstW-1:0] list, input int k);
     return list[k*InstW+:InstW];
@@ -62,8 +92,6 @@ module ob_migr_chk (
   assert property (@(posedge clk) disable iff (checks_off) !inst_twice)
   else $error("ob_migr_chk a_inst_once: one instrument bound to two engines");
 
-  // A bind takes a free engine and an unbind releases the instrument that
-  // the engine serves, so no engine ever serves two instruments.
   a_bind_free_engine :
   assert property (@(posedge clk) disable iff (checks_off)
       copy_fire && copy_is_bind |-> !bind_valid[copy_engine])
@@ -105,98 +133,191 @@ module ob_migr_chk (
       copy_path >= 4'd1 && copy_path <= 4'(Engines) && copy_inst < `OB_INST)
   else $error("ob_migr_chk a_copy_fields: malformed copy operation");
 
-  a_copy_in_busy :
-  assert property (@(posedge clk) disable iff (checks_off) copy_req_valid |-> bind_busy)
-  else $error("ob_migr_chk a_copy_in_busy: copy request while the binding is idle");
-
-  // No idle cycle while copies remain, so the bound depends only on ready.
-  a_copy_progress :
+  // PARKING AND THE SWITCH
+  // A copy is presented only while its instrument parks, and parking names
+  // the instrument and the path of the copy.
+  a_copy_parks :
   assert property (@(posedge clk) disable iff (checks_off)
-      state_reg == StateRun && (unbind_mask_reg != 0 || need_mask_reg != 0) |=> copy_req_valid)
-  else $error("ob_migr_chk a_copy_progress: copies remain and none is offered");
+      copy_req_valid |-> park_valid && !park_release && park_inst == copy_inst[InstW-1:0] &&
+      park_path == (copy_is_bind ? copy_path : `OB_PATH_COLD))
+  else $error("ob_migr_chk a_copy_parks: copy of %0d without its parking", copy_inst);
+
+  // One switch per migration: the copy is taken once, and replays are
+  // released only after it.
+  a_switch_once :
+  assert property (@(posedge clk) disable iff (checks_off) copy_fire |=> !copy_req_valid)
+  else $error("ob_migr_chk a_switch_once: copy offered again after it was taken");
+
+  a_release_after_copy :
+  assert property (@(posedge clk) disable iff (checks_off) $rose(
+      park_release
+  ) |-> $past(
+      copy_fire
+  ))
+  else $error("ob_migr_chk a_release_after_copy: replays released without a copy");
+
+  a_park_stable :
+  assert property (@(posedge clk) disable iff (checks_off)
+      park_valid && $past(park_valid) && !start |-> $stable(park_inst) && $stable(park_path))
+  else $error("ob_migr_chk a_park_stable: parked instrument changed during a migration");
+
+  a_busy_outputs :
+  assert property (@(posedge clk) disable iff (checks_off)
+      migr_busy == park_valid && (!migr_busy || migr_inst == 16'(park_inst)))
+  else $error("ob_migr_chk a_busy_outputs: migr_busy or migr_inst differs from the parking");
+
+  // MARKED POINT
+  // It comes with the replay queue idle and the copy written, and parking
+  // ends with it unless the next migration starts in the same cycle.
+  int since_copy;
+  always_ff @(posedge clk) begin
+    if (checks_off) since_copy <= CopyWritten;
+    else if (copy_fire) since_copy <= 0;
+    else if (since_copy < CopyWritten) since_copy <= since_copy + 1;
+  end
+
+  a_mark_point :
+  assert property (@(posedge clk) disable iff (checks_off)
+      migr_done |-> park_release && replay_idle && since_copy >= CopyWritten - 1)
+  else $error("ob_migr_chk a_mark_point: marked point %0d cycles after the copy", since_copy + 1);
+
+  a_mark_ends :
+  assert property (@(posedge clk) disable iff (checks_off)
+      migr_done |=> !park_release && (!park_valid || copy_req_valid))
+  else $error("ob_migr_chk a_mark_ends: parking went on past the marked point");
+
+  a_release_to_mark :
+  assert property (@(posedge clk) disable iff (checks_off)
+      park_release && !migr_done |=> park_release)
+  else $error("ob_migr_chk a_release_to_mark: replays withdrawn before the marked point");
+
+  // ORDER OF MIGRATIONS
+  // At a start the hot list has been stable for three cycles. Unbinds go
+  // first, lowest engine first, then the lowest requested instrument without
+  // an engine binds to the lowest free engine.
+  function automatic void compare(
+      input logic [Engines-1:0] list_valid, input logic [Engines*InstW-1:0] list_inst,
+      output logic is_mismatch, output int first_stray, output int first_free,
+      output logic any_waiting, output logic [InstW-1:0] lowest_waiting);
+    is_mismatch = 1'b0;
+    first_stray = -1;
+    first_free = -1;
+    any_waiting = 1'b0;
+    lowest_waiting = '0;
+    for (int e = 0; e < Engines; e++) begin
+      logic listed;
+      listed = 1'b0;
+      for (int k = 0; k < Engines; k++)
+      if (list_valid[k] && inst_of(list_inst, k) == inst_of(bind_inst, e)) listed = 1'b1;
+      if (bind_valid[e] && !listed) begin
+        is_mismatch = 1'b1;
+        if (first_stray < 0) first_stray = e;
+      end
+      if (!bind_valid[e] && first_free < 0) first_free = e;
+    end
+    for (int k = 0; k < Engines; k++) begin
+      logic served;
+      served = 1'b0;
+      for (int e = 0; e < Engines; e++)
+      if (bind_valid[e] && inst_of(list_inst, k) == inst_of(bind_inst, e)) served = 1'b1;
+      if (list_valid[k] && !served) begin
+        is_mismatch = 1'b1;
+        if (!any_waiting || inst_of(list_inst, k) < lowest_waiting) begin
+          any_waiting = 1'b1;
+          lowest_waiting = inst_of(list_inst, k);
+        end
+      end
+    end
+  endfunction
+
+  logic mismatch;  // against the hot list now
+  logic mismatch_q;  // against the hot list of the cycle before
+  int first_stray;
+  int first_free;
+  logic any_waiting;
+  logic [InstW-1:0] lowest_waiting;
+  int unused_stray;
+  int unused_free;
+  logic unused_any;
+  logic [InstW-1:0] unused_lowest;
+
+  always_comb begin
+    compare(hot_valid_q, hot_inst_q, mismatch_q, first_stray, first_free, any_waiting,
+            lowest_waiting);
+    compare(hot_valid, hot_inst, mismatch, unused_stray, unused_free, unused_any, unused_lowest);
+  end
+
+  a_start_order :
+  assert property (@(posedge clk) disable iff (checks_off)
+      start |-> (first_stray >= 0) ?
+      (!copy_is_bind && int'(copy_engine) == first_stray) :
+      (copy_is_bind && any_waiting && copy_inst[InstW-1:0] == lowest_waiting &&
+       int'(copy_engine) == first_free))
+  else
+    $error(
+        "ob_migr_chk a_start_order: migration of %0d on engine %0d out of order",
+        copy_inst,
+        copy_engine
+    );
+
+  // PROGRESS
+  int settled_wait;
+  always_ff @(posedge clk) begin
+    if (checks_off || park_valid || !mismatch || !hot_same) settled_wait <= 0;
+    else settled_wait <= settled_wait + 1;
+  end
+
+  a_start_progress :
+  assert property (@(posedge clk) disable iff (checks_off) settled_wait <= StartLimit)
+  else $error("ob_migr_chk a_start_progress: binding differs and no migration starts");
+
+  a_pending :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (park_valid || mismatch) |-> migr_pending)
+  else $error("ob_migr_chk a_pending: MIGR_STATUS.BUSY low with a migration owed");
+
+  // FIGURES
+  int stall_count;
+  always_ff @(posedge clk) begin
+    if (checks_off) stall_count <= 0;
+    else if (start) stall_count <= park_stall ? 1 : 0;
+    else if (park_stall) stall_count <= stall_count + 1;
+  end
+
+  a_stall_figure :
+  assert property (@(posedge clk) disable iff (checks_off)
+      migr_done |-> int'(migr_stall) == stall_count)
+  else $error("ob_migr_chk a_stall_figure: stall %0d reported as %0d", stall_count, migr_stall);
+
+  a_stall_bound :
+  assert property (@(posedge clk) disable iff (checks_off || !bounds_on) stall_count <= StallLimit)
+  else $error("ob_migr_chk a_stall_bound: check stage held %0d cycles in one migration",
+              stall_count);
+
+  a_migr_bound :
+  assert property (@(posedge clk) disable iff (checks_off || !bounds_on)
+      migr_done |-> int'(migr_length) <= MigrLimit)
+  else $error("ob_migr_chk a_migr_bound: migration of %0d cycles from its marker", migr_length);
 
   // APPLY
-  a_apply_idle :
-  assert property (@(posedge clk) disable iff (checks_off) hot_apply |-> state_reg == StateIdle)
-  else $error("ob_migr_chk a_apply_idle: hot_apply while a binding change runs");
-
   a_apply_busy :
   assert property (@(posedge clk) disable iff (checks_off) hot_apply |-> bind_busy)
   else $error("ob_migr_chk a_apply_busy: bind_busy low in the cycle of hot_apply");
 
-  logic hot_dup;
-  always_comb begin
-    hot_dup = 1'b0;
-    for (int k = 0; k < Engines; k++) begin
-      for (int j = k + 1; j < Engines; j++) begin
-        if (hot_valid[k] && hot_valid[j] && inst_of(hot_inst, k) == inst_of(hot_inst, j))
-          hot_dup = 1'b1;
-      end
-    end
-  end
-
-  a_hot_list_distinct :
-  assert property (@(posedge clk) disable iff (checks_off) hot_apply |-> !hot_dup)
-  else $error("ob_migr_chk a_hot_list_distinct: an instrument is twice in the hot list");
-
-  // The hot list of the APPLY, held here, must be the binding when busy falls.
-  logic [Engines-1:0] list_valid;
-  logic [Engines*InstW-1:0] list_inst;
-  int busy_cycles;
-  int since_copy;
-
-  always_ff @(posedge clk) begin
-    if (checks_off) begin
-      list_valid  <= '0;
-      busy_cycles <= 0;
-      since_copy  <= CopyWritten + 1;
-    end else begin
-      if (hot_apply) begin
-        list_valid <= hot_valid;
-        list_inst  <= hot_inst;
-      end
-      busy_cycles <= bind_busy ? busy_cycles + 1 : 0;
-      since_copy  <= copy_fire ? 1 : (since_copy > CopyWritten ? since_copy : since_copy + 1);
-    end
-  end
-
-  logic table_matches;
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    table_matches = 1'b1;
-    for (int e = 0; e < Engines; e++) begin
-      if (bind_valid[e]) begin
-        found = 1'b0;
-        for (int k = 0; k < Engines; k++)
-        if (list_valid[k] && inst_of(list_inst, k) == inst_of(bind_inst, e)) found = 1'b1;
-        if (!found) table_matches = 1'b0;
-      end
-    end
-    for (int k = 0; k < Engines; k++) begin
-      if (list_valid[k]) begin
-        found = 1'b0;
-        for (int e = 0; e < Engines; e++)
-        if (bind_valid[e] && inst_of(list_inst, k) == inst_of(bind_inst, e)) found = 1'b1;
-        if (!found) table_matches = 1'b0;
-      end
-    end
-  end
-
   a_match_at_end :
-  assert property (@(posedge clk) disable iff (checks_off) $fell(bind_busy) |-> table_matches)
+  assert property (@(posedge clk) disable iff (checks_off)
+      $fell(bind_busy) |-> !mismatch_q && !park_valid)
   else $error("ob_migr_chk a_match_at_end: binding differs from the hot list when busy fell");
 
-  a_busy_bound :
-  assert property (@(posedge clk) disable iff (checks_off) busy_cycles <= BusyLimit)
-  else $error("ob_migr_chk a_busy_bound: bind_busy high for more than %0d cycles", BusyLimit);
+  int busy_cycles;
+  always_ff @(posedge clk) begin
+    if (checks_off) busy_cycles <= 0;
+    else busy_cycles <= bind_busy ? busy_cycles + 1 : 0;
+  end
 
-  a_busy_until_written :
-  assert property (@(posedge clk) disable iff (checks_off) since_copy <= CopyWritten |-> bind_busy)
-  else
-    $error(
-        "ob_migr_chk a_busy_until_written: bind_busy low %0d cycles after a copy issued", since_copy
-    );
+  a_apply_bound :
+  assert property (@(posedge clk) disable iff (checks_off) busy_cycles <= ApplyLimit)
+  else $error("ob_migr_chk a_apply_bound: bind_busy high for more than %0d cycles", ApplyLimit);
 
   c_unbind :
   cover property (@(posedge clk) disable iff (checks_off) copy_fire && !copy_is_bind);
@@ -204,6 +325,10 @@ module ob_migr_chk (
   cover property (@(posedge clk) disable iff (checks_off) copy_fire && copy_is_bind);
   c_copy_wait :
   cover property (@(posedge clk) disable iff (checks_off) copy_req_valid && !copy_req_ready);
+  c_chained :
+  cover property (@(posedge clk) disable iff (checks_off) $past(migr_done) && start);
+  c_stall :
+  cover property (@(posedge clk) disable iff (checks_off) park_stall);
 
 endmodule
 

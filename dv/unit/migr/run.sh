@@ -12,13 +12,13 @@ for config in FULL PNR FORMAL; do
   define=""
   [ "$config" = FULL ] || define="+define+OB_CFG_$config"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -j "$jobs" -O2 --top-module tb_migr $define -I"$root/rtl" \
+    -j 2 -O2 --top-module tb_migr $define -I"$root/rtl" \
     -Mdir "$dir/obj" -o tb_migr \
     "$root/rtl/ob_daisy.v" "$root/rtl/ob_migr.v" "$root/dv/checkers/ob_migr_chk.sv" \
     "$root/dv/unit/migr/tb_migr.sv" > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
   for seed in $seeds; do
     log="$dir/seed$seed.log"
-    if "$dir/obj/tb_migr" +seed="$seed" > "$log" 2>&1 && grep -q "^PASS tb_migr" "$log"; then
+    if "$dir/obj/tb_migr" +seed="$seed" +migr_unit_bench > "$log" 2>&1 && grep -q "^PASS tb_migr" "$log"; then
       echo "PASS $config seed $seed: $(grep '^PASS tb_migr' "$log")"
     else
       tail -30 "$log"

@@ -5,9 +5,11 @@ module tb_migr;
   localparam int Engines = `OB_ENGINES;
   localparam int Insts = `OB_INST;
   localparam int InstW = `OB_INST_W;
-  localparam int BusyLimit = 100;  // cycles from hot_apply to bind_busy low
-  localparam int CopyWritten = 7;  // a copy is written in B0+3, seven cycles after it issues
+  localparam int Replay = `OB_REPLAY;
   localparam int ReadyHoldMax = 3;  // cycles the issue stage may hold a copy back
+  localparam int CopyWritten = 9;  // cycles from taking a copy to the end of its write
+  localparam int StartDelay = 4;  // cycles from a stable hot list to parking
+  localparam int ApplyLimit = 200;  // cycles from hot_apply to bind_busy low
 
   // CLOCK AND WATCHDOG
   logic clk = 1'b0;
@@ -34,6 +36,19 @@ module tb_migr;
   wire                      copy_req_valid;
   wire  [     `OB_OP_W-1:0] copy_req_op;
   logic                     copy_req_ready = 1'b0;
+  wire                      park_valid;
+  wire  [        InstW-1:0] park_inst;
+  wire  [              3:0] park_path;
+  wire                      park_release;
+  logic                     park_push = 1'b0;
+  logic                     park_stall = 1'b0;
+  wire                      replay_idle;
+  wire                      migr_busy;
+  wire  [             15:0] migr_inst;
+  wire                      migr_pending;
+  wire                      migr_done;
+  wire  [             15:0] migr_length;
+  wire  [             15:0] migr_stall;
 
   ob_migr u_dut (
       .clk           (clk),
@@ -46,7 +61,19 @@ module tb_migr;
       .bind_busy     (bind_busy),
       .copy_req_valid(copy_req_valid),
       .copy_req_op   (copy_req_op),
-      .copy_req_ready(copy_req_ready)
+      .copy_req_ready(copy_req_ready),
+      .park_valid    (park_valid),
+      .park_inst     (park_inst),
+      .park_path     (park_path),
+      .park_release  (park_release),
+      .replay_idle   (replay_idle),
+      .park_stall    (park_stall),
+      .migr_busy     (migr_busy),
+      .migr_inst     (migr_inst),
+      .migr_pending  (migr_pending),
+      .migr_done     (migr_done),
+      .migr_length   (migr_length),
+      .migr_stall    (migr_stall)
   );
 
   // ERRORS
@@ -61,10 +88,20 @@ module tb_migr;
   endfunction
 
   // ISSUE-STAGE MODEL
-  // Ready is random and never withheld for more than a few cycles in a row,
-  // as the issue stage puts a copy ahead of every other candidate.
+  // The copy is taken within a few cycles. Parked operations arrive while
+  // the instrument parks, up to a budget per migration that keeps the stall
+  // within its bound as a FIFO backlog would, stall on a full queue, and
+  // leave one every two cycles once replays are released.
   int ready_pct = 60;
+  int park_pct = 40;
+  int park_budget = 40;
+  int parks_left = 0;
   int ready_held = 0;
+  int replay_count = 0;
+  int replay_gap = 0;
+
+  assign replay_idle = (replay_count == 0) && !park_push;
+
   always @(negedge clk) begin
     if (ready_held >= ReadyHoldMax || ($urandom() % 100) < ready_pct) begin
       copy_req_ready <= 1'b1;
@@ -73,41 +110,82 @@ module tb_migr;
       copy_req_ready <= 1'b0;
       ready_held++;
     end
+    if (!park_valid) parks_left = park_budget;
+    // The FIFO head is held while bind_busy is high, so an APPLY parks nothing.
+    if (park_valid && !book_rst && !bind_busy && parks_left > 0 &&
+        ($urandom() % 100) < park_pct) begin
+      park_push  <= (replay_count < Replay);
+      park_stall <= (replay_count >= Replay);
+      if (replay_count < Replay) parks_left--;
+    end else begin
+      park_push  <= 1'b0;
+      park_stall <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    int popped;
+    popped = 0;
+    if (book_rst) begin
+      replay_count = 0;
+      replay_gap   = 0;
+    end else begin
+      if (park_release && replay_count > 0 && replay_gap == 0) popped = 1;
+      replay_gap   = popped ? 1 : 0;
+      replay_count = replay_count + (park_push ? 1 : 0) - popped;
+      if (park_push && !park_valid) fail("operation parked with no migration");
+    end
   end
 
   // REFERENCE MODEL
-  // The binding table as the specification leaves it after each copy, and
-  // the copies still owed by the last APPLY: unbinds as a set, then binds in
-  // rising instrument order.
+  // The binding table after every copy, the order of migrations against the
+  // hot list, and the figures of each migration.
   bit model_valid[Engines];
   int model_inst[Engines];
-  bit model_busy = 0;
+  bit in_migr = 0;
+  bit copy_taken = 0;
+  bit copy_was_bind;
+  int migr_of;
+  longint unsigned fire_cycle;
+  longint unsigned start_cycle;
+  longint unsigned change_cycle;  // first hot-list change not yet followed
+  bit change_open = 0;
+  int stalls = 0;
+  bit apply_open = 0;
   longint unsigned apply_cycle;
-  longint unsigned last_fire_cycle;
-  bit fired_any;
-  bit owed_unbind[Engines];
-  int owed_bind[$];
-  int list_now[$];  // hot list of the APPLY
+  bit copy_valid_q = 0;
+  bit done_q = 0;
 
-  int applies = 0;
+  int migrations = 0;
   int unbinds = 0;
   int binds = 0;
   int resets = 0;
-  int longest_busy = 0;
+  int applies = 0;
+  int chained = 0;
+  int most_stall = 0;
+  int longest = 0;
 
-  function automatic int lowest_free();
-    for (int e = 0; e < Engines; e++) if (!model_valid[e]) return e;
-    return -1;
-  endfunction
+  // The hot list ob_migr decides on is that of the cycle before a copy is
+  // first offered.
+  logic [Engines-1:0] list_valid;
+  logic [Engines*InstW-1:0] list_inst;
 
-  function automatic bit in_list(int inst);
-    foreach (list_now[k]) if (list_now[k] == inst) return 1;
+  function automatic bit listed(int inst);
+    for (int k = 0; k < Engines; k++)
+    if (list_valid[k] && int'(list_inst[k*InstW+:InstW]) == inst) return 1;
     return 0;
   endfunction
 
-  function automatic bit owed_any();
-    foreach (owed_unbind[e]) if (owed_unbind[e]) return 1;
-    return owed_bind.size() != 0;
+  function automatic bit served(int inst);
+    for (int e = 0; e < Engines; e++) if (model_valid[e] && model_inst[e] == inst) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit follows();
+    for (int e = 0; e < Engines; e++) if (model_valid[e] && !listed(model_inst[e])) return 0;
+    for (int k = 0; k < Engines; k++)
+    if (list_valid[k] && !served(int'(list_inst[k*InstW+:InstW]))) return 0;
+    return 1;
   endfunction
 
   function automatic void check_table();
@@ -120,113 +198,132 @@ module tb_migr;
     end
   endfunction
 
-  function automatic void take_apply();
-    list_now.delete();
-    for (int k = 0; k < Engines; k++)
-    if (hot_valid[k]) list_now.push_back(int'(hot_inst[k*InstW+:InstW]));
-    for (int e = 0; e < Engines; e++) owed_unbind[e] = model_valid[e] && !in_list(model_inst[e]);
-    owed_bind.delete();
-    foreach (list_now[k]) begin
-      bit bound = 0;
-      for (int e = 0; e < Engines; e++)
-      if (model_valid[e] && model_inst[e] == list_now[k]) bound = 1;
-      if (!bound) owed_bind.push_back(list_now[k]);
-    end
-    owed_bind.sort();
-    model_busy  = 1;
-    apply_cycle = cycles;
-    fired_any   = 0;
-    applies++;
-  endfunction
-
-  function automatic void take_copy();
+  // The copy first offered must be the next migration the rules give.
+  function automatic void take_start();
     int typ = int'(copy_req_op[`OB_OP_TYPE]);
     int inst = int'(copy_req_op[`OB_OP_INST]);
     int engine = int'(copy_req_op[`OB_OP_PATH]) - 1;
-    bit unbind_owed = 0;
-    foreach (owed_unbind[e]) if (owed_unbind[e]) unbind_owed = 1;
-
-    if (copy_req_op[`OB_OP_IS_MSG] || copy_req_op[`OB_OP_KIND] != `OB_K_COPY ||
-        !copy_req_op[`OB_OP_USE_ROW] || copy_req_op[`OB_OP_USE_OTAB])
-      fail("copy operation with wrong flags or kind");
-    if (engine < 0 || engine >= Engines) begin
-      fail($sformatf("copy to path %0d", engine + 1));
-      return;
+    int stray = -1;
+    int free_engine = -1;
+    int lowest = -1;
+    for (int e = 0; e < Engines; e++) begin
+      if (model_valid[e] && !listed(model_inst[e]) && stray < 0) stray = e;
+      if (!model_valid[e] && free_engine < 0) free_engine = e;
     end
-
-    if (!model_busy) begin
-      fail("copy issued outside an APPLY");
-    end else if (unbind_owed) begin
-      if (typ != int'(`OB_COPY_UNBIND)) fail($sformatf("bind of %0d before the unbinds", inst));
-      else if (!owed_unbind[engine])
-        fail($sformatf("unbind of engine %0d, which keeps its binding", engine));
-      else if (inst != model_inst[engine])
-        fail($sformatf(
-             "unbind of %0d from engine %0d, which serves %0d", inst, engine, model_inst[engine]));
-      else begin
-        owed_unbind[engine] = 0;
-        model_valid[engine] = 0;
-        unbinds++;
-      end
-    end else if (owed_bind.size() != 0) begin
-      int free_engine = lowest_free();
-      if (typ != int'(`OB_COPY_BIND)) fail($sformatf("unbind of engine %0d not owed", engine));
-      else if (inst != owed_bind[0])
-        fail($sformatf("bind of %0d, expected %0d next", inst, owed_bind[0]));
-      else if (engine != free_engine)
-        fail($sformatf("bind of %0d to engine %0d, lowest free is %0d", inst, engine, free_engine));
-      else begin
-        void'(owed_bind.pop_front());
-        model_valid[engine] = 1;
-        model_inst[engine]  = inst;
-        binds++;
-      end
+    for (int k = 0; k < Engines; k++) begin
+      int candidate = int'(list_inst[k*InstW+:InstW]);
+      if (list_valid[k] && !served(candidate) && (lowest < 0 || candidate < lowest))
+        lowest = candidate;
+    end
+    if (stray >= 0) begin
+      if (typ != int'(`OB_COPY_UNBIND) || engine != stray || inst != model_inst[stray])
+        fail($sformatf("migration of %0d on engine %0d, expected the unbind of engine %0d", inst,
+                       engine, stray));
+    end else if (lowest >= 0) begin
+      if (typ != int'(`OB_COPY_BIND) || inst != lowest || engine != free_engine)
+        fail($sformatf("migration of %0d on engine %0d, expected the bind of %0d to engine %0d",
+                       inst, engine, lowest, free_engine));
     end else begin
-      fail($sformatf("copy of %0d to engine %0d with none owed", inst, engine));
+      fail($sformatf("migration of %0d with the binding already following the list", inst));
     end
-    last_fire_cycle = cycles;
-    fired_any = 1;
+    if (!park_valid || park_release || int'(park_inst) != inst)
+      fail("copy offered without its instrument parking");
+    if (!migr_busy || int'(migr_inst) != inst) fail("migr_busy or migr_inst wrong at the start");
+    in_migr = 1;
+    copy_taken = 0;
+    migr_of = inst;
+    copy_was_bind = (typ == int'(`OB_COPY_BIND));
+    start_cycle = cycles;
+    stalls = 0;
   endfunction
 
-  function automatic void take_busy_fall();
-    int span = int'(cycles - apply_cycle);
-    if (owed_any()) fail("bind_busy fell with copies still owed");
-    if (fired_any && cycles - last_fire_cycle <= CopyWritten)
-      fail($sformatf(
-           "bind_busy fell %0d cycles after the last copy issued", cycles - last_fire_cycle));
-    if (span > BusyLimit) fail($sformatf("bind_busy high for %0d cycles", span));
-    if (span > longest_busy) longest_busy = span;
-    for (int e = 0; e < Engines; e++)
-    if (model_valid[e] && !in_list(model_inst[e]))
-      fail($sformatf("engine %0d still serves %0d, which is not hot", e, model_inst[e]));
-    foreach (list_now[k]) begin
-      bit bound = 0;
-      for (int e = 0; e < Engines; e++)
-      if (model_valid[e] && model_inst[e] == list_now[k]) bound = 1;
-      if (!bound) fail($sformatf("hot instrument %0d has no engine", list_now[k]));
+  function automatic void take_copy();
+    int engine = int'(copy_req_op[`OB_OP_PATH]) - 1;
+    if (copy_taken) fail("second copy in one migration");
+    if (copy_was_bind) begin
+      if (park_path != 4'(engine + 1)) fail("parked operations do not carry the engine");
+      model_valid[engine] = 1;
+      model_inst[engine]  = migr_of;
+      binds++;
+    end else begin
+      if (park_path != `OB_PATH_COLD) fail("parked operations do not carry the cold path");
+      model_valid[engine] = 0;
+      unbinds++;
     end
-    model_busy = 0;
+    copy_taken = 1;
+    fire_cycle = cycles;
   endfunction
+
+  function automatic void take_done();
+    int length = int'(cycles - change_cycle) + 1;
+    if (!in_migr || !copy_taken) fail("marked point without a switch");
+    if (cycles - fire_cycle < CopyWritten) fail("marked point before the copy was written");
+    if (replay_count != 0 || park_push) fail("marked point with parked operations left");
+    if (int'(migr_stall) != stalls)
+      fail($sformatf("migration stalled %0d cycles, reported %0d", stalls, migr_stall));
+    if (!change_open || int'(migr_length) > length || migr_length < 16'(cycles - start_cycle))
+      fail($sformatf("migration length %0d outside %0d to %0d", migr_length, cycles - start_cycle,
+                     length));
+    if (stalls > most_stall) most_stall = stalls;
+    if (int'(migr_length) > longest) longest = int'(migr_length);
+    in_migr = 0;
+    migrations++;
+  endfunction
+
+  logic [Engines-1:0] hot_valid_q = '0;
+  logic [Engines*InstW-1:0] hot_inst_q = '0;
 
   always @(posedge clk) begin
     if (book_rst) begin
-      for (int e = 0; e < Engines; e++) begin
-        model_valid[e] = 0;
-        owed_unbind[e] = 0;
-      end
-      owed_bind.delete();
-      model_busy = 0;
+      for (int e = 0; e < Engines; e++) model_valid[e] = 0;
+      in_migr = 0;
+      change_open = 0;
+      apply_open = 0;
+      copy_valid_q = 0;
     end else begin
       check_table();
-      if (hot_apply) begin
-        if (model_busy) fail("bench fault: APPLY while busy");
-        take_apply();
+      if (hot_valid != hot_valid_q || hot_inst != hot_inst_q || hot_apply) begin
+        if (!change_open) change_cycle = cycles;
+        change_open = 1;
       end
-      if (model_busy && !bind_busy) take_busy_fall();
-      else if (!model_busy && bind_busy) fail("bind_busy high with no APPLY");
-      if (copy_req_valid && !model_busy) fail("copy request with no APPLY");
+      if (hot_apply) begin
+        apply_open  = 1;
+        apply_cycle = cycles;
+        applies++;
+      end
+      if (park_stall) stalls++;
+      if (migr_done) take_done();
+      if (copy_req_valid && !copy_valid_q) begin
+        if (in_migr) fail("migration started before the marked point");
+        if (done_q) chained++;
+        list_valid = hot_valid_q;
+        list_inst  = hot_inst_q;
+        take_start();
+      end
+      // bind_busy falls a cycle after ob_migr saw the list
+      list_valid = hot_valid_q;
+      list_inst  = hot_inst_q;
+      if (apply_open && !bind_busy) begin
+        if (!follows() || in_migr)
+          fail($sformatf("bind_busy fell before the binding followed the list (migrating %0b)",
+                         in_migr));
+        if (cycles - apply_cycle > ApplyLimit)
+          fail($sformatf("bind_busy high for %0d cycles", cycles - apply_cycle));
+        apply_open = 0;
+      end
+      list_valid = hot_valid;
+      list_inst  = hot_inst;
       if (copy_req_valid && copy_req_ready) take_copy();
+      if (!park_valid && (in_migr || copy_req_valid)) fail("parking ended before the marked point");
+      if (!apply_open && bind_busy && !hot_apply) fail("bind_busy high with no APPLY");
+      if ((in_migr || !follows()) && !migr_pending) fail("migr_pending low with work owed");
+      if (!in_migr && follows() && !migr_pending && !hot_apply) change_open = 0;
+      if (!change_open && migr_pending) fail("migr_pending high with the binding following the list");
+      copy_valid_q = copy_req_valid;
+      done_q = migr_done;
     end
+    hot_valid_q <= hot_valid;
+    hot_inst_q  <= hot_inst;
   end
 
   // STIMULUS
@@ -254,6 +351,14 @@ module tb_migr;
     end
   endtask
 
+  task automatic wait_quiet(int limit);
+    int waited = 0;
+    while ((migr_pending || bind_busy) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
   initial begin
     int seed = 1;
     int rounds = 3000;
@@ -263,7 +368,7 @@ module tb_migr;
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($urandom(seed));
 
-    // A small pool of instruments, so that lists overlap from one APPLY to
+    // A small pool of instruments, so that lists overlap from one marker to
     // the next and every mix of keep, unbind and bind comes up.
     pool_size = (2 * Engines + 2 < Insts) ? 2 * Engines + 2 : Insts;
     while (pool.size() < pool_size) begin
@@ -279,45 +384,53 @@ module tb_migr;
     book_rst = 1'b0;
 
     for (int round = 0; round < rounds; round++) begin
-      // Idle gap, with the hot list moving while no APPLY runs
-      repeat ($urandom_range(
-          0, 6
-      )) begin
+      int kind;
+      kind = $urandom() % 10;
+      park_pct = (round % 3 == 0) ? 100 : 40;
+      if (kind < 6) begin
+        // A marker, sometimes with a second one before the migrations end
+        draw_list();
+        if ($urandom() % 3 == 0) begin
+          repeat ($urandom_range(1, 40)) @(negedge clk);
+          draw_list();
+        end
         @(negedge clk);
-        if ($urandom() % 3 == 0) draw_list();
-      end
-      // The directory takes no command while DIR_BUSY reads 1, so an APPLY
-      // always follows at least one cycle with bind_busy low.
-      while (bind_busy) @(negedge clk);
-      @(negedge clk);
-
-      draw_list();
-      hot_apply = 1'b1;
-      @(negedge clk);
-      hot_apply = 1'b0;
-
-      if ($urandom() % 40 == 0) begin
-        repeat ($urandom_range(0, 30)) @(negedge clk);
+        wait_quiet(20000);
+      end else if (kind < 9) begin
+        // An APPLY: the list changes at the flip and hot_apply follows
+        wait_quiet(20000);
+        draw_list();
+        @(negedge clk);
+        hot_apply = 1'b1;
+        @(negedge clk);
+        hot_apply = 1'b0;
+        wait_quiet(20000);
+      end else begin
+        // Book reset in the middle of migrations
+        draw_list();
+        repeat ($urandom_range(0, 60)) @(negedge clk);
         book_rst = 1'b1;
         resets++;
         repeat ($urandom_range(1, 3)) @(negedge clk);
-        book_rst = 1'b0;
-      end else begin
-        while (bind_busy) @(negedge clk);
+        hot_valid = '0;
+        book_rst  = 1'b0;
+        @(negedge clk);
       end
+      if (migr_pending || bind_busy) fail("migrations did not settle");
+      else if (!follows()) fail("binding does not follow a stable hot list");
     end
-    while (bind_busy) @(negedge clk);
     repeat (4) @(negedge clk);
 
-    if (binds == 0 || unbinds == 0)
-      fail($sformatf("only %0d binds and %0d unbinds ran", binds, unbinds));
+    if (binds == 0 || unbinds == 0 || chained == 0 || most_stall == 0)
+      fail($sformatf("only %0d binds, %0d unbinds, %0d chained starts, %0d stalls", binds, unbinds,
+                     chained, most_stall));
     if (errors != 0) begin
       $display("FAIL tb_migr: %0d errors", errors);
       $fatal(1);
     end
     $display(
-        "PASS tb_migr: %0d applies, %0d copies checked (%0d unbinds, %0d binds), %0d resets, longest busy %0d cycles",
-        applies, unbinds + binds, unbinds, binds, resets, longest_busy);
+        "PASS tb_migr: %0d migrations (%0d unbinds, %0d binds, %0d chained), %0d applies, %0d resets, longest %0d cycles, most stall %0d",
+        migrations, unbinds, binds, chained, applies, resets, longest, most_stall);
     $finish;
   end
 
