@@ -32,6 +32,9 @@
 #define OB_REG_SEQ_SYNC      0x070u
 #define OB_REG_REJ_COUNT(r)  (0x080u + 4u * ((r) - 1u))  /* r from 1 to 11 */
 #define OB_REG_BIND(e)       (0x0C0u + 4u * (e))         /* e from 0 to 7 */
+#define OB_REG_MIGR_STATUS   0x0E0u
+#define OB_REG_MIGR_COUNT    0x0E4u
+#define OB_REG_MIGR_WORST    0x0E8u                      /* a write clears it */
 #define OB_REG_SEQ_LAST(c)   (0x100u + 4u * (c))         /* c from 0 to 15 */
 
 #define OB_ID_VALUE          0x4F420100u
@@ -115,6 +118,16 @@
 #define OB_BIND_BOUND_SHIFT          31
 #define OB_BIND_BOUND_MASK           0x80000000u
 #define OB_HOT_ENGINES               8u  /* full configuration */
+
+/* MIGR_STATUS */
+#define OB_MIGR_STATUS_BUSY_SHIFT    0
+#define OB_MIGR_STATUS_BUSY_MASK     0x00000001u
+
+/* MIGR_WORST, each field saturating at 65,535 */
+#define OB_MIGR_WORST_CYCLES_SHIFT   0
+#define OB_MIGR_WORST_CYCLES_MASK    0x0000FFFFu
+#define OB_MIGR_WORST_STALL_SHIFT    16
+#define OB_MIGR_WORST_STALL_MASK     0xFFFF0000u
 
 /* SEQ_SYNC */
 #define OB_SEQ_SYNC_MASK             0x0000FFFFu
