@@ -3,8 +3,8 @@ Balsam-OBB microarchitecture
 
 The block is one clock domain at 533 MHz (1,876 ps). Messages arrive at most
 one every two cycles, and the issue stage can start one operation per cycle.
-The spare half of the issue capacity carries internal work, which today is
-the order-table walk and the engine copies of an APPLY. After issue every
+The spare half of the issue capacity carries internal work: the order-table
+walk and the copies and replays of migrations. After issue every
 path has a fixed latency to its result bus and nothing stalls, so all flow
 control sits ahead of issue.
 
@@ -227,10 +227,17 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
      - binding table, read by C2 for the path
    * - ``bind_busy``
      - in
-     - the FIFO head does not move while it is high
+     - the FIFO head does not move while it is high (an APPLY)
+   * - ``park_valid``, ``park_inst``, ``park_path[3:0]``
+     - in
+     - from ob_migr, operations of ``park_inst`` leaving C2 are parked and
+       carry ``park_path``
    * - ``chk_valid``, ``chk_op``, ``chk_ready``
      - out, out, in
      - C2 operation to ob_hzd
+   * - ``chk_park``
+     - out
+     - the C2 operation is parked
    * - ``seq_last[16*32]``, ``seq_sync[16]``, ``epoch_cur[15:0]``
      - out
      - status
@@ -304,7 +311,11 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
      - meaning
    * - ``chk_valid``, ``chk_op``, ``chk_ready``
      - in, in, out
-     - operations from C2, ready while the eight-entry queue is not full
+     - operations from C2, ready while the queue the operation goes to (the
+       eight-entry issue queue, or the replay queue when parked) is not full
+   * - ``chk_park``
+     - in
+     - the C2 operation goes to the replay queue
    * - ``walk_req_valid[1:0]``, ``walk_req_row0``, ``walk_req_row1``,
        ``walk_req_ready[1:0]``
      - in, in, in, out
@@ -313,6 +324,15 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``copy_req_valid``, ``copy_req_op``, ``copy_req_ready``
      - in, in, out
      - COPY operation from ob_migr, ready in the cycle it is chosen
+   * - ``park_release``
+     - in
+     - from ob_migr, parked operations may issue
+   * - ``replay_idle``
+     - out
+     - the replay queue is empty and no operation enters it in this cycle
+   * - ``park_stall``
+     - out
+     - a parked operation waits in C2 on a full replay queue
    * - ``credit_depth_ret``, ``credit_bbo_ret[1:0]``
      - in
      - output queue credits returned by ob_pub
@@ -523,6 +543,11 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``bind_valid``, ``bind_inst``, ``bind_busy``
      - in
      - BIND registers, and DIR_BUSY reads ``dir_busy`` or ``bind_busy``
+   * - ``migr_pending``, ``migr_done``, ``migr_length[15:0]``,
+       ``migr_stall[15:0]``
+     - in
+     - MIGR_STATUS, and the marked-point pulse with the figures of that
+       migration for MIGR_COUNT and MIGR_WORST
    * - ``rec_valid``, ``rec_kind``, ``rec_reason``
      - in
      - reject counters
@@ -537,9 +562,11 @@ Issue
 ob_hzd issues at most one operation per cycle. The choice is made in the
 cycle before the frame and registered onto the issue bus, so an operation
 arriving from C2 can be on the bus in the next cycle without a queue cycle.
-The candidates are the copy request of ob_migr, a walk visit of either bank,
-the entries of an eight-entry queue, oldest first, and the operation
-arriving from C2 as the youngest.
+The candidates are the copy request of ob_migr, the head of the replay
+queue, a walk visit of either bank, the entries of an eight-entry queue,
+oldest first, and the operation arriving from C2 as the youngest. A parked
+operation arriving from C2 is not a candidate, because it goes to the
+replay queue.
 
 Issue frames
 ~~~~~~~~~~~~
@@ -577,8 +604,10 @@ the markers therefore see stream order. Records of different instruments can
 leave in another order, and the epoch field of each record places it
 against the markers.
 
-The copy goes first when it meets its rule below. Next comes a walk visit
-that has waited ``OB_STARVE`` (64) cycles, then the oldest queue candidate,
+The copy goes first when it meets its rule below, then the head of the
+replay queue once ob_migr releases it and it meets the frame rules. Next
+comes a walk visit that has waited ``OB_STARVE`` (64) cycles, then the
+oldest queue candidate,
 and a walk visit only when no queue candidate can go. A visit of the phase
 bank reads in F and one of the other bank in F+1. A visit that would read in
 F+1 is held back while a waiting table operation wants the lookup of F+1,
@@ -587,11 +616,32 @@ instrument add up. Each bank has its own wait counter, which clears when its
 visit is taken.
 
 A copy waits until no operation of its instrument is queued, arriving from
-C2, on the issue bus or in F+1 to F+7, until no other copy is in flight, and
-until it meets the frame rules. Its instrument then issues nothing until the
-copy has passed F+7 (B0+3), by which time the rows or the engine are
-written, so copies never need row forwarding. Two copies are at least nine
-cycles apart.
+C2 unparked, on the issue bus or in F+1 to F+7, until no other copy is in
+flight, and until it meets the frame rules. Its instrument then issues
+nothing until the copy has passed F+7 (B0+3), by which time the rows or the
+engine are written, so copies never need row forwarding. Two copies are at
+least nine cycles apart.
+
+Replay queue
+~~~~~~~~~~~~
+
+The replay queue holds ``OB_REPLAY`` (16) whole operations in flops with a
+head and a tail pointer. An operation leaving C2 with ``chk_park`` set is
+written at the tail, and C2 waits only while the queue is full
+(``park_stall``). Parked operations issue from the head in order, under the
+same frame rules and credits as the queue, and only while
+``park_release`` is high. They are all of one instrument, and no other
+operation of it is queued while any is parked, so parking keeps its stream
+order. Replays may pass queued operations of other instruments, including
+one on the same bucket, which the specification leaves free.
+
+The stall per migration is small at the rated input. Parking runs from the
+start of a migration to its marked point, and the queue fills at no more
+than one entry every two cycles. Replays start about 20 cycles after the
+start (at most eight frames for the old path to drain, the copy, and its
+nine-frame hold) and then leave one every two frames, so under the rated
+input the queue peaks near ten entries and never fills. It fills only when a
+FIFO backlog of the instrument reaches C2 at one per cycle.
 
 Each credit counter starts at 32 and falls by one for every message issued.
 ob_pub returns a depth credit when ``m_depth`` takes a record, and a BBO
@@ -652,8 +702,10 @@ the state update as it leaves C1, so it and every later message carry the
 new incarnation.
 
 C2 takes the path from the binding table in the cycle the operation leaves
-C2, so an operation behind a copy sees the new binding. EPOCH and
-BAD_INSTRUMENT messages always take the cold path. An operation reads the
+C2, so an operation behind a copy sees the new binding. While ob_migr parks
+an instrument, its operations leaving C2 take ``park_path``, the path of
+the running migration, and go to the replay queue (``chk_park``). EPOCH and
+BAD_INSTRUMENT messages always take the cold path and are never parked. An operation reads the
 order table (``OB_OP_USE_OTAB``) when it is an ADD, MODIFY, EXECUTE, CANCEL,
 DELETE or SNAP_LEVEL with no reject so far. It uses a row
 (``OB_OP_USE_ROW``) when it is one of these or a CLEAR, SNAP_BEGIN or
@@ -831,7 +883,7 @@ including the fault bit and ``OB_SIDE_PSTALE``, so the m_bbo rule (a record
 when the BBO state differs from the last published one) holds across a
 change of path.
 
-.. list-table:: ob_migr (binding)
+.. list-table:: ob_migr
    :header-rows: 1
 
    * - signal
@@ -839,7 +891,7 @@ change of path.
      - meaning
    * - ``hot_valid[E]``, ``hot_inst[E*OB_INST_W]``
      - in
-     - active hot list from ob_idir, sampled while ob_migr is idle
+     - active hot list from ob_idir, registered every cycle
    * - ``hot_apply``
      - in
      - pulse from ob_idir when an APPLY has made its entries active
@@ -848,25 +900,61 @@ change of path.
      - binding table, read by the check stage and the registers
    * - ``bind_busy``
      - out
-     - high from ``hot_apply`` until nine cycles after the handshake of the
-       last copy. The check stage takes no FIFO head and DIR_BUSY reads 1
-       while it is high
+     - high from ``hot_apply`` until the binding follows the hot list. The
+       check stage takes no FIFO head and DIR_BUSY reads 1 while it is high
    * - ``copy_req_valid``, ``copy_req_op``, ``copy_req_ready``
      - out, out, in
-     - COPY operation to ob_hzd, held until ready
+     - COPY operation to ob_hzd, presented from the start of a migration
+       and held until ready
+   * - ``park_valid``, ``park_inst``, ``park_path[3:0]``
+     - out
+     - parking, from the cycle after the start to the cycle of the marked
+       point, to the check stage
+   * - ``park_release``
+     - out
+     - from the cycle after the copy is taken to the marked point, to ob_hzd
+   * - ``replay_idle``, ``park_stall``
+     - in
+     - from ob_hzd, for the marked point and the stall count
+   * - ``migr_busy``, ``migr_inst[15:0]``
+     - out
+     - high from the start of a migration of ``migr_inst`` to its marked
+       point (``park_valid`` and ``park_inst``), for the rescan of
+       ob_rebuild
+   * - ``migr_pending``
+     - out
+     - MIGR_STATUS.BUSY
+   * - ``migr_done``, ``migr_length[15:0]``, ``migr_stall[15:0]``
+     - out
+     - pulse at the marked point, with the migration's length and stall
+       cycles, to ob_csr
 
-ob_migr is idle until ``hot_apply``. In the next cycle it compares the
-binding table with the hot list. Every engine whose instrument is not on the
-list is to be unbound, and every listed instrument without an engine is to
-be bound. It then presents one copy at a time and loads the next one in the
-cycle the previous one is taken. Unbinds go first, lowest engine first, and
-then binds in rising instrument order, each taking the lowest engine that
-is free once the copy now presented has been taken. An entry of the binding
-table changes in the cycle ob_hzd takes its copy, one cycle before the copy
-is on the issue bus. After the last handshake ob_migr holds ``bind_busy``
-for nine more cycles, which covers the copy's write in B0+3, seven cycles
-after it issues. An APPLY that changes no binding still holds ``bind_busy``
-for twelve cycles from ``hot_apply``.
+ob_migr registers the hot list every cycle and compares it with the
+binding table into two masks: engines to unbind and hot slots to bind. A
+change of the list, or ``hot_apply``, holds every decision for three cycles
+until the masks are formed from the new list. The next migration is the
+lowest engine to unbind, or else the lowest instrument to bind, which takes
+the lowest free engine. It starts when ob_migr is idle or in the cycle of
+the marked point of the one before, so migrations of a marker follow each
+other with no gap.
+
+A migration has three states. In DRAIN it parks its instrument and presents
+the copy, and ob_hzd takes the copy once the old path has drained. The
+binding entry changes in the cycle the copy is taken, one cycle before the
+copy is on the issue bus, and the state moves to REPLAY with
+``park_release`` high. The marked point is the first cycle of REPLAY with
+the copy past F+7 (nine cycles after it was taken) and ``replay_idle``
+high. Parking ends with it, so the next operation of the instrument leaves
+C2 onto the new path through the binding table. Waiting for the copy's
+write keeps a second migration of the same instrument behind it.
+
+Each migration counts the cycles with ``park_stall``. Its length is counted
+from the first cycle in which the hot list differed from the binding after
+a time when the two agreed, so a migration that waits behind others counts
+its wait. An APPLY moves the same way, with the FIFO head held by
+``bind_busy``, so its migrations see no new messages and each takes about
+ten cycles. Book reset clears the table, the state and the parked
+operations.
 
 ob_pub takes at most one result per cycle from each bus and pushes one record
 per cycle into its queues. The order is a one-entry skid first, then the hot
@@ -879,8 +967,7 @@ only through a copy, which waits for its old path to drain, so its records
 keep message order. The BBO table is written as a record enters the m_bbo
 queue, so it follows m_bbo order.
 
-Binding under traffic at an EPOCH marker, with its replay queue, and the
-rebuild rescan with its fills are not in this release.
+The rebuild rescan with its fills is not in this release.
 
 RAMs
 ----

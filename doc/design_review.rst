@@ -55,8 +55,11 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        full-rate traffic.
      - serious
      - The copy issues first once the old path has drained. The in-flight
-       scoreboard is in ob_hzd.
-     - not yet covered: migration is not in this release
+       scoreboard is in ob_hzd. A replay queue of 16 holds the instrument's
+       new operations, and replays go ahead of the queue.
+     - ``migr_target`` (target (c) at CI length), ``migr_quiet``,
+       ``migr_all_engines``, ob_migr and ob_hzd checkers, ob_migr unit
+       bench
    * - R6
      - A MODIFY that moves an order between two existing levels needs two
        level updates in one pass.
@@ -202,3 +205,40 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        instrument while the per-way dead test stays cheap, which needs a
        new structure. Listed as a known issue.
      - ``purge_burst`` (listed known)
+   * - R25
+     - An unbind copy is still in flight on the cold path when a second
+       marker rebinds the instrument. The bind copy reaches its engine first
+       and finds no book in the cold row. Found by the migration model.
+     - serious
+     - A migration ends only after its copy has been written, and the next
+       one starts after that.
+     - ``migr_rebind``, ``migr_epoch_inflight``, ``make model``
+   * - R26
+     - The replay queue empties in the cycle a parked operation leaves C2
+       into it. The migration ends, and the operation stays parked with no
+       migration to release it. Found by the cycle model.
+     - serious
+     - The marked point also needs that no parked operation leaves C2 in
+       its cycle.
+     - ``migr_park_at_copy``, ob_hzd checker (``a_replay_drained``),
+       ``make model`` (``MARK_WAITS_C2`` false gives the counterexample)
+   * - R27
+     - The first replay after an unbind copy reads the row RAM before the
+       copy has written it and loses the engine's updates. Found by the
+       cycle model.
+     - serious
+     - The instrument issues nothing until its copy has passed F+7, so the
+       rows of a copy are never forwarded.
+     - ``migr_unbind_replay``, ob_hzd checker (``a_copy_first``),
+       ``make model`` (``COPY_HOLD`` false gives the counterexample)
+   * - R28
+     - A CLEAR, a SNAP_BEGIN or a DISABLED reject of an instrument arrives
+       while it migrates, or its side is faulted, or a marker moves it back
+       before its migration ends, or the book is reset.
+     - serious
+     - Parked operations keep their place and their incarnation, rejects
+       travel as bubbles, the side state is copied whole, migrations never
+       overlap, and book reset drops every migration.
+     - ``migr_clear``, ``migr_snapshot``, ``migr_rebind``,
+       ``migr_over_engines``, ``migr_deep_book``, ``migr_busy_inst``,
+       ``rand_reset``

@@ -410,20 +410,89 @@ entry is disabled with channel 0, band 0 to 0, tick size 1 and hot request 0.
 
 The hot-request bit asks for the instrument to be served by one of the 8
 hot engines instead of the shared cold path. The path changes latency and
-nothing else: every record is the same on either path. The binding follows
-the hot requests of the active entries. When an EPOCH marker or an APPLY
-changes them, the block migrates instruments one at a time while messages
-flow. It first unbinds every engine whose instrument no longer has an
-active hot request, lowest engine first, and then binds every instrument
-with an active hot request and no engine, in rising instrument order, each
-to the lowest free engine. A migration copies both sides of the book between
-the cold path and the engine. Messages of the instrument taken meanwhile are
-held back and replayed after the copy in their order, so a migration loses,
-duplicates or reorders nothing. The binding is compared with the hot
-requests again after every migration, so a marker that changes them while
-migrations run takes effect when the running migration is done. Each
-migration completes within 4,096 cycles of the marker that caused it and
-holds the check stage for at most 32 cycles (MIGR_WORST).
+nothing else: every record is the same on either path. Migration below
+describes how the binding follows the hot requests.
+
+Migration
+~~~~~~~~~
+
+The binding (``BIND e``) follows the hot requests of the active entries.
+When an EPOCH marker or an APPLY changes them, the block moves instruments
+between the cold path and the engines one at a time, while messages flow.
+Each move is a migration. The next one is chosen from the binding and the
+active hot requests as they stand when the previous one ends:
+
+* first an unbind of the lowest engine whose instrument has no active hot
+  request;
+* when there is none, a bind of the lowest instrument that has an active
+  hot request and no engine, to the lowest free engine.
+
+A migration of instrument i runs as follows:
+
+1. It starts at most four cycles after the marker or APPLY, or in the cycle
+   the previous migration ends. From then on, messages of i that leave the
+   check stage are held back in a replay queue of 16 entries. Messages of i
+   taken earlier go on along the old path, and other instruments are not
+   affected.
+2. When the old path has finished with every earlier message of i, both
+   sides of the book are copied to the new path: levels, beyond counters,
+   boundary price, fault and stale bits. ``BIND e`` changes in the cycle
+   the copy is taken.
+3. After the copy, the held messages are replayed in order on the new path,
+   and further messages of i join the queue behind them. The migration ends
+   at the marked point, the first cycle in which the queue is empty and the
+   copy has been written. Later messages of i take the new path directly.
+
+The outcome of every message is that of stream order, exactly as without a
+migration, and the records of i keep message order. A migration therefore
+changes only the latency of the messages of i taken between its start and
+its marked point. These are not bound by the latency limits of the
+Latency and rate section.
+
+At the rated input with the outputs ready and the input FIFO empty at the
+marker, while the migrating instrument takes at most 60% of the messages:
+
+* every migration ends within 4,096 cycles of the marker or APPLY that
+  caused it (MIGR_WORST bits 15:0 give the longest);
+* the check stage is held for at most 32 cycles per migration, and only
+  while the replay queue is full (MIGR_WORST bits 31:16);
+* every message reaches the output queues within 40 cycles of leaving the
+  replay queue or the check stage.
+
+A message that is never held back follows the latency limits as usual.
+MIGR_STATUS.BUSY is 1 while the binding differs from the active hot
+requests or a migration runs, and MIGR_COUNT counts the marked points.
+
+The special cases have these outcomes:
+
+* CLEAR and SNAP_BEGIN of i during its migration are held back like any
+  other message and keep their place among the held messages. Each message
+  carries the incarnation it was checked with, and the orders of i become
+  dead when the CLEAR reaches the order table, so the messages held ahead
+  of it still find their orders. SNAP_LEVEL and SNAP_END are held in the
+  same way, and stale and the open snapshot are decided at the check stage
+  in stream order.
+* An EPOCH that disables i during its migration leaves the migration
+  running and the binding alone. The messages of i rejected as DISABLED are
+  held back and replayed like the others, so their REJECT records stay in
+  order.
+* A side of i marked faulted keeps its fault and its stale records on the
+  new path, because the side state travels with the copy.
+* A marker that changes the hot request of i again during its migration
+  does not stop it. When it ends, the binding is compared with the
+  requests again, and i migrates back as a migration of its own.
+* EPOCH and out-of-range messages belong to no instrument and are never
+  held back.
+* Book reset drops every migration and every held message. Every
+  instrument is then on the cold path, and ``BIND e`` reads 0.
+
+An APPLY holds DIR_BUSY high from the command until the binding follows
+the hot requests it made active, and the FIFO head does not move while it
+is high, so messages wait in the FIFO as before. This takes at most 200
+cycles after the command at full size, where an APPLY can move 8
+instruments off the engines and 8 onto them. Commands written meanwhile
+are ignored with ERROR 5. Migrations started by an EPOCH marker raise
+neither DIR_BUSY nor ERROR 5, so COMMIT and READ go on during them.
 
 Records
 -------
@@ -811,19 +880,21 @@ access gets an OKAY response.
      - MIGR_STATUS
      - RO
      - 0
-     - bit 0 BUSY, a migration is pending or running
+     - bit 0 BUSY, the binding differs from the active hot requests or a
+       migration runs
    * - 0x0E4
      - MIGR_COUNT
      - RO
      - 0
-     - migrations completed, wrapping
+     - marked points reached, wrapping
    * - 0x0E8
      - MIGR_WORST
      - RO, write clears
      - 0
-     - bits 15:0 longest migration in cycles from its marker to the end of
-       its replay, bits 31:16 most check-stage stall cycles of one
-       migration, each saturating at 65,535
+     - bits 15:0 longest migration in cycles, counted from the cycle after
+       the earliest marker or APPLY that the binding had not yet followed
+       when it ended, to its marked point, bits 31:16 most cycles in which
+       one migration held the check stage, each saturating at 65,535
    * - 0x0F0
      - RESCAN_STATUS
      - RO
@@ -852,15 +923,10 @@ access gets an OKAY response.
   complete (at most 100 cycles), and commands written while BUSY is high
   are ignored with ERROR 5.
 * APPLY makes every pending entry active at once. It is refused with ERROR 3
-  while INTAKE_EN is 1. It is meant for the initial load. It then unbinds
-  every engine whose instrument has no active hot request, and binds every
-  instrument with an active hot request and no engine to the lowest free
-  engine, in rising instrument order. Each unbind and bind copies both sides
-  of the book, with their beyond counters and fault bits, between the cold
-  path and the engine, one copy at a time. BUSY stays high until every copy
-  is complete (at most 200 cycles after the command at full size, where an
-  APPLY can move 8 instruments off the engines and 8 onto them), and
-  messages taken meanwhile wait in the FIFO.
+  while INTAKE_EN is 1. It is meant for the initial load. The binding then
+  follows the new hot requests by migrations (Migration above), and BUSY
+  stays high until the last one has ended, at most 200 cycles after the
+  command at full size. Messages taken meanwhile wait in the FIFO.
 * READ copies the active copy of entry ``DIR_INDEX`` to the read-back
   registers.
 
@@ -874,6 +940,9 @@ A commit and an EPOCH marker that meet at the directory make the entry active
 either at that marker or at the next one. Software that needs to know reads
 PENDING after the commit and watches ``EPOCH``. Two commits to one entry
 before a marker leave the second.
+
+A write to ``MIGR_WORST`` clears both fields, and a migration that ends
+in the cycle of the write leaves its own figures in them.
 
 ``REJ_COUNT`` counts the REJECT records handed to the output queue.
 ``FAULT`` and ``IRQ_STATUS.INTEGRITY`` are cleared together by writing 1 to
@@ -893,8 +962,8 @@ taken from ``m_depth`` and ``m_bbo``. ``m_depth_tvalid``, ``m_bbo_tvalid``
 and ``s_msg_tready`` are low while it is held. Writing it back to 0 starts
 the init walk. The registers CONTROL, INST_COUNT, HASH_KEY, the staging
 registers, IRQ_ENABLE and the high mark of FIFO_LEVEL keep their values. The channels, epoch, stale and
-snapshot state, directory, reject counters, FAULT and IRQ_STATUS start again
-as after reset.
+snapshot state, directory, binding, reject counters, MIGR_COUNT,
+MIGR_WORST, FAULT and IRQ_STATUS start again as after reset.
 
 Meeting points
 --------------
@@ -916,6 +985,15 @@ outcome.
   ignored.
 * Book reset under traffic drops every message in flight, and records
   already taken by the consumer stand.
+* A held ADD or SNAP_LEVEL of a migrating instrument and a later ADD or
+  SNAP_LEVEL of another instrument whose keys hash to one bucket, when the
+  bucket and the overflow CAM have exactly one free place between them:
+  which of the two is rejected with TABLE_FULL is free, because the later
+  one can reach the order table first. Nothing else depends on the order of
+  messages of different instruments.
+* A read of ``BIND e`` and the copy of a migration on engine e: ``BIND e``
+  changes in the cycle the copy is taken, before the held messages are
+  replayed.
 
 Latency and rate
 ----------------
