@@ -2159,6 +2159,8 @@ task automatic t_dir_busy_error();
   start_gen(2000);
 endtask
 
+`include "tests_migr.svh"
+
 // A name ending in _hot runs its test with the instruments it names bound to engines
 task automatic run_test(string name);
   string twins[$] = '{
@@ -2231,6 +2233,18 @@ task automatic run_test(string name);
     "purge_burst": t_purge_burst();
     "dir_commit_epoch": t_dir_commit_epoch();
     "dir_busy_error": t_dir_busy_error();
+    "migr_target": t_migr_target();
+    "migr_clear": t_migr_midstream(0);
+    "migr_snapshot": t_migr_midstream(1);
+    "migr_epoch_inflight": t_migr_epoch_inflight();
+    "migr_quiet": t_migr_quiet();
+    "migr_busy_inst": t_migr_busy_inst();
+    "migr_all_engines": t_migr_all_engines();
+    "migr_over_engines": t_migr_over_engines();
+    "migr_deep_book": t_migr_deep_book();
+    "migr_rebind": t_migr_rebind();
+    "migr_park_at_copy": t_migr_offset(0);
+    "migr_unbind_replay": t_migr_offset(1);
     default: begin
       $display("TEST FAIL %s: no such test", name);
       $fatal(1, "no such test");

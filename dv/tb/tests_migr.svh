@@ -1,0 +1,747 @@
+// MIGRATION LIMITS
+localparam int MIGR_LIMIT = 4096;  // cycles from a marker to the end of its last replay
+localparam int MIGR_STALL_LIMIT = 32;  // check-stage stall cycles of one migration
+// The marker reaches the check stage a few cycles after its handshake, and a status read takes
+// a few more, so a BUSY bit is judged late only past this margin.
+localparam int MIGR_SLACK = 64;
+
+bit [31:0] migr_count_seen = 0;
+longint migr_total = 0;
+longint migr_markers = 0;
+int migr_worst_time = 0;
+int migr_worst_stall = 0;
+bit [15:0] migr_epoch = 16'h4000;
+
+// MIGRATION HELPERS
+function automatic bit migr_hot_request(int inst);
+  return model.pend[inst] ? model.shadow[inst].hot : model.active[inst].hot;
+endfunction
+
+// Migrations that the next marker must run, by the rule of the specification: every engine whose
+// instrument loses its request is unbound, and every requesting instrument without one is bound
+function automatic int migr_moves();
+  int n = 0;
+  for (int e = 0; e < ENGINES; e++)
+  if (model.bind_v[e] && !migr_hot_request(int'(model.bind_i[e]))) n++;
+  for (int i = 0; i < INSTS; i++) if (migr_hot_request(i) && model.engine_of(i) < 0) n++;
+  return n;
+endfunction
+
+function automatic void migr_bound(output int insts[$]);
+  insts.delete();
+  for (int e = 0; e < ENGINES; e++) if (model.bind_v[e]) insts.push_back(int'(model.bind_i[e]));
+endfunction
+
+// Counts from here on, so that the binding made by APPLY at bring-up is left out
+task automatic migr_start();
+  bit [31:0] v;
+  csr_read(`OB_A_MIGR_COUNT, migr_count_seen);
+  csr_write(`OB_A_MIGR_WORST, 0);
+  csr_read(`OB_A_MIGR_WORST, v);
+  if (v != 0) error($sformatf("MIGR_WORST read 0x%08x after it was cleared", v));
+  migr_worst_time  = 0;
+  migr_worst_stall = 0;
+endtask
+
+task automatic migr_request(int inst, bit hot);
+  dir_t e = model.pend[inst] ? model.shadow[inst] : model.active[inst];
+  e.hot = hot;
+  dir_commit(inst, e);
+  if (model.dir_error != 0)
+    error($sformatf("hot request %0d of inst %0d refused, error %0d", hot, inst, model.dir_error));
+endtask
+
+function automatic void migr_marker();
+  send_epoch(int'($urandom() % CHANNELS), migr_epoch++);
+endfunction
+
+// Waits for the migrations of the latest marker, then checks their number, their duration and
+// stall, and the binding against the rule of the specification
+task automatic migr_settle(int want_lo, int want_hi, string what, output int moved);
+  bit [31:0] v;
+  longint marker;
+  longint asked;
+  int guard = 0;
+  bit late = 0;
+  wait_epochs();
+  marker = epoch_hs;
+  do begin
+    asked = cyc;
+    csr_read(`OB_A_MIGR_STATUS, v);
+    if (v[0] && !late && asked > marker + MIGR_LIMIT + MIGR_SLACK) begin
+      error($sformatf(
+            "%s: MIGR_STATUS.BUSY still high %0d cycles after the marker", what, asked - marker));
+      late = 1;
+    end
+    if (++guard > 20000) begin
+      error($sformatf("%s: MIGR_STATUS.BUSY never fell", what));
+      break;
+    end
+  end while (v[0]);
+
+  csr_read(`OB_A_MIGR_COUNT, v);
+  moved = int'(v - migr_count_seen);
+  migr_count_seen = v;
+  if (moved < want_lo || moved > want_hi)
+    error($sformatf(
+          "%s: MIGR_COUNT rose by %0d, expected %0d to %0d", what, moved, want_lo, want_hi));
+
+  csr_read(`OB_A_MIGR_WORST, v);
+  if (moved > 0 && v[15:0] == 0)
+    error($sformatf("%s: MIGR_WORST shows no duration after %0d migrations", what, moved));
+  if (moved == 0 && v != 0)
+    error($sformatf("%s: MIGR_WORST read 0x%08x with no migration since it was cleared", what, v));
+  if (v[15:0] > MIGR_LIMIT)
+    error($sformatf("%s: migration took %0d cycles, limit %0d", what, v[15:0], MIGR_LIMIT));
+  if (v[31:16] > MIGR_STALL_LIMIT)
+    error($sformatf(
+          "%s: migration stalled the check stage %0d cycles, limit %0d",
+          what,
+          v[31:16],
+          MIGR_STALL_LIMIT
+          ));
+  if (int'(v[15:0]) > migr_worst_time) migr_worst_time = int'(v[15:0]);
+  if (int'(v[31:16]) > migr_worst_stall) migr_worst_stall = int'(v[31:16]);
+  csr_write(`OB_A_MIGR_WORST, 0);
+
+  model.apply_binding();
+  ctl.check_bind();
+  migr_total += moved;
+  migr_markers++;
+endtask
+
+// Commits the requests of one move, releases first so that the count stays in range, then sends
+// the marker and checks the result
+task automatic migr_move(int leave[$], int enter[$], string what);
+  int want;
+  int moved;
+  foreach (leave[k]) migr_request(leave[k], 0);
+  foreach (enter[k]) migr_request(enter[k], 1);
+  want = migr_moves();
+  if (want != leave.size() + enter.size())
+    error($sformatf(
+          "%s: %0d migrations predicted for %0d requests", what, want, leave.size() + enter.size()));
+  migr_marker();
+  migr_settle(want, want, what, moved);
+endtask
+
+task automatic migr_toggle(int inst, string what);
+  int leave[$];
+  int enter[$];
+  if (migr_hot_request(inst)) leave.push_back(inst);
+  else enter.push_back(inst);
+  migr_move(leave, enter, what);
+endtask
+
+task automatic wait_injected();
+  int guard = 0;
+  while (stim.inj_data.size() > 0) begin
+    @(posedge clk);
+    if (++guard > 1000000) begin
+      error("directed messages never left the feed");
+      return;
+    end
+  end
+  wait_cycles(4);
+endtask
+
+task automatic migr_report(string what);
+  $display(
+      "NOTE %s: %0d migrations at %0d markers, worst duration %0d cycles, worst stall %0d cycles (MIGR_WORST)",
+      what, migr_total, migr_markers, migr_worst_time, migr_worst_stall);
+endtask
+
+// Live orders of one side that lie beyond the kept levels
+function automatic void beyond_orders(int inst, int side, output bit [63:0] ids[$]);
+  ids.delete();
+  foreach (model.pool[inst][n]) begin
+    bit [63:0] id = model.pool[inst][n];
+    order_t o = model.orders[model.okey(16'(inst), id)];
+    if (o.side == side && model.book[inst][side].find(o.price) < 0) ids.push_back(id);
+  end
+endfunction
+
+// Deletes every live order of an instrument, worst price first on each side, so that the beyond
+// counters are empty before the kept depth falls and no refill is needed
+function automatic void empty_worst_first(int inst);
+  for (int side = 0; side < 2; side++) begin
+    bit [63:0] ids[$];
+    bit [31:0] prices[$];
+    foreach (model.pool[inst][n]) begin
+      bit [63:0] id = model.pool[inst][n];
+      order_t o = model.orders[model.okey(16'(inst), id)];
+      int at = 0;
+      if (o.side != side) continue;
+      while (at < ids.size() && (side ? prices[at] >= o.price : prices[at] <= o.price)) at++;
+      ids.insert(at, id);
+      prices.insert(at, o.price);
+    end
+    foreach (ids[k]) send_msg(`OB_T_DELETE, inst, 0, ids[k], 0, 0);
+  end
+endfunction
+
+// TARGET (C)
+// One mix of target (c): random moves at markers until the wanted number of migrations is done.
+// With busy set, that instrument takes the mix's hot share and stays bound except every eighth
+// marker, which unbinds it for one round.
+task automatic migr_mix(int want, int busy, string what);
+  longint first = migr_total;
+  longint markers_first = migr_markers;
+  int asked = 0;
+  int round = 0;
+  migr_worst_time  = 0;
+  migr_worst_stall = 0;
+  while (asked < want) begin
+    int hot_set[$];
+    int pool_out[$];
+    int leave[$];
+    int enter[$];
+    int room;
+    int n_out = int'($urandom() % 4);
+    int n_in = int'($urandom() % 4);
+    bit busy_leaves = (busy >= 0) && (round % 8 == 7);
+    int guard = 0;
+    migr_bound(hot_set);
+
+    // Instruments that give up their engine
+    foreach (hot_set[k]) if (hot_set[k] != busy) pool_out.push_back(hot_set[k]);
+    if (busy_leaves && listed(hot_set, busy)) leave.push_back(busy);
+    while (leave.size() < n_out && pool_out.size() > 0) begin
+      int at = int'($urandom() % pool_out.size());
+      leave.push_back(pool_out[at]);
+      pool_out.delete(at);
+    end
+
+    // Instruments that take one, the busy one first when it has none
+    if (busy >= 0 && !busy_leaves && !listed(hot_set, busy)) enter.push_back(busy);
+    room = ENGINES - (hot_set.size() - leave.size());
+    while (enter.size() > room && pool_out.size() > 0) begin
+      int at = int'($urandom() % pool_out.size());
+      leave.push_back(pool_out[at]);
+      pool_out.delete(at);
+      room++;
+    end
+    while (enter.size() < n_in && enter.size() < room && guard++ < 1000) begin
+      int c = stim.insts[$urandom()%stim.insts.size()];
+      if (c == busy || listed(hot_set, c) || listed(enter, c)) continue;
+      enter.push_back(c);
+    end
+    if (leave.size() + enter.size() == 0) begin
+      if (pool_out.size() > 0) leave.push_back(pool_out[0]);
+      else begin
+        int c = stim.insts[$urandom()%stim.insts.size()];
+        if (c != busy && !listed(hot_set, c)) enter.push_back(c);
+      end
+    end
+    if (leave.size() + enter.size() == 0) continue;
+
+    migr_move(leave, enter, $sformatf("%s round %0d", what, round));
+    asked += leave.size() + enter.size();
+    wait_taken(100 + $urandom() % 400);
+    round++;
+  end
+  $display(
+      "NOTE migr_target %s: %0d migrations at %0d markers, worst duration %0d cycles, worst stall %0d cycles (MIGR_WORST)",
+      what, migr_total - first, migr_markers - markers_first, migr_worst_time, migr_worst_stall);
+endtask
+
+// Target (c) at the rated input, first uniform over every instrument, then with 60% of the
+// messages on one instrument
+task automatic t_migr_target();
+  int per_mix = 100;
+  int worst_time;
+  int worst_stall;
+  void'($value$plusargs("MIGRATIONS=%d", per_mix));
+  bringup(INSTS);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  stim.w_add = 400;
+  stim.w_modify = 120;
+  stim.w_execute = 120;
+  stim.w_cancel = 80;
+  stim.w_delete = 140;
+  stim.w_clear = 1;
+  stim.w_snap = 1;
+  stim.live_target = 16;
+  stim.span = 60;
+  stim.snap_max = 8;
+  start_gen(64'd1 << 40);
+  wait_taken(2000);
+  watch_tready = 1;
+  tready_low = 0;
+
+  migr_mix(per_mix, -1, "uniform");
+  worst_time = migr_worst_time;
+  worst_stall = migr_worst_stall;
+
+  stim.hot_inst = 0;
+  stim.hot_pct = 60;
+  stim.clear_hot_ok = 0;
+  migr_mix(per_mix, 0, "60% on inst 0");
+  if (migr_worst_time > worst_time) worst_time = migr_worst_time;
+  if (migr_worst_stall > worst_stall) worst_stall = migr_worst_stall;
+
+  gen_left = 0;
+  watch_tready = 0;
+  $display(
+      "NOTE migr_target: %0d migrations, worst duration %0d cycles, worst stall %0d cycles, s_msg_tready low in %0d cycles",
+      migr_total, worst_time, worst_stall, tready_low);
+  if (tready_low != 0) error($sformatf("s_msg_tready fell in %0d cycles", tready_low));
+  if (migr_total < 2 * per_mix)
+    error($sformatf("%0d migrations done, %0d wanted", migr_total, 2 * per_mix));
+endtask
+
+// DIRECTED TESTS
+// A CLEAR, or a whole snapshot, of an instrument while it migrates, with older messages of its
+// orders ahead of it and reused order IDs behind it
+task automatic t_migr_midstream(bit snapshot);
+  int movers[4] = '{3, 9, 10, 11};
+  string what = snapshot ? "migr_snapshot" : "migr_clear";
+  hot_list = '{1, 2};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  stim.insts = '{0, 1, 2, 4, 5, 6, 7, 8};
+  start_gen(64'd1 << 40);
+  for (int round = 0; round < 12; round++) begin
+    int x = movers[round%4];
+    bit [63:0] base = 64'h7000_0000 + (64'(round) << 12);
+    bit [31:0] mid = stim.mid_price(x);
+    bit [31:0] tick = model.active[x].tick;
+    int leave[$];
+    int enter[$];
+    int moved;
+
+    // A book to move
+    for (int k = 0; k < 24; k++)
+    send_add(x, k[0], base + 64'(k), k[0] ? mid + tick * (1 + k) : mid - tick * k, 32'(5 + k));
+    wait_injected();
+    if (migr_hot_request(x)) leave.push_back(x);
+    else enter.push_back(x);
+    foreach (leave[k]) migr_request(leave[k], 0);
+    foreach (enter[k]) migr_request(enter[k], 1);
+
+    // Older messages right behind the marker, then the CLEAR or snapshot
+    migr_marker();
+    for (int k = 0; k < round % 6; k++) send_msg(`OB_T_EXECUTE, x, 0, base + 64'(k), 0, 1);
+    if (snapshot) begin
+      send_msg(`OB_T_SNAP_BEGIN, x, 0, 0, 0, 0);
+      send_msg(`OB_T_EXECUTE, x, 0, base + 2, 0, 1);
+      for (int k = 0; k < 8; k++)
+      send_msg(`OB_T_SNAP_LEVEL, x, k[0], base + 64'(100 + k),
+               k[0] ? mid + tick * (1 + k) : mid - tick * k, 32'(3 + k));
+      send_msg(`OB_T_SNAP_LEVEL, x, 0, base + 1, mid - 20 * tick, 4);
+      send_msg(`OB_T_EXECUTE, x, 0, base + 101, 0, 1);
+      send_msg(`OB_T_SNAP_END, x, 0, 0, 0, 0);
+      send_msg(`OB_T_DELETE, x, 0, base + 100, 0, 0);
+    end else begin
+      send_msg(`OB_T_CLEAR, x, 0, 0, 0, 0);
+      send_add(x, 1, base, mid + 3 * tick, 9);
+      send_msg(`OB_T_EXECUTE, x, 0, base + 1, 0, 1);
+      send_add(x, 0, base + 50, mid - 2 * tick, 6);
+      send_msg(`OB_T_EXECUTE, x, 0, base, 0, 2);
+      send_msg(`OB_T_MODIFY, x, 0, base + 50, mid - 4 * tick, 8);
+    end
+    migr_settle(1, 1, $sformatf("%s round %0d", what, round), moved);
+    wait_taken(200);
+  end
+  gen_left = 0;
+  migr_report(what);
+endtask
+
+// Messages in flight on both sides of a marker that moves two instruments and changes the
+// entries of both and of one that stays
+task automatic t_migr_epoch_inflight();
+  int bound[$] = '{1, 2, 3, 4};
+  int free_set[$] = '{5, 6, 7, 8};
+  hot_list = bound;
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 1;
+  stim.insts = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
+  start_gen(2000);
+  wait_sent();
+  stim.insts = '{0, 12, 13, 14, 15};
+  start_gen(64'd1 << 40);
+  for (int round = 0; round < 8; round++) begin
+    int u = bound[round%bound.size()];
+    int b = free_set[round%free_set.size()];
+    int c = 9 + round % 3;
+    bit [63:0] base = 64'h3000_0000 + (64'(round) << 8);
+    dir_t eu = epoch_variant(u, (round + 1) % 3);
+    dir_t eb = epoch_variant(b, (round + 2) % 3);
+    dir_t ec = epoch_variant(c, round % 3);
+    int moved;
+    eu.hot = 0;
+    eb.hot = 1;
+    dir_commit(u, eu);
+    dir_commit(b, eb);
+    dir_commit(c, ec);
+    if (model.dir_error != 0) error($sformatf("round %0d commit refused", round));
+    if (migr_moves() != 2) error($sformatf("round %0d predicts %0d migrations", round,
+                                           migr_moves()));
+    epoch_probe(u, base);
+    epoch_probe(b, base + 8);
+    epoch_probe(c, base + 16);
+    migr_marker();
+    epoch_probe(u, base + 32);
+    epoch_probe(b, base + 40);
+    epoch_probe(c, base + 48);
+    migr_settle(2, 2, $sformatf("migr_epoch_inflight round %0d", round), moved);
+    csr_check(`OB_A_EPOCH);
+    csr_check(`OB_A_DIR_PENDING);
+    bound[round%bound.size()] = b;
+    free_set[round%free_set.size()] = u;
+  end
+  gen_left = 0;
+  migr_report("migr_epoch_inflight");
+  if (model.rej_count[`OB_R_PRICE_BAND] == 0 || model.rej_count[`OB_R_TICK] == 0 ||
+      model.rej_count[`OB_R_DISABLED] == 0)
+    error("probe messages did not tell the entries apart");
+endtask
+
+// An instrument with a book and no messages, moved both ways under traffic on the others, then
+// read back through its own messages and the read port
+task automatic t_migr_quiet();
+  int q = 40;
+  brec_t ans;
+  hot_list = '{0};
+  bringup(64);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  stim.insts = '{q};
+  stim.live_target = 40;
+  start_gen(400);
+  wait_sent();
+  stim.insts.delete();
+  for (int i = 0; i < 64; i++) if (i != q) stim.insts.push_back(i);
+  stim.live_target = 16;
+  start_gen(64'd1 << 40);
+  for (int round = 0; round < 8; round++) begin
+    // Back-to-back beats in the second half, so the copy competes with a FIFO backlog
+    drv_period = (round < 4) ? 2 : 1;
+    migr_toggle(q, $sformatf("migr_quiet round %0d", round));
+    probe_read(q, ans);
+    wait_taken(300);
+  end
+  drv_period = 2;
+  stim.insts = '{q};
+  wait_taken(400);
+  gen_left = 0;
+  migr_report("migr_quiet");
+endtask
+
+// One instrument takes every message at the rated input while it moves back and forth
+task automatic t_migr_busy_inst();
+  int x = 6;
+  hot_list = '{0, 1};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  stim.insts = '{x};
+  stim.live_target = 40;
+  stim.span = 60;
+  start_gen(64'd1 << 40);
+  wait_taken(2000);
+  watch_tready = 1;
+  tready_low = 0;
+  for (int round = 0; round < 12; round++) begin
+    migr_toggle(x, $sformatf("migr_busy_inst round %0d", round));
+    wait_taken(100 + $urandom() % 300);
+  end
+  watch_tready = 0;
+  gen_left = 0;
+  migr_report("migr_busy_inst");
+  $display("NOTE migr_busy_inst: s_msg_tready low in %0d cycles", tready_low);
+  if (tready_low != 0) error($sformatf("s_msg_tready fell in %0d cycles", tready_low));
+endtask
+
+// Every engine unbound and rebound to other instruments at one marker, the last time with deep
+// books moving both ways and their messages around the marker
+task automatic t_migr_all_engines();
+  int set_a[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
+  int set_b[$];
+  for (int k = 0; k < ENGINES; k++) set_b.push_back(8 + k);
+  hot_list = set_a;
+  bringup(32);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  stim.insts.delete();
+  for (int i = 0; i < 32; i++) stim.insts.push_back(i);
+  start_gen(64'd1 << 40);
+  wait_taken(3000);
+  for (int round = 0; round < 4; round++) begin
+    int leave[$];
+    int enter[$];
+    leave = (round % 2 == 0) ? set_a : set_b;
+    enter = (round % 2 == 0) ? set_b : set_a;
+    if (round == 3) begin
+      stim.insts.delete();
+      for (int i = 2 * ENGINES; i < 32; i++) stim.insts.push_back(i);
+      foreach (leave[k]) deep_book(leave[k]);
+      wait_injected();
+      foreach (leave[k]) migr_request(leave[k], 0);
+      foreach (enter[k]) migr_request(enter[k], 1);
+      migr_marker();
+      foreach (enter[k]) deep_book(enter[k]);
+      begin
+        int moved;
+        migr_settle(2 * ENGINES, 2 * ENGINES, "migr_all_engines deep round", moved);
+      end
+    end else migr_move(leave, enter, $sformatf("migr_all_engines round %0d", round));
+    wait_taken(500);
+  end
+  gen_left = 0;
+  migr_report("migr_all_engines");
+endtask
+
+// Hot requests past the number of engines are refused with ERROR 2 and change no entry,
+// counting the pending copy of pending entries
+task automatic t_migr_over_engines();
+  int first[$];
+  dir_t e;
+  int leave[$];
+  int enter[$];
+  for (int k = 0; k < ENGINES; k++) first.push_back(k);
+  hot_list = first;
+  bringup(32);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  stim.insts.delete();
+  for (int i = 0; i < 32; i++) stim.insts.push_back(i);
+  start_gen(64'd1 << 40);
+  wait_taken(1000);
+
+  // One request more than engines
+  e = model.active[ENGINES + 1];
+  e.hot = 1;
+  dir_commit(ENGINES + 1, e);
+  if (model.dir_error != 2) error($sformatf("model gave error %0d, expected 2", model.dir_error));
+  csr_check(`OB_A_DIR_PENDING);
+
+  // A released request in the pending copy makes room for exactly one
+  migr_request(3, 0);
+  migr_request(ENGINES + 1, 1);
+  e = model.active[ENGINES + 2];
+  e.hot = 1;
+  dir_commit(ENGINES + 2, e);
+  if (model.dir_error != 2) error($sformatf("model gave error %0d, expected 2", model.dir_error));
+  csr_check(`OB_A_DIR_PENDING);
+  begin
+    int moved;
+    if (migr_moves() != 2) error($sformatf("%0d migrations predicted, expected 2", migr_moves()));
+    migr_marker();
+    migr_settle(2, 2, "migr_over_engines", moved);
+  end
+
+  // Still refused with every engine bound, and the refused entry reads back unchanged
+  dir_commit(ENGINES + 2, e);
+  if (model.dir_error != 2) error($sformatf("model gave error %0d, expected 2", model.dir_error));
+  csr_write(`OB_A_DIR_INDEX, ENGINES + 2);
+  csr_write(`OB_A_DIR_CMD, 4);
+  wait_dir();
+  csr_check(`OB_A_RB_CTRL);
+  begin
+    int moved;
+    migr_marker();
+    migr_settle(0, 0, "migr_over_engines, nothing pending", moved);
+  end
+
+  // Two released and two taken at one marker, then the limit again
+  leave = '{0, 1};
+  enter = '{ENGINES + 2, ENGINES + 3};
+  migr_move(leave, enter, "migr_over_engines swap");
+  e = model.active[ENGINES + 4];
+  e.hot = 1;
+  dir_commit(ENGINES + 4, e);
+  if (model.dir_error != 2) error($sformatf("model gave error %0d, expected 2", model.dir_error));
+  csr_check(`OB_A_DIR_PENDING);
+  gen_left = 0;
+  migr_report("migr_over_engines");
+endtask
+
+// A book with levels beyond 64 moved both ways, with messages that cross level 64 while it moves
+task automatic t_migr_deep_book();
+  int x = 4;
+  hot_list = '{1};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  deep_book(x);
+  wait_injected();
+  stim.insts = '{0, 1, 2, 3, 5, 6, 7, 8};
+  start_gen(64'd1 << 40);
+  for (int round = 0; round < 6; round++) begin
+    int side = round % 2;
+    bit [31:0] tick = model.active[x].tick;
+    bit [31:0] mid = stim.mid_price(x);
+    bit found60;
+    bit found63;
+    bit [63:0] at60 = order_at(x, side, 60, found60);
+    bit [63:0] at63 = order_at(x, side, 63, found63);
+    bit [31:0] p10 = level_price(x, side, 10);
+    bit [63:0] far[$];
+    int leave[$];
+    int enter[$];
+    int moved;
+    beyond_orders(x, side, far);
+    if (!found60 || !found63 || far.size() < 2)
+      error($sformatf("round %0d: book of inst %0d is not deep enough", round, x));
+    if (migr_hot_request(x)) leave.push_back(x);
+    else enter.push_back(x);
+    foreach (leave[k]) migr_request(leave[k], 0);
+    foreach (enter[k]) migr_request(enter[k], 1);
+    migr_marker();
+
+    // Across level 64 both ways while the book moves
+    send_msg(`OB_T_MODIFY, x, 0, at60, side ? mid + tick * 90 : mid - tick * 90, 7);
+    if (far.size() >= 2) begin
+      send_msg(`OB_T_MODIFY, x, 0, far[0], p10, 11);
+      send_msg(`OB_T_EXECUTE, x, 0, far[1], 0, 1);
+    end
+    send_msg(`OB_T_DELETE, x, 0, at63, 0, 0);
+    send_add(x, side[0], 64'(deep_id++), side ? mid + tick * 95 : mid - tick * 95, 3);
+    send_add(x, side[0], 64'(deep_id++), p10, 2);
+    migr_settle(1, 1, $sformatf("migr_deep_book round %0d", round), moved);
+    wait_taken(300);
+  end
+  empty_worst_first(x);
+  wait_injected();
+  gen_left = 0;
+  migr_report("migr_deep_book");
+endtask
+
+// A marker unbinds a hot instrument and the next one, one message of it later, binds it again,
+// with its messages every two cycles throughout. The first marker is sent a swept number of
+// cycles after the rebinding commit, so the commit lands after the second marker (a third binds
+// it again), at the second (the case under test) or at the first (no migration).
+task automatic t_migr_rebind();
+  int x = 2;
+  int at_first = 0;
+  int at_second = 0;
+  int at_later = 0;
+  longint commit_len;
+  hot_list = '{0, 1, 2};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  stim.insts = '{x};
+  stim.live_target = 30;
+  start_gen(64'd1 << 40);
+  wait_taken(1000);
+  dir_stage(x, model.active[x]);
+  busy_measure(1, commit_len);
+  send_epoch(0, migr_epoch++);
+  wait_epochs();
+  $display("NOTE migr_rebind: COMMIT keeps BUSY high at least %0d cycles", commit_len);
+  for (int offset = 0; offset <= int'(commit_len) + 24; offset++) begin
+    dir_t off = model.active[x];
+    dir_t on;
+    bit [31:0] status;
+    bit [31:0] mid = stim.mid_price(x);
+    bit [31:0] poll;
+    longint last_busy;
+    bit pending;
+    int moved;
+    off.hot = 0;
+    dir_commit(x, off);
+    on = off;
+    on.hot = 1;
+    dir_stage(x, on);
+    fork
+      begin
+        csr_write(`OB_A_DIR_CMD, 1);
+        dir_poll(poll, last_busy);
+      end
+      begin
+        wait_cycles(offset);
+        migr_marker();
+        send_add(x, 0, 64'(deep_id++), mid - model.active[x].tick, 1);
+        migr_marker();
+      end
+    join
+    wait_epochs();
+    csr_read(`OB_A_DIR_STATUS, status);
+    pending = status[8];
+    if (pending) begin
+      migr_marker();
+      at_later++;
+    end
+    migr_settle(0, 2, $sformatf("migr_rebind offset %0d", offset), moved);
+    if (moved == 1) error($sformatf("offset %0d: one migration, expected none or two", offset));
+    if (pending && moved != 2)
+      error($sformatf("offset %0d: %0d migrations after a third marker, expected 2", offset,
+                      moved));
+    if (!pending && moved == 2) at_second++;
+    if (!pending && moved == 0) at_first++;
+
+    // The model took the commit when its write was answered, so it follows the outcome here
+    if (model.pend[x]) begin
+      model.active[x] = model.shadow[x];
+      model.pend[x]   = 0;
+    end
+    if (!model.active[x].hot) error("model: rebinding request not active");
+    csr_check(`OB_A_DIR_PENDING);
+  end
+  gen_left = 0;
+  migr_report("migr_rebind");
+  $display("NOTE migr_rebind: commit active at the first marker %0d, at the second %0d, later %0d",
+           at_first, at_second, at_later);
+  if (at_second == 0) error("no trial rebound the instrument at the second marker");
+endtask
+
+// A marker binds (or unbinds) an instrument, and its messages start a swept number of cycles
+// after the marker and then come every two cycles, so that they meet the copy and the replays
+// at every offset
+task automatic t_migr_offset(bit unbind);
+  int x = 5;
+  int offsets[int];
+  string what = unbind ? "migr_unbind_replay" : "migr_park_at_copy";
+  if (unbind) hot_list = '{x};
+  else hot_list = '{0};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  stim.insts = '{x};
+  stim.live_target = 30;
+  start_gen(600);
+  wait_sent();
+  for (int gap = 0; gap < 48; gap++) begin
+    longint seen_hs = epoch_hs;
+    longint taken;
+    int moved;
+    int guard = 0;
+
+    // The move under test
+    migr_request(x, !unbind);
+    migr_marker();
+    while (epoch_hs == seen_hs && guard++ < 100000) @(posedge clk);
+    hold_until = epoch_hs + gap;
+    taken = msgs_taken;
+    start_gen(40);
+    while (msgs_taken == taken && guard++ < 100000) @(posedge clk);
+    offsets[int'(last_hs - epoch_hs)] = 1;
+    wait_sent();
+    migr_settle(1, 1, $sformatf("%s gap %0d", what, gap), moved);
+
+    // Back again with no messages of the instrument in flight
+    migr_request(x, unbind);
+    migr_marker();
+    migr_settle(1, 1, $sformatf("%s gap %0d, return", what, gap), moved);
+  end
+  migr_report(what);
+  $display("NOTE %s: %0d distinct offsets from the marker to the first message", what,
+           offsets.num());
+  if (offsets.num() < 40)
+    error($sformatf("sweep reached %0d distinct offsets, expected at least 40", offsets.num()));
+endtask
