@@ -16,7 +16,7 @@ slang_define_formal := -DOB_CFG_FORMAL
 
 RTL_FILES := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ob.f)
 
-.PHONY: all ci lint elab test test-unit test-top synth synth-pnr synth-hot model clean
+.PHONY: all ci lint elab test test-unit test-top test-migr synth synth-pnr synth-hot model clean
 
 all: ci
 
@@ -61,6 +61,18 @@ test-unit: | $(BUILD)
 
 test-top: | $(BUILD)
 	dv/tb/run_tests.sh $(BUILD)/top dv/checkers/checkers.f
+
+# MIGRATION TARGET (outside CI)
+# Target (c) at full length, 1,000 migrations in each mix. The run fails on its own log, so a
+# listing as known in the test list does not hide a failure here.
+MIGR_RUNS ?= 1000
+
+test-migr: | $(BUILD)
+	rm -f $(BUILD)/top/migr_target.1.log
+	TEST_PLUSARGS=+MIGRATIONS=$(MIGR_RUNS),+MAX_CYCLES=15000000 TEST_TIMEOUT=28800 \
+	  dv/tb/run_tests.sh $(BUILD)/top dv/checkers/checkers.f migr_target || true
+	grep -h '^NOTE migr_target' $(BUILD)/top/migr_target.1.log
+	grep -q '^TEST PASS' $(BUILD)/top/migr_target.1.log
 
 # PROTOCOL MODELS (outside CI)
 RUMUR ?= rumur

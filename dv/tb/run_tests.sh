@@ -38,12 +38,14 @@ done <dv/tb/tests.txt
 
 # One simulation per core; each leaves its exit status and run time beside its log
 run_one() {
-  local k="$1" args=() log start rc
+  local k="$1" args=() extra_plus=() log start rc
   if [ "${plus[$k]}" != "-" ]; then IFS=',' read -r -a args <<<"${plus[$k]}"; fi
+  # TEST_PLUSARGS go ahead of the list's own, because the first match of a plusarg wins
+  if [ -n "${TEST_PLUSARGS:-}" ]; then IFS=',' read -r -a extra_plus <<<"$TEST_PLUSARGS"; fi
   log="$build/${names[$k]}.${seeds[$k]}.log"
   start=$(date +%s)
   timeout "$limit" "$build/obj/Vtb_top" +TEST="${names[$k]}" +SEED="${seeds[$k]}" \
-    +verilator+rand+reset+2 +verilator+seed+"${seeds[$k]}" "${args[@]}" >"$log" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+"${seeds[$k]}" "${extra_plus[@]}" "${args[@]}" >"$log" 2>&1
   rc=$?
   echo "$rc $(( $(date +%s) - start ))" >"$log.rc"
 }
