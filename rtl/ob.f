@@ -22,6 +22,7 @@ rtl/ob_side_decide.v
 rtl/ob_side_update.v
 rtl/ob_side_lane.v
 rtl/ob_side.v
+rtl/ob_side_report.v
 rtl/ob_cold_rows.v
 rtl/ob_record_format.v
 rtl/ob_cold_record.v

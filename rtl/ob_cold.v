@@ -12,14 +12,44 @@ module ob_cold (
     input  wire [    `OB_OP_W-1:0] iss_op,
     input  wire                    bk_valid,
     input  wire [    `OB_OP_W-1:0] bk_op,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Decision bits that the book path does not know pass it untouched.
     input  wire [   `OB_DEC_W-1:0] bk_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                    fill_append,
+    input  wire [            31:0] fill_price,
+    input  wire [            31:0] fill_qty,
+    input  wire [            15:0] fill_cnt,
+    input  wire                    fill_end,
     output wire                    res_valid,
+    output wire                    res_none,
     output wire [  `OB_DREC_W-1:0] res_depth,
     output wire                    res_bbo_valid,
     output wire [  `OB_BREC_W-1:0] res_bbo,
     output wire                    fault_valid,
     output wire [            15:0] fault_inst,
+    output wire                    rpt_valid,
+    output wire [  `OB_INST_W-1:0] rpt_inst,
+    output wire                    rpt_side,
+    output wire [             2:0] rpt_inc,
+    output wire                    rpt_clear,
+    output wire                    rpt_request,
+    output wire [   `OB_LEVEL_W:0] rpt_kept,
+    output wire                    rpt_beyond,
+    output wire [            31:0] rpt_bound,
+    output wire                    rpt_sub_v,
+    output wire [            31:0] rpt_sub_price,
+    output wire [            31:0] rpt_sub_qty,
+    output wire                    rpt_sub_cnt,
+    output wire                    rpt_add_v,
+    output wire [            31:0] rpt_add_price,
+    output wire [            31:0] rpt_add_qty,
+    output wire                    rpt_add_cnt,
+    output wire                    rpt_push_v,
+    output wire [            31:0] rpt_push_price,
+    output wire [            31:0] rpt_push_qty,
+    output wire [            15:0] rpt_push_cnt,
+    output wire                    rpt_fill,
+    output wire                    rpt_fill_done,
     output wire                    load_valid,
     output wire [`OB_ENGINE_W-1:0] load_engine,
     output wire [   `OB_ROW_W-1:0] load_bid_row,
@@ -297,8 +327,12 @@ module ob_cold (
   wire bk_clear_type = (bk_type == `OB_T_CLEAR) || (bk_type == `OB_T_SNAP_BEGIN);
   wire bk_info_type = (bk_type == `OB_T_SNAP_END) || (bk_type == `OB_T_EPOCH);
   wire bk_clr = bk_accept && bk_clear_type;
-  wire bk_act = bk_accept && !bk_clear_type && !bk_info_type;
-  wire bk_write = (bk_use && bk_msg) || bk_unbind;
+
+  // A fill names its side in the decision, which ob_otab copies from the
+  // operation for every operation without table work.
+  wire bk_fill = bk_use && !bk_op[`OB_OP_IS_MSG] && (bk_op[`OB_OP_KIND] == `OB_K_FILL);
+  wire bk_act = (bk_accept && !bk_clear_type && !bk_info_type) || bk_fill;
+  wire bk_write = (bk_use && bk_msg) || bk_unbind || bk_fill;
 
   // A1 ROW SELECT
   // Every pair of levels has its own copy of the select flops, so the side
@@ -418,31 +452,39 @@ module ob_cold (
   wire [`OB_CHG_W-1:0] side_out_chg2;
   wire [`OB_LEVEL_W:0] side_out_kept;
   wire side_out_fault;
+  wire [`OB_SRPT_W-1:0] side_out_report;
 
   ob_side u_side (
-      .clk         (clk),
-      .book_rst    (book_rst),
-      .in_valid    (bk_act),
-      .in_side     (bk_side),
-      .in_clear    (1'b0),
-      .in_row      (act_row),
-      .in_state    (bk_side ? ask_state_in : bid_state_in),
-      .in_sub_v    (bk_info[`OB_DEC_SUB_V]),
-      .in_sub_price(bk_info[`OB_DEC_SUB_PRICE]),
-      .in_sub_qty  (bk_info[`OB_DEC_SUB_QTY]),
-      .in_sub_cnt  (bk_info[`OB_DEC_SUB_CNT]),
-      .in_add_v    (bk_info[`OB_DEC_ADD_V]),
-      .in_add_price(bk_info[`OB_DEC_ADD_PRICE]),
-      .in_add_qty  (bk_info[`OB_DEC_ADD_QTY]),
-      .in_add_cnt  (bk_info[`OB_DEC_ADD_CNT]),
-      .out_valid   (side_out_valid),
-      .out_row     (side_out_row),
-      .out_state   (side_out_state),
-      .out_chg0    (side_out_chg0),
-      .out_chg1    (side_out_chg1),
-      .out_chg2    (side_out_chg2),
-      .out_kept    (side_out_kept),
-      .out_fault   (side_out_fault)
+      .clk           (clk),
+      .book_rst      (book_rst),
+      .in_valid      (bk_act),
+      .in_side       (bk_side),
+      .in_clear      (1'b0),
+      .in_row        (act_row),
+      .in_state      (bk_side ? ask_state_in : bid_state_in),
+      .in_sub_v      (bk_info[`OB_DEC_SUB_V]),
+      .in_sub_price  (bk_info[`OB_DEC_SUB_PRICE]),
+      .in_sub_qty    (bk_info[`OB_DEC_SUB_QTY]),
+      .in_sub_cnt    (bk_info[`OB_DEC_SUB_CNT]),
+      .in_add_v      (bk_info[`OB_DEC_ADD_V]),
+      .in_add_price  (bk_info[`OB_DEC_ADD_PRICE]),
+      .in_add_qty    (bk_info[`OB_DEC_ADD_QTY]),
+      .in_add_cnt    (bk_info[`OB_DEC_ADD_CNT]),
+      .in_fill       (bk_fill),
+      .in_fill_append(fill_append),
+      .in_fill_end   (fill_end),
+      .in_fill_price (fill_price),
+      .in_fill_qty   (fill_qty),
+      .in_fill_cnt   (fill_cnt),
+      .out_valid     (side_out_valid),
+      .out_row       (side_out_row),
+      .out_state     (side_out_state),
+      .out_chg0      (side_out_chg0),
+      .out_chg1      (side_out_chg1),
+      .out_chg2      (side_out_chg2),
+      .out_kept      (side_out_kept),
+      .out_fault     (side_out_fault),
+      .out_report    (side_out_report)
   );
 
   // COPY TO AN ENGINE (B0 TO B0+1)
@@ -501,6 +543,8 @@ module ob_cold (
 
   // OPERATION PIPE (B0+1, B0+2)
   reg              b1_msg_reg;
+  reg              b1_fill_reg;
+  reg [       2:0] b1_inc_reg;
   reg              b1_act_reg;
   reg              b1_fault_reg;
   reg              b1_side_reg;
@@ -519,6 +563,8 @@ module ob_cold (
   reg              b1_ask_dinc_reg;
 
   reg              b2_msg_reg;
+  reg              b2_fill_reg;
+  reg [       2:0] b2_inc_reg;
   reg              b2_act_reg;
   reg              b2_fault_reg;
   reg              b2_side_reg;
@@ -541,6 +587,7 @@ module ob_cold (
   always @(posedge clk) begin
     if (book_rst) begin
       b1_msg_reg     <= 1'b0;
+      b1_fill_reg    <= 1'b0;
       b1_use_reg     <= 1'b0;
       b1_write_reg   <= 1'b0;
       b1_copy_reg    <= 1'b0;
@@ -551,6 +598,7 @@ module ob_cold (
       b1_mod_ask_reg <= 1'b0;
       b1_fault_reg   <= 1'b0;
       b2_msg_reg     <= 1'b0;
+      b2_fill_reg    <= 1'b0;
       b2_use_reg     <= 1'b0;
       b2_write_reg   <= 1'b0;
       b2_copy_reg    <= 1'b0;
@@ -562,6 +610,7 @@ module ob_cold (
       b2_fault_reg   <= 1'b0;
     end else begin
       b1_msg_reg     <= bk_msg;
+      b1_fill_reg    <= bk_fill;
       b1_use_reg     <= bk_use;
       b1_write_reg   <= bk_write;
       b1_copy_reg    <= bk_copy;
@@ -572,6 +621,7 @@ module ob_cold (
       b1_mod_ask_reg <= bk_clr || (bk_act && bk_side);
       b1_fault_reg   <= bk_msg && bk_info[`OB_DEC_FAULT];
       b2_msg_reg     <= b1_msg_reg;
+      b2_fill_reg    <= b1_fill_reg;
       b2_use_reg     <= b1_use_reg;
       b2_write_reg   <= b1_write_reg;
       b2_copy_reg    <= b1_copy_reg;
@@ -586,6 +636,7 @@ module ob_cold (
 
   always @(posedge clk) begin
     b1_inst_reg      <= bk_inst[INST_W-1:0];
+    b1_inc_reg       <= bk_op[`OB_OP_INC];
     b1_side_reg      <= bk_side;
     b1_stale_reg     <= bk_op[`OB_OP_STALE];
     b1_type_reg      <= bk_type;
@@ -602,6 +653,7 @@ module ob_cold (
     b1_ask_dinc_reg  <= ask_dinc_in;
 
     b2_inst_reg      <= b1_inst_reg;
+    b2_inc_reg       <= b1_inc_reg;
     b2_side_reg      <= b1_side_reg;
     b2_stale_reg     <= b1_stale_reg;
     b2_type_reg      <= b1_type_reg;
@@ -676,8 +728,10 @@ module ob_cold (
     end
   end
 
-  wire new_stale = b2_stale_reg || new_bid_state[`OB_SIDE_FAULT] || new_ask_state[`OB_SIDE_FAULT];
-  wire published = b2_msg_reg && b2_use_reg && (b2_rej_reg == `OB_R_NONE);
+  // A fill keeps the stale bit of the last m_bbo state unless it faults a side.
+  wire old_stale = b2_fill_reg ? b2_bid_state_reg[`OB_SIDE_PSTALE] : b2_stale_reg;
+  wire new_stale = old_stale || new_bid_state[`OB_SIDE_FAULT] || new_ask_state[`OB_SIDE_FAULT];
+  wire published = (b2_msg_reg && b2_use_reg && (b2_rej_reg == `OB_R_NONE)) || b2_fill_reg;
 
   // The bid state keeps the stale bit of the last m_bbo state in PSTALE.
   reg [SIDE_W-1:0] bid_state_pstale;
@@ -768,6 +822,8 @@ module ob_cold (
       .book_rst      (book_rst),
       .in_msg        (b2_msg_reg),
       .in_row_op     (b2_use_reg),
+      .in_fill       (b2_fill_reg),
+      .in_filled     (side_out_report[`OB_SRPT_FILLED]),
       .in_dec_fault  (b2_fault_reg),
       .in_type       (b2_type_reg),
       .in_reason     (b2_rej_reg),
@@ -792,11 +848,51 @@ module ob_cold (
       .in_new_dinc   (new_bid_dinc || new_ask_dinc),
       .in_new_stale  (new_stale),
       .res_valid     (res_valid),
+      .res_none      (res_none),
       .res_depth     (res_depth),
       .res_bbo_valid (res_bbo_valid),
       .res_bbo       (res_bbo),
       .fault_valid   (fault_valid),
       .fault_inst    (fault_inst)
+  );
+
+  // REPORT TO THE RESCAN (B0+3)
+  ob_side_report u_report (
+      .clk           (clk),
+      .book_rst      (book_rst),
+      .in_valid      (b2_msg_reg || b2_fill_reg),
+      .in_inst       (b2_inst_reg),
+      .in_side       (b2_side_reg),
+      .in_inc        (b2_inc_reg),
+      .in_clear      (b2_clr_reg),
+      .in_fill       (b2_fill_reg),
+      .in_acted      (side_out_valid),
+      .in_kept       (side_out_kept),
+      .in_state      (side_out_state),
+      .in_report     (side_out_report),
+      .rpt_valid      (rpt_valid),
+      .rpt_inst       (rpt_inst),
+      .rpt_side       (rpt_side),
+      .rpt_inc        (rpt_inc),
+      .rpt_clear      (rpt_clear),
+      .rpt_request    (rpt_request),
+      .rpt_kept       (rpt_kept),
+      .rpt_beyond     (rpt_beyond),
+      .rpt_bound      (rpt_bound),
+      .rpt_sub_v      (rpt_sub_v),
+      .rpt_sub_price  (rpt_sub_price),
+      .rpt_sub_qty    (rpt_sub_qty),
+      .rpt_sub_cnt    (rpt_sub_cnt),
+      .rpt_add_v      (rpt_add_v),
+      .rpt_add_price  (rpt_add_price),
+      .rpt_add_qty    (rpt_add_qty),
+      .rpt_add_cnt    (rpt_add_cnt),
+      .rpt_push_v     (rpt_push_v),
+      .rpt_push_price (rpt_push_price),
+      .rpt_push_qty   (rpt_push_qty),
+      .rpt_push_cnt   (rpt_push_cnt),
+      .rpt_fill       (rpt_fill),
+      .rpt_fill_done  (rpt_fill_done)
   );
 
 endmodule

@@ -1,11 +1,13 @@
-// Cold-path m_depth and m_bbo record formatting, registered into T6.
+// Cold-path m_depth and m_bbo record formatting, registered into B0+3.
 `include "ob_defs.vh"
 
 module ob_cold_record (
     input  wire                  clk,
     input  wire                  book_rst,
-    input  wire                  in_msg,          // message in T5
+    input  wire                  in_msg,          // message in B0+2
     input  wire                  in_row_op,       // uses the rows
+    input  wire                  in_fill,         // fill in B0+2
+    input  wire                  in_filled,       // the fill appended a level
     input  wire                  in_dec_fault,
     input  wire [           3:0] in_type,
     input  wire [           3:0] in_reason,
@@ -30,6 +32,7 @@ module ob_cold_record (
     input  wire                  in_new_dinc,
     input  wire                  in_new_stale,
     output reg                   res_valid,
+    output reg                   res_none,
     output reg  [`OB_DREC_W-1:0] res_depth,
     output reg                   res_bbo_valid,
     output reg  [`OB_BREC_W-1:0] res_bbo,
@@ -57,6 +60,7 @@ module ob_cold_record (
   wire bbo_changed;
 
   ob_record_format u_format (
+      .in_fill        (in_fill),
       .in_type        (in_type),
       .in_reason      (in_reason),
       .in_chan        (in_chan),
@@ -85,14 +89,19 @@ module ob_cold_record (
   );
 
   // OUTPUT REGISTERS
+  // A fill that appended nothing has no record and gives its credits back.
+  wire fill_record = in_fill && in_filled;
+
   always @(posedge clk) begin
     if (book_rst) begin
       res_valid     <= 1'b0;
+      res_none      <= 1'b0;
       res_bbo_valid <= 1'b0;
       fault_valid   <= 1'b0;
     end else begin
-      res_valid     <= in_msg;
-      res_bbo_valid <= in_msg && in_row_op && !rejected && bbo_changed;
+      res_valid     <= in_msg || fill_record;
+      res_none      <= in_fill && !in_filled;
+      res_bbo_valid <= ((in_msg && in_row_op && !rejected) || fill_record) && bbo_changed;
       fault_valid   <= in_dec_fault || in_side_fault;
     end
   end

@@ -201,14 +201,32 @@
 `define OB_LVL_QTY     63:32
 `define OB_LVL_COUNT   79:64
 `define OB_ROW_W       (`OB_LEVELS * `OB_LVL_W)
-`define OB_SIDE_W      96
+`define OB_SIDE_W      105
 `define OB_SIDE_BCNT   18:0
 `define OB_SIDE_BQTY   69:19
 `define OB_SIDE_FAULT  70
 `define OB_SIDE_PSTALE 71
 `define OB_SIDE_RESCAN 72
+`define OB_SIDE_BOUND  104:73
 `define OB_BCNT_W      19
 `define OB_BQTY_W      51
+
+// SIDE REPORT (side datapath to the book path, one per operation)
+`define OB_SRPT_W       215
+`define OB_SRPT_REQUEST 0
+`define OB_SRPT_FILLED  1
+`define OB_SRPT_SUB_V   2
+`define OB_SRPT_SUB_CNT 3
+`define OB_SRPT_SUB_PRICE 35:4
+`define OB_SRPT_SUB_QTY 67:36
+`define OB_SRPT_ADD_V   68
+`define OB_SRPT_ADD_CNT 69
+`define OB_SRPT_ADD_PRICE 101:70
+`define OB_SRPT_ADD_QTY 133:102
+`define OB_SRPT_PUSH_V  134
+`define OB_SRPT_PUSH_PRICE 166:135
+`define OB_SRPT_PUSH_QTY 198:167
+`define OB_SRPT_PUSH_CNT 214:199
 
 // m_depth RECORD (384 bits)
 `define OB_DREC_W      384

@@ -7,6 +7,11 @@ module ob_hot (
     input  wire                    bk_valid,
     input  wire [    `OB_OP_W-1:0] bk_op,
     input  wire [   `OB_DEC_W-1:0] bk_info,
+    input  wire                    fill_append,
+    input  wire [            31:0] fill_price,
+    input  wire [            31:0] fill_qty,
+    input  wire [            15:0] fill_cnt,
+    input  wire                    fill_end,
     input  wire                    load_valid,
     input  wire [`OB_ENGINE_W-1:0] load_engine,
     input  wire [   `OB_ROW_W-1:0] load_bid_row,
@@ -19,11 +24,35 @@ module ob_hot (
     output reg  [  `OB_SIDE_W-1:0] unload_bid_state,
     output reg  [  `OB_SIDE_W-1:0] unload_ask_state,
     output reg                     res_valid,
+    output reg                     res_none,
     output reg  [  `OB_DREC_W-1:0] res_depth,
     output reg                     res_bbo_valid,
     output reg  [  `OB_BREC_W-1:0] res_bbo,
     output reg                     fault_valid,
-    output reg  [            15:0] fault_inst
+    output reg  [            15:0] fault_inst,
+    output wire                    hrpt_valid,
+    output wire [  `OB_INST_W-1:0] hrpt_inst,
+    output wire                    hrpt_side,
+    output wire [             2:0] hrpt_inc,
+    output wire                    hrpt_clear,
+    output wire                    hrpt_request,
+    output wire [   `OB_LEVEL_W:0] hrpt_kept,
+    output wire                    hrpt_beyond,
+    output wire [            31:0] hrpt_bound,
+    output wire                    hrpt_sub_v,
+    output wire [            31:0] hrpt_sub_price,
+    output wire [            31:0] hrpt_sub_qty,
+    output wire                    hrpt_sub_cnt,
+    output wire                    hrpt_add_v,
+    output wire [            31:0] hrpt_add_price,
+    output wire [            31:0] hrpt_add_qty,
+    output wire                    hrpt_add_cnt,
+    output wire                    hrpt_push_v,
+    output wire [            31:0] hrpt_push_price,
+    output wire [            31:0] hrpt_push_qty,
+    output wire [            15:0] hrpt_push_cnt,
+    output wire                    hrpt_fill,
+    output wire                    hrpt_fill_done
 );
 
   localparam integer ENGINES = `OB_ENGINES;
@@ -31,6 +60,13 @@ module ob_hot (
   localparam integer SIDE_W = `OB_SIDE_W;
   localparam integer DREC_W = `OB_DREC_W;
   localparam integer BREC_W = `OB_BREC_W;
+  localparam integer INST_W = `OB_INST_W;
+  localparam integer KEPT_W = `OB_LEVEL_W + 1;
+
+  // One engine's report, packed for the merge: header, side after, sub and
+  // add units, push and fill.
+  localparam integer RPT_W = (2 + INST_W + 3 + 2) + (KEPT_W + 1 + 32) + 2 * (2 + 64) +
+      (1 + 64 + 16) + 2;
 
   // ENGINES
   wire [       ENGINES-1:0] engine_unload_valid;
@@ -39,6 +75,8 @@ module ob_hot (
   wire [ENGINES*SIDE_W-1:0] engine_unload_bid_state;
   wire [ENGINES*SIDE_W-1:0] engine_unload_ask_state;
   wire [       ENGINES-1:0] engine_res_valid;
+  wire [       ENGINES-1:0] engine_res_none;
+  wire [ ENGINES*RPT_W-1:0] engine_report;
   wire [ENGINES*DREC_W-1:0] engine_res_depth;
   wire [       ENGINES-1:0] engine_res_bbo_valid;
   wire [ENGINES*BREC_W-1:0] engine_res_bbo;
@@ -50,6 +88,30 @@ module ob_hot (
     for (e = 0; e < ENGINES; e = e + 1) begin : g_engine
       localparam [`OB_ENGINE_W-1:0] ENGINE_ID = e;
 
+      wire                  rpt_valid;
+      wire [`OB_INST_W-1:0] rpt_inst;
+      wire                  rpt_side;
+      wire [           2:0] rpt_inc;
+      wire                  rpt_clear;
+      wire                  rpt_request;
+      wire [ `OB_LEVEL_W:0] rpt_kept;
+      wire                  rpt_beyond;
+      wire [          31:0] rpt_bound;
+      wire                  rpt_sub_v;
+      wire [          31:0] rpt_sub_price;
+      wire [          31:0] rpt_sub_qty;
+      wire                  rpt_sub_cnt;
+      wire                  rpt_add_v;
+      wire [          31:0] rpt_add_price;
+      wire [          31:0] rpt_add_qty;
+      wire                  rpt_add_cnt;
+      wire                  rpt_push_v;
+      wire [          31:0] rpt_push_price;
+      wire [          31:0] rpt_push_qty;
+      wire [          15:0] rpt_push_cnt;
+      wire                  rpt_fill;
+      wire                  rpt_fill_done;
+
       ob_hot_engine u_engine (
           .clk             (clk),
           .book_rst        (book_rst),
@@ -57,6 +119,11 @@ module ob_hot (
           .bk_valid        (bk_valid),
           .bk_op           (bk_op),
           .bk_info         (bk_info),
+          .fill_append     (fill_append),
+          .fill_price      (fill_price),
+          .fill_qty        (fill_qty),
+          .fill_cnt        (fill_cnt),
+          .fill_end        (fill_end),
           .load_valid      (load_valid),
           .load_engine     (load_engine),
           .load_bid_row    (load_bid_row),
@@ -69,12 +136,62 @@ module ob_hot (
           .unload_bid_state(engine_unload_bid_state[e*SIDE_W+:SIDE_W]),
           .unload_ask_state(engine_unload_ask_state[e*SIDE_W+:SIDE_W]),
           .res_valid       (engine_res_valid[e]),
+          .res_none        (engine_res_none[e]),
           .res_depth       (engine_res_depth[e*DREC_W+:DREC_W]),
           .res_bbo_valid   (engine_res_bbo_valid[e]),
           .res_bbo         (engine_res_bbo[e*BREC_W+:BREC_W]),
           .fault_valid     (engine_fault_valid[e]),
-          .fault_inst      (engine_fault_inst[e*16+:16])
+          .fault_inst      (engine_fault_inst[e*16+:16]),
+          .rpt_valid       (rpt_valid),
+          .rpt_inst        (rpt_inst),
+          .rpt_side        (rpt_side),
+          .rpt_inc         (rpt_inc),
+          .rpt_clear       (rpt_clear),
+          .rpt_request     (rpt_request),
+          .rpt_kept        (rpt_kept),
+          .rpt_beyond      (rpt_beyond),
+          .rpt_bound       (rpt_bound),
+          .rpt_sub_v       (rpt_sub_v),
+          .rpt_sub_price   (rpt_sub_price),
+          .rpt_sub_qty     (rpt_sub_qty),
+          .rpt_sub_cnt     (rpt_sub_cnt),
+          .rpt_add_v       (rpt_add_v),
+          .rpt_add_price   (rpt_add_price),
+          .rpt_add_qty     (rpt_add_qty),
+          .rpt_add_cnt     (rpt_add_cnt),
+          .rpt_push_v      (rpt_push_v),
+          .rpt_push_price  (rpt_push_price),
+          .rpt_push_qty    (rpt_push_qty),
+          .rpt_push_cnt    (rpt_push_cnt),
+          .rpt_fill        (rpt_fill),
+          .rpt_fill_done   (rpt_fill_done)
       );
+
+      assign engine_report[e*RPT_W+:RPT_W] = {
+        rpt_valid,
+        rpt_inst,
+        rpt_side,
+        rpt_inc,
+        rpt_clear,
+        rpt_request,
+        rpt_kept,
+        rpt_beyond,
+        rpt_bound,
+        rpt_sub_v,
+        rpt_sub_price,
+        rpt_sub_qty,
+        rpt_sub_cnt,
+        rpt_add_v,
+        rpt_add_price,
+        rpt_add_qty,
+        rpt_add_cnt,
+        rpt_push_v,
+        rpt_push_price,
+        rpt_push_qty,
+        rpt_push_cnt,
+        rpt_fill,
+        rpt_fill_done
+      };
     end
   endgenerate
 
@@ -82,6 +199,8 @@ module ob_hot (
   // At most one engine has a record or an unload in a cycle, and the others
   // drive zero, so the merge is an OR of registered outputs.
   integer i;
+  reg [RPT_W-1:0] report;
+
   always @(*) begin
     unload_valid     = 1'b0;
     unload_bid_row   = {ROW_W{1'b0}};
@@ -89,6 +208,8 @@ module ob_hot (
     unload_bid_state = {SIDE_W{1'b0}};
     unload_ask_state = {SIDE_W{1'b0}};
     res_valid        = 1'b0;
+    res_none         = 1'b0;
+    report           = {RPT_W{1'b0}};
     res_depth        = {DREC_W{1'b0}};
     res_bbo_valid    = 1'b0;
     res_bbo          = {BREC_W{1'b0}};
@@ -101,6 +222,8 @@ module ob_hot (
       unload_bid_state = unload_bid_state | engine_unload_bid_state[i*SIDE_W+:SIDE_W];
       unload_ask_state = unload_ask_state | engine_unload_ask_state[i*SIDE_W+:SIDE_W];
       res_valid        = res_valid | engine_res_valid[i];
+      res_none         = res_none | engine_res_none[i];
+      report           = report | engine_report[i*RPT_W+:RPT_W];
       res_depth        = res_depth | engine_res_depth[i*DREC_W+:DREC_W];
       res_bbo_valid    = res_bbo_valid | engine_res_bbo_valid[i];
       res_bbo          = res_bbo | engine_res_bbo[i*BREC_W+:BREC_W];
@@ -108,5 +231,31 @@ module ob_hot (
       fault_inst       = fault_inst | engine_fault_inst[i*16+:16];
     end
   end
+
+  assign {
+      hrpt_valid,
+      hrpt_inst,
+      hrpt_side,
+      hrpt_inc,
+      hrpt_clear,
+      hrpt_request,
+      hrpt_kept,
+      hrpt_beyond,
+      hrpt_bound,
+      hrpt_sub_v,
+      hrpt_sub_price,
+      hrpt_sub_qty,
+      hrpt_sub_cnt,
+      hrpt_add_v,
+      hrpt_add_price,
+      hrpt_add_qty,
+      hrpt_add_cnt,
+      hrpt_push_v,
+      hrpt_push_price,
+      hrpt_push_qty,
+      hrpt_push_cnt,
+      hrpt_fill,
+      hrpt_fill_done
+  } = report;
 
 endmodule

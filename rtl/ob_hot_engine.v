@@ -11,7 +11,14 @@ module ob_hot_engine (
     // fields it needs.
     input  wire [    `OB_OP_W-1:0] bk_op,
     /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [   `OB_DEC_W-1:0] bk_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                    fill_append,
+    input  wire [            31:0] fill_price,
+    input  wire [            31:0] fill_qty,
+    input  wire [            15:0] fill_cnt,
+    input  wire                    fill_end,
     input  wire                    load_valid,
     input  wire [`OB_ENGINE_W-1:0] load_engine,
     input  wire [   `OB_ROW_W-1:0] load_bid_row,
@@ -24,11 +31,35 @@ module ob_hot_engine (
     output wire [  `OB_SIDE_W-1:0] unload_bid_state,
     output wire [  `OB_SIDE_W-1:0] unload_ask_state,
     output reg                     res_valid,
+    output reg                     res_none,
     output reg  [  `OB_DREC_W-1:0] res_depth,
     output reg                     res_bbo_valid,
     output reg  [  `OB_BREC_W-1:0] res_bbo,
     output reg                     fault_valid,
-    output reg  [            15:0] fault_inst
+    output reg  [            15:0] fault_inst,
+    output wire                    rpt_valid,
+    output wire [  `OB_INST_W-1:0] rpt_inst,
+    output wire                    rpt_side,
+    output wire [             2:0] rpt_inc,
+    output wire                    rpt_clear,
+    output wire                    rpt_request,
+    output wire [   `OB_LEVEL_W:0] rpt_kept,
+    output wire                    rpt_beyond,
+    output wire [            31:0] rpt_bound,
+    output wire                    rpt_sub_v,
+    output wire [            31:0] rpt_sub_price,
+    output wire [            31:0] rpt_sub_qty,
+    output wire                    rpt_sub_cnt,
+    output wire                    rpt_add_v,
+    output wire [            31:0] rpt_add_price,
+    output wire [            31:0] rpt_add_qty,
+    output wire                    rpt_add_cnt,
+    output wire                    rpt_push_v,
+    output wire [            31:0] rpt_push_price,
+    output wire [            31:0] rpt_push_qty,
+    output wire [            15:0] rpt_push_cnt,
+    output wire                    rpt_fill,
+    output wire                    rpt_fill_done
 );
 
   localparam integer LVL_W = `OB_LVL_W;
@@ -36,6 +67,8 @@ module ob_hot_engine (
   localparam integer SIDE_W = `OB_SIDE_W;
   localparam integer CHG_W = `OB_CHG_W;
   localparam integer KEPT_W = `OB_LEVEL_W + 1;
+  localparam integer SRPT_W = `OB_SRPT_W;
+  localparam integer INST_W = `OB_INST_W;
   localparam integer LAST_PUB = (`OB_PUB - 1) * LVL_W;
   localparam [KEPT_W-1:0] PUB_LEVELS = `OB_PUB;
   localparam [SIDE_W-1:0] CLEAR_MASK = {{(SIDE_W - 1) {1'b0}}, 1'b1} << `OB_SIDE_PSTALE;
@@ -62,12 +95,13 @@ module ob_hot_engine (
   wire              mine = bk_valid && (bk_op[`OB_OP_PATH] == my_path);
   wire              op_msg = mine && bk_op[`OB_OP_IS_MSG];
   wire              op_copy = mine && !bk_op[`OB_OP_IS_MSG] && (bk_op[`OB_OP_KIND] == `OB_K_COPY);
+  wire              op_fill = mine && !bk_op[`OB_OP_IS_MSG] && (bk_op[`OB_OP_KIND] == `OB_K_FILL);
   wire              op_unbind = op_copy && (op_type == `OB_COPY_UNBIND);
   wire              op_accept = op_msg && (op_reason == `OB_R_NONE);
   wire              clear_type = (op_type == `OB_T_CLEAR) || (op_type == `OB_T_SNAP_BEGIN);
   wire              info_type = (op_type == `OB_T_SNAP_END) || (op_type == `OB_T_EPOCH);
   wire              op_clear = op_accept && clear_type;
-  wire              op_act = op_accept && !clear_type && !info_type;
+  wire              op_act = (op_accept && !clear_type && !info_type) || op_fill;
 
   wire              load_here = load_valid && (load_engine == engine_id);
 
@@ -89,6 +123,7 @@ module ob_hot_engine (
   wire              bid_fault;
   wire [      31:0] bid_sub_qty;
   wire [      31:0] bid_add_qty;
+  wire [SRPT_W-1:0] bid_report;
 
   ob_side_lane u_bid (
       .clk            (clk),
@@ -98,6 +133,7 @@ module ob_hot_engine (
       .in_clear       (1'b0),
       .in_row         (bid_row_reg),
       .in_beyond_count(bid_state_reg[`OB_SIDE_BCNT]),
+      .in_bound       (bid_state_reg[`OB_SIDE_BOUND]),
       .in_sub_v       (bk_info[`OB_DEC_SUB_V]),
       .in_sub_price   (bk_info[`OB_DEC_SUB_PRICE]),
       .in_sub_qty     (bk_info[`OB_DEC_SUB_QTY]),
@@ -106,6 +142,12 @@ module ob_hot_engine (
       .in_add_price   (bk_info[`OB_DEC_ADD_PRICE]),
       .in_add_qty     (bk_info[`OB_DEC_ADD_QTY]),
       .in_add_cnt     (bk_info[`OB_DEC_ADD_CNT]),
+      .in_fill        (op_fill),
+      .in_fill_append (fill_append),
+      .in_fill_end    (fill_end),
+      .in_fill_price  (fill_price),
+      .in_fill_qty    (fill_qty),
+      .in_fill_cnt    (fill_cnt),
       .a1_best_valid  (bid_best_valid),
       .a1_best_new    (bid_best_new),
       .a1_best_next   (bid_best_next),
@@ -122,7 +164,8 @@ module ob_hot_engine (
       .a2_kept        (bid_kept),
       .a2_fault       (bid_fault),
       .a2_sub_qty     (bid_sub_qty),
-      .a2_add_qty     (bid_add_qty)
+      .a2_add_qty     (bid_add_qty),
+      .a2_report      (bid_report)
   );
 
   wire ask_best_valid;
@@ -140,6 +183,7 @@ module ob_hot_engine (
   wire ask_fault;
   wire [31:0] ask_sub_qty;
   wire [31:0] ask_add_qty;
+  wire [SRPT_W-1:0] ask_report;
 
   ob_side_lane u_ask (
       .clk            (clk),
@@ -149,6 +193,7 @@ module ob_hot_engine (
       .in_clear       (1'b0),
       .in_row         (ask_row_reg),
       .in_beyond_count(ask_state_reg[`OB_SIDE_BCNT]),
+      .in_bound       (ask_state_reg[`OB_SIDE_BOUND]),
       .in_sub_v       (bk_info[`OB_DEC_SUB_V]),
       .in_sub_price   (bk_info[`OB_DEC_SUB_PRICE]),
       .in_sub_qty     (bk_info[`OB_DEC_SUB_QTY]),
@@ -157,6 +202,12 @@ module ob_hot_engine (
       .in_add_price   (bk_info[`OB_DEC_ADD_PRICE]),
       .in_add_qty     (bk_info[`OB_DEC_ADD_QTY]),
       .in_add_cnt     (bk_info[`OB_DEC_ADD_CNT]),
+      .in_fill        (op_fill),
+      .in_fill_append (fill_append),
+      .in_fill_end    (fill_end),
+      .in_fill_price  (fill_price),
+      .in_fill_qty    (fill_qty),
+      .in_fill_cnt    (fill_cnt),
       .a1_best_valid  (ask_best_valid),
       .a1_best_new    (ask_best_new),
       .a1_best_next   (ask_best_next),
@@ -173,7 +224,8 @@ module ob_hot_engine (
       .a2_kept        (ask_kept),
       .a2_fault       (ask_fault),
       .a2_sub_qty     (ask_sub_qty),
-      .a2_add_qty     (ask_add_qty)
+      .a2_add_qty     (ask_add_qty),
+      .a2_report      (ask_report)
   );
 
   wire old_bid_valid = (bid_first[`OB_LVL_COUNT] != 16'd0);
@@ -198,6 +250,8 @@ module ob_hot_engine (
 
   // A1 TO A2 REGISTERS
   reg a2_msg_reg;
+  reg a2_fill_reg;
+  reg [2:0] a2_inc_reg;
   reg a2_accept_reg;
   reg a2_clear_reg;
   reg a2_side_reg;
@@ -219,11 +273,13 @@ module ob_hot_engine (
   always @(posedge clk) begin
     if (book_rst) begin
       a2_msg_reg    <= 1'b0;
+      a2_fill_reg   <= 1'b0;
       a2_accept_reg <= 1'b0;
       a2_clear_reg  <= 1'b0;
       unload_valid  <= 1'b0;
     end else begin
       a2_msg_reg    <= op_msg;
+      a2_fill_reg   <= op_fill;
       a2_accept_reg <= op_accept;
       a2_clear_reg  <= op_clear;
       unload_valid  <= op_unbind;
@@ -239,7 +295,9 @@ module ob_hot_engine (
     a2_inst_reg        <= bk_op[`OB_OP_INST];
     a2_epoch_reg       <= bk_op[`OB_OP_EPOCH];
     a2_seq_reg         <= bk_op[`OB_OP_SEQ];
-    a2_stale_reg       <= bk_op[`OB_OP_STALE];
+    a2_inc_reg         <= bk_op[`OB_OP_INC];
+    // A fill keeps the stale bit of the last m_bbo state unless it faults a side.
+    a2_stale_reg       <= op_fill ? bid_state_reg[`OB_SIDE_PSTALE] : bk_op[`OB_OP_STALE];
     bid_price_same_reg <= bid_price_same;
     bid_best_sub_reg   <= bid_best_sub;
     bid_best_add_reg   <= bid_best_add;
@@ -318,6 +376,7 @@ module ob_hot_engine (
   wire bbo_changed;
 
   ob_record_format u_format (
+      .in_fill        (a2_fill_reg),
       .in_type        (a2_type_reg),
       .in_reason      (a2_reason_reg),
       .in_chan        (a2_chan_reg),
@@ -346,24 +405,72 @@ module ob_hot_engine (
   );
 
   // RESULT REGISTERS (B0+2)
-  // Every field is zero while the engine has no record, so ob_hot can OR the engines.
+  // Every field is zero while the engine has no record, so ob_hot can OR the
+  // engines. A fill that appended nothing has no record and gives its credits back.
+  wire [SRPT_W-1:0] side_report = ask_acted ? ask_report : bid_report;
+  wire filled = a2_fill_reg && side_report[`OB_SRPT_FILLED];
+  wire record = a2_msg_reg || filled;
+
   always @(posedge clk) begin
     if (book_rst) begin
       res_valid     <= 1'b0;
+      res_none      <= 1'b0;
       res_bbo_valid <= 1'b0;
       fault_valid   <= 1'b0;
     end else begin
-      res_valid     <= a2_msg_reg;
-      res_bbo_valid <= a2_accept_reg && bbo_changed;
-      fault_valid   <= a2_msg_reg && (a2_fault_reg || side_fault);
+      res_valid     <= record;
+      res_none      <= a2_fill_reg && !filled;
+      res_bbo_valid <= (a2_accept_reg || filled) && bbo_changed;
+      fault_valid   <= (a2_msg_reg && a2_fault_reg) || (record && side_fault);
     end
   end
 
   always @(posedge clk) begin
-    res_depth  <= a2_msg_reg ? depth_next : {`OB_DREC_W{1'b0}};
-    res_bbo    <= a2_msg_reg ? bbo_next : {`OB_BREC_W{1'b0}};
-    fault_inst <= a2_msg_reg ? a2_inst_reg : 16'd0;
+    res_depth  <= record ? depth_next : {`OB_DREC_W{1'b0}};
+    res_bbo    <= record ? bbo_next : {`OB_BREC_W{1'b0}};
+    fault_inst <= record ? a2_inst_reg : 16'd0;
   end
+
+  // REPORT TO THE RESCAN (B0+2)
+  wire side_acted = bid_acted || ask_acted;
+
+  ob_side_report u_report (
+      .clk           (clk),
+      .book_rst      (book_rst),
+      .in_valid      (a2_msg_reg || a2_fill_reg),
+      .in_inst       (a2_inst_reg[INST_W-1:0]),
+      .in_side       (a2_side_reg),
+      .in_inc        (a2_inc_reg),
+      .in_clear      (a2_clear_reg),
+      .in_fill       (a2_fill_reg),
+      .in_acted      (side_acted),
+      .in_kept       (ask_acted ? ask_kept : bid_kept),
+      .in_state      (ask_acted ? ask_state_next : bid_state_next),
+      .in_report     (side_report),
+      .rpt_valid     (rpt_valid),
+      .rpt_inst      (rpt_inst),
+      .rpt_side      (rpt_side),
+      .rpt_inc       (rpt_inc),
+      .rpt_clear     (rpt_clear),
+      .rpt_request   (rpt_request),
+      .rpt_kept      (rpt_kept),
+      .rpt_beyond    (rpt_beyond),
+      .rpt_bound     (rpt_bound),
+      .rpt_sub_v     (rpt_sub_v),
+      .rpt_sub_price (rpt_sub_price),
+      .rpt_sub_qty   (rpt_sub_qty),
+      .rpt_sub_cnt   (rpt_sub_cnt),
+      .rpt_add_v     (rpt_add_v),
+      .rpt_add_price (rpt_add_price),
+      .rpt_add_qty   (rpt_add_qty),
+      .rpt_add_cnt   (rpt_add_cnt),
+      .rpt_push_v    (rpt_push_v),
+      .rpt_push_price(rpt_push_price),
+      .rpt_push_qty  (rpt_push_qty),
+      .rpt_push_cnt  (rpt_push_cnt),
+      .rpt_fill      (rpt_fill),
+      .rpt_fill_done (rpt_fill_done)
+  );
 
   // STORAGE WRITE (end of B0+1)
   wire bid_row_write = a2_clear_reg || bid_acted;
@@ -382,7 +489,7 @@ module ob_hot_engine (
       if (ask_row_write) begin
         ask_row_reg <= a2_clear_reg ? {ROW_W{1'b0}} : ask_row_next;
       end
-      if (a2_accept_reg) begin
+      if (a2_accept_reg || a2_fill_reg) begin
         bid_state_reg <= bid_state_pstale;
         ask_state_reg <= new_ask_state;
       end

@@ -7,11 +7,13 @@ module ob_pub (
     input wire reset_hold,
 
     input wire                  res_valid,
+    input wire                  res_none,
     input wire [`OB_DREC_W-1:0] res_depth,
     input wire                  res_bbo_valid,
     input wire [`OB_BREC_W-1:0] res_bbo,
 
     input wire                  hres_valid,
+    input wire                  hres_none,
     input wire [`OB_DREC_W-1:0] hres_depth,
     input wire                  hres_bbo_valid,
     input wire [`OB_BREC_W-1:0] hres_bbo,
@@ -37,7 +39,7 @@ module ob_pub (
     output wire [2:0] rec_kind,
     output wire [3:0] rec_reason,
 
-    output wire       credit_depth_ret,
+    output wire [1:0] credit_depth_ret,
     output wire [1:0] credit_bbo_ret,
     output wire       init_done
 );
@@ -144,16 +146,22 @@ module ob_pub (
   assign m_bbo_tlast   = 1'b1;
 
   // CREDITS
-  reg       credit_depth_reg;
-  reg [1:0] credit_bbo_reg;
+  // A fill without a record took both credits at issue and gives them back
+  // here. Results and such fills share the fixed latencies of one issue per
+  // cycle, so with a take and a push at most three come back in a cycle.
+  wire [1:0] none_count = {1'b0, res_none} + {1'b0, hres_none};
+
+  reg  [1:0] credit_depth_reg;
+  reg  [1:0] credit_bbo_reg;
 
   always @(posedge clk) begin
     if (book_rst) begin
-      credit_depth_reg <= 1'b0;
+      credit_depth_reg <= 2'd0;
       credit_bbo_reg   <= 2'd0;
     end else begin
-      credit_depth_reg <= m_depth_tvalid && m_depth_tready;
-      credit_bbo_reg <= {1'b0, m_bbo_tvalid && m_bbo_tready} + {1'b0, push_valid && !push_bbo_valid};
+      credit_depth_reg <= {1'b0, m_depth_tvalid && m_depth_tready} + none_count;
+      credit_bbo_reg <= {1'b0, m_bbo_tvalid && m_bbo_tready} +
+          {1'b0, push_valid && !push_bbo_valid} + none_count;
     end
   end
 

@@ -2,6 +2,7 @@
 `include "ob_defs.vh"
 
 module ob_record_format (
+    input  wire                  in_fill,         // a fill, not a message
     input  wire [           3:0] in_type,
     input  wire [           3:0] in_reason,
     input  wire [           3:0] in_chan,
@@ -33,14 +34,22 @@ module ob_record_format (
   localparam integer CHG2 = `OB_DREC_CHG0 + 2 * `OB_CHG_W;
 
   // RECORD KIND
-  wire rejected = (in_reason != `OB_R_NONE);
-  wire clear_type = (in_type == `OB_T_CLEAR) || (in_type == `OB_T_SNAP_BEGIN);
-  wire info_type = (in_type == `OB_T_EPOCH) || (in_type == `OB_T_SNAP_END);
+  // A fill has no type, reason, channel or sequence of its own.
+  wire [3:0] type_field = in_fill ? 4'd0 : in_type;
+  wire [3:0] reason_field = in_fill ? `OB_R_NONE : in_reason;
+  wire [3:0] chan_field = in_fill ? 4'd0 : in_chan;
+  wire [31:0] seq_field = in_fill ? 32'd0 : in_seq;
+
+  wire rejected = (reason_field != `OB_R_NONE);
+  wire clear_type = !in_fill && ((in_type == `OB_T_CLEAR) || (in_type == `OB_T_SNAP_BEGIN));
+  wire info_type = !in_fill && ((in_type == `OB_T_EPOCH) || (in_type == `OB_T_SNAP_END));
   wire level_kind = !rejected && !clear_type && !info_type;
 
   reg [2:0] kind;
   always @(*) begin
-    if (rejected) begin
+    if (in_fill) begin
+      kind = `OB_KIND_FILL;
+    end else if (rejected) begin
       kind = `OB_KIND_REJECT;
     end else if (clear_type) begin
       kind = `OB_KIND_CLEAR;
@@ -57,12 +66,12 @@ module ob_record_format (
     out_depth = {`OB_DREC_W{1'b0}};
     out_depth[`OB_DREC_KIND] = kind;
     out_depth[`OB_DREC_SIDE] = level_kind && in_side;
-    out_depth[`OB_DREC_REASON] = in_reason;
-    out_depth[`OB_DREC_TYPE] = in_type;
-    out_depth[`OB_DREC_CHAN] = in_chan;
+    out_depth[`OB_DREC_REASON] = reason_field;
+    out_depth[`OB_DREC_TYPE] = type_field;
+    out_depth[`OB_DREC_CHAN] = chan_field;
     out_depth[`OB_DREC_INST] = in_inst;
     out_depth[`OB_DREC_EPOCH] = in_epoch;
-    out_depth[`OB_DREC_SEQ] = in_seq;
+    out_depth[`OB_DREC_SEQ] = seq_field;
     if (with_changes) begin
       out_depth[`OB_DREC_CHG0+:`OB_CHG_W] = in_chg0;
       out_depth[CHG1+:`OB_CHG_W] = in_chg1;
@@ -94,14 +103,14 @@ module ob_record_format (
     out_bbo = {`OB_BREC_W{1'b0}};
     out_bbo[`OB_BREC_INST] = in_inst;
     out_bbo[`OB_BREC_EPOCH] = in_epoch;
-    out_bbo[`OB_BREC_CHAN] = in_chan;
+    out_bbo[`OB_BREC_CHAN] = chan_field;
     out_bbo[`OB_BREC_STALE] = in_new_stale;
     out_bbo[`OB_BREC_CROSSED] = new_crossed;
     out_bbo[`OB_BREC_LOCKED] = new_locked;
     out_bbo[`OB_BREC_DINC] = in_new_dinc;
     out_bbo[`OB_BREC_BID_V] = new_bid_v;
     out_bbo[`OB_BREC_ASK_V] = new_ask_v;
-    out_bbo[`OB_BREC_SEQ] = in_seq;
+    out_bbo[`OB_BREC_SEQ] = seq_field;
     out_bbo[`OB_BREC_BID_PRICE] = new_bid_price;
     out_bbo[`OB_BREC_BID_QTY] = new_bid_qty;
     out_bbo[`OB_BREC_ASK_PRICE] = new_ask_price;

@@ -17,6 +17,12 @@ module ob_side (
     input  wire [          31:0] in_add_price,
     input  wire [          31:0] in_add_qty,
     input  wire                  in_add_cnt,
+    input  wire                  in_fill,
+    input  wire                  in_fill_append,
+    input  wire                  in_fill_end,
+    input  wire [          31:0] in_fill_price,
+    input  wire [          31:0] in_fill_qty,
+    input  wire [          15:0] in_fill_cnt,
     output reg                   out_valid,
     output reg  [ `OB_ROW_W-1:0] out_row,
     output reg  [`OB_SIDE_W-1:0] out_state,
@@ -24,7 +30,8 @@ module ob_side (
     output reg  [ `OB_CHG_W-1:0] out_chg1,
     output reg  [ `OB_CHG_W-1:0] out_chg2,
     output reg  [ `OB_LEVEL_W:0] out_kept,
-    output reg                   out_fault
+    output reg                   out_fault,
+    output reg  [`OB_SRPT_W-1:0] out_report
 );
 
   // A1 ROW COPY
@@ -56,6 +63,7 @@ module ob_side (
   wire [ `OB_CHG_W-1:0] chg2;
   wire [ `OB_LEVEL_W:0] kept;
   wire                  fault;
+  wire [`OB_SRPT_W-1:0] report;
 
   ob_side_lane u_lane (
       .clk            (clk),
@@ -65,6 +73,7 @@ module ob_side (
       .in_clear       (in_clear),
       .in_row         (in_row),
       .in_beyond_count(in_state[`OB_SIDE_BCNT]),
+      .in_bound       (in_state[`OB_SIDE_BOUND]),
       .in_sub_v       (in_sub_v),
       .in_sub_price   (in_sub_price),
       .in_sub_qty     (in_sub_qty),
@@ -73,6 +82,12 @@ module ob_side (
       .in_add_price   (in_add_price),
       .in_add_qty     (in_add_qty),
       .in_add_cnt     (in_add_cnt),
+      .in_fill        (in_fill),
+      .in_fill_append (in_fill_append),
+      .in_fill_end    (in_fill_end),
+      .in_fill_price  (in_fill_price),
+      .in_fill_qty    (in_fill_qty),
+      .in_fill_cnt    (in_fill_cnt),
       .a1_best_valid  (best_valid),
       .a1_best_new    (best_new),
       .a1_best_next   (best_next),
@@ -89,7 +104,8 @@ module ob_side (
       .a2_kept        (kept),
       .a2_fault       (fault),
       .a2_sub_qty     (sub_qty_after),
-      .a2_add_qty     (add_qty_after)
+      .a2_add_qty     (add_qty_after),
+      .a2_report      (report)
   );
 
   // A2 OUTPUT REGISTERS
@@ -102,13 +118,14 @@ module ob_side (
   end
 
   always @(posedge clk) begin
-    out_row   <= row_next;
+    out_row <= row_next;
     out_state <= state_next;
-    out_chg0  <= chg0;
-    out_chg1  <= chg1;
-    out_chg2  <= chg2;
-    out_kept  <= kept;
+    out_chg0 <= chg0;
+    out_chg1 <= chg1;
+    out_chg2 <= chg2;
+    out_kept <= kept;
     out_fault <= fault;
+    out_report <= report;
   end
 
 endmodule

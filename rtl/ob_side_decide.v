@@ -7,6 +7,9 @@ module ob_side_decide (
     input  wire                  in_clear,
     input  wire [ `OB_ROW_W-1:0] in_row,
     input  wire [`OB_BCNT_W-1:0] in_beyond_count,
+    input  wire [          31:0] in_bound,
+    input  wire                  in_fill,
+    input  wire                  in_fill_append,
     input  wire                  in_sub_v,
     input  wire [          31:0] in_sub_price,
     input  wire                  in_sub_cnt,
@@ -30,6 +33,7 @@ module ob_side_decide (
     output wire                  out_insert,
     output wire                  out_push,
     output wire                  out_push_sub,
+    output wire                  out_fill_insert,
     output wire                  out_sub_beyond,
     output wire                  out_add_beyond,
     output wire                  out_index_shift,
@@ -56,8 +60,9 @@ module ob_side_decide (
 
   // OPERATION
   wire clear = in_valid & in_clear;
-  wire sub_v = in_valid & ~in_clear & in_sub_v;
-  wire add_v = in_valid & ~in_clear & in_add_v;
+  wire fill = in_valid & ~in_clear & in_fill;
+  wire sub_v = in_valid & ~in_clear & ~in_fill & in_sub_v;
+  wire add_v = in_valid & ~in_clear & ~in_fill & in_add_v;
   wire same = sub_v & add_v & (in_sub_price == in_add_price);
 
   wire sub_over_add = in_side ? (in_sub_price < in_add_price) : (in_sub_price > in_add_price);
@@ -67,7 +72,7 @@ module ob_side_decide (
   wire [LEVELS-1:0] sub_equal;
   wire [LEVELS-1:0] sub_better;
   wire [LEVELS-1:0] add_equal;
-  wire [LEVELS-1:0] add_better;
+  wire [LEVELS-1:0] add_better_price;
   wire [LEVELS-1:0] count_low;  // count would reach zero on the sub
   wire [LEVELS*QTY_W-1:0] qty_column;
   wire [LEVELS*COUNT_W-1:0] count_column;
@@ -85,11 +90,11 @@ module ob_side_decide (
       wire               add_below = price < in_add_price;
 
       assign cell_valid[k] = |count;
-      assign sub_equal[k]  = sub_v & cell_valid[k] & sub_hit;
-      assign add_equal[k]  = add_v & cell_valid[k] & add_hit;
+      assign sub_equal[k] = sub_v & cell_valid[k] & sub_hit;
+      assign add_equal[k] = add_v & cell_valid[k] & add_hit;
       assign sub_better[k] = cell_valid[k] & (in_side ? sub_below : ~sub_below & ~sub_hit);
-      assign add_better[k] = cell_valid[k] & (in_side ? add_below : ~add_below & ~add_hit);
-      assign count_low[k]  = in_sub_cnt & (count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+      assign add_better_price[k] = cell_valid[k] & (in_side ? add_below : ~add_below & ~add_hit);
+      assign count_low[k] = in_sub_cnt & (count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
 
       for (b = 0; b < QTY_W; b = b + 1) begin : g_qty
         assign qty_column[b*LEVELS+k] = qty[b];
@@ -113,6 +118,14 @@ module ob_side_decide (
     end
   endgenerate
 
+  // A fill goes behind every kept level whatever its price, so its vector is
+  // the valid vector and the shift appends it.
+  wire [LEVELS-1:0] add_better = add_better_price | ({LEVELS{fill}} & cell_valid);
+
+  // BOUNDARY COMPARE
+  // One compare beside the cells, so the cells themselves only see the prices.
+  wire add_within = in_side ? (in_add_price <= in_bound) : (in_add_price >= in_bound);
+
   // DECISIONS
   wire [LEVELS-1:0] deleted = sub_equal & count_low;
   wire [LEVELS-1:0] add_worse = cell_valid & ~add_better & ~add_equal;
@@ -126,10 +139,14 @@ module ob_side_decide (
   wire beyond_empty = (in_beyond_count == {BCNT_W{1'b0}}) |
       (sub_v & ~sub_kept & in_sub_cnt & (in_beyond_count == {{(BCNT_W - 1) {1'b0}}, 1'b1}));
 
+  // Behind the worst kept level a new level needs a free cell, and while
+  // orders lie beyond it must also be at or better than the boundary.
   wire room_better = |(add_worse & ~deleted);
-  wire room_append = (~full | sub_delete) & beyond_empty;
-  wire insert = add_v & ~same & ~add_kept & in_add_cnt & (room_better | room_append);
-  wire push = insert & full & ~sub_delete;
+  wire room_append = (~full | sub_delete) & (beyond_empty | add_within);
+  wire insert_order = add_v & ~same & ~add_kept & in_add_cnt & (room_better | room_append);
+  wire fill_insert = fill & in_fill_append & ~full;
+  wire insert = insert_order | fill_insert;
+  wire push = insert_order & full & ~sub_delete;
 
   assign out_clear = clear;
   assign out_same = same;
@@ -144,6 +161,7 @@ module ob_side_decide (
   assign out_insert = insert;
   assign out_push = push;
   assign out_push_sub = push & sub_equal[LEVELS-1];
+  assign out_fill_insert = fill_insert;
   assign out_sub_beyond = sub_v & ~sub_kept;
   assign out_add_beyond = add_v & ~insert & (same ? ~sub_kept : ~add_kept);
   assign out_index_shift = sub_delete & sub_over_add;

@@ -9,6 +9,7 @@ module ob_side_lane (
     input  wire                  in_clear,
     input  wire [ `OB_ROW_W-1:0] in_row,
     input  wire [`OB_BCNT_W-1:0] in_beyond_count,
+    input  wire [          31:0] in_bound,
     input  wire                  in_sub_v,
     input  wire [          31:0] in_sub_price,
     input  wire [          31:0] in_sub_qty,
@@ -17,6 +18,12 @@ module ob_side_lane (
     input  wire [          31:0] in_add_price,
     input  wire [          31:0] in_add_qty,
     input  wire                  in_add_cnt,
+    input  wire                  in_fill,
+    input  wire                  in_fill_append,
+    input  wire                  in_fill_end,
+    input  wire [          31:0] in_fill_price,
+    input  wire [          31:0] in_fill_qty,
+    input  wire [          15:0] in_fill_cnt,
     output wire                  a1_best_valid,
     output wire                  a1_best_new,
     output wire                  a1_best_next,
@@ -33,7 +40,8 @@ module ob_side_lane (
     output wire [ `OB_LEVEL_W:0] a2_kept,
     output wire                  a2_fault,
     output wire [          31:0] a2_sub_qty,
-    output wire [          31:0] a2_add_qty
+    output wire [          31:0] a2_add_qty,
+    output wire [`OB_SRPT_W-1:0] a2_report
 );
 
   localparam integer LEVELS = `OB_LEVELS;
@@ -56,6 +64,7 @@ module ob_side_lane (
   wire              insert;
   wire              push;
   wire              push_sub;
+  wire              fill_insert;
   wire              sub_beyond;
   wire              add_beyond;
   wire              index_shift;
@@ -66,6 +75,9 @@ module ob_side_lane (
       .in_clear           (in_clear),
       .in_row             (in_row),
       .in_beyond_count    (in_beyond_count),
+      .in_bound           (in_bound),
+      .in_fill            (in_fill),
+      .in_fill_append     (in_fill_append),
       .in_sub_v           (in_sub_v),
       .in_sub_price       (in_sub_price),
       .in_sub_cnt         (in_sub_cnt),
@@ -90,6 +102,7 @@ module ob_side_lane (
       .out_insert         (insert),
       .out_push           (push),
       .out_push_sub       (push_sub),
+      .out_fill_insert    (fill_insert),
       .out_sub_beyond     (sub_beyond),
       .out_add_beyond     (add_beyond),
       .out_index_shift    (index_shift),
@@ -126,6 +139,10 @@ module ob_side_lane (
   reg              insert_reg;
   reg              push_reg;
   reg              push_sub_reg;
+  reg              fill_reg;
+  reg              fill_insert_reg;
+  reg              fill_end_reg;
+  reg [      15:0] fill_cnt_reg;
   reg              sub_beyond_reg;
   reg              add_beyond_reg;
   reg              index_shift_reg;
@@ -145,8 +162,8 @@ module ob_side_lane (
     sub_price_reg       <= in_sub_price;
     sub_qty_reg         <= in_sub_qty;
     sub_cnt_reg         <= in_sub_cnt;
-    add_price_reg       <= in_add_price;
-    add_qty_reg         <= in_add_qty;
+    add_price_reg       <= in_fill ? in_fill_price : in_add_price;
+    add_qty_reg         <= in_fill ? in_fill_qty : in_add_qty;
     add_cnt_reg         <= in_add_cnt;
     same_reg            <= same;
     sub_level_qty_reg   <= sub_level_qty;
@@ -162,6 +179,10 @@ module ob_side_lane (
     insert_reg          <= insert;
     push_reg            <= push;
     push_sub_reg        <= push_sub;
+    fill_reg            <= in_valid & in_fill;
+    fill_insert_reg     <= fill_insert;
+    fill_end_reg        <= in_fill_end;
+    fill_cnt_reg        <= in_fill_cnt;
     sub_beyond_reg      <= sub_beyond;
     add_beyond_reg      <= add_beyond;
     index_shift_reg     <= index_shift;
@@ -173,7 +194,12 @@ module ob_side_lane (
   ob_side_update u_update (
       .in_row            (a2_row),
       .in_state          (a2_state),
+      .in_valid          (valid_reg),
       .in_clear          (clear_reg),
+      .in_fill           (fill_reg),
+      .in_fill_insert    (fill_insert_reg),
+      .in_fill_end       (fill_end_reg),
+      .in_fill_cnt       (fill_cnt_reg),
       .in_sub_equal      (sub_equal_reg),
       .in_add_equal      (add_equal_reg),
       .in_sub_price      (sub_price_reg),
@@ -207,7 +233,8 @@ module ob_side_lane (
       .out_kept          (a2_kept),
       .out_fault         (a2_fault),
       .out_sub_qty       (a2_sub_qty),
-      .out_add_qty       (a2_add_qty)
+      .out_add_qty       (a2_add_qty),
+      .out_report        (a2_report)
   );
 
 endmodule

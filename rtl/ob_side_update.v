@@ -4,7 +4,12 @@
 module ob_side_update (
     input  wire [ `OB_ROW_W-1:0] in_row,
     input  wire [`OB_SIDE_W-1:0] in_state,
+    input  wire                  in_valid,
     input  wire                  in_clear,
+    input  wire                  in_fill,
+    input  wire                  in_fill_insert,
+    input  wire                  in_fill_end,
+    input  wire [          15:0] in_fill_cnt,
     input  wire [`OB_LEVELS-1:0] in_sub_equal,
     input  wire [`OB_LEVELS-1:0] in_add_equal,
     input  wire [          31:0] in_sub_price,
@@ -38,7 +43,8 @@ module ob_side_update (
     output wire [ `OB_LEVEL_W:0] out_kept,
     output wire                  out_fault,
     output wire [          31:0] out_sub_qty,
-    output wire [          31:0] out_add_qty
+    output wire [          31:0] out_add_qty,
+    output wire [`OB_SRPT_W-1:0] out_report
 );
 
   // WIDTHS
@@ -50,6 +56,7 @@ module ob_side_update (
   localparam integer KEPT_W = `OB_LEVEL_W + 1;
   localparam integer BCNT_W = `OB_BCNT_W;
   localparam integer BQTY_W = `OB_BQTY_W;
+  localparam integer SRPT_W = `OB_SRPT_W;
 
   // Field widths come from the layout macros, read as all-ones masks plus one.
   localparam [LVL_W-1:0] LVL_ONES = {LVL_W{1'b1}};
@@ -186,6 +193,7 @@ module ob_side_update (
   wire [ BQTY_W-1:0] wide_add_qty = {{(BQTY_W - QTY_W) {1'b0}}, in_add_qty};
   wire [ BCNT_W-1:0] wide_sub_cnt = {{(BCNT_W - 1) {1'b0}}, in_sub_cnt};
   wire [ BCNT_W-1:0] wide_add_cnt = {{(BCNT_W - 1) {1'b0}}, in_add_cnt};
+  wire [ BCNT_W-1:0] wide_fill_cnt = {{(BCNT_W - COUNT_W) {1'b0}}, in_fill_cnt};
 
   reg  [ BQTY_W-1:0] bqty_base;
   reg  [ BQTY_W-1:0] bqty_minus;
@@ -203,11 +211,12 @@ module ob_side_update (
       bcnt_minus = wide_sub_cnt;
       bcnt_plus  = old_bcnt;
     end else begin
+      // A fill carries its quantity in the add slot and has no sub.
       bqty_base  = old_bqty;
-      bqty_minus = in_sub_beyond ? wide_sub_qty : {BQTY_W{1'b0}};
+      bqty_minus = in_sub_beyond ? wide_sub_qty : in_fill_insert ? wide_add_qty : {BQTY_W{1'b0}};
       bqty_plus  = in_add_beyond ? wide_add_qty : in_push ? last_qty : {BQTY_W{1'b0}};
       bcnt_base  = old_bcnt;
-      bcnt_minus = in_sub_beyond ? wide_sub_cnt : {BCNT_W{1'b0}};
+      bcnt_minus = in_sub_beyond ? wide_sub_cnt : in_fill_insert ? wide_fill_cnt : {BCNT_W{1'b0}};
       bcnt_plus  = in_add_beyond ? wide_add_cnt : in_push ? last_count : {BCNT_W{1'b0}};
     end
   end
@@ -252,10 +261,11 @@ module ob_side_update (
   // and the shift select into the row.
   wire [LVL_W-1:0] new_level;
   wire [ROW_W-1:0] row_next;
+  wire [COUNT_W-1:0] new_count = in_fill_insert ? in_fill_cnt : {{(COUNT_W - 1) {1'b0}}, in_add_cnt};
 
   assign new_level[`OB_LVL_PRICE] = in_add_price;
   assign new_level[`OB_LVL_QTY]   = in_add_qty;
-  assign new_level[`OB_LVL_COUNT] = {{(COUNT_W - 1) {1'b0}}, in_add_cnt};
+  assign new_level[`OB_LVL_COUNT] = new_count;
 
   generate
     for (k = 0; k <= LEVELS + 1; k = k + 1) begin : g_load
@@ -334,7 +344,7 @@ module ob_side_update (
       chg1[`OB_CHG_INDEX] = {{(INDEX_W - KEPT_W) {1'b0}}, add_post_index};
       chg1[`OB_CHG_PRICE] = in_add_price;
       chg1[`OB_CHG_QTY]   = in_insert ? in_add_qty : add_qty_after;
-      chg1[`OB_CHG_COUNT] = in_insert ? {{(COUNT_W - 1) {1'b0}}, in_add_cnt} : add_count_after;
+      chg1[`OB_CHG_COUNT] = in_insert ? new_count : add_count_after;
     end
 
     chg2 = {CHG_W{1'b0}};
@@ -347,18 +357,61 @@ module ob_side_update (
     end
   end
 
+  // BOUNDARY
+  // The boundary moves to the worst kept level whenever an insert leaves the
+  // side full, and to the price of every appended fill. Deletes leave it.
+  wire [31:0] worst_price = row_next[(LEVELS-1)*LVL_W+:32];
+  wire bound_move = in_insert & (in_fill_insert | valid_after[LEVELS-1]);
+  wire [31:0] bound_next = in_fill_insert ? in_add_price : worst_price;
+
+  // REFILL REQUEST
+  // A fill that ends a refill drops the flag first, so a side still short of
+  // levels asks again at once.
+  wire rescan_held = in_state[`OB_SIDE_RESCAN] & ~(in_fill & in_fill_end);
+  wire request = in_valid & ~in_clear & ~rescan_held & ~valid_after[PUB-1] &
+      (bcnt_after != {BCNT_W{1'b0}});
+
   // STATE
   always @(*) begin
     out_state = in_state;
     if (in_clear) begin
-      out_state[`OB_SIDE_BCNT]  = {BCNT_W{1'b0}};
-      out_state[`OB_SIDE_BQTY]  = {BQTY_W{1'b0}};
-      out_state[`OB_SIDE_FAULT] = 1'b0;
+      out_state[`OB_SIDE_BCNT]   = {BCNT_W{1'b0}};
+      out_state[`OB_SIDE_BQTY]   = {BQTY_W{1'b0}};
+      out_state[`OB_SIDE_FAULT]  = 1'b0;
+      out_state[`OB_SIDE_RESCAN] = 1'b0;
+      out_state[`OB_SIDE_BOUND]  = 32'd0;
     end else begin
-      out_state[`OB_SIDE_BCNT]  = bcnt_after;
-      out_state[`OB_SIDE_BQTY]  = bqty_after;
-      out_state[`OB_SIDE_FAULT] = in_state[`OB_SIDE_FAULT] | fault;
+      out_state[`OB_SIDE_BCNT]   = bcnt_after;
+      out_state[`OB_SIDE_BQTY]   = bqty_after;
+      out_state[`OB_SIDE_FAULT]  = in_state[`OB_SIDE_FAULT] | fault;
+      out_state[`OB_SIDE_RESCAN] = rescan_held | request;
+      if (bound_move) begin
+        out_state[`OB_SIDE_BOUND] = bound_next;
+      end
     end
+  end
+
+  // REPORT
+  // A pushed level that the sub reduced leaves with its loaded values.
+  wire [ LVL_W-1:0] pushed_level = g_load[LEVELS].level;
+  reg  [SRPT_W-1:0] report;
+
+  always @(*) begin
+    report = {SRPT_W{1'b0}};
+    report[`OB_SRPT_REQUEST] = request;
+    report[`OB_SRPT_FILLED] = in_fill_insert;
+    report[`OB_SRPT_SUB_V] = in_sub_beyond;
+    report[`OB_SRPT_SUB_CNT] = in_sub_cnt;
+    report[`OB_SRPT_SUB_PRICE] = in_sub_price;
+    report[`OB_SRPT_SUB_QTY] = in_sub_qty;
+    report[`OB_SRPT_ADD_V] = in_add_beyond;
+    report[`OB_SRPT_ADD_CNT] = in_add_cnt;
+    report[`OB_SRPT_ADD_PRICE] = in_add_price;
+    report[`OB_SRPT_ADD_QTY] = in_add_qty;
+    report[`OB_SRPT_PUSH_V] = in_push;
+    report[`OB_SRPT_PUSH_PRICE] = pushed_level[`OB_LVL_PRICE];
+    report[`OB_SRPT_PUSH_QTY] = pushed_level[`OB_LVL_QTY];
+    report[`OB_SRPT_PUSH_CNT] = pushed_level[`OB_LVL_COUNT];
   end
 
   // A clear empties the row and reports nothing.
@@ -370,5 +423,6 @@ module ob_side_update (
   assign out_fault = ~in_clear & fault;
   assign out_sub_qty = sub_qty_after;
   assign out_add_qty = add_qty_after;
+  assign out_report = in_clear ? {SRPT_W{1'b0}} : report;
 
 endmodule

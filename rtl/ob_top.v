@@ -114,7 +114,10 @@ module ob_top (
   wire [      `OB_BANK_ROW_W-1:0] walk_req_row0;
   wire [      `OB_BANK_ROW_W-1:0] walk_req_row1;
   wire [                     1:0] walk_req_ready;
-  wire                            credit_depth_ret;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bit 1 is set only by a fill without a record, and no fill is issued yet.
+  wire [                     1:0] credit_depth_ret;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                     1:0] credit_bbo_ret;
   wire                            iss_valid;
   wire [            `OB_OP_W-1:0] iss_op;
@@ -124,8 +127,8 @@ module ob_top (
   // ORDER TABLE AND PURGE TABLE
   wire [           `OB_PURGE-1:0] purge_valid;
   wire [`OB_PURGE*`OB_INST_W-1:0] purge_inst;
-  wire [`OB_PURGE*`OB_INC_W-1:0] purge_base;
-  wire [`OB_PURGE*`OB_INC_W-1:0] purge_dead;
+  wire [ `OB_PURGE*`OB_INC_W-1:0] purge_base;
+  wire [ `OB_PURGE*`OB_INC_W-1:0] purge_dead;
   wire [           `OB_PURGE_W:0] purge_used;
   wire                            dec_valid;
   wire [            `OB_OP_W-1:0] dec_op;
@@ -137,7 +140,7 @@ module ob_top (
   wire [            `OB_OP_W-1:0] bk_op;
   wire [           `OB_DEC_W-1:0] bk_info;
   wire                            load_valid;
-  wire [          `OB_ENGINE_W-1:0] load_engine;
+  wire [        `OB_ENGINE_W-1:0] load_engine;
   wire [           `OB_ROW_W-1:0] load_bid_row;
   wire [           `OB_ROW_W-1:0] load_ask_row;
   wire [          `OB_SIDE_W-1:0] load_bid_state;
@@ -163,6 +166,16 @@ module ob_top (
       init_done_all_reg <= idir_init_done & otab_init_done & cold_init_done & pub_init_done;
     end
   end
+
+  // REFILL DATA
+  // Tied low until the rescan unit drives the fills.
+  wire                              fill_append = 1'b0;
+  wire [                      31:0] fill_price = 32'd0;
+  wire [                      31:0] fill_qty = 32'd0;
+  wire [                      15:0] fill_cnt = 16'd0;
+  wire                              fill_end = 1'b0;
+  wire                              res_none;
+  wire                              hres_none;
 
   // HOT PATH AND BINDING
   wire                              hres_valid;
@@ -357,7 +370,7 @@ module ob_top (
       .copy_req_valid  (copy_req_valid),
       .copy_req_op     (copy_req_op),
       .copy_req_ready  (copy_req_ready),
-      .credit_depth_ret(credit_depth_ret),
+      .credit_depth_ret(credit_depth_ret[0]),
       .credit_bbo_ret  (credit_bbo_ret),
       .iss_valid       (iss_valid),
       .iss_op          (iss_op),
@@ -409,6 +422,8 @@ module ob_top (
   );
 
   // COLD BOOK PATH
+  // The rpt_ and hrpt_ reports of both paths stay open until the rescan unit takes them.
+  /* verilator lint_off PINCONNECTEMPTY */
   ob_cold u_cold (
       .clk             (clk),
       .book_rst        (book_rst),
@@ -418,12 +433,41 @@ module ob_top (
       .bk_valid        (bk_valid),
       .bk_op           (bk_op),
       .bk_info         (bk_info),
+      .fill_append     (fill_append),
+      .fill_price      (fill_price),
+      .fill_qty        (fill_qty),
+      .fill_cnt        (fill_cnt),
+      .fill_end        (fill_end),
       .res_valid       (res_valid),
+      .res_none        (res_none),
       .res_depth       (res_depth),
       .res_bbo_valid   (res_bbo_valid),
       .res_bbo         (res_bbo),
       .fault_valid     (fault_valid),
       .fault_inst      (fault_inst),
+      .rpt_valid       (),
+      .rpt_inst        (),
+      .rpt_side        (),
+      .rpt_inc         (),
+      .rpt_clear       (),
+      .rpt_request     (),
+      .rpt_kept        (),
+      .rpt_beyond      (),
+      .rpt_bound       (),
+      .rpt_sub_v       (),
+      .rpt_sub_price   (),
+      .rpt_sub_qty     (),
+      .rpt_sub_cnt     (),
+      .rpt_add_v       (),
+      .rpt_add_price   (),
+      .rpt_add_qty     (),
+      .rpt_add_cnt     (),
+      .rpt_push_v      (),
+      .rpt_push_price  (),
+      .rpt_push_qty    (),
+      .rpt_push_cnt    (),
+      .rpt_fill        (),
+      .rpt_fill_done   (),
       .load_valid      (load_valid),
       .load_engine     (load_engine),
       .load_bid_row    (load_bid_row),
@@ -445,6 +489,11 @@ module ob_top (
       .bk_valid        (bk_valid),
       .bk_op           (bk_op),
       .bk_info         (bk_info),
+      .fill_append     (fill_append),
+      .fill_price      (fill_price),
+      .fill_qty        (fill_qty),
+      .fill_cnt        (fill_cnt),
+      .fill_end        (fill_end),
       .load_valid      (load_valid),
       .load_engine     (load_engine),
       .load_bid_row    (load_bid_row),
@@ -457,12 +506,37 @@ module ob_top (
       .unload_bid_state(unload_bid_state),
       .unload_ask_state(unload_ask_state),
       .res_valid       (hres_valid),
+      .res_none        (hres_none),
       .res_depth       (hres_depth),
       .res_bbo_valid   (hres_bbo_valid),
       .res_bbo         (hres_bbo),
       .fault_valid     (hfault_valid),
-      .fault_inst      (hfault_inst)
+      .fault_inst      (hfault_inst),
+      .hrpt_valid      (),
+      .hrpt_inst       (),
+      .hrpt_side       (),
+      .hrpt_inc        (),
+      .hrpt_clear      (),
+      .hrpt_request    (),
+      .hrpt_kept       (),
+      .hrpt_beyond     (),
+      .hrpt_bound      (),
+      .hrpt_sub_v      (),
+      .hrpt_sub_price  (),
+      .hrpt_sub_qty    (),
+      .hrpt_sub_cnt    (),
+      .hrpt_add_v      (),
+      .hrpt_add_price  (),
+      .hrpt_add_qty    (),
+      .hrpt_add_cnt    (),
+      .hrpt_push_v     (),
+      .hrpt_push_price (),
+      .hrpt_push_qty   (),
+      .hrpt_push_cnt   (),
+      .hrpt_fill       (),
+      .hrpt_fill_done  ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // BINDING
   ob_migr u_migr (
@@ -485,10 +559,12 @@ module ob_top (
       .book_rst           (book_rst),
       .reset_hold         (reset_hold),
       .res_valid          (res_valid),
+      .res_none           (res_none),
       .res_depth          (res_depth),
       .res_bbo_valid      (res_bbo_valid),
       .res_bbo            (res_bbo),
       .hres_valid         (hres_valid),
+      .hres_none          (hres_none),
       .hres_depth         (hres_depth),
       .hres_bbo_valid     (hres_bbo_valid),
       .hres_bbo           (hres_bbo),
