@@ -54,8 +54,10 @@ bind ob_top ob_flow_chk u_flow_chk (
     .bk_valid      (u_otab.bk_valid),
     .bk_op         (u_otab.bk_op),
     .res_valid     (u_cold.res_valid),
+    .res_none      (u_cold.res_none),
     .res_depth     (u_cold.res_depth),
     .res_bbo_valid (u_cold.res_bbo_valid),
+    .hres_none     (u_hot.res_none),
     .hres_valid    (u_hot.res_valid),
     .hres_depth    (u_hot.res_depth),
     .hres_bbo_valid(u_hot.res_bbo_valid),
@@ -75,6 +77,7 @@ bind ob_top ob_level_chk u_level_chk (
     .bk_op      (u_otab.bk_op),
     .bk_info    (u_otab.bk_info),
     .res_valid  (u_cold.res_valid),
+    .res_none   (u_cold.res_none),
     .res_depth  (u_cold.res_depth),
     .fault_valid(u_cold.fault_valid),
     .fault_inst (u_cold.fault_inst)
@@ -95,11 +98,15 @@ bind ob_side ob_book_chk u_book_chk (
     .in_add_v  (in_add_v),
     .in_add_qty(in_add_qty),
     .in_add_cnt(in_add_cnt),
+    .in_fill    (in_fill),
+    .in_fill_qty(in_fill_qty),
+    .in_fill_cnt(in_fill_cnt),
     .out_valid (out_valid),
     .out_row   (out_row),
     .out_state (out_state),
     .out_kept  (out_kept),
-    .out_fault (out_fault)
+    .out_fault (out_fault),
+    .out_report(out_report)
 );
 
 // UNIT CHECKERS WITHOUT A BIND OF THEIR OWN

@@ -18,11 +18,15 @@ module ob_book_chk (
     input logic                  in_add_v,
     input logic [          31:0] in_add_qty,
     input logic                  in_add_cnt,
+    input logic                  in_fill,
+    input logic [          31:0] in_fill_qty,
+    input logic [          15:0] in_fill_cnt,
     input logic                  out_valid,
     input logic [ `OB_ROW_W-1:0] out_row,
     input logic [`OB_SIDE_W-1:0] out_state,
     input logic [ `OB_LEVEL_W:0] out_kept,
-    input logic                  out_fault
+    input logic                  out_fault,
+    input logic [`OB_SRPT_W-1:0] out_report
 );
 
   // A1 to A3
@@ -67,6 +71,10 @@ module ob_book_chk (
   logic [Latency-1:0] pipe_faulted;
   logic [63:0] pipe_orders[Latency];
   logic [63:0] pipe_qty[Latency];
+  logic [63:0] pipe_bcnt[Latency];
+  logic [63:0] pipe_bqty[Latency];
+  logic [15:0] pipe_fill_cnt[Latency];
+  logic [31:0] pipe_fill_qty[Latency];
 
   wire [63:0] orders_expected = total_orders(
       in_row, in_state
@@ -83,9 +91,17 @@ module ob_book_chk (
     pipe_faulted <= {pipe_faulted[Latency-2:0], in_state[`OB_SIDE_FAULT]};
     pipe_orders[0] <= orders_expected;
     pipe_qty[0] <= qty_expected;
+    pipe_bcnt[0] <= 64'(in_state[`OB_SIDE_BCNT]);
+    pipe_bqty[0] <= 64'(in_state[`OB_SIDE_BQTY]);
+    pipe_fill_cnt[0] <= in_fill_cnt;
+    pipe_fill_qty[0] <= in_fill_qty;
     for (int k = 1; k < Latency; k++) begin
       pipe_orders[k] <= pipe_orders[k-1];
       pipe_qty[k] <= pipe_qty[k-1];
+      pipe_bcnt[k] <= pipe_bcnt[k-1];
+      pipe_bqty[k] <= pipe_bqty[k-1];
+      pipe_fill_cnt[k] <= pipe_fill_cnt[k-1];
+      pipe_fill_qty[k] <= pipe_fill_qty[k-1];
     end
   end
 
@@ -93,6 +109,39 @@ module ob_book_chk (
   wire out_cleared = pipe_clear[Latency-1];
   wire out_faulted = out_fault || out_state[`OB_SIDE_FAULT] ||
        (pipe_faulted[Latency-1] && !out_cleared);
+
+  // BEYOND COUNTERS AND BOUNDARY
+  // The beyond counters as the reported changes would leave them before any
+  // pinning, and the kept levels against the boundary after the operation.
+  wire [31:0] out_bound = out_state[`OB_SIDE_BOUND];
+  wire out_beyond = out_state[`OB_SIDE_BCNT] != '0;
+  wire signed [65:0] bcnt_free = 66'(pipe_bcnt[Latency-1]) -
+      (out_report[`OB_SRPT_SUB_V] ? 66'(out_report[`OB_SRPT_SUB_CNT]) : 66'd0) -
+      (out_report[`OB_SRPT_FILLED] ? 66'(pipe_fill_cnt[Latency-1]) : 66'd0) +
+      (out_report[`OB_SRPT_ADD_V] ? 66'(out_report[`OB_SRPT_ADD_CNT]) : 66'd0) +
+      (out_report[`OB_SRPT_PUSH_V] ? 66'(out_report[`OB_SRPT_PUSH_CNT]) : 66'd0);
+  wire signed [65:0] bqty_free = 66'(pipe_bqty[Latency-1]) -
+      (out_report[`OB_SRPT_SUB_V] ? 66'(out_report[`OB_SRPT_SUB_QTY]) : 66'd0) -
+      (out_report[`OB_SRPT_FILLED] ? 66'(pipe_fill_qty[Latency-1]) : 66'd0) +
+      (out_report[`OB_SRPT_ADD_V] ? 66'(out_report[`OB_SRPT_ADD_QTY]) : 66'd0) +
+      (out_report[`OB_SRPT_PUSH_V] ? 66'(out_report[`OB_SRPT_PUSH_QTY]) : 66'd0);
+
+  logic bound_ok;
+  int bound_bad;
+  always_comb begin
+    logic [`OB_LVL_W-1:0] level;
+    bound_ok  = 1'b1;
+    bound_bad = -1;
+    for (int i = 0; i < `OB_LEVELS; i++) begin
+      level = out_row[i*`OB_LVL_W+:`OB_LVL_W];
+      if (level[`OB_LVL_COUNT] != '0 &&
+          (out_side == `OB_SIDE_BID ? level[`OB_LVL_PRICE] < out_bound :
+                                      level[`OB_LVL_PRICE] > out_bound)) begin
+        bound_ok = 1'b0;
+        if (bound_bad < 0) bound_bad = i;
+      end
+    end
+  end
 
   // ROW SHAPE
   logic sorted_ok;
@@ -209,6 +258,27 @@ module ob_book_chk (
         pipe_qty[Latency-1]
     );
 
+  a_side_bound_kept :
+  assert property (@(posedge clk) disable iff (off)
+      out_valid && !out_cleared && !out_faulted && out_beyond |-> bound_ok)
+  else
+    $error(
+        "ob_book_chk a_side_bound_kept: side %0d level %0d worse than the boundary %0d",
+        out_side,
+        bound_bad,
+        out_bound
+    );
+
+  a_side_beyond_floor :
+  assert property (@(posedge clk) disable iff (off)
+      out_valid && !out_cleared && (bcnt_free < 0 || bqty_free < 0) |-> out_fault)
+  else
+    $error(
+        "ob_book_chk a_side_beyond_floor: beyond counters would reach %0d orders and %0d quantity without a fault",
+        bcnt_free,
+        bqty_free
+    );
+
   // COVERAGE
   c_side_full :
   cover property (@(posedge clk) disable iff (off) out_valid && valid_levels == `OB_LEVELS);
@@ -216,6 +286,10 @@ module ob_book_chk (
   cover property (@(posedge clk) disable iff (off) out_valid && out_state[`OB_SIDE_BCNT] != '0);
   c_side_modify :
   cover property (@(posedge clk) disable iff (off) in_valid && in_sub_v && in_add_v);
+  c_side_fill :
+  cover property (@(posedge clk) disable iff (off) out_valid && out_report[`OB_SRPT_FILLED]);
+  c_side_request :
+  cover property (@(posedge clk) disable iff (off) out_valid && out_report[`OB_SRPT_REQUEST]);
 
 endmodule
 

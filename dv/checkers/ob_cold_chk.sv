@@ -14,11 +14,31 @@ module ob_cold_chk (
     input logic [    `OB_OP_W-1:0] bk_op,
     input logic [   `OB_DEC_W-1:0] bk_info,
     input logic                    res_valid,
+    input logic                    res_none,
     input logic [  `OB_DREC_W-1:0] res_depth,
     input logic                    res_bbo_valid,
     input logic [  `OB_BREC_W-1:0] res_bbo,
     input logic                    fault_valid,
     input logic [            15:0] fault_inst,
+    input logic                    rpt_valid,
+    input logic [  `OB_INST_W-1:0] rpt_inst,
+    input logic                    rpt_side,
+    input logic                    rpt_clear,
+    input logic                    rpt_request,
+    input logic [   `OB_LEVEL_W:0] rpt_kept,
+    input logic                    rpt_beyond,
+    input logic [            31:0] rpt_bound,
+    input logic                    rpt_sub_v,
+    input logic [            31:0] rpt_sub_price,
+    input logic                    rpt_add_v,
+    input logic [            31:0] rpt_add_price,
+    input logic                    rpt_push_v,
+    input logic [            31:0] rpt_push_price,
+    input logic                    rpt_fill,
+    input logic                    rpt_fill_done,
+    // side result inside ob_cold in B0+2
+    input logic                    side_out_valid,
+    input logic [  `OB_SIDE_W-1:0] side_out_state,
     input logic                    load_valid,
     input logic [`OB_ENGINE_W-1:0] load_engine,
     input logic                    unload_valid,
@@ -89,6 +109,10 @@ module ob_cold_chk (
     return !op[`OB_OP_IS_MSG] && op[`OB_OP_KIND] == `OB_K_COPY;
   endfunction
 
+  function automatic bit is_fill(logic [`OB_OP_W-1:0] op);
+    return !op[`OB_OP_IS_MSG] && op[`OB_OP_KIND] == `OB_K_FILL && op[`OB_OP_USE_ROW];
+  endfunction
+
   wire [15:0] iss_inst = iss_op[`OB_OP_INST];
   logic              valid_pipe[1:IssueToResult];
   logic [`OB_OP_W-1:0] op_pipe[1:IssueToResult];
@@ -114,11 +138,12 @@ module ob_cold_chk (
   wire [`OB_OP_W-1:0] res_op = op_pipe[IssueToResult];
   wire res_msg = valid_pipe[IssueToResult] && res_op[`OB_OP_IS_MSG] &&
       res_op[`OB_OP_PATH] == `OB_PATH_COLD;
+  wire res_fill = valid_pipe[IssueToResult] && is_fill(res_op);
   wire [`OB_OP_W-1:0] copy_op = op_pipe[IssueToCopy];
   wire copy_now = valid_pipe[IssueToCopy] && is_copy(copy_op) && copy_op[`OB_OP_USE_ROW];
   wire [15:0] res_op_inst = res_op[`OB_OP_INST];
   wire [2:0] depth_kind = res_depth[`OB_DREC_KIND];
-  wire level_kind = (depth_kind == `OB_KIND_LEVEL);
+  wire level_kind = (depth_kind == `OB_KIND_LEVEL) || (depth_kind == `OB_KIND_FILL);
   wire bid_v = res_bbo[`OB_BREC_BID_V];
   wire ask_v = res_bbo[`OB_BREC_ASK_V];
   wire [31:0] bid_price = res_bbo[`OB_BREC_BID_PRICE];
@@ -224,10 +249,24 @@ module ob_cold_chk (
   else $error("ob_cold_chk a_load_engine: load_engine %0d for path %0d", load_engine,
               copy_op[`OB_OP_PATH]);
 
-  // ONE RECORD PER COLD MESSAGE
+  // ONE RECORD PER COLD MESSAGE, ONE RECORD OR NONE PER FILL
   a_res_per_msg :
-  assert property (@(posedge clk) disable iff (checks_off) res_valid == res_msg)
-  else $error("ob_cold_chk a_res_per_msg: res_valid is not seven cycles after a cold message");
+  assert property (@(posedge clk) disable iff (checks_off)
+      (res_valid || res_none) == (res_msg || res_fill) && !(res_valid && res_none) &&
+      (!res_none || res_fill))
+  else
+    $error(
+        "ob_cold_chk a_res_per_msg: res_valid %0b res_none %0b seven cycles after a cold message %0b or fill %0b",
+        res_valid,
+        res_none,
+        res_msg,
+        res_fill
+    );
+
+  a_fill_kind :
+  assert property (@(posedge clk) disable iff (checks_off)
+      res_valid |-> (depth_kind == `OB_KIND_FILL) == res_fill)
+  else $error("ob_cold_chk a_fill_kind: FILL kind and fill operation disagree");
 
   a_bbo_with_res :
   assert property (@(posedge clk) disable iff (checks_off) res_bbo_valid |-> res_valid)
@@ -239,14 +278,25 @@ module ob_cold_chk (
   else $error("ob_cold_chk a_bbo_accepted: m_bbo record for a reject or a non-row operation");
 
   // DEPTH RECORD FORMAT
-  a_depth_header :
+  a_fill_header :
   assert property (@(posedge clk) disable iff (checks_off)
-      res_valid |-> res_depth[`OB_DREC_TYPE] == res_op[`OB_OP_TYPE] &&
+      res_valid && res_fill |-> res_depth[`OB_DREC_TYPE] == '0 && res_depth[`OB_DREC_CHAN] == '0 &&
+      res_depth[`OB_DREC_REASON] == '0 && res_depth[`OB_DREC_SEQ] == '0 &&
+      res_depth[`OB_DREC_INST] == res_op_inst &&
+      res_depth[`OB_DREC_EPOCH] == res_op[`OB_OP_EPOCH] &&
+      res_depth[`OB_DREC_SIDE] == res_op[`OB_OP_SIDE] &&
+      res_depth[`OB_DREC_CHG0+:`OB_CHG_W] == '0 && res_depth[Chg2+:`OB_CHG_W] == '0 &&
+      res_depth[Chg1+:2] inside {`OB_CHG_NONE, `OB_CHG_INSERT})
+  else $error("ob_cold_chk a_fill_header: FILL record fields differ from its fill");
+
+  a_msg_header :
+  assert property (@(posedge clk) disable iff (checks_off)
+      res_valid && !res_fill |-> res_depth[`OB_DREC_TYPE] == res_op[`OB_OP_TYPE] &&
       res_depth[`OB_DREC_CHAN] == res_op[`OB_OP_CHAN] &&
       res_depth[`OB_DREC_INST] == res_op_inst &&
       res_depth[`OB_DREC_EPOCH] == res_op[`OB_OP_EPOCH] &&
       res_depth[`OB_DREC_SEQ] == res_op[`OB_OP_SEQ])
-  else $error("ob_cold_chk a_depth_header: record header differs from its operation");
+  else $error("ob_cold_chk a_msg_header: record header differs from its operation");
 
   a_depth_unused :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -260,7 +310,7 @@ module ob_cold_chk (
 
   a_depth_kind :
   assert property (@(posedge clk) disable iff (checks_off)
-      res_valid |-> depth_kind <= `OB_KIND_REJECT)
+      res_valid |-> depth_kind <= `OB_KIND_FILL)
   else $error("ob_cold_chk a_depth_kind: kind out of range for the cold path");
 
   a_depth_no_changes :
@@ -283,8 +333,8 @@ module ob_cold_chk (
   assert property (@(posedge clk) disable iff (checks_off)
       res_bbo_valid |-> res_bbo[`OB_BREC_INST] == res_op_inst &&
       res_bbo[`OB_BREC_EPOCH] == res_op[`OB_OP_EPOCH] &&
-      res_bbo[`OB_BREC_CHAN] == res_op[`OB_OP_CHAN] &&
-      res_bbo[`OB_BREC_SEQ] == res_op[`OB_OP_SEQ])
+      res_bbo[`OB_BREC_CHAN] == (res_fill ? 4'd0 : res_op[`OB_OP_CHAN]) &&
+      res_bbo[`OB_BREC_SEQ] == (res_fill ? 32'd0 : res_op[`OB_OP_SEQ]))
   else $error("ob_cold_chk a_bbo_header: m_bbo header differs from its operation");
 
   a_bbo_unused :
@@ -312,7 +362,64 @@ module ob_cold_chk (
   // FAULT REPORT
   a_fault_inst :
   assert property (@(posedge clk) disable iff (checks_off)
-      fault_valid |-> res_msg && fault_inst == res_op_inst)
+      fault_valid |-> res_valid && fault_inst == res_op_inst)
   else $error("ob_cold_chk a_fault_inst: fault without its operation or with another instrument");
+
+  // REPORT TO THE RESCAN
+  // One report per cold message or fill, beside its result, and a beyond
+  // change of a side in order is always worse than its boundary.
+  logic report_faulted;
+  always_ff @(posedge clk) report_faulted <= side_out_valid && side_out_state[`OB_SIDE_FAULT];
+
+  function automatic bit worse(logic side, logic [31:0] price, logic [31:0] bound);
+    return side ? price > bound : price < bound;
+  endfunction
+
+  a_rpt_timing :
+  assert property (@(posedge clk) disable iff (checks_off) rpt_valid == (res_msg || res_fill))
+  else $error("ob_cold_chk a_rpt_timing: rpt_valid %0b beside a cold message %0b or fill %0b",
+              rpt_valid, res_msg, res_fill);
+
+  a_rpt_header :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rpt_valid |-> rpt_inst == res_op_inst[`OB_INST_W-1:0] && rpt_fill == res_fill &&
+      (!rpt_fill_done || (rpt_fill && res_valid)) && (!rpt_fill || rpt_fill_done || res_none))
+  else $error("ob_cold_chk a_rpt_header: report instrument or fill flags differ from the result");
+
+  a_rpt_clear :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rpt_valid && rpt_clear |->
+      res_valid && depth_kind == `OB_KIND_CLEAR && !rpt_beyond && rpt_kept == '0 &&
+      !rpt_sub_v && !rpt_add_v && !rpt_push_v && !rpt_request)
+  else $error("ob_cold_chk a_rpt_clear: clear report with side changes");
+
+  a_rpt_request :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rpt_valid && rpt_request |-> rpt_beyond && rpt_kept < `OB_PUB)
+  else $error("ob_cold_chk a_rpt_request: refill request for a side with %0d levels, beyond %0b",
+              rpt_kept, rpt_beyond);
+
+  a_rpt_beyond_worse :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rpt_valid && !report_faulted |->
+      (!rpt_sub_v || worse(rpt_side, rpt_sub_price, rpt_bound)) &&
+      (!rpt_add_v || worse(rpt_side, rpt_add_price, rpt_bound)) &&
+      (!rpt_push_v || worse(rpt_side, rpt_push_price, rpt_bound)))
+  else
+    $error(
+        "ob_cold_chk a_rpt_beyond_worse: beyond change at or better than the boundary %0d (sub %0b %0d add %0b %0d push %0b %0d)",
+        rpt_bound,
+        rpt_sub_v,
+        rpt_sub_price,
+        rpt_add_v,
+        rpt_add_price,
+        rpt_push_v,
+        rpt_push_price
+    );
+
+  c_rpt_request :
+  cover property (@(posedge clk) disable iff (checks_off) rpt_valid && rpt_request);
+  c_rpt_fill_none :
+  cover property (@(posedge clk) disable iff (checks_off) rpt_valid && rpt_fill && !rpt_fill_done);
 
 endmodule

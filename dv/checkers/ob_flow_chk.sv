@@ -17,8 +17,10 @@ module ob_flow_chk (
     input logic [  `OB_OP_W-1:0] bk_op,
     // results of the book path
     input logic                  res_valid,
+    input logic                  res_none,
     input logic [`OB_DREC_W-1:0] res_depth,
     input logic                  res_bbo_valid,
+    input logic                  hres_none,
     input logic                  hres_valid,
     input logic [`OB_DREC_W-1:0] hres_depth,
     input logic                  hres_bbo_valid,
@@ -40,6 +42,9 @@ module ob_flow_chk (
   wire rst = !rst_n || book_rst;
 
   wire iss_msg = iss_valid && iss_op[`OB_OP_IS_MSG];
+  // A fill takes both credits at issue like a message.
+  wire iss_fill = iss_valid && !iss_op[`OB_OP_IS_MSG] && iss_op[`OB_OP_KIND] == `OB_K_FILL;
+  wire iss_credit = iss_msg || iss_fill;
   wire msg_take = s_msg_tvalid && s_msg_tready;
   wire depth_take = m_depth_tvalid && m_depth_tready;
   wire bbo_take = m_bbo_tvalid && m_bbo_tready;
@@ -47,13 +52,18 @@ module ob_flow_chk (
   wire [1:0] res_count = 2'(res_valid) + 2'(hres_valid);
   wire [1:0] res_no_bbo = 2'(res_valid && !res_bbo_valid) + 2'(hres_valid && !hres_bbo_valid);
   wire [1:0] res_with_bbo = 2'(res_valid && res_bbo_valid) + 2'(hres_valid && hres_bbo_valid);
+  // Fills without a record give both credits back, and FILL records come
+  // from no beat.
+  wire [1:0] res_none_count = 2'(res_none) + 2'(hres_none);
+  wire [1:0] fill_records = 2'(res_valid && res_depth[`OB_DREC_KIND] == `OB_KIND_FILL) +
+      2'(hres_valid && hres_depth[`OB_DREC_KIND] == `OB_KIND_FILL);
 
   // CREDIT AND QUEUE COUNTERS
-  int  depth_inflight;  // issued messages whose m_depth record is not taken
-  int  bbo_inflight;  // issued messages that may still owe an m_bbo record
+  int  depth_inflight;  // issued messages and fills whose m_depth record is not taken
+  int  bbo_inflight;  // issued messages and fills that may still owe an m_bbo record
   int  depth_queued;  // results not yet taken on m_depth
   int  bbo_queued;  // m_bbo records produced and not yet taken
-  int  beats_owed;  // beats taken on s_msg less records taken on m_depth
+  int  beats_owed;  // beats taken on s_msg and FILL records less records taken on m_depth
   int  beats_unissued;  // beats taken on s_msg less messages issued
 
   always_ff @(posedge clk) begin
@@ -65,11 +75,13 @@ module ob_flow_chk (
       beats_owed <= 0;
       beats_unissued <= 0;
     end else begin
-      depth_inflight <= depth_inflight + int'(iss_msg) - int'(depth_take);
-      bbo_inflight <= bbo_inflight + int'(iss_msg) - int'(res_no_bbo) - int'(bbo_take);
+      depth_inflight <= depth_inflight + int'(iss_credit) - int'(depth_take) -
+          int'(res_none_count);
+      bbo_inflight <= bbo_inflight + int'(iss_credit) - int'(res_no_bbo) - int'(bbo_take) -
+          int'(res_none_count);
       depth_queued <= depth_queued + int'(res_count) - int'(depth_take);
       bbo_queued <= bbo_queued + int'(res_with_bbo) - int'(bbo_take);
-      beats_owed <= beats_owed + int'(msg_take) - int'(depth_take);
+      beats_owed <= beats_owed + int'(msg_take) + int'(fill_records) - int'(depth_take);
       beats_unissued <= beats_unissued + int'(msg_take) - int'(iss_msg);
     end
   end
@@ -247,6 +259,8 @@ module ob_flow_chk (
   wire [`OB_OP_W-1:0] res_issued = pipe_op[IssueToResult-1];
   wire res_expected = pipe_valid[IssueToResult-1] && res_issued[`OB_OP_IS_MSG] &&
       res_issued[`OB_OP_PATH] == `OB_PATH_COLD;
+  wire fill_expected = pipe_valid[IssueToResult-1] && !res_issued[`OB_OP_IS_MSG] &&
+      res_issued[`OB_OP_KIND] == `OB_K_FILL && res_issued[`OB_OP_PATH] == `OB_PATH_COLD;
 
   a_bk_timing :
   assert property (@(posedge clk) disable iff (rst) bk_valid == bk_expected)
@@ -284,12 +298,15 @@ module ob_flow_chk (
            bk_op[`OB_OP_INST]);
 
   a_res_timing :
-  assert property (@(posedge clk) disable iff (rst) res_valid == res_expected)
+  assert property (@(posedge clk) disable iff (rst)
+      (res_valid || res_none) == (res_expected || fill_expected) && (!res_none || fill_expected))
   else
     $error(
-        "ob_flow_chk a_res_timing: res_valid %0b, cold message issue seven cycles earlier %0b",
+        "ob_flow_chk a_res_timing: res_valid %0b res_none %0b, cold message %0b or fill %0b issued seven cycles earlier",
         res_valid,
-        res_expected
+        res_none,
+        res_expected,
+        fill_expected
     );
 
   a_res_order :

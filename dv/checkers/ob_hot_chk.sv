@@ -24,11 +24,26 @@ module ob_hot_chk (
     input logic                    unload_valid,
     input logic [   `OB_ROW_W-1:0] unload_bid_row,
     input logic                    res_valid,
+    input logic                    res_none,
     input logic [  `OB_DREC_W-1:0] res_depth,
     input logic                    res_bbo_valid,
     input logic [  `OB_BREC_W-1:0] res_bbo,
     input logic                    fault_valid,
-    input logic [            15:0] fault_inst
+    input logic [            15:0] fault_inst,
+    input logic                    rpt_valid,
+    input logic                    rpt_side,
+    input logic [            31:0] rpt_bound,
+    input logic                    rpt_request,
+    input logic [   `OB_LEVEL_W:0] rpt_kept,
+    input logic                    rpt_beyond,
+    input logic                    rpt_sub_v,
+    input logic [            31:0] rpt_sub_price,
+    input logic                    rpt_add_v,
+    input logic [            31:0] rpt_add_price,
+    input logic                    rpt_push_v,
+    input logic [            31:0] rpt_push_price,
+    input logic                    rpt_fill,
+    input logic                    rpt_fill_done
 );
 
   // The engine sees no rst_n, so its rules wait for the first book_rst. This
@@ -42,9 +57,10 @@ module ob_hot_chk (
   wire mine = bk_valid && (bk_op[`OB_OP_PATH] == (4'(engine_id) + 4'd1));
   wire op_msg = mine && bk_op[`OB_OP_IS_MSG];
   wire op_copy = mine && !bk_op[`OB_OP_IS_MSG] && (bk_op[`OB_OP_KIND] == `OB_K_COPY);
+  wire op_fill = mine && !bk_op[`OB_OP_IS_MSG] && (bk_op[`OB_OP_KIND] == `OB_K_FILL);
   wire op_bind = op_copy && (bk_op[`OB_OP_TYPE] == `OB_COPY_BIND);
   wire op_unbind = op_copy && (bk_op[`OB_OP_TYPE] == `OB_COPY_UNBIND);
-  wire op_any = op_msg || op_copy;
+  wire op_any = op_msg || op_copy || op_fill;
   wire load_here = load_valid && (load_engine == engine_id);
 
   wire [3:0] op_type = bk_op[`OB_OP_TYPE];
@@ -57,6 +73,7 @@ module ob_hot_chk (
   logic bind_last;
   logic unbind_last;
   logic [1:0] msg_pipe;
+  logic [1:0] fill_pipe;
   logic bound;
 
   always_ff @(posedge clk) begin
@@ -65,12 +82,14 @@ module ob_hot_chk (
       bind_last <= 1'b0;
       unbind_last <= 1'b0;
       msg_pipe <= '0;
+      fill_pipe <= '0;
       bound <= 1'b0;
     end else begin
       any_last <= op_any;
       bind_last <= op_bind;
       unbind_last <= op_unbind;
       msg_pipe <= {msg_pipe[0], op_msg};
+      fill_pipe <= {fill_pipe[0], op_fill};
       if (load_here) bound <= 1'b1;
       else if (op_unbind) bound <= 1'b0;
     end
@@ -180,13 +199,25 @@ module ob_hot_chk (
   else $error("ob_hot_chk a_hot_bind_free: bind of engine %0d while bound", engine_id);
 
   a_hot_op_bound :
-  assert property (@(posedge clk) disable iff (off) op_msg || op_unbind |-> bound)
+  assert property (@(posedge clk) disable iff (off) op_msg || op_fill || op_unbind |-> bound)
   else $error("ob_hot_chk a_hot_op_bound: operation on free engine %0d", engine_id);
 
   // RESULT TIMING AND IDLE OUTPUTS
+  // A message gives a record, and a fill a record or none.
   a_hot_res_timing :
-  assert property (@(posedge clk) disable iff (off) res_valid == msg_pipe[1])
-  else $error("ob_hot_chk a_hot_res_timing: engine %0d res_valid %0b", engine_id, res_valid);
+  assert property (@(posedge clk) disable iff (off)
+      (res_valid || res_none) == (msg_pipe[1] || fill_pipe[1]) && !(res_valid && res_none) &&
+      (!res_none || fill_pipe[1]))
+  else
+    $error(
+        "ob_hot_chk a_hot_res_timing: engine %0d res_valid %0b res_none %0b", engine_id, res_valid,
+        res_none
+    );
+
+  a_hot_fill_kind :
+  assert property (@(posedge clk) disable iff (off)
+      res_valid |-> (res_depth[`OB_DREC_KIND] == `OB_KIND_FILL) == fill_pipe[1])
+  else $error("ob_hot_chk a_hot_fill_kind: engine %0d FILL kind and fill disagree", engine_id);
 
   a_hot_unload_timing :
   assert property (@(posedge clk) disable iff (off) unload_valid == unbind_last)
@@ -210,6 +241,62 @@ module ob_hot_chk (
   assert property (@(posedge clk) disable iff (off) !unload_valid |-> unload_bid_row == '0)
   else
     $error("ob_hot_chk a_hot_unload_zero: engine %0d drives its row while not unloading", engine_id);
+
+  // BOUNDARY
+  // Kept levels of a side with beyond orders lie at or better than its
+  // boundary, and every reported beyond change lies worse.
+  function automatic bit behind_bound(input logic [`OB_ROW_W-1:0] row,
+                                      input logic [`OB_SIDE_W-1:0] state, input bit ask);
+    logic [31:0] p = state[`OB_SIDE_BOUND];
+    logic [`OB_LVL_W-1:0] a;
+    if (state[`OB_SIDE_BCNT] == '0 || state[`OB_SIDE_FAULT]) return 1'b0;
+    for (int i = 0; i < `OB_LEVELS; i++) begin
+      a = row[i*`OB_LVL_W+:`OB_LVL_W];
+      if (a[`OB_LVL_COUNT] != '0 && (ask ? a[`OB_LVL_PRICE] > p : a[`OB_LVL_PRICE] < p))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit worse(logic side, logic [31:0] price, logic [31:0] limit);
+    return side ? price > limit : price < limit;
+  endfunction
+
+  logic report_faulted;
+  always_ff @(posedge clk)
+    report_faulted <= rpt_side ? ask_state[`OB_SIDE_FAULT] : bid_state[`OB_SIDE_FAULT];
+
+  a_hot_bound_kept :
+  assert property (@(posedge clk) disable iff (off)
+      bound |-> !behind_bound(bid_row, bid_state, 1'b0) && !behind_bound(ask_row, ask_state, 1'b1))
+  else $error("ob_hot_chk a_hot_bound_kept: engine %0d keeps a level worse than its boundary",
+              engine_id);
+
+  a_hot_rpt_timing :
+  assert property (@(posedge clk) disable iff (off)
+      rpt_valid == (msg_pipe[1] || fill_pipe[1]) && (rpt_fill == fill_pipe[1]) &&
+      (!rpt_fill_done || res_valid) && (!rpt_fill || rpt_fill_done || res_none))
+  else $error("ob_hot_chk a_hot_rpt_timing: engine %0d report out of step with its result",
+              engine_id);
+
+  a_hot_rpt_request :
+  assert property (@(posedge clk) disable iff (off)
+      rpt_request |-> rpt_valid && rpt_beyond && rpt_kept < `OB_PUB)
+  else $error("ob_hot_chk a_hot_rpt_request: engine %0d request for a side of %0d levels",
+              engine_id, rpt_kept);
+
+  a_hot_rpt_beyond_worse :
+  assert property (@(posedge clk) disable iff (off)
+      rpt_valid && !report_faulted |->
+      (!rpt_sub_v || worse(rpt_side, rpt_sub_price, rpt_bound)) &&
+      (!rpt_add_v || worse(rpt_side, rpt_add_price, rpt_bound)) &&
+      (!rpt_push_v || worse(rpt_side, rpt_push_price, rpt_bound)))
+  else
+    $error(
+        "ob_hot_chk a_hot_rpt_beyond_worse: engine %0d beyond change at or better than the boundary %0d",
+        engine_id,
+        rpt_bound
+    );
 
   // BOOK INVARIANTS
   a_hot_bid_sorted :
@@ -278,6 +365,10 @@ module ob_hot_chk (
   cover property (@(posedge clk) disable iff (off) op_msg && msg_pipe[1]);
   c_hot_load :
   cover property (@(posedge clk) disable iff (off) load_here);
+  c_hot_fill :
+  cover property (@(posedge clk) disable iff (off) rpt_fill_done);
+  c_hot_fill_none :
+  cover property (@(posedge clk) disable iff (off) rpt_fill && !rpt_fill_done);
 
 endmodule
 

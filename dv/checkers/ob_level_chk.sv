@@ -14,6 +14,7 @@ module ob_level_chk (
     input logic [ `OB_DEC_W-1:0] bk_info,
     // results of the book path
     input logic                  res_valid,
+    input logic                  res_none,
     input logic [`OB_DREC_W-1:0] res_depth,
     input logic                  fault_valid,
     input logic [          15:0] fault_inst
@@ -25,6 +26,8 @@ module ob_level_chk (
   typedef logic [KeyW-1:0] key_t;
 
   typedef struct {
+    logic                 fill;
+    logic                 side;
     logic [15:0]          inst;
     logic [31:0]          seq;
     logic [3:0]           msg_type;
@@ -35,9 +38,14 @@ module ob_level_chk (
   wire              rst = !rst_n || book_rst;
 
   // MODEL STATE
-  // Sums of the live orders per (instrument, side, price), applied in the
-  // cycle a message's record leaves the book path, so later decisions of the
-  // same instrument that are still in flight are not yet counted.
+  // Sums of the live orders per (instrument, side, price). A cold operation
+  // is applied in the cycle its record leaves the book path, so later
+  // decisions of the same instrument that are still in flight are not yet
+  // counted. An engine's records are checked in the engine, but its
+  // decisions keep the sums here at once, so a book that moves back to the
+  // cold path stays exact. A fill moves orders between the beyond counters
+  // and a kept level, so it changes no sum, and the level of its FILL record
+  // must equal the live orders at its price.
   decision_t        pending                  [    $];
   longint           level_qty                [key_t];
   longint           level_count              [key_t];
@@ -121,6 +129,7 @@ module ob_level_chk (
     key_t add_key;
     logic side;
     side = d.info[`OB_DEC_SIDE];
+    if (d.fill) return;
     if (d.info[`OB_DEC_FAULT]) faulted[d.inst] = 1'b1;
     if (d.reason != `OB_R_NONE) return;
     if (is_clear(d.msg_type)) begin
@@ -144,7 +153,7 @@ module ob_level_chk (
     longint expected_qty;
     longint expected_count;
     side = res_depth[`OB_DREC_SIDE];
-    if ((d.info[`OB_DEC_SUB_V] || d.info[`OB_DEC_ADD_V]) && side != d.info[`OB_DEC_SIDE])
+    if ((d.fill || d.info[`OB_DEC_SUB_V] || d.info[`OB_DEC_ADD_V]) && side != d.side)
       side_bad = 1'b1;
     for (int c = 0; c < Changes; c++) begin
       change = res_depth[`OB_DREC_CHG0+c*`OB_CHG_W+:`OB_CHG_W];
@@ -173,6 +182,7 @@ module ob_level_chk (
   always @(posedge clk) begin
     decision_t d;
     bit trusted;
+    logic [2:0] kind;
     orphan_bad = 1'b0;
     pair_bad = 1'b0;
     kind_bad = 1'b0;
@@ -185,7 +195,9 @@ module ob_level_chk (
       level_count.delete();
       faulted.delete();
     end else begin
-      if (res_valid) begin
+      // RESULTS OF THE COLD PATH
+      if (res_valid || res_none) begin
+        kind = res_depth[`OB_DREC_KIND];
         if (pending.size() == 0) begin
           orphan_bad = 1'b1;
           bad_inst = res_depth[`OB_DREC_INST];
@@ -194,39 +206,40 @@ module ob_level_chk (
           d = pending.pop_front();
           bad_inst = d.inst;
           bad_seq = d.seq;
-          if (res_depth[`OB_DREC_INST] != d.inst || res_depth[`OB_DREC_SEQ] != d.seq)
-            pair_bad = 1'b1;
-          if ((res_depth[`OB_DREC_KIND] == `OB_KIND_REJECT) != (d.reason != `OB_R_NONE) ||
-              res_depth[`OB_DREC_REASON] != d.reason)
-            kind_bad = 1'b1;
-          if (fault_valid) faulted[fault_inst] = 1'b1;
-          apply_decision(d);
-          trusted = !pair_bad && !faulted.exists(d.inst);
-          if (trusted && res_depth[`OB_DREC_KIND] == `OB_KIND_LEVEL) begin
-            compare_changes(d);
+          if (res_none) begin
+            // a fill that appended nothing leaves no record
+            if (!d.fill) pair_bad = 1'b1;
+          end else begin
+            if (res_depth[`OB_DREC_INST] != d.inst || res_depth[`OB_DREC_SEQ] != d.seq)
+              pair_bad = 1'b1;
+            if (d.fill ? kind != `OB_KIND_FILL :
+                (kind == `OB_KIND_REJECT) != (d.reason != `OB_R_NONE) ||
+                kind == `OB_KIND_FILL || res_depth[`OB_DREC_REASON] != d.reason)
+              kind_bad = 1'b1;
+            if (fault_valid) faulted[fault_inst] = 1'b1;
+            apply_decision(d);
+            trusted = !pair_bad && !faulted.exists(d.inst);
+            if (trusted && (kind == `OB_KIND_LEVEL || kind == `OB_KIND_FILL)) begin
+              compare_changes(d);
+            end
           end
         end
       end
-      // Only cold messages, whose records ob_cold makes, are paired with records.
-      if (bk_valid && bk_op[`OB_OP_IS_MSG] && bk_op[`OB_OP_PATH] == `OB_PATH_COLD) begin
+
+      // OPERATIONS AT THE BOOK STAGE
+      // One record of each message and fill, queued for the cold path and
+      // applied at once for an engine.
+      if (bk_valid && (bk_op[`OB_OP_IS_MSG] || bk_op[`OB_OP_KIND] == `OB_K_FILL)) begin
+        d.fill = !bk_op[`OB_OP_IS_MSG];
+        d.side = d.fill ? bk_op[`OB_OP_SIDE] : bk_info[`OB_DEC_SIDE];
         d.inst = bk_op[`OB_OP_INST];
-        d.seq = bk_op[`OB_OP_SEQ];
+        d.seq = d.fill ? 32'd0 : bk_op[`OB_OP_SEQ];
         d.msg_type = bk_op[`OB_OP_TYPE];
-        d.reason = (bk_info[`OB_DEC_REJ] != `OB_R_NONE) ? bk_info[`OB_DEC_REJ] :
-            bk_op[`OB_OP_REJ];
+        d.reason = d.fill ? `OB_R_NONE : (bk_info[`OB_DEC_REJ] != `OB_R_NONE) ?
+            bk_info[`OB_DEC_REJ] : bk_op[`OB_OP_REJ];
         d.info = bk_info;
-        pending.push_back(d);
-      end
-      // An engine's records are checked elsewhere, but its decisions keep the
-      // levels here, so a book that moves back to the cold path stays exact.
-      if (bk_valid && bk_op[`OB_OP_IS_MSG] && bk_op[`OB_OP_PATH] != `OB_PATH_COLD) begin
-        d.inst = bk_op[`OB_OP_INST];
-        d.seq = bk_op[`OB_OP_SEQ];
-        d.msg_type = bk_op[`OB_OP_TYPE];
-        d.reason = (bk_info[`OB_DEC_REJ] != `OB_R_NONE) ? bk_info[`OB_DEC_REJ] :
-            bk_op[`OB_OP_REJ];
-        d.info = bk_info;
-        apply_decision(d);
+        if (bk_op[`OB_OP_PATH] == `OB_PATH_COLD) pending.push_back(d);
+        else apply_decision(d);
       end
     end
   end
@@ -302,6 +315,9 @@ module ob_level_chk (
   c_level_clear :
   cover property (@(posedge clk) disable iff (rst)
       res_valid && res_depth[`OB_DREC_KIND] == `OB_KIND_CLEAR);
+  c_level_fill :
+  cover property (@(posedge clk) disable iff (rst)
+      res_valid && res_depth[`OB_DREC_KIND] == `OB_KIND_FILL);
 
 endmodule
 

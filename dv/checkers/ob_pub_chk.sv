@@ -6,10 +6,12 @@ module ob_pub_chk (
     input logic                  book_rst,
     input logic                  reset_hold,
     input logic                  res_valid,
+    input logic                  res_none,
     input logic [`OB_DREC_W-1:0] res_depth,
     input logic                  res_bbo_valid,
     input logic [`OB_BREC_W-1:0] res_bbo,
     input logic                  hres_valid,
+    input logic                  hres_none,
     input logic [`OB_DREC_W-1:0] hres_depth,
     input logic                  hres_bbo_valid,
     input logic [`OB_BREC_W-1:0] hres_bbo,
@@ -28,7 +30,7 @@ module ob_pub_chk (
     input logic                  m_bbo_tlast,
     input logic                  s_bbo_rd_valid,
     input logic                  m_bbo_rd_valid,
-    input logic                  credit_depth_ret,
+    input logic [           1:0] credit_depth_ret,
     input logic [           1:0] credit_bbo_ret,
     input logic                  init_done
 );
@@ -204,17 +206,30 @@ module ob_pub_chk (
   else $error("ob_pub_chk a_quiet_in_reset: record presented during book reset");
 
   // CREDITS
-  // Each message returns exactly one BBO credit, so the returns of a cycle
-  // never exceed one take and one pushed message without a record.
+  // Each message returns exactly one BBO credit, and a fill without a record
+  // one credit of each kind. A take, a pushed result without a record and a
+  // fill without a record meet at most, because both result buses carry one
+  // issue per cycle over fixed latencies.
+  a_none_alone :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(res_none && res_valid) && !(hres_none && hres_valid))
+  else $error("ob_pub_chk a_none_alone: result and fill without a record on one bus");
+
   a_bbo_credit_range :
-  assert property (@(posedge clk) disable iff (checks_off) credit_bbo_ret <= 2)
+  assert property (@(posedge clk) disable iff (checks_off)
+      !$past(book_rst) |-> credit_bbo_ret == $past(
+      2'(m_bbo_tvalid && m_bbo_tready) + 2'(push_valid && !push_bbo_valid) + 2'(res_none) +
+          2'(hres_none)
+  ))
   else $error("ob_pub_chk a_bbo_credit_range: %0d BBO credits in one cycle", credit_bbo_ret);
 
   a_depth_credit :
-  assert property (@(posedge clk) disable iff (checks_off) credit_depth_ret |-> $past(
-      m_depth_tvalid && m_depth_tready
+  assert property (@(posedge clk) disable iff (checks_off)
+      !$past(book_rst) |-> credit_depth_ret == $past(
+      2'(m_depth_tvalid && m_depth_tready) + 2'(res_none) + 2'(hres_none)
   ))
-  else $error("ob_pub_chk a_depth_credit: depth credit without a take");
+  else $error("ob_pub_chk a_depth_credit: %0d depth credits, not the takes and fills without a record",
+              credit_depth_ret);
 
   int outstanding_depth;
   int outstanding_bbo;
@@ -223,10 +238,10 @@ module ob_pub_chk (
       outstanding_depth <= 0;
       outstanding_bbo   <= 0;
     end else begin
-      outstanding_depth <= outstanding_depth + int'(res_valid) + int'(hres_valid) -
-          int'(credit_depth_ret);
-      outstanding_bbo <= outstanding_bbo + int'(res_valid) + int'(hres_valid) -
-          int'(credit_bbo_ret);
+      outstanding_depth <= outstanding_depth + int'(res_valid) + int'(hres_valid) +
+          int'(res_none) + int'(hres_none) - int'(credit_depth_ret);
+      outstanding_bbo <= outstanding_bbo + int'(res_valid) + int'(hres_valid) + int'(res_none) +
+          int'(hres_none) - int'(credit_bbo_ret);
     end
   end
 

@@ -27,10 +27,12 @@ module tb_pub;
   logic             reset_hold = 1'b1;
   logic             book_rst = 1'b1;
   logic             res_valid = 1'b0;
+  logic             res_none = 1'b0;
   logic [DrecW-1:0] res_depth = '0;
   logic             res_bbo_valid = 1'b0;
   logic [BrecW-1:0] res_bbo = '0;
   logic             hres_valid = 1'b0;
+  logic             hres_none = 1'b0;
   logic [DrecW-1:0] hres_depth = '0;
   logic             hres_bbo_valid = 1'b0;
   logic [BrecW-1:0] hres_bbo = '0;
@@ -49,7 +51,7 @@ module tb_pub;
   wire              rec_valid;
   wire  [      2:0] rec_kind;
   wire  [      3:0] rec_reason;
-  wire              credit_depth_ret;
+  wire  [      1:0] credit_depth_ret;
   wire  [      1:0] credit_bbo_ret;
   wire              init_done;
 
@@ -58,10 +60,12 @@ module tb_pub;
       .book_rst           (book_rst),
       .reset_hold         (reset_hold),
       .res_valid          (res_valid),
+      .res_none           (res_none),
       .res_depth          (res_depth),
       .res_bbo_valid      (res_bbo_valid),
       .res_bbo            (res_bbo),
       .hres_valid         (hres_valid),
+      .hres_none          (hres_none),
       .hres_depth         (hres_depth),
       .hres_bbo_valid     (hres_bbo_valid),
       .hres_bbo           (hres_bbo),
@@ -120,8 +124,11 @@ module tb_pub;
     return rec;
   endfunction
 
+  // A result with none set is a fill that appended nothing, which has no
+  // record and gives both its credits back.
   typedef struct {
     bit valid;
+    bit none;
     int inst;
     int count;
     bit bbo;
@@ -152,6 +159,7 @@ module tb_pub;
   int meets = 0;
   int rejects_seen = 0;
   int rejects_expected = 0;
+  int nones = 0;
 
   function automatic void clear_model();
     for (int k = 0; k < HotDelay; k++) hot_line[k].valid = 0;
@@ -236,14 +244,16 @@ module tb_pub;
       // Results of this cycle, as presented on the buses now
       hot_arrival = hot_line[0];
       cold_arrival = cold_line[0];
-      arrivals = int'(hot_arrival.valid) + int'(cold_arrival.valid);
+      arrivals = int'(hot_arrival.valid && !hot_arrival.none) +
+          int'(cold_arrival.valid && !cold_arrival.none);
       if (hot_arrival.valid && cold_arrival.valid) meets++;
-      if (hot_arrival.valid && hot_arrival.bbo && skid_model == 0 && bbo_waiting == 0) begin
+      if (hot_arrival.valid && !hot_arrival.none && hot_arrival.bbo && skid_model == 0 &&
+          bbo_waiting == 0) begin
         hot_fast_due = 1;
         hot_fast_rec = make_bbo(hot_arrival.inst, hot_arrival.count);
       end
-      if (hot_arrival.valid && hot_arrival.bbo) bbo_waiting++;
-      if (cold_arrival.valid && cold_arrival.bbo) bbo_waiting++;
+      if (hot_arrival.valid && !hot_arrival.none && hot_arrival.bbo) bbo_waiting++;
+      if (cold_arrival.valid && !cold_arrival.none && cold_arrival.bbo) bbo_waiting++;
       skid_model = (skid_model + arrivals > 0) ? skid_model + arrivals - 1 : 0;
 
       for (int k = 0; k < HotDelay - 1; k++) hot_line[k] = hot_line[k+1];
@@ -257,14 +267,21 @@ module tb_pub;
           ($urandom() % 100) < issue_pct) begin
         hot = ($urandom() % 2) == 0;
         fresh.valid = 1;
+        fresh.none = ($urandom() % 8) == 0;
         fresh.inst = hot ? $urandom() % HotInsts : HotInsts + $urandom() % (Insts - HotInsts);
-        if (!next_count.exists(fresh.inst)) next_count[fresh.inst] = 0;
-        fresh.count = next_count[fresh.inst];
-        next_count[fresh.inst]++;
-        fresh.bbo = ($urandom() % 3) != 0 && (fresh.count % 5 != 0);
-        depth_expect[fresh.inst].push_back(fresh.count);
-        if (fresh.bbo) bbo_expect[fresh.inst].push_back(fresh.count);
-        if (fresh.count % 5 == 0) rejects_expected++;
+        if (fresh.none) begin
+          nones++;
+          fresh.count = 0;
+          fresh.bbo = 0;
+        end else begin
+          if (!next_count.exists(fresh.inst)) next_count[fresh.inst] = 0;
+          fresh.count = next_count[fresh.inst];
+          next_count[fresh.inst]++;
+          fresh.bbo = ($urandom() % 3) != 0 && (fresh.count % 5 != 0);
+          depth_expect[fresh.inst].push_back(fresh.count);
+          if (fresh.bbo) bbo_expect[fresh.inst].push_back(fresh.count);
+          if (fresh.count % 5 == 0) rejects_expected++;
+        end
         credit_depth--;
         credit_bbo--;
         issued++;
@@ -273,11 +290,13 @@ module tb_pub;
       end
 
       // Buses of the next cycle
-      hres_valid <= hot_line[0].valid;
+      hres_valid <= hot_line[0].valid && !hot_line[0].none;
+      hres_none <= hot_line[0].valid && hot_line[0].none;
       hres_depth <= hot_line[0].valid ? make_depth(hot_line[0].inst, hot_line[0].count) : '0;
       hres_bbo_valid <= hot_line[0].valid && hot_line[0].bbo;
       hres_bbo <= hot_line[0].valid ? make_bbo(hot_line[0].inst, hot_line[0].count) : '0;
-      res_valid <= cold_line[0].valid;
+      res_valid <= cold_line[0].valid && !cold_line[0].none;
+      res_none <= cold_line[0].valid && cold_line[0].none;
       res_depth <= cold_line[0].valid ? make_depth(cold_line[0].inst, cold_line[0].count) : '0;
       res_bbo_valid <= cold_line[0].valid && cold_line[0].bbo;
       res_bbo <= cold_line[0].valid ? make_bbo(cold_line[0].inst, cold_line[0].count) : '0;
@@ -286,6 +305,8 @@ module tb_pub;
     if (book_rst) begin
       hres_valid <= 1'b0;
       res_valid <= 1'b0;
+      hres_none <= 1'b0;
+      res_none <= 1'b0;
       hres_bbo_valid <= 1'b0;
       res_bbo_valid <= 1'b0;
     end
@@ -347,15 +368,16 @@ module tb_pub;
     if (rejects_seen != rejects_expected)
       fail($sformatf("%0d REJECT records handed over, %0d expected", rejects_seen, rejects_expected
            ));
-    if (hot_fast_checked == 0 || meets == 0) fail("no hot fast path or no meeting was exercised");
+    if (hot_fast_checked == 0 || meets == 0 || nones == 0)
+      fail("no hot fast path, no meeting or no fill without a record was exercised");
 
     if (errors != 0) begin
       $display("FAIL tb_pub: %0d errors", errors);
       $fatal(1);
     end
     $display(
-        "PASS tb_pub: %0d results issued, %0d m_depth and %0d m_bbo records checked, %0d meetings, %0d hot records seen in one cycle",
-        issued, depth_taken, bbo_taken, meets, hot_fast_checked);
+        "PASS tb_pub: %0d results issued, %0d m_depth and %0d m_bbo records checked, %0d meetings, %0d hot records seen in one cycle, %0d fills without a record",
+        issued, depth_taken, bbo_taken, meets, hot_fast_checked, nones);
     $finish;
   end
 

@@ -48,6 +48,12 @@ module tb_side;
   logic [         31:0] in_add_price;
   logic [         31:0] in_add_qty;
   logic                 in_add_cnt;
+  logic                 in_fill;
+  logic                 in_fill_append;
+  logic                 in_fill_end;
+  logic [         31:0] in_fill_price;
+  logic [         31:0] in_fill_qty;
+  logic [         15:0] in_fill_cnt;
   logic                 out_valid;
   logic [     RowW-1:0] out_row;
   logic [    SideW-1:0] out_state;
@@ -56,6 +62,7 @@ module tb_side;
   logic [     ChgW-1:0] out_chg2;
   logic [`OB_LEVEL_W:0] out_kept;
   logic                 out_fault;
+  logic [`OB_SRPT_W-1:0] out_report;
 
   ob_side u_dut (
       .clk         (clk),
@@ -73,6 +80,12 @@ module tb_side;
       .in_add_price(in_add_price),
       .in_add_qty  (in_add_qty),
       .in_add_cnt  (in_add_cnt),
+      .in_fill       (in_fill),
+      .in_fill_append(in_fill_append),
+      .in_fill_end   (in_fill_end),
+      .in_fill_price (in_fill_price),
+      .in_fill_qty   (in_fill_qty),
+      .in_fill_cnt   (in_fill_cnt),
       .out_valid   (out_valid),
       .out_row     (out_row),
       .out_state   (out_state),
@@ -80,7 +93,8 @@ module tb_side;
       .out_chg1    (out_chg1),
       .out_chg2    (out_chg2),
       .out_kept    (out_kept),
-      .out_fault   (out_fault)
+      .out_fault   (out_fault),
+      .out_report  (out_report)
   );
 
   // RANDOM NUMBERS
@@ -118,6 +132,12 @@ module tb_side;
     bit [31:0] add_price;
     bit [31:0] add_qty;
     bit        add_cnt;
+    bit        fill;
+    bit        fill_append;
+    bit        fill_end;
+    bit [31:0] fill_price;
+    bit [31:0] fill_qty;
+    bit [15:0] fill_cnt;
   } op_t;
 
   function automatic op_t no_op();
@@ -131,6 +151,30 @@ module tb_side;
     op.add_price = 0;
     op.add_qty = 0;
     op.add_cnt = 0;
+    op.fill = 0;
+    op.fill_append = 0;
+    op.fill_end = 0;
+    op.fill_price = 0;
+    op.fill_qty = 0;
+    op.fill_cnt = 0;
+    return op;
+  endfunction
+
+  function automatic op_t fill_op(bit append, bit ending, bit [31:0] price, bit [31:0] qty,
+                                  bit [15:0] count);
+    op_t op = no_op();
+    op.fill = 1;
+    op.fill_append = append;
+    op.fill_end = ending;
+    op.fill_price = price;
+    op.fill_qty = qty;
+    op.fill_cnt = count;
+    return op;
+  endfunction
+
+  function automatic op_t clear_op();
+    op_t op = no_op();
+    op.clear = 1;
     return op;
   endfunction
 
@@ -159,7 +203,9 @@ module tb_side;
     longint unsigned bcnt;
     longint unsigned bqty;
     bit faulted;
-    logic [SideW-1:0] other;  // state bits outside the counters and fault
+    bit rescan;
+    bit [31:0] bound;
+    logic [SideW-1:0] other;  // state bits outside the counters, fault, rescan and bound
     Listing shown = new();  // published list before the operation
 
     // Results of the last apply
@@ -171,6 +217,12 @@ module tb_side;
     bit deleted;
     int deleted_at;
     bit entered;
+    bit inside_bound;  // a new level behind the worst kept level, allowed by the boundary
+    bit filled;
+    bit request;
+    bit rep_sub;
+    bit rep_add;
+    level_t push_level;
 
     function automatic SideModel copy();
       SideModel m = new();
@@ -179,12 +231,18 @@ module tb_side;
       m.bcnt = bcnt;
       m.bqty = bqty;
       m.faulted = faulted;
+      m.rescan = rescan;
+      m.bound = bound;
       m.other = other;
       return m;
     endfunction
 
     function automatic bit better(bit [31:0] a, bit [31:0] b);
       return side ? (a < b) : (a > b);
+    endfunction
+
+    function automatic bit at_or_better(bit [31:0] a, bit [31:0] b);
+      return a == b || better(a, b);
     endfunction
 
     function automatic int find(bit [31:0] price);
@@ -227,6 +285,8 @@ module tb_side;
       bits[`OB_SIDE_BCNT]  = bcnt[`OB_BCNT_W-1:0];
       bits[`OB_SIDE_BQTY]  = bqty[`OB_BQTY_W-1:0];
       bits[`OB_SIDE_FAULT] = faulted;
+      bits[`OB_SIDE_RESCAN] = rescan;
+      bits[`OB_SIDE_BOUND] = bound;
       return bits;
     endfunction
 
@@ -234,6 +294,7 @@ module tb_side;
       int k = find(op.sub_price);
       level_t level;
       if (k < 0) begin
+        rep_sub = 1;
         bqty = minus(bqty, op.sub_qty);
         bcnt = minus(bcnt, op.sub_cnt);
         return;
@@ -275,23 +336,45 @@ module tb_side;
         end
       end
       // A new level needs an order to count, so a countless add stays beyond.
+      // Behind the worst kept level it needs a free cell, and while orders lie
+      // beyond it must be at or better than the boundary.
       if (op.add_cnt && place < levels.size()) begin
         levels.insert(place, level);
         if (levels.size() > Levels) begin
           level_t worst = levels.pop_back();
           pushed = 1;
-          bcnt   = plus(bcnt, worst.count, BcntMax);
-          bqty   = plus(bqty, worst.qty, BqtyMax);
+          push_level = worst;
+          bcnt = plus(bcnt, worst.count, BcntMax);
+          bqty = plus(bqty, worst.qty, BqtyMax);
         end
         if (place < Pub) chg[1] = make_chg(`OB_CHG_INSERT, place, level);
-      end else if (op.add_cnt && levels.size() < Levels && bcnt == 0) begin
+      end else if (op.add_cnt && levels.size() < Levels &&
+                   (bcnt == 0 || at_or_better(op.add_price, bound))) begin
         appended = 1;
+        inside_bound = bcnt != 0;
         levels.push_back(level);
         if (place < Pub) chg[1] = make_chg(`OB_CHG_INSERT, place, level);
       end else begin
+        rep_add = 1;
         bcnt = plus(bcnt, op.add_cnt, BcntMax);
         bqty = plus(bqty, op.add_qty, BqtyMax);
+        return;
       end
+      if (levels.size() == Levels) bound = levels[Levels-1].price;
+    endfunction
+
+    // A fill appends behind the worst kept level and takes its orders out of
+    // the beyond counters.
+    function automatic void take_fill(op_t op);
+      int place = levels.size();
+      level_t level = '{op.fill_price, op.fill_qty, op.fill_cnt};
+      if (!op.fill_append || place >= Levels) return;
+      filled = 1;
+      levels.push_back(level);
+      bqty = minus(bqty, op.fill_qty);
+      bcnt = minus(bcnt, op.fill_cnt);
+      bound = op.fill_price;
+      if (place < Pub) chg[1] = make_chg(`OB_CHG_INSERT, place, level);
     endfunction
 
     function automatic void apply(op_t op);
@@ -302,6 +385,12 @@ module tb_side;
       appended = 0;
       deleted = 0;
       entered = 0;
+      inside_bound = 0;
+      filled = 0;
+      request = 0;
+      rep_sub = 0;
+      rep_add = 0;
+      push_level = '{0, 0, 0};
       chg[0] = '0;
       chg[1] = '0;
       chg[2] = '0;
@@ -311,10 +400,14 @@ module tb_side;
         bcnt = 0;
         bqty = 0;
         faulted = 0;
+        rescan = 0;
+        bound = 0;
         return;
       end
 
-      if (op.sub_v && op.add_v && op.sub_price == op.add_price) begin
+      if (op.fill) begin
+        take_fill(op);
+      end else if (op.sub_v && op.add_v && op.sub_price == op.add_price) begin
         int k = find(op.sub_price);
         if (k >= 0) begin
           level_t level = levels[k];
@@ -329,6 +422,8 @@ module tb_side;
             if (k < Pub) chg[0] = make_chg(`OB_CHG_UPDATE, k, level);
           end
         end else begin
+          rep_sub = 1;
+          rep_add = 1;
           bqty = plus(minus(bqty, op.sub_qty), op.add_qty, BqtyMax);
           bcnt = plus(minus(bcnt, op.sub_cnt), op.add_cnt, BcntMax);
         end
@@ -345,6 +440,13 @@ module tb_side;
       if (chg[1][`OB_CHG_OP] == `OB_CHG_INSERT && listed < Pub) listed++;
       if (listed == Pub - 1 && levels.size() >= Pub)
         chg[2] = make_chg(`OB_CHG_INSERT, Pub - 1, levels[Pub-1]);
+
+      // A fill that ends a refill drops the flag first, so a short side asks again.
+      if (op.fill && op.fill_end) rescan = 0;
+      if (!rescan && levels.size() < Pub && bcnt != 0) begin
+        request = 1;
+        rescan  = 1;
+      end
 
       faulted |= op_fault;
     endfunction
@@ -405,6 +507,9 @@ module tb_side;
   int seen_fault = 0;
   int seen_beyond_only = 0;
   int seen_full = 0;
+  int seen_inside = 0;
+  int seen_fill = 0;
+  int seen_request = 0;
 
   function automatic void count_events(SideModel m);
     if (m.pushed) seen_push++;
@@ -416,10 +521,38 @@ module tb_side;
     if (m.op_fault) seen_fault++;
     if (m.chg[0] == '0 && m.chg[1] == '0 && m.chg[2] == '0) seen_beyond_only++;
     if (m.levels.size() == Levels) seen_full++;
+    if (m.inside_bound) seen_inside++;
+    if (m.filled) seen_fill++;
+    if (m.request) seen_request++;
   endfunction
 
   // RESULT CHECK
-  function automatic void check(string label, SideModel m, Listing listing);
+  // Report fields are compared where their flag is set.
+  function automatic void check_report(string label, SideModel m, op_t op);
+    logic [`OB_SRPT_W-1:0] r = out_report;
+    bit bad = 0;
+    if (r[`OB_SRPT_REQUEST] !== m.request || r[`OB_SRPT_FILLED] !== m.filled ||
+        r[`OB_SRPT_SUB_V] !== m.rep_sub || r[`OB_SRPT_ADD_V] !== m.rep_add ||
+        r[`OB_SRPT_PUSH_V] !== m.pushed)
+      bad = 1;
+    if (m.rep_sub && (r[`OB_SRPT_SUB_PRICE] !== op.sub_price || r[`OB_SRPT_SUB_QTY] !== op.sub_qty ||
+                      r[`OB_SRPT_SUB_CNT] !== op.sub_cnt))
+      bad = 1;
+    if (m.rep_add && (r[`OB_SRPT_ADD_PRICE] !== op.add_price || r[`OB_SRPT_ADD_QTY] !== op.add_qty ||
+                      r[`OB_SRPT_ADD_CNT] !== op.add_cnt))
+      bad = 1;
+    if (m.pushed && (r[`OB_SRPT_PUSH_PRICE] !== m.push_level.price ||
+                     r[`OB_SRPT_PUSH_QTY] !== m.push_level.qty ||
+                     r[`OB_SRPT_PUSH_CNT] !== m.push_level.count))
+      bad = 1;
+    if (bad) begin
+      errors++;
+      $display("ERROR tb_side %s: report %h, model request %0b fill %0b sub %0b add %0b push %0b",
+               label, r, m.request, m.filled, m.rep_sub, m.rep_add, m.pushed);
+    end
+  endfunction
+
+  function automatic void check(string label, SideModel m, Listing listing, op_t op);
     Listing expect_list = new();
     checks++;
     if (!out_valid) begin
@@ -441,9 +574,11 @@ module tb_side;
     end
     if (out_state !== m.state()) begin
       errors++;
-      $display("ERROR tb_side %s: state dut bcnt %0d bqty %0d fault %0b, model %0d %0d %0b", label,
-               out_state[`OB_SIDE_BCNT], out_state[`OB_SIDE_BQTY], out_state[`OB_SIDE_FAULT],
-               m.bcnt, m.bqty, m.faulted);
+      $display(
+          "ERROR tb_side %s: state dut bcnt %0d bqty %0d fault %0b rescan %0b bound %0d, model %0d %0d %0b %0b %0d",
+          label, out_state[`OB_SIDE_BCNT], out_state[`OB_SIDE_BQTY], out_state[`OB_SIDE_FAULT],
+          out_state[`OB_SIDE_RESCAN], out_state[`OB_SIDE_BOUND], m.bcnt, m.bqty, m.faulted,
+          m.rescan, m.bound);
     end
     if (out_kept !== (`OB_LEVEL_W + 1)'(m.levels.size())) begin
       errors++;
@@ -453,6 +588,7 @@ module tb_side;
       errors++;
       $display("ERROR tb_side %s: fault %0b, model %0b", label, out_fault, m.op_fault);
     end
+    check_report(label, m, op);
     if (out_chg0 !== m.chg[0] || out_chg1 !== m.chg[1] || out_chg2 !== m.chg[2]) begin
       errors++;
       $display("ERROR tb_side %s: changes\n  dut   %h %h %h\n  model %h %h %h", label, out_chg0,
@@ -485,6 +621,12 @@ module tb_side;
     in_add_price = op.add_price;
     in_add_qty = op.add_qty;
     in_add_cnt = op.add_cnt;
+    in_fill = op.fill;
+    in_fill_append = op.fill_append;
+    in_fill_end = op.fill_end;
+    in_fill_price = op.fill_price;
+    in_fill_qty = op.fill_qty;
+    in_fill_cnt = op.fill_cnt;
   endtask
 
   task automatic idle();
@@ -492,6 +634,8 @@ module tb_side;
     in_clear = 0;
     in_sub_v = 0;
     in_add_v = 0;
+    in_fill  = 0;
+    in_fill_append = 0;
     in_row   = '0;
     in_state = '0;
   endtask
@@ -534,7 +678,7 @@ module tb_side;
       idle();
       @(negedge clk);
       if (step_op.clear) consumer.items.delete();
-      check(step_label, book, consumer);
+      check(step_label, book, consumer, step_op);
       loop_row = out_row;
       loop_state = out_state;
       step_go = 0;
@@ -559,10 +703,36 @@ module tb_side;
     return 32'(1 + below(500));
   endfunction
 
+  // A fill of the best beyond price with the exact total of its orders, as
+  // the rescan would collect it. Totals past the level fields are not filled.
+  function automatic op_t beyond_fill(bit side);
+    bit found = 0;
+    bit [31:0] best = 0;
+    longint unsigned qty = 0;
+    longint unsigned count = 0;
+    foreach (orders[i]) begin
+      if (book.find(orders[i].price) >= 0) continue;
+      if (!found || book.better(orders[i].price, best)) begin
+        found = 1;
+        best  = orders[i].price;
+      end
+    end
+    foreach (orders[i]) begin
+      if (found && orders[i].price == best) begin
+        qty += orders[i].qty;
+        count++;
+      end
+    end
+    if (!found || qty > QtyMax || count > CountMax) return fill_op(0, chance(50), 0, 0, 0);
+    return fill_op(!chance(5), chance(30), best, 32'(qty), 16'(count));
+  endfunction
+
   function automatic op_t order_op(bit side);
     op_t op = no_op();
     int unsigned roll = below(100);
     int k;
+    if (book.bcnt != 0 && !book.faulted && chance(book.levels.size() < Pub ? 30 : 4))
+      return beyond_fill(side);
     if (orders.size() == 0 || roll < 34) begin
       order_t order = '{pick_price(side), pick_qty()};
       orders.push_back(order);
@@ -674,8 +844,29 @@ module tb_side;
     end
     m.faulted = chance(10);
     m.other = '0;
-    m.other[SideW-1:`OB_SIDE_FAULT+1] = (SideW - `OB_SIDE_FAULT - 1)'(rand64());
+    m.other[`OB_SIDE_PSTALE] = chance(50);
+    m.rescan = chance(50);
+    // Kept levels lie at or better than the boundary, which is the worst
+    // level of a full side.
+    if (depth == Levels) m.bound = m.levels[depth-1].price;
+    else if (depth > 0) m.bound = worse_by(m.side, m.levels[depth-1].price, below(3));
+    else m.bound = m.side ? 32'(150 + below(50)) : 32'(99950 - below(50));
     return m;
+  endfunction
+
+  function automatic bit [31:0] worse_by(bit side, bit [31:0] price, int unsigned steps);
+    return side ? price + 32'(steps) : price - 32'(steps);
+  endfunction
+
+  // A fill behind the worst kept level and the boundary, sometimes taking
+  // more than the counters hold.
+  function automatic op_t random_fill(SideModel m);
+    bit [31:0] from = m.bound;
+    bit [15:0] count = 16'(1 + below(3));
+    if (m.levels.size() > 0 && m.better(m.levels[m.levels.size()-1].price, from) == 0)
+      from = m.levels[m.levels.size()-1].price;
+    return fill_op(!chance(10), chance(40), worse_by(m.side, from, 1 + below(3)),
+                   32'(count) + 32'(below(1000)), count);
   endfunction
 
   function automatic bit [31:0] side_price(SideModel m);
@@ -706,6 +897,7 @@ module tb_side;
     op_t op = no_op();
     int k;
     int unsigned roll = below(100);
+    if (chance(8)) return random_fill(m);
     if (roll < 3) begin
       op.clear = 1;
       return op;
@@ -750,11 +942,13 @@ module tb_side;
 
   task automatic back_to_back(int count);
     SideModel expect_queue[$];
+    op_t op_queue[$];
     for (int i = 0; i < count + 2; i++) begin
       @(negedge clk);
       if (expect_queue.size() == 2) begin
         SideModel m = expect_queue.pop_front();
-        if (m != null) check($sformatf("back-to-back op %0d", i - 2), m, m.shown);
+        op_t queued_op = op_queue.pop_front();
+        if (m != null) check($sformatf("back-to-back op %0d", i - 2), m, m.shown, queued_op);
         else if (out_valid) begin
           errors++;
           $display("ERROR tb_side: out_valid after an idle cycle");
@@ -769,9 +963,11 @@ module tb_side;
         m.apply(op);
         count_events(m);
         expect_queue.push_back(m);
+        op_queue.push_back(op);
       end else begin
         idle();
         expect_queue.push_back(null);
+        op_queue.push_back(no_op());
       end
     end
     idle();
@@ -792,6 +988,8 @@ module tb_side;
     m.bcnt = bcnt;
     m.bqty = 1000 * bcnt;
     m.faulted = 0;
+    m.rescan = 0;
+    m.bound = depth > 0 ? m.levels[depth-1].price : 0;
     m.other = '0;
     return m;
   endfunction
@@ -917,9 +1115,83 @@ module tb_side;
     start(m);
     step("beyond overflow on push", add(between(side, -1), 1));
     expect_that("beyond pinned", book.op_fault && book.bcnt == BcntMax && book.bqty == BqtyMax);
-    step("clear", '{1, 0, 0, 0, 0, 0, 0, 0, 0});
+    step("clear", clear_op());
     expect_that("cleared", !book.faulted && book.levels.size() == 0);
     step("first add after clear", add(rung(side, 0), 1));
+  endtask
+
+  // BOUNDARY, FILLS AND REFILL REQUESTS
+  task automatic directed_bound(bit side);
+    SideModel m;
+    op_t op;
+
+    // modify across level 64 with a beyond order
+    start(ladder(side, Levels, 1));
+    book.rescan = 1;
+    start(book);
+    step("worst level part to a new best", move(rung(side, Levels - 1), between(side, -1), 40, 0));
+    expect_that("push of the reduced worst level",
+                book.pushed_sub && book.bound == rung(side, Levels - 2));
+    step("order behind the new worst stays beyond",
+         add(between(side, Levels - 2), 7));
+    expect_that("beyond behind the boundary", book.rep_add && book.levels.size() == Levels);
+    step("beyond order to level 1", move(between(side, Levels - 2), rung(side, 1), 7, 1));
+    expect_that("beyond sub reported", book.rep_sub && !book.pushed);
+
+    // delete of the worst kept level, then an order between it and the boundary
+    start(ladder(side, Levels, 2));
+    book.rescan = 1;
+    start(book);
+    step("worst level first order", sub(rung(side, Levels - 1), 50, 1));
+    step("worst level deleted", sub(rung(side, Levels - 1), book.levels[Levels-1].qty, 1));
+    expect_that("boundary stays", book.levels.size() == Levels - 1 &&
+                book.bound == rung(side, Levels - 1));
+    step("order between the worst level and the boundary", add(between(side, Levels - 2), 9));
+    expect_that("kept behind the worst level", book.inside_bound && book.levels.size() == Levels &&
+                book.bound == between(side, Levels - 2));
+    step("worst level deleted again", sub(between(side, Levels - 2), 9, 1));
+    step("order at the boundary", add(between(side, Levels - 2), 4));
+    expect_that("kept at the boundary", book.inside_bound);
+    step("order at the old boundary", add(rung(side, Levels - 1), 4));
+    expect_that("beyond past the boundary", book.rep_add);
+
+    // fills into published and unpublished indices
+    start(ladder(side, Pub - 2, 6));
+    book.rescan = 1;
+    start(book);
+    step("fill at Pub-2", fill_op(1, 0, rung(side, Pub - 2), 300, 2));
+    expect_that("published fill insert", book.filled &&
+                book.chg[1][`OB_CHG_OP] == `OB_CHG_INSERT && book.bcnt == 4);
+    step("fill at Pub-1", fill_op(1, 0, rung(side, Pub - 1), 200, 1));
+    expect_that("last published fill", book.chg[1][`OB_CHG_OP] == `OB_CHG_INSERT &&
+                book.chg[2] == '0 && book.bound == rung(side, Pub - 1));
+    step("fill at Pub", fill_op(1, 1, rung(side, Pub), 300, 2));
+    expect_that("unpublished fill", book.filled && book.chg[1] == '0 && !book.rescan);
+    step("fill with no level", fill_op(0, 1, rung(side, Pub + 1), 100, 1));
+    expect_that("no append", !book.filled && book.levels.size() == Pub + 1);
+
+    // a fill into an empty side, then a short side asks for a refill
+    start(ladder(side, 0, 3));
+    step("fill into an empty side", fill_op(1, 0, rung(side, 5), 2000, 2));
+    expect_that("level 0 from a fill", book.filled &&
+                book.chg[1][`OB_CHG_OP] == `OB_CHG_INSERT && book.levels.size() == 1);
+    expect_that("request with beyond orders left", book.request && book.rescan);
+    step("beyond add while the refill is open", add(rung(side, 8), 10));
+    expect_that("no second request", !book.request && book.rep_add);
+    step("last fill of a scan", fill_op(1, 1, rung(side, 6), 1000, 1));
+    expect_that("request again after the last fill while short",
+                book.request == (book.levels.size() < Pub) && book.rescan == book.request);
+
+    // a fill with the side full appends nothing
+    start(ladder(side, Levels, 2));
+    step("fill into a full side", fill_op(1, 1, rung(side, Levels), 2000, 2));
+    expect_that("no append into a full side", !book.filled && book.bcnt == 2 &&
+                book.chg[1] == '0);
+
+    // a fill that takes more than the beyond counters hold
+    start(ladder(side, 3, 1));
+    step("short counters", fill_op(1, 0, rung(side, 3), 5000, 3));
+    expect_that("counters pinned", book.op_fault && book.bcnt == 0 && book.bqty == 0);
   endtask
 
   // MAIN
@@ -936,6 +1208,8 @@ module tb_side;
 
     directed(`OB_SIDE_BID);
     directed(`OB_SIDE_ASK);
+    directed_bound(`OB_SIDE_BID);
+    directed_bound(`OB_SIDE_ASK);
     random_stream(`OB_SIDE_BID, RandomOps);
     random_stream(`OB_SIDE_ASK, RandomOps);
     back_to_back(BackToBackOps);
@@ -945,9 +1219,11 @@ module tb_side;
              seen_push_sub, seen_append, seen_delete);
     $display("tb_side: change 2 %0d, fault %0d, beyond only %0d, full side %0d", seen_chg2,
              seen_fault, seen_beyond_only, seen_full);
+    $display("tb_side: new level inside the boundary %0d, fill %0d, refill request %0d",
+             seen_inside, seen_fill, seen_request);
     if (seen_push == 0 || seen_push_sub == 0 || seen_append == 0 || seen_delete == 0 ||
         seen_chg2 == 0 || seen_fault == 0 || seen_beyond_only == 0 || seen_full == 0 ||
-        seen_enter == 0)
+        seen_enter == 0 || seen_inside == 0 || seen_fill == 0 || seen_request == 0)
       $fatal(1, "tb_side: an event class was never exercised");
     if (errors != 0) $fatal(1, "tb_side: FAIL with %0d errors", errors);
     $display("tb_side: PASS");
