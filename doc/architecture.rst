@@ -392,11 +392,23 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``bk_valid``, ``bk_op``, ``bk_info``
      - in
      - B0 operation and decision
+   * - ``fill_append``, ``fill_price[31:0]``, ``fill_qty[31:0]``,
+       ``fill_cnt[15:0]``, ``fill_end``
+     - in
+     - fill data from ob_rescan, valid in B0 of a FILL operation and ignored
+       otherwise
    * - ``res_valid``, ``res_depth[OB_DREC_W-1:0]``, ``res_bbo_valid``,
        ``res_bbo[OB_BREC_W-1:0]``
      - out
      - B0+3 records, ``res_valid`` for every message of the cold path and
-       never for internal work or an engine message
+       every cold fill that appended a level, and never for other internal
+       work or an engine message
+   * - ``res_none``
+     - out
+     - B0+3, a cold fill that appended nothing and has no record
+   * - ``rpt_*``
+     - out
+     - B0+3, report of every cold message and fill to ob_rescan (below)
    * - ``fault_valid``, ``fault_inst[15:0]``
      - out
      - integrity fault of the record in B0+3
@@ -433,6 +445,10 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``in_add_v``, ``in_add_price``, ``in_add_qty``, ``in_add_cnt``
      - in
      - add unit, fields as in the decision
+   * - ``in_fill``, ``in_fill_append``, ``in_fill_end``, ``in_fill_price``,
+       ``in_fill_qty``, ``in_fill_cnt[15:0]``
+     - in
+     - A1 fill of this side and its data
    * - ``out_valid``, ``out_row``, ``out_state``
      - out
      - B0+2 result, registered at the end of A2
@@ -442,6 +458,10 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``out_kept[OB_LEVEL_W:0]``, ``out_fault``
      - out
      - B0+2 kept depth and fault of this operation
+   * - ``out_report[OB_SRPT_W-1:0]``
+     - out
+     - B0+2 side report (``OB_SRPT_*``): refill request, fill appended, and
+       the sub, add and push changes of the beyond counters
 
 .. list-table:: ob_pub
    :header-rows: 1
@@ -453,10 +473,12 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
      - in
      - resets the read-port request flop, so a request in the last cycle of
        ``book_rst`` is still answered
-   * - ``res_valid``, ``res_depth``, ``res_bbo_valid``, ``res_bbo``
+   * - ``res_valid``, ``res_none``, ``res_depth``, ``res_bbo_valid``,
+       ``res_bbo``
      - in
      - cold result bus (B0+3)
-   * - ``hres_valid``, ``hres_depth``, ``hres_bbo_valid``, ``hres_bbo``
+   * - ``hres_valid``, ``hres_none``, ``hres_depth``, ``hres_bbo_valid``,
+       ``hres_bbo``
      - in
      - hot result bus from ob_hot (B0+2)
    * - ``m_depth_*``, ``m_bbo_*``
@@ -472,9 +494,9 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``rec_valid``, ``rec_kind[2:0]``, ``rec_reason[3:0]``
      - out
      - the record entering the m_depth queue, for the reject counters
-   * - ``credit_depth_ret``, ``credit_bbo_ret[1:0]``
+   * - ``credit_depth_ret[1:0]``, ``credit_bbo_ret[1:0]``
      - out
-     - credits to ob_hzd, registered
+     - credits to ob_hzd, registered, up to three of each in a cycle
    * - ``init_done``
      - out
      - BBO table written empty
@@ -596,7 +618,10 @@ cycles apart.
 Each credit counter starts at 32 and falls by one for every message issued.
 ob_pub returns a depth credit when ``m_depth`` takes a record, and a BBO
 credit when ``m_bbo`` takes a record and when a record enters the queues
-without an ``m_bbo`` record, so up to two BBO credits come back in a cycle.
+without an ``m_bbo`` record. A fill takes both credits at issue like a
+message, and ob_pub gives both back when ``res_none`` or ``hres_none`` shows
+that it made no record. A take, one pushed result and one such fill can meet,
+so up to three credits of a kind come back in a cycle.
 ob_hzd keeps the instrument of every operation from F to F+7 for the copy
 rule, and ``inflight`` counts the operations in those cycles.
 
@@ -688,7 +713,7 @@ Book rows
 ---------
 
 Each side row is 64 levels of 80 bits split over 16 RAM banks of 320 bits,
-and each side state is 96 bits beside it. One side datapath, ob_side, acts on
+and each side state is 105 bits beside it. One side datapath, ob_side, acts on
 the side named by the decision for LEVEL-kind messages. Every cell compares
 the sub and add prices in A1. A sorted row packed from cell 0 makes the
 valid vector and the two better-than vectors thermometer codes, so A1
@@ -713,6 +738,104 @@ from the one before it, with the stale bit before it taken from the
 the last published record. The state before is taken from the book before
 the operation, and ob_record_format applies the rule on both paths.
 
+Boundary and fills
+~~~~~~~~~~~~~~~~~~
+
+The side state holds the boundary P in ``OB_SIDE_BOUND`` and the refill flag
+in ``OB_SIDE_RESCAN``. Both travel with the state through the rows, the
+forwarding and the engine copies, and a CLEAR or SNAP_BEGIN clears them.
+The cells see only the prices. ob_side_decide compares the add price with P
+in one comparator beside the cells, and a new level behind the worst kept
+level is inserted when a cell is free and either the side has no beyond
+orders after the sub or the price is at or better than P. When the side is
+full a new level must still be better than some kept level, so a
+corrupted P can never push the new level itself out.
+
+ob_side_update moves P in A2. An insert that leaves the side keeping 64
+levels sets P to the price of the new level 63, which is read from the
+shifted row but depends only on the shift selects and not on the adders. A
+fill sets P to its own price. Deletes leave P alone.
+
+A FILL operation reaches the side datapath like a LEVEL-kind message and
+takes its side from the decision, which ob_otab copies from the operation
+for every operation without table work. Its data never enters the cell
+compares, because ob_rescan may drive it late in B0. The lane registers the
+fill price and quantity into the add slots for A2 and forces the add vector
+to the valid vector, so the shift appends the level behind the worst kept
+level and change 1 reports it as an insert at its kept index when that is
+below 32. The beyond unit takes the fill quantity and count in its subtract
+slot and pins at zero as for any other change. A fill appends only when
+``fill_append`` is high and the side keeps fewer than 64 levels.
+
+After every operation that acts on a side, the refill request is formed in
+A2 from bit 31 of the valid vector after the shift, the beyond count and
+the flag. A fill with ``fill_end`` high
+drops ``OB_SIDE_RESCAN`` first, so a side that is still short of levels
+asks again in the same operation, and its report shows the request.
+
+The stale bit of a fill is the ``OB_SIDE_PSTALE`` bit of the bid state,
+ORed with the fault bits after the fill, so a fill changes the stale bit
+only when it faults a side. Its channel and sequence are zero, which
+ob_record_format fills in from the ``in_fill`` input.
+
+Reports to the rescan
+~~~~~~~~~~~~~~~~~~~~~
+
+ob_side_report registers one report per message or fill that reaches the
+book, on the cold path in B0+3 (``rpt_*`` of ob_cold) and on an engine in
+B0+2 (``hrpt_*`` of ob_hot, merged with an OR like the results). Walks,
+copies and engine messages on the cold path make none.
+
+.. list-table:: report bus
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``rpt_valid``, ``rpt_inst[OB_INST_W-1:0]``, ``rpt_side``,
+       ``rpt_inc[2:0]``
+     - a message or fill of this instrument, its decision side and the
+       incarnation of the operation
+   * - ``rpt_clear``
+     - an accepted CLEAR or SNAP_BEGIN
+   * - ``rpt_request``
+     - the operation set ``OB_SIDE_RESCAN`` of a side with fewer than 32
+       levels and beyond orders
+   * - ``rpt_kept[OB_LEVEL_W:0]``, ``rpt_beyond``, ``rpt_bound[31:0]``
+     - kept depth, beyond count non-zero and P of ``rpt_side`` after the
+       operation
+   * - ``rpt_sub_v``, ``rpt_sub_price``, ``rpt_sub_qty``, ``rpt_sub_cnt``
+     - the sub unit took this quantity and count (one bit) from the beyond
+       counters
+   * - ``rpt_add_v``, ``rpt_add_price``, ``rpt_add_qty``, ``rpt_add_cnt``
+     - the add unit put this quantity and count (one bit) into the beyond
+       counters
+   * - ``rpt_push_v``, ``rpt_push_price``, ``rpt_push_qty``,
+       ``rpt_push_cnt[15:0]``
+     - a level was pushed out into the beyond counters, with its values
+       after the sub
+   * - ``rpt_fill``, ``rpt_fill_done``
+     - the operation was a fill, and it appended a level
+
+These points are fixed here where the rescan interface left them open:
+
+* The side fields and flags are zero unless the operation acted on
+  ``rpt_side``, so a reject, an EPOCH, a SNAP_END and a clear report their
+  header alone (with ``rpt_clear`` for a clear).
+* The price, quantity and count of a sub, add or push group mean something
+  only while its flag is set.
+* ``rpt_sub_cnt`` and ``rpt_add_cnt`` are one bit wide, and
+  ``rpt_push_cnt`` is 16 bits wide.
+* An add or a push is worse than ``rpt_bound``. A sub is worse than P
+  before the operation, which the report does not carry. A MODIFY whose sub
+  takes the last beyond order and whose add then appends a level that
+  fills the side moves P past the price of that sub.
+* The fill-without-record output of ob_hot is ``res_none``, like its
+  ``res_valid``, and the top level connects it to ``hres_none`` of ob_pub.
+
+A fill that appends nothing drives ``res_none`` (cold) or the ``res_none``
+output of ob_hot in its result cycle instead of a record, and ob_pub returns
+its depth and BBO credits in the next cycle.
+
 Hot path
 --------
 
@@ -723,7 +846,9 @@ sets it in C2 from the binding table of ob_migr. EPOCH and BAD_INSTRUMENT
 messages always take the cold path. A rejected message of a bound instrument
 travels its engine as a bubble so that its record stays in order. Hot
 messages do not use a row bank, so ``OB_OP_USE_ROW`` is 0 for them, and
-ob_cold lets them pass untouched.
+ob_cold lets them pass untouched. A FILL operation of a bound instrument
+carries its engine in the path field and ``OB_OP_USE_ROW`` 0, and the engine
+runs it through the lane of its side with the same rules as the cold path.
 
 .. list-table:: book stage timing
    :header-rows: 1
@@ -769,7 +894,11 @@ except ob_side_lane, which holds the register between A1 and A2.
        and side state that the caller supplies in A2
    * - ob_record_format
      - ob_cold_record, ob_hot_engine
-     - m_depth and m_bbo record fields and the BBO change rule
+     - m_depth and m_bbo record fields and the BBO change rule, with the
+       FILL kind
+   * - ob_side_report
+     - ob_cold, ob_hot_engine
+     - the registered report of an operation to the rescan, zero while idle
 
 ob_side gives its lane a registered copy of the A1 row, because that row
 comes from RAM or forwarding, and registers the lane's result into B0+2.
@@ -799,7 +928,11 @@ book.
    * - ``bk_valid``, ``bk_op``, ``bk_info``
      - in
      - B0 book bus. Engine e acts on operations with path e+1 that are
-       messages or COPY operations
+       messages, FILL or COPY operations
+   * - ``fill_append``, ``fill_price``, ``fill_qty``, ``fill_cnt``,
+       ``fill_end``
+     - in
+     - B0 fill data from ob_rescan, shared by every engine
    * - ``load_valid``, ``load_engine``, ``load_bid_row``, ``load_ask_row``,
        ``load_bid_state``, ``load_ask_state``
      - in
@@ -812,8 +945,14 @@ book.
        operation in B0
    * - ``res_valid``, ``res_depth``, ``res_bbo_valid``, ``res_bbo``
      - out
-     - B0+2, registered, records of every message on an engine, to the
-       ``hres_*`` inputs of ob_pub
+     - B0+2, registered, records of every message on an engine and every
+       engine fill that appended a level, to the ``hres_*`` inputs of ob_pub
+   * - ``res_none``
+     - out
+     - B0+2, an engine fill that appended nothing, to ``hres_none`` of ob_pub
+   * - ``hrpt_*``
+     - out
+     - B0+2, report of every engine message and fill to ob_rescan
    * - ``fault_valid``, ``fault_inst``
      - out
      - B0+2, integrity fault of that message, to the ``hfault_*`` inputs of
@@ -879,8 +1018,10 @@ only through a copy, which waits for its old path to drain, so its records
 keep message order. The BBO table is written as a record enters the m_bbo
 queue, so it follows m_bbo order.
 
-Binding under traffic at an EPOCH marker, with its replay queue, and the
-rebuild rescan with its fills are not in this release.
+Binding under traffic at an EPOCH marker, with its replay queue, is not in
+this release. The book paths carry the boundary, the fills and the reports,
+but the rescan unit that issues fills is not in this release, so its fill
+inputs are tied low at the top level and no fill is issued.
 
 RAMs
 ----
@@ -904,7 +1045,7 @@ RAMs
      - 2 sides x 2 phase banks x 16 x 1,024 x 320
      - 1RW
    * - side state
-     - 2 sides x 2 phase banks x 1,024 x 96
+     - 2 sides x 2 phase banks x 1,024 x 105
      - 1RW
    * - BBO table
      - 2,048 x 256

@@ -322,7 +322,9 @@ While a side has beyond orders it also has a boundary price P. Every kept
 level is at or better than P and every beyond order is worse than P. P
 becomes the price of the worst kept level whenever the side comes to keep 64
 levels (by an insert or a fill) and whenever a level is pushed out, and the
-price appended by a fill (below). Deleting kept levels does not move P.
+price appended by a fill (below). Deleting kept levels does not move P. A
+MODIFY that deletes a kept level and inserts a new one comes to keep 64
+levels when the side keeps 64 after it.
 
 An order is placed when it is created:
 
@@ -345,9 +347,10 @@ refilled in the background. The block scans the order table in spare cycles
 and then appends levels to the side. Each fill appends one level at the end
 of the kept levels: the best price among the side's beyond orders, with the
 total quantity and the number of the beyond orders at that price, which
-leave the beyond counters, and P becomes that price. Every fill produces one
-FILL record. Messages of the instrument go on meanwhile, and every fill acts
-on the book as it stands at its place among the instrument's records. A
+leave the beyond counters, and P becomes that price. Every fill that
+appends a level produces one FILL record. Messages of the instrument go on
+meanwhile, and every fill acts on the book as it stands at its place among
+the instrument's records. A
 refill ends when the side keeps 64 levels or has no beyond orders, or after
 the fills of one scan, and a side that still keeps fewer than 32 levels
 with beyond orders is then refilled again. The rebuild section gives the
@@ -539,7 +542,9 @@ A FILL record has the side of its fill, the instrument, and the epoch in
 force at the check stage when the fill was issued. Its type, reason,
 channel and sequence are zero. Change 1 is an insert at index k of the
 appended level when its kept index k is below 32, and the record has no
-change otherwise. Changes 0 and 2 are none.
+change otherwise. Changes 0 and 2 are none. A fill that finds the side
+keeping 64 levels, or has no level to append, appends nothing and produces
+no record.
 
 m_bbo record
 ~~~~~~~~~~~~
@@ -599,7 +604,8 @@ instrument's last published BBO state is all zero. An accepted message
 or a fill produces an ``m_bbo`` record exactly when the BBO state after it
 differs from the last published BBO state of its instrument, which then
 becomes the new one. The record of a fill has the epoch of its FILL record
-and zero channel and sequence. Rejected messages produce none. A gap therefore produces no burst of
+and zero channel and sequence. Its stale bit is that of the last published
+BBO state of its instrument, and it is set when the fill faults a side. Rejected messages produce none. A gap therefore produces no burst of
 records, and the other instruments of the channel show stale on their next
 record.
 
