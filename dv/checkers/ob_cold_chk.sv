@@ -36,9 +36,12 @@ module ob_cold_chk (
     input logic [            31:0] rpt_push_price,
     input logic                    rpt_fill,
     input logic                    rpt_fill_done,
-    // side result inside ob_cold in B0+2
+    // side result and side states before the operation inside ob_cold in B0+2
     input logic                    side_out_valid,
     input logic [  `OB_SIDE_W-1:0] side_out_state,
+    input logic                    b2_side_reg,
+    input logic [  `OB_SIDE_W-1:0] b2_bid_state_reg,
+    input logic [  `OB_SIDE_W-1:0] b2_ask_state_reg,
     input logic                    load_valid,
     input logic [`OB_ENGINE_W-1:0] load_engine,
     input logic                    unload_valid,
@@ -366,10 +369,18 @@ module ob_cold_chk (
   else $error("ob_cold_chk a_fault_inst: fault without its operation or with another instrument");
 
   // REPORT TO THE RESCAN
-  // One report per cold message or fill, beside its result, and a beyond
-  // change of a side in order is always worse than its boundary.
+  // One report per cold message or fill, beside its result. A beyond change
+  // of a side in order is worse than its boundary: a sub than the boundary
+  // before the operation, because an append that empties the beyond
+  // counters can move the boundary past the order it took, and an add or a
+  // push than the boundary after it.
   logic report_faulted;
-  always_ff @(posedge clk) report_faulted <= side_out_valid && side_out_state[`OB_SIDE_FAULT];
+  logic [31:0] bound_before;
+  always_ff @(posedge clk) begin
+    report_faulted <= side_out_valid && side_out_state[`OB_SIDE_FAULT];
+    bound_before <= b2_side_reg ? b2_ask_state_reg[`OB_SIDE_BOUND] :
+        b2_bid_state_reg[`OB_SIDE_BOUND];
+  end
 
   function automatic bit worse(logic side, logic [31:0] price, logic [31:0] bound);
     return side ? price > bound : price < bound;
@@ -402,7 +413,7 @@ module ob_cold_chk (
   a_rpt_beyond_worse :
   assert property (@(posedge clk) disable iff (checks_off)
       rpt_valid && !report_faulted |->
-      (!rpt_sub_v || worse(rpt_side, rpt_sub_price, rpt_bound)) &&
+      (!rpt_sub_v || worse(rpt_side, rpt_sub_price, bound_before)) &&
       (!rpt_add_v || worse(rpt_side, rpt_add_price, rpt_bound)) &&
       (!rpt_push_v || worse(rpt_side, rpt_push_price, rpt_bound)))
   else

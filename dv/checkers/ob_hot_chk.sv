@@ -262,9 +262,17 @@ module ob_hot_chk (
     return side ? price > limit : price < limit;
   endfunction
 
+  // A sub is compared with the boundary before the operation, because an
+  // append that empties the beyond counters can move the boundary past the
+  // order it took. The engine flops still hold the state before in B0+1.
+  logic side_b1;
   logic report_faulted;
-  always_ff @(posedge clk)
-    report_faulted <= rpt_side ? ask_state[`OB_SIDE_FAULT] : bid_state[`OB_SIDE_FAULT];
+  logic [31:0] bound_before;
+  always_ff @(posedge clk) begin
+    side_b1 <= bk_info[`OB_DEC_SIDE];
+    report_faulted <= side_b1 ? ask_state[`OB_SIDE_FAULT] : bid_state[`OB_SIDE_FAULT];
+    bound_before <= side_b1 ? ask_state[`OB_SIDE_BOUND] : bid_state[`OB_SIDE_BOUND];
+  end
 
   a_hot_bound_kept :
   assert property (@(posedge clk) disable iff (off)
@@ -288,7 +296,7 @@ module ob_hot_chk (
   a_hot_rpt_beyond_worse :
   assert property (@(posedge clk) disable iff (off)
       rpt_valid && !report_faulted |->
-      (!rpt_sub_v || worse(rpt_side, rpt_sub_price, rpt_bound)) &&
+      (!rpt_sub_v || worse(rpt_side, rpt_sub_price, bound_before)) &&
       (!rpt_add_v || worse(rpt_side, rpt_add_price, rpt_bound)) &&
       (!rpt_push_v || worse(rpt_side, rpt_push_price, rpt_bound)))
   else

@@ -39,7 +39,13 @@ module tb_cold;
   logic                  bk_valid = 1'b0;
   logic [  `OB_OP_W-1:0] bk_op = '0;
   logic [ `OB_DEC_W-1:0] bk_info = '0;
+  logic                  fill_append = 1'b0;
+  logic [          31:0] fill_price = '0;
+  logic [          31:0] fill_qty = '0;
+  logic [          15:0] fill_cnt = '0;
+  logic                  fill_end = 1'b0;
   wire                   res_valid;
+  wire                   res_none;
   wire  [`OB_DREC_W-1:0] res_depth;
   wire                   res_bbo_valid;
   wire  [`OB_BREC_W-1:0] res_bbo;
@@ -57,6 +63,29 @@ module tb_cold;
   logic [`OB_SIDE_W-1:0] unload_bid_state = '0;
   logic [`OB_SIDE_W-1:0] unload_ask_state = '0;
   wire                   init_done;
+  wire                   rpt_valid;
+  wire  [`OB_INST_W-1:0] rpt_inst;
+  wire                   rpt_side;
+  wire  [           2:0] rpt_inc;
+  wire                   rpt_clear;
+  wire                   rpt_request;
+  wire  [ `OB_LEVEL_W:0] rpt_kept;
+  wire                   rpt_beyond;
+  wire  [          31:0] rpt_bound;
+  wire                   rpt_sub_v;
+  wire  [          31:0] rpt_sub_price;
+  wire  [          31:0] rpt_sub_qty;
+  wire                   rpt_sub_cnt;
+  wire                   rpt_add_v;
+  wire  [          31:0] rpt_add_price;
+  wire  [          31:0] rpt_add_qty;
+  wire                   rpt_add_cnt;
+  wire                   rpt_push_v;
+  wire  [          31:0] rpt_push_price;
+  wire  [          31:0] rpt_push_qty;
+  wire  [          15:0] rpt_push_cnt;
+  wire                   rpt_fill;
+  wire                   rpt_fill_done;
 
   ob_cold u_dut (
       .clk          (clk),
@@ -67,12 +96,41 @@ module tb_cold;
       .bk_valid        (bk_valid),
       .bk_op           (bk_op),
       .bk_info         (bk_info),
+      .fill_append     (fill_append),
+      .fill_price      (fill_price),
+      .fill_qty        (fill_qty),
+      .fill_cnt        (fill_cnt),
+      .fill_end        (fill_end),
       .res_valid       (res_valid),
+      .res_none        (res_none),
       .res_depth       (res_depth),
       .res_bbo_valid   (res_bbo_valid),
       .res_bbo         (res_bbo),
       .fault_valid     (fault_valid),
       .fault_inst      (fault_inst),
+      .rpt_valid       (rpt_valid),
+      .rpt_inst        (rpt_inst),
+      .rpt_side        (rpt_side),
+      .rpt_inc         (rpt_inc),
+      .rpt_clear       (rpt_clear),
+      .rpt_request     (rpt_request),
+      .rpt_kept        (rpt_kept),
+      .rpt_beyond      (rpt_beyond),
+      .rpt_bound       (rpt_bound),
+      .rpt_sub_v       (rpt_sub_v),
+      .rpt_sub_price   (rpt_sub_price),
+      .rpt_sub_qty     (rpt_sub_qty),
+      .rpt_sub_cnt     (rpt_sub_cnt),
+      .rpt_add_v       (rpt_add_v),
+      .rpt_add_price   (rpt_add_price),
+      .rpt_add_qty     (rpt_add_qty),
+      .rpt_add_cnt     (rpt_add_cnt),
+      .rpt_push_v      (rpt_push_v),
+      .rpt_push_price  (rpt_push_price),
+      .rpt_push_qty    (rpt_push_qty),
+      .rpt_push_cnt    (rpt_push_cnt),
+      .rpt_fill        (rpt_fill),
+      .rpt_fill_done   (rpt_fill_done),
       .load_valid      (load_valid),
       .load_engine     (load_engine),
       .load_bid_row    (load_bid_row),
@@ -102,6 +160,9 @@ module tb_cold;
     int unsigned hot;       // engine path e+1 of a message on an engine, 0 for the cold path
     int unsigned copy;      // 0 none, 1 bind, 2 unbind
     int unsigned engine;    // engine of a copy
+    bit fill;               // a fill of the side, with its data taken from the model
+    bit fill_append;
+    bit fill_end;
   } msg_t;
 
   // Both sides of an instrument as the copy ports carry them
@@ -112,9 +173,40 @@ module tb_cold;
     logic [`OB_SIDE_W-1:0] ask_state;
   } image_t;
 
+  // Report of one operation, with each group compared where its flag is set
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned inst;
+    bit side;
+    int unsigned inc;
+    bit clear;
+    bit request;
+    int unsigned kept;
+    bit beyond;
+    int unsigned bound;
+    bit sub_v;
+    int unsigned sub_price;
+    int unsigned sub_qty;
+    bit sub_cnt;
+    bit add_v;
+    int unsigned add_price;
+    int unsigned add_qty;
+    bit add_cnt;
+    bit push_v;
+    int unsigned push_price;
+    int unsigned push_qty;
+    int unsigned push_cnt;
+    bit fill;
+    bit fill_done;
+  } report_t;
+
+  report_t report_q[$];
+  report_t rep;  // report of the operation being modelled
+
   class expect_c;
     longint unsigned cycle;
     bit is_msg;
+    bit none;  // a fill without a record
     logic [`OB_DREC_W-1:0] depth;
     bit bbo_valid;
     logic [`OB_BREC_W-1:0] bbo;
@@ -136,6 +228,8 @@ module tb_cold;
   longint lvl_qty[Sides][Levels];
   longint lvl_count[Sides][Levels];
   int kept[Sides];
+  int unsigned bound[Sides];
+  bit rescan[Sides];
   longint beyond_count[Sides];
   longint beyond_qty[Sides];
   bit side_fault[Sides];
@@ -171,6 +265,12 @@ module tb_cold;
   longint unsigned crossed_records = 0;
   longint unsigned locked_records = 0;
   longint unsigned dinc_records = 0;
+  longint unsigned fills_done = 0;
+  longint unsigned fills_none = 0;
+  longint unsigned fill_bbo = 0;
+  longint unsigned requests = 0;
+  longint unsigned inside_bound = 0;
+  longint unsigned reports = 0;
 
   function automatic longint unsigned key(int unsigned inst, longint unsigned id);
     return {inst[15:0], id[47:0]};
@@ -220,6 +320,8 @@ module tb_cold;
 
   function automatic void clear_side(int si);
     kept[si] = 0;
+    bound[si] = 0;
+    rescan[si] = 1'b0;
     beyond_count[si] = 0;
     beyond_qty[si] = 0;
     side_fault[si] = 1'b0;
@@ -239,6 +341,10 @@ module tb_cold;
         chg[0] = change(`OB_CHG_UPDATE, index, price, lvl_qty[si][index], lvl_count[si][index]);
       end
     end else begin
+      rep.sub_v = 1'b1;
+      rep.sub_price = price;
+      rep.sub_qty = qty[31:0];
+      rep.sub_cnt = count[0];
       beyond_qty[si]   = pin(beyond_qty[si] - qty, BqtyMax);
       beyond_count[si] = pin(beyond_count[si] - count, BcntMax);
     end
@@ -265,9 +371,17 @@ module tb_cold;
         break;
       end
     end
-    if (place < kept[si] || (kept[si] < Levels && beyond_count[si] == 0)) begin
+    // Behind the worst kept level a new level needs a free cell, and while
+    // orders lie beyond it must be at or better than the boundary.
+    if (place < kept[si] || (kept[si] < Levels && (beyond_count[si] == 0 ||
+                                                   !better(side, bound[si], price)))) begin
+      if (place == kept[si] && beyond_count[si] != 0) inside_bound++;
       if (kept[si] == Levels) begin
         push_outs++;
+        rep.push_v = 1'b1;
+        rep.push_price = lvl_price[si][Levels-1];
+        rep.push_qty = lvl_qty[si][Levels-1][31:0];
+        rep.push_cnt = lvl_count[si][Levels-1][15:0];
         beyond_count[si] = pin(beyond_count[si] + lvl_count[si][Levels-1], BcntMax);
         beyond_qty[si]   = pin(beyond_qty[si] + lvl_qty[si][Levels-1], BqtyMax);
         kept[si]--;
@@ -281,9 +395,14 @@ module tb_cold;
       lvl_qty[si][place] = qty;
       lvl_count[si][place] = count;
       kept[si]++;
+      if (kept[si] == Levels) bound[si] = lvl_price[si][Levels-1];
       if (place < Pub) chg[1] = change(`OB_CHG_INSERT, place, price, qty, count);
     end else begin
       beyond_ops++;
+      rep.add_v = 1'b1;
+      rep.add_price = price;
+      rep.add_qty = qty[31:0];
+      rep.add_cnt = count[0];
       beyond_qty[si]   = pin(beyond_qty[si] + qty, BqtyMax);
       beyond_count[si] = pin(beyond_count[si] + count, BcntMax);
     end
@@ -298,8 +417,45 @@ module tb_cold;
       if (index < Pub)
         chg[0] = change(`OB_CHG_UPDATE, index, price, lvl_qty[si][index], lvl_count[si][index]);
     end else begin
-      beyond_qty[si] = pin(beyond_qty[si] - old_qty + new_qty, BqtyMax);
+      rep.sub_v = 1'b1;
+      rep.sub_price = price;
+      rep.sub_qty = old_qty[31:0];
+      rep.sub_cnt = 1'b1;
+      rep.add_v = 1'b1;
+      rep.add_price = price;
+      rep.add_qty = new_qty[31:0];
+      rep.add_cnt = 1'b1;
+      beyond_qty[si] = pin(pin(beyond_qty[si] - old_qty, BqtyMax) + new_qty, BqtyMax);
     end
+  endfunction
+
+  // A fill appends behind the worst kept level and takes its orders out of
+  // the beyond counters.
+  function automatic void book_fill(int si, bit append, int unsigned price, longint qty,
+                                    longint count);
+    if (!append || kept[si] >= Levels) return;
+    rep.fill_done = 1'b1;
+    lvl_price[si][kept[si]] = price;
+    lvl_qty[si][kept[si]] = qty;
+    lvl_count[si][kept[si]] = count;
+    if (kept[si] < Pub) chg[1] = change(`OB_CHG_INSERT, kept[si], price, qty, count);
+    kept[si]++;
+    bound[si] = price;
+    beyond_qty[si] = pin(beyond_qty[si] - qty, BqtyMax);
+    beyond_count[si] = pin(beyond_count[si] - count, BcntMax);
+  endfunction
+
+  // A fill that ends a refill drops the flag first, so a short side asks again.
+  function automatic void book_request(int si, bit ending);
+    if (ending) rescan[si] = 1'b0;
+    if (!rescan[si] && kept[si] < Pub && beyond_count[si] > 0) begin
+      rescan[si] = 1'b1;
+      rep.request = 1'b1;
+      requests++;
+    end
+    rep.kept = kept[si];
+    rep.beyond = beyond_count[si] > 0;
+    rep.bound = bound[si];
   endfunction
 
   function automatic void book_refill(int si, int published_before);
@@ -369,6 +525,11 @@ module tb_cold;
   logic [`OB_OP_W-1:0] bk_op_ring[8];
   logic [`OB_DEC_W-1:0] bk_info_ring[8];
   bit bk_valid_ring[8];
+  bit fill_append_ring[8];
+  logic [31:0] fill_price_ring[8];
+  logic [31:0] fill_qty_ring[8];
+  logic [15:0] fill_cnt_ring[8];
+  bit fill_end_ring[8];
   bit load_due_ring[8];
   int unsigned load_engine_ring[8];
   image_t load_want_ring[8];
@@ -450,6 +611,8 @@ module tb_cold;
     st[`OB_SIDE_BCNT] = beyond_count[si][`OB_BCNT_W-1:0];
     st[`OB_SIDE_BQTY] = beyond_qty[si][`OB_BQTY_W-1:0];
     st[`OB_SIDE_FAULT] = side_fault[si];
+    st[`OB_SIDE_RESCAN] = rescan[si];
+    st[`OB_SIDE_BOUND] = bound[si];
     if (!side) st[`OB_SIDE_PSTALE] = last_pub[inst][`OB_BREC_STALE];
     return st;
   endfunction
@@ -482,9 +645,41 @@ module tb_cold;
     loaded[inst] = '{load_bid_row, load_ask_row, load_bid_state, load_ask_state};
   endtask
 
+  task automatic check_report();
+    report_t r;
+    bit bad;
+    if (report_q.size() == 0 || report_q[0].cycle != now) begin
+      if (rpt_valid !== 1'b0) fail("rpt_valid without a cold message or fill");
+      return;
+    end
+    r = report_q.pop_front();
+    reports++;
+    bad = rpt_valid !== 1'b1 || rpt_inst !== r.inst[`OB_INST_W-1:0] || rpt_side !== r.side ||
+        rpt_inc !== r.inc[2:0] || rpt_clear !== r.clear || rpt_request !== r.request ||
+        rpt_kept !== r.kept[`OB_LEVEL_W:0] || rpt_beyond !== r.beyond ||
+        rpt_bound !== r.bound || rpt_sub_v !== r.sub_v || rpt_add_v !== r.add_v ||
+        rpt_push_v !== r.push_v || rpt_fill !== r.fill || rpt_fill_done !== r.fill_done;
+    if (r.sub_v && (rpt_sub_price !== r.sub_price || rpt_sub_qty !== r.sub_qty ||
+                    rpt_sub_cnt !== r.sub_cnt))
+      bad = 1'b1;
+    if (r.add_v && (rpt_add_price !== r.add_price || rpt_add_qty !== r.add_qty ||
+                    rpt_add_cnt !== r.add_cnt))
+      bad = 1'b1;
+    if (r.push_v && (rpt_push_price !== r.push_price || rpt_push_qty !== r.push_qty ||
+                     rpt_push_cnt !== r.push_cnt[15:0]))
+      bad = 1'b1;
+    if (bad)
+      fail($sformatf(
+           "report of instrument %0d: valid %0b side %0b clear %0b request %0b kept %0d beyond %0b bound %0d sub %0b add %0b push %0b fill %0b/%0b, expected side %0b clear %0b request %0b kept %0d beyond %0b bound %0d sub %0b add %0b push %0b fill %0b/%0b",
+           r.inst, rpt_valid, rpt_side, rpt_clear, rpt_request, rpt_kept, rpt_beyond, rpt_bound,
+           rpt_sub_v, rpt_add_v, rpt_push_v, rpt_fill, rpt_fill_done, r.side, r.clear, r.request,
+           r.kept, r.beyond, r.bound, r.sub_v, r.add_v, r.push_v, r.fill, r.fill_done));
+  endtask
+
   task automatic check_outputs();
     expect_c e;
     bit want = 1'b0;
+    bit want_none = 1'b0;
     bit want_fault = 1'b0;
     int unsigned want_fault_inst = 0;
     if (!checking) return;
@@ -494,7 +689,10 @@ module tb_cold;
       want_fault = e.fault;
       want_fault_inst = e.inst;
       want = e.is_msg;
+      want_none = e.none;
     end
+    check_report();
+    if (res_none !== want_none) fail($sformatf("res_none %0b, expected %0b", res_none, want_none));
     if (fault_valid !== want_fault) fail($sformatf("fault_valid %0b, expected %0b", fault_valid,
                                                    want_fault));
     else if (want_fault && fault_inst !== want_fault_inst[15:0])
@@ -555,6 +753,17 @@ module tb_cold;
     bk_op = bk_op_ring[now%8];
     bk_info = bk_info_ring[now%8];
     bk_valid_ring[now%8] = 1'b0;
+    // Fill data outside a fill's book stage is noise the path must ignore.
+    fill_append = fill_append_ring[now%8];
+    fill_price = fill_price_ring[now%8];
+    fill_qty = fill_qty_ring[now%8];
+    fill_cnt = fill_cnt_ring[now%8];
+    fill_end = fill_end_ring[now%8];
+    fill_append_ring[now%8] = $urandom_range(1);
+    fill_price_ring[now%8] = $urandom;
+    fill_qty_ring[now%8] = $urandom;
+    fill_cnt_ring[now%8] = $urandom;
+    fill_end_ring[now%8] = $urandom_range(1);
     // The engine answers an unbind in B0+1 with registered data.
     unload_valid = unload_due_ring[now%8];
     unload_bid_row = unload_due_ring[now%8] ? unload_ring[now%8].bid_row : {`OB_ROW_W{1'bx}};
@@ -594,6 +803,11 @@ module tb_cold;
       issue_hot(m);
       return;
     end
+    if (m.fill) begin
+      issue_fill(m);
+      return;
+    end
+    rep = '{default: 0};
     use_row = m.is_msg && (m.rej == 0) && row_type(m.typ);
     if (use_row && m.inst >= Insts) $fatal(1, "bench drove a row operation on instrument %0d",
                                            m.inst);
@@ -687,6 +901,7 @@ module tb_cold;
           clear_side(2 * m.inst);
           clear_side(2 * m.inst + 1);
           e.clear = 1'b1;
+          rep.clear = 1'b1;
         end
         `OB_T_SNAP_END: ;
         default: begin
@@ -703,6 +918,7 @@ module tb_cold;
                        info[`OB_DEC_ADD_CNT]);
           end
           book_refill(si, published_before);
+          book_request(si, 1'b0);
           if (op_fault) side_fault[si] = 1'b1;
           e.side_index = si;
         end
@@ -718,6 +934,11 @@ module tb_cold;
     op[`OB_OP_STALE] = m.is_msg && stale;
     op[`OB_OP_SIDE] = m.side;
     op[`OB_OP_INC] = $urandom;
+    rep.cycle = now + IssueToResult;
+    rep.inst = m.inst % (1 << `OB_INST_W);
+    rep.side = info[`OB_DEC_SIDE];
+    rep.inc = op[`OB_OP_INC];
+    if (m.is_msg) report_q.push_back(rep);
     op[`OB_OP_INST] = m.is_msg ? m.inst[15:0] : 16'd0;
     op[`OB_OP_BUCKET] = $urandom;
     op[`OB_OP_CHAN] = chan[3:0];
@@ -800,6 +1021,122 @@ module tb_cold;
     drive_op(op, info, use_row, m.inst);
   endtask
 
+  // A fill of the best beyond price with the exact total of its live orders,
+  // as the rescan collects it, presented at its book stage.
+  task automatic issue_fill(msg_t m);
+    logic [`OB_OP_W-1:0] op;
+    logic [`OB_DEC_W-1:0] info;
+    logic [`OB_BREC_W-1:0] state;
+    expect_c e = new;
+    int si = 2 * m.inst + (m.side ? 1 : 0);
+    int slot = int'((now + IssueToBook) % 8);
+    bit found = 1'b0;
+    bit append;
+    int unsigned best = 0;
+    longint qty = 0;
+    longint count = 0;
+    order_t o;
+    foreach (live_ids[m.inst][i]) begin
+      o = orders[key(m.inst, live_ids[m.inst][i])];
+      if (o.side != m.side || find_level(si, o.price) >= 0) continue;
+      if (!found || better(m.side, o.price, best)) best = o.price;
+      found = 1'b1;
+    end
+    foreach (live_ids[m.inst][i]) begin
+      o = orders[key(m.inst, live_ids[m.inst][i])];
+      if (found && o.side == m.side && o.price == best) begin
+        qty += o.qty;
+        count++;
+      end
+    end
+    // A faulted side may have lost a level whose orders are still live, so
+    // the bench fills only sides whose books add up.
+    append = m.fill_append && found && qty <= QtyMax && count <= CountMax && !side_fault[si];
+    if (!append) begin
+      best  = $urandom;
+      qty   = $urandom;
+      count = $urandom_range(65535);
+    end
+
+    op_fault = 1'b0;
+    chg[0] = '0;
+    chg[1] = '0;
+    chg[2] = '0;
+    rep = '{default: 0};
+    book_fill(si, append, best, qty, count);
+    book_request(si, m.fill_end);
+    if (op_fault) side_fault[si] = 1'b1;
+
+    op = '0;
+    for (int w = 0; w < `OB_OP_W; w += 32) op[w+:32] = $urandom;
+    op[`OB_OP_IS_MSG] = 1'b0;
+    op[`OB_OP_KIND] = `OB_K_FILL;
+    op[`OB_OP_REJ] = `OB_R_NONE;
+    op[`OB_OP_INST] = 16'(m.inst);
+    op[`OB_OP_SIDE] = m.side;
+    op[`OB_OP_PATH] = `OB_PATH_COLD;
+    op[`OB_OP_EPOCH] = epoch_now[15:0];
+    op[`OB_OP_USE_OTAB] = 1'b0;
+    op[`OB_OP_USE_ROW] = 1'b1;
+    info = '0;
+    info[`OB_DEC_SIDE] = m.side;
+
+    rep.cycle = now + IssueToResult;
+    rep.inst = m.inst;
+    rep.side = m.side;
+    rep.inc = op[`OB_OP_INC];
+    rep.fill = 1'b1;
+    report_q.push_back(rep);
+
+    e.cycle = now + IssueToResult;
+    e.inst = m.inst;
+    e.fault = op_fault;
+    e.clear = 1'b0;
+    e.side_index = -1;
+    e.bbo_valid = 1'b0;
+    e.depth = '0;
+    e.bbo = '0;
+    if (rep.fill_done) begin
+      fills_done++;
+      e.is_msg = 1'b1;
+      e.depth[`OB_DREC_KIND] = `OB_KIND_FILL;
+      e.depth[`OB_DREC_SIDE] = m.side;
+      e.depth[`OB_DREC_INST] = 16'(m.inst);
+      e.depth[`OB_DREC_EPOCH] = epoch_now[15:0];
+      e.depth[Chg1+:`OB_CHG_W] = chg[1];
+      e.side_index = si;
+      e.pub_n = (kept[si] < Pub) ? kept[si] : Pub;
+      for (int i = 0; i < e.pub_n; i++) begin
+        e.pub_price[i] = lvl_price[si][i];
+        e.pub_qty[i]   = lvl_qty[si][i][31:0];
+        e.pub_count[i] = lvl_count[si][i][31:0];
+      end
+      // A fill keeps the stale bit of the last m_bbo state unless it faults a side.
+      state = bbo_state(m.inst, last_pub[m.inst][`OB_BREC_STALE]);
+      if (state != last_pub[m.inst]) begin
+        fill_bbo++;
+        e.bbo_valid = 1'b1;
+        last_pub[m.inst] = state;
+        e.bbo = state;
+        e.bbo[`OB_BREC_INST] = 16'(m.inst);
+        e.bbo[`OB_BREC_EPOCH] = epoch_now[15:0];
+        if (state[`OB_BREC_DINC]) dinc_records++;
+      end
+    end else begin
+      fills_none++;
+      e.is_msg = 1'b0;
+      e.none = 1'b1;
+    end
+    expect_q.push_back(e);
+
+    fill_append_ring[slot] = append;
+    fill_price_ring[slot] = best;
+    fill_qty_ring[slot] = qty[31:0];
+    fill_cnt_ring[slot] = count[15:0];
+    fill_end_ring[slot] = m.fill_end;
+    drive_op(op, info, 1'b1, m.inst);
+  endtask
+
   task automatic drive_op(logic [`OB_OP_W-1:0] op, logic [`OB_DEC_W-1:0] info, bit use_row,
                           int unsigned inst);
     iss_valid = 1'b1;
@@ -858,7 +1195,8 @@ module tb_cold;
 
   // Issue in the next cycle that the issue rules allow.
   task automatic send(msg_t m);
-    bit use_row = (m.copy != 0) || (m.hot == 0 && m.is_msg && (m.rej == 0) && row_type(m.typ));
+    bit use_row = (m.copy != 0) || m.fill ||
+        (m.hot == 0 && m.is_msg && (m.rej == 0) && row_type(m.typ));
     cycle_begin();
     while (use_row && last_issue == now - 1 && last_row_use && last_row_bank == m.inst[0]) begin
       cycle_begin();
@@ -875,6 +1213,7 @@ module tb_cold;
     checking = 1'b0;
     book_rst = 1'b1;
     reset_model();
+    report_q.delete();
     idle(4);
     for (int si = 0; si < Sides; si++) cons_n[si] = 0;
     for (int i = 0; i < Insts; i++) last_row_cycle[i] = 0;
@@ -919,6 +1258,19 @@ module tb_cold;
     m.hot = 0;
     m.copy = 0;
     m.engine = 0;
+    m.fill = 0;
+    m.fill_append = 0;
+    m.fill_end = 0;
+    return m;
+  endfunction
+
+  function automatic msg_t make_fill(int unsigned inst, bit side, bit append, bit ending);
+    msg_t m = blank(4'd0, inst);
+    m.is_msg = 1'b0;
+    m.side = side;
+    m.fill = 1'b1;
+    m.fill_append = append;
+    m.fill_end = ending;
     return m;
   endfunction
 
@@ -1175,6 +1527,55 @@ module tb_cold;
     send(blank(`OB_T_CLEAR, inst));
   endtask
 
+  task automatic send_delete(int unsigned inst, longint unsigned id);
+    msg_t m = blank(`OB_T_DELETE, inst);
+    m.id = id;
+    send(m);
+    idle(1);
+  endtask
+
+  task automatic send_fill(int unsigned inst, bit side, bit append, bit ending);
+    send(make_fill(inst, side, append, ending));
+    idle(1);
+  endtask
+
+  // A side with orders beyond level 64, thinned so that fills append past the
+  // published levels, into them and into an empty side, and then full again.
+  task automatic test_fills(int unsigned inst);
+    msg_t m;
+    longint unsigned ids[Levels+8];
+    for (int side = 0; side < 2; side++) begin
+      for (int i = 0; i < Levels + 8; i++) begin
+        m = make_add(inst);
+        m.side = side[0];
+        m.price = side ? mid_price + 5 + i : mid_price - 5 - i;
+        ids[i] = m.id;
+        send(m);
+        idle(1);
+      end
+      for (int i = Levels - 1; i > Pub; i--) send_delete(inst, ids[i]);
+      send_fill(inst, side[0], 1'b1, 1'b0);
+      for (int i = Pub; i > 0; i--) send_delete(inst, ids[i]);
+      send_fill(inst, side[0], 1'b1, 1'b0);
+      send_delete(inst, ids[0]);
+      send_delete(inst, ids[Levels]);
+      send_delete(inst, ids[Levels+1]);
+      send_fill(inst, side[0], 1'b1, 1'b1);
+      send_fill(inst, side[0], 1'b1, 1'b0);
+      for (int i = 0; i < Levels; i++) begin
+        m = make_add(inst);
+        m.side = side[0];
+        m.price = side ? mid_price + 4 - i : mid_price - 4 + i;
+        send(m);
+        idle(1);
+      end
+      send_fill(inst, side[0], 1'b1, 1'b0);
+      send_fill(inst, side[0], 1'b0, 1'b1);
+    end
+    send(blank(`OB_T_CLEAR, inst));
+    idle(1);
+  endtask
+
   // Exchange the books of two instruments in the model, as the unbinds of
   // test_copy do in the rows.
   function automatic void swap_books(int unsigned a, int unsigned b);
@@ -1196,6 +1597,8 @@ module tb_cold;
         {cons_count[sa][i], cons_count[sb][i]} = {cons_count[sb][i], cons_count[sa][i]};
       end
       {kept[sa], kept[sb]} = {kept[sb], kept[sa]};
+      {bound[sa], bound[sb]} = {bound[sb], bound[sa]};
+      {rescan[sa], rescan[sb]} = {rescan[sb], rescan[sa]};
       {cons_n[sa], cons_n[sb]} = {cons_n[sb], cons_n[sa]};
       {beyond_count[sa], beyond_count[sb]} = {beyond_count[sb], beyond_count[sa]};
       {beyond_qty[sa], beyond_qty[sb]} = {beyond_qty[sb], beyond_qty[sa]};
@@ -1285,6 +1688,9 @@ module tb_cold;
         send(make_walk());
       end else if ($urandom_range(99) < 3) begin
         send(make_hot($urandom_range(Insts - 1)));
+      end else if ($urandom_range(99) < 6) begin
+        send(make_fill($urandom_range(Insts - 1), $urandom_range(1), $urandom_range(9) != 0,
+                       $urandom_range(2) == 0));
       end else begin
         inst = (Insts <= 4) ? $urandom_range(Insts - 1) :
             (($urandom_range(3) == 0) ? $urandom_range(Insts - 1) : $urandom_range(5));
@@ -1340,6 +1746,9 @@ module tb_cold;
     test_deep_book(even_a);
     test_deep_book(odd_a);
     drain();
+    test_fills(even_a);
+    test_fills(odd_a);
+    drain();
     test_copy();
     drain();
     do_reset();
@@ -1360,9 +1769,14 @@ module tb_cold;
              locked_records, dinc_records);
     $display("tb_cold: %0d bind loads checked, %0d engine messages passed", copies_checked,
              hot_ignored);
+    $display("tb_cold: fills %0d appended (%0d with m_bbo), %0d without a record",
+             fills_done, fill_bbo, fills_none);
+    $display("tb_cold: %0d reports, %0d refill requests, %0d new levels inside the boundary",
+             reports, requests, inside_bound);
     if (checks == 0 || copies_checked == 0 || hot_ignored == 0 || bbo_records == 0 || fault_records == 0 || level_changes == 0 ||
         push_outs == 0 || beyond_ops == 0 || refills == 0 || crossed_records == 0 ||
-        locked_records == 0 || dinc_records == 0) begin
+        locked_records == 0 || dinc_records == 0 || fills_done == 0 || fill_bbo == 0 ||
+        fills_none == 0 || requests == 0 || inside_bound == 0 || reports == 0) begin
       $display("FAIL tb_cold: a check class never ran");
       $fatal(1);
     end

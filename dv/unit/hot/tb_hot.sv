@@ -49,12 +49,41 @@ module tb_hot;
   wire  [   `OB_ROW_W-1:0] unload_ask_row;
   wire  [  `OB_SIDE_W-1:0] unload_bid_state;
   wire  [  `OB_SIDE_W-1:0] unload_ask_state;
+  logic                    fill_append = 1'b0;
+  logic [            31:0] fill_price = '0;
+  logic [            31:0] fill_qty = '0;
+  logic [            15:0] fill_cnt = '0;
+  logic                    fill_end = 1'b0;
   wire                     res_valid;
+  wire                     res_none;
   wire  [  `OB_DREC_W-1:0] res_depth;
   wire                     res_bbo_valid;
   wire  [  `OB_BREC_W-1:0] res_bbo;
   wire                     fault_valid;
   wire  [            15:0] fault_inst;
+  wire                    hrpt_valid;
+  wire  [  `OB_INST_W-1:0] hrpt_inst;
+  wire                    hrpt_side;
+  wire  [             2:0] hrpt_inc;
+  wire                    hrpt_clear;
+  wire                    hrpt_request;
+  wire  [   `OB_LEVEL_W:0] hrpt_kept;
+  wire                    hrpt_beyond;
+  wire  [            31:0] hrpt_bound;
+  wire                    hrpt_sub_v;
+  wire  [            31:0] hrpt_sub_price;
+  wire  [            31:0] hrpt_sub_qty;
+  wire                    hrpt_sub_cnt;
+  wire                    hrpt_add_v;
+  wire  [            31:0] hrpt_add_price;
+  wire  [            31:0] hrpt_add_qty;
+  wire                    hrpt_add_cnt;
+  wire                    hrpt_push_v;
+  wire  [            31:0] hrpt_push_price;
+  wire  [            31:0] hrpt_push_qty;
+  wire  [            15:0] hrpt_push_cnt;
+  wire                    hrpt_fill;
+  wire                    hrpt_fill_done;
 
   ob_hot u_dut (
       .clk             (clk),
@@ -62,6 +91,11 @@ module tb_hot;
       .bk_valid        (bk_valid),
       .bk_op           (bk_op),
       .bk_info         (bk_info),
+      .fill_append     (fill_append),
+      .fill_price      (fill_price),
+      .fill_qty        (fill_qty),
+      .fill_cnt        (fill_cnt),
+      .fill_end        (fill_end),
       .load_valid      (load_valid),
       .load_engine     (load_engine),
       .load_bid_row    (load_bid_row),
@@ -74,11 +108,35 @@ module tb_hot;
       .unload_bid_state(unload_bid_state),
       .unload_ask_state(unload_ask_state),
       .res_valid       (res_valid),
+      .res_none        (res_none),
       .res_depth       (res_depth),
       .res_bbo_valid   (res_bbo_valid),
       .res_bbo         (res_bbo),
       .fault_valid     (fault_valid),
-      .fault_inst      (fault_inst)
+      .fault_inst      (fault_inst),
+      .hrpt_valid       (hrpt_valid),
+      .hrpt_inst        (hrpt_inst),
+      .hrpt_side        (hrpt_side),
+      .hrpt_inc         (hrpt_inc),
+      .hrpt_clear       (hrpt_clear),
+      .hrpt_request     (hrpt_request),
+      .hrpt_kept        (hrpt_kept),
+      .hrpt_beyond      (hrpt_beyond),
+      .hrpt_bound       (hrpt_bound),
+      .hrpt_sub_v       (hrpt_sub_v),
+      .hrpt_sub_price   (hrpt_sub_price),
+      .hrpt_sub_qty     (hrpt_sub_qty),
+      .hrpt_sub_cnt     (hrpt_sub_cnt),
+      .hrpt_add_v       (hrpt_add_v),
+      .hrpt_add_price   (hrpt_add_price),
+      .hrpt_add_qty     (hrpt_add_qty),
+      .hrpt_add_cnt     (hrpt_add_cnt),
+      .hrpt_push_v      (hrpt_push_v),
+      .hrpt_push_price  (hrpt_push_price),
+      .hrpt_push_qty    (hrpt_push_qty),
+      .hrpt_push_cnt    (hrpt_push_cnt),
+      .hrpt_fill        (hrpt_fill),
+      .hrpt_fill_done   (hrpt_fill_done)
   );
 
   // BOOK MODEL
@@ -93,6 +151,8 @@ module tb_hot;
     longint bcnt;
     longint bqty;
     bit fault;
+    bit rescan;
+    int unsigned bound;
     bit tampered;  // loaded with totals that no set of live orders gives
     logic [SideW-1:0] carry;  // bits outside the counters and the fault bit
 
@@ -101,6 +161,8 @@ module tb_hot;
       bcnt = 0;
       bqty = 0;
       fault = 0;
+      rescan = 0;
+      bound = 0;
       tampered = 0;
       carry = '0;
     endfunction
@@ -140,6 +202,8 @@ module tb_hot;
       bits[`OB_SIDE_BCNT]  = bcnt[`OB_BCNT_W-1:0];
       bits[`OB_SIDE_BQTY]  = bqty[`OB_BQTY_W-1:0];
       bits[`OB_SIDE_FAULT] = fault;
+      bits[`OB_SIDE_RESCAN] = rescan;
+      bits[`OB_SIDE_BOUND] = bound;
       return bits;
     endfunction
 
@@ -150,9 +214,41 @@ module tb_hot;
       bcnt = 0;
       bqty = 0;
       fault = 0;
+      rescan = 0;
+      bound = 0;
       tampered = 0;
     endfunction
   endclass
+
+  // Report of one operation, with each group compared where its flag is set
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned inst;
+    bit side;
+    int unsigned inc;
+    bit clear;
+    bit request;
+    int unsigned kept;
+    bit beyond;
+    int unsigned bound;
+    bit sub_v;
+    int unsigned sub_price;
+    int unsigned sub_qty;
+    bit sub_cnt;
+    bit add_v;
+    int unsigned add_price;
+    int unsigned add_qty;
+    bit add_cnt;
+    bit push_v;
+    int unsigned push_price;
+    int unsigned push_qty;
+    int unsigned push_cnt;
+    bit fill;
+    bit fill_done;
+  } report_t;
+
+  report_t report_q[$];
+  report_t rep;  // report of the operation being modelled
 
   typedef struct {
     bit side;
@@ -238,6 +334,12 @@ module tb_hot;
   function automatic void take(side_c s, int unsigned p, longint q, longint n, bit report);
     int k = s.find(p);
     if (k < 0) begin
+      if (report) begin
+        rep.sub_v = 1'b1;
+        rep.sub_price = p;
+        rep.sub_qty = q[31:0];
+        rep.sub_cnt = n[0];
+      end
       s.bqty = pin(s.bqty - q, PinBqty);
       s.bcnt = pin(s.bcnt - n, PinBcnt);
       return;
@@ -276,11 +378,21 @@ module tb_hot;
         break;
       end
     end
-    if (n > 0 && (at < s.kept() || (s.kept() < Levels && s.bcnt == 0))) begin
+    // Behind the worst kept level a new level needs a free cell, and while
+    // orders lie beyond it must be at or better than the boundary.
+    if (n > 0 && (at < s.kept() || (s.kept() < Levels && (s.bcnt == 0 ||
+                                                         !s.better(s.bound, p))))) begin
+      if (report && at == s.kept() && s.bcnt != 0) inside_bound++;
       s.price.insert(at, p);
       s.qty.insert(at, q);
       s.count.insert(at, n);
       if (s.kept() > Levels) begin
+        if (report) begin
+          rep.push_v = 1'b1;
+          rep.push_price = s.price[Levels];
+          rep.push_qty = s.qty[Levels][31:0];
+          rep.push_cnt = s.count[Levels][15:0];
+        end
         s.bcnt = pin(s.bcnt + s.count[Levels], PinBcnt);
         s.bqty = pin(s.bqty + s.qty[Levels], PinBqty);
         void'(s.price.pop_back());
@@ -288,18 +400,60 @@ module tb_hot;
         void'(s.count.pop_back());
         pushes++;
       end
+      if (s.kept() == Levels) s.bound = s.price[Levels-1];
       if (report && at < Pub) chg[1] = change(`OB_CHG_INSERT, at, p, q, n);
     end else begin
       s.bqty = pin(s.bqty + q, PinBqty);
       s.bcnt = pin(s.bcnt + n, PinBcnt);
-      if (report) beyond_adds++;
+      if (report) begin
+        beyond_adds++;
+        rep.add_v = 1'b1;
+        rep.add_price = p;
+        rep.add_qty = q[31:0];
+        rep.add_cnt = n[0];
+      end
     end
+  endfunction
+
+  // A fill appends behind the worst kept level and takes its orders out of
+  // the beyond counters.
+  function automatic void fill(side_c s, bit append, int unsigned p, longint q, longint n);
+    if (!append || s.kept() >= Levels) return;
+    rep.fill_done = 1'b1;
+    if (s.kept() < Pub) chg[1] = change(`OB_CHG_INSERT, s.kept(), p, q, n);
+    s.price.push_back(p);
+    s.qty.push_back(q);
+    s.count.push_back(n);
+    s.bound = p;
+    s.bqty = pin(s.bqty - q, PinBqty);
+    s.bcnt = pin(s.bcnt - n, PinBcnt);
+  endfunction
+
+  // A fill that ends a refill drops the flag first, so a short side asks again.
+  function automatic void request(side_c s, bit ending);
+    if (ending) s.rescan = 1'b0;
+    if (!s.rescan && s.kept() < Pub && s.bcnt > 0) begin
+      s.rescan = 1'b1;
+      rep.request = 1'b1;
+      requests++;
+    end
+    rep.kept = s.kept();
+    rep.beyond = s.bcnt > 0;
+    rep.bound = s.bound;
   endfunction
 
   // A same-price modify sets the remaining quantity and keeps the order's region.
   function automatic void requote(side_c s, int unsigned p, longint old_q, longint new_q);
     int k = s.find(p);
     if (k < 0) begin
+      rep.sub_v = 1'b1;
+      rep.sub_price = p;
+      rep.sub_qty = old_q[31:0];
+      rep.sub_cnt = 1'b1;
+      rep.add_v = 1'b1;
+      rep.add_price = p;
+      rep.add_qty = new_q[31:0];
+      rep.add_cnt = 1'b1;
       s.bqty = pin(pin(s.bqty - old_q, PinBqty) + new_q, PinBqty);
       s.bcnt = pin(pin(s.bcnt - 1, PinBcnt) + 1, PinBcnt);
       return;
@@ -398,7 +552,7 @@ module tb_hot;
   // EXPECTATIONS
   class expect_c;
     longint unsigned cycle;
-    int kind;  // 0 record, 1 unload
+    int kind;  // 0 record, 1 unload, 2 fill without a record
     logic [`OB_DREC_W-1:0] depth;
     bit bbo_valid;
     logic [`OB_BREC_W-1:0] bbo;
@@ -441,6 +595,12 @@ module tb_hot;
   longint unsigned cross_pub = 0;
   longint unsigned cross_kept = 0;
   longint unsigned ignored_ops = 0;
+  longint unsigned fills_done = 0;
+  longint unsigned fills_none = 0;
+  longint unsigned fill_bbo = 0;
+  longint unsigned requests = 0;
+  longint unsigned inside_bound = 0;
+  longint unsigned reports = 0;
 
   longint unsigned now = 0;
 
@@ -613,15 +773,54 @@ module tb_hot;
       fail($sformatf("unloaded ask state %h, expected %h", unload_ask_state, e.states[1]));
   endtask
 
+  task automatic check_report();
+    report_t r;
+    bit bad;
+    if (report_q.size() == 0 || report_q[0].cycle != now) begin
+      if (hrpt_valid !== 1'b0) fail("hrpt_valid without an engine message or fill");
+      if ({hrpt_inst, hrpt_kept, hrpt_bound, hrpt_sub_price, hrpt_add_price, hrpt_push_price} !== '0)
+        fail("report fields not zero without a report");
+      return;
+    end
+    r = report_q.pop_front();
+    reports++;
+    bad = hrpt_valid !== 1'b1 || hrpt_inst !== r.inst[`OB_INST_W-1:0] || hrpt_side !== r.side ||
+        hrpt_inc !== r.inc[2:0] || hrpt_clear !== r.clear || hrpt_request !== r.request ||
+        hrpt_kept !== r.kept[`OB_LEVEL_W:0] || hrpt_beyond !== r.beyond ||
+        hrpt_bound !== r.bound || hrpt_sub_v !== r.sub_v || hrpt_add_v !== r.add_v ||
+        hrpt_push_v !== r.push_v || hrpt_fill !== r.fill || hrpt_fill_done !== r.fill_done;
+    if (r.sub_v && (hrpt_sub_price !== r.sub_price || hrpt_sub_qty !== r.sub_qty ||
+                    hrpt_sub_cnt !== r.sub_cnt))
+      bad = 1'b1;
+    if (r.add_v && (hrpt_add_price !== r.add_price || hrpt_add_qty !== r.add_qty ||
+                    hrpt_add_cnt !== r.add_cnt))
+      bad = 1'b1;
+    if (r.push_v && (hrpt_push_price !== r.push_price || hrpt_push_qty !== r.push_qty ||
+                     hrpt_push_cnt !== r.push_cnt[15:0]))
+      bad = 1'b1;
+    if (bad)
+      fail($sformatf(
+           "report of instrument %0d: valid %0b side %0b clear %0b request %0b kept %0d beyond %0b bound %0d sub %0b add %0b push %0b fill %0b/%0b, expected side %0b clear %0b request %0b kept %0d beyond %0b bound %0d sub %0b add %0b push %0b fill %0b/%0b",
+           r.inst, hrpt_valid, hrpt_side, hrpt_clear, hrpt_request, hrpt_kept, hrpt_beyond,
+           hrpt_bound, hrpt_sub_v, hrpt_add_v, hrpt_push_v, hrpt_fill, hrpt_fill_done, r.side,
+           r.clear, r.request, r.kept, r.beyond, r.bound, r.sub_v, r.add_v, r.push_v, r.fill,
+           r.fill_done));
+  endtask
+
   task automatic check_outputs();
     expect_c record_e = null;
     expect_c unload_e = null;
+    bit none_expected = 1'b0;
     if (!checking) return;
     while (expect_q.size() > 0 && expect_q[0].cycle == now) begin
       expect_c e = expect_q.pop_front();
       if (e.kind == 0) record_e = e;
+      else if (e.kind == 2) none_expected = 1'b1;
       else unload_e = e;
     end
+    if (res_none !== none_expected)
+      fail($sformatf("res_none %0b, expected %0b", res_none, none_expected));
+    check_report();
     if (expect_q.size() > 0 && expect_q[0].cycle < now) fail("expectation left behind");
     if (record_e != null) begin
       if (res_valid !== 1'b1) fail("res_valid low where a record was expected");
@@ -658,6 +857,12 @@ module tb_hot;
     bk_valid = 1'b0;
     bk_op = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     bk_info = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    // Fill data outside a fill's book cycle is noise the engines must ignore.
+    fill_append = 1'($urandom);
+    fill_price = $urandom;
+    fill_qty = $urandom;
+    fill_cnt = 16'($urandom);
+    fill_end = 1'($urandom);
     slot = int'(now % 4);
     load_valid = ring_load[slot];
     load_engine = ring_engine[slot][`OB_ENGINE_W-1:0];
@@ -734,6 +939,7 @@ module tb_hot;
 
     if (!b.bound) $fatal(1, "tb_hot: message for unbound engine %0d", e);
     seq_now++;
+    rep = '{default: 0};
     op_fault = 1'b0;
     chg[0] = '0;
     chg[1] = '0;
@@ -820,6 +1026,7 @@ module tb_hot;
           b.ids.delete();
           x.clear = 1'b1;
           x.side_index = 2 * e;
+          rep.clear = 1'b1;
           clears++;
         end
         `OB_T_SNAP_END: ;
@@ -834,6 +1041,7 @@ module tb_hot;
                     listed_prices, 1);
           end
           refill(s, listed_before);
+          request(s, 1'b0);
           if (op_fault) s.fault = 1'b1;
           x.side_index = 2 * e + si;
         end
@@ -868,6 +1076,11 @@ module tb_hot;
     op[`OB_OP_PRICE] = m.price;
     op[`OB_OP_QTY] = m.qty;
     stale = op[`OB_OP_STALE];
+    rep.cycle = now + BookToResult;
+    rep.inst = b.inst;
+    rep.side = si[0];
+    rep.inc = op[`OB_OP_INC];
+    report_q.push_back(rep);
 
     // expected records
     x.kind = 0;
@@ -931,6 +1144,119 @@ module tb_hot;
     bk_info = info;
   endtask
 
+  // A fill of the best beyond price with the exact total of its live orders,
+  // as the rescan collects it, with its data on the bus in its book cycle.
+  task automatic issue_fill(int e, bit side, bit want_append, bit ending);
+    book_c b = books[e];
+    side_c s = b.sides[side];
+    logic [`OB_OP_W-1:0] op;
+    logic [`OB_DEC_W-1:0] info;
+    expect_c x = new;
+    bit found = 1'b0;
+    bit append;
+    int unsigned best = 0;
+    longint qty = 0;
+    longint count = 0;
+    if (!b.bound) $fatal(1, "tb_hot: fill for unbound engine %0d", e);
+    foreach (b.orders[id]) begin
+      if (b.orders[id].side != side || s.find(b.orders[id].price) >= 0) continue;
+      if (!found || s.better(b.orders[id].price, best)) best = b.orders[id].price;
+      found = 1'b1;
+    end
+    foreach (b.orders[id]) begin
+      if (found && b.orders[id].side == side && b.orders[id].price == best) begin
+        qty += b.orders[id].qty;
+        count++;
+      end
+    end
+    // A faulted or tampered side may not add up, so the bench fills only
+    // sides whose books do.
+    append = want_append && found && qty <= QtyMax && count <= CountMax && !s.fault &&
+        !s.tampered;
+    if (!append) begin
+      best  = $urandom;
+      qty   = $urandom;
+      count = $urandom_range(65535);
+    end
+
+    rep = '{default: 0};
+    op_fault = 1'b0;
+    chg[0] = '0;
+    chg[1] = '0;
+    chg[2] = '0;
+    counting = 1'b1;
+    fill(s, append, best, qty, count);
+    request(s, ending);
+    if (op_fault) s.fault = 1'b1;
+    counting = 1'b0;
+
+    op = base_op(e, $urandom_range(15), 1'b0);
+    op[`OB_OP_KIND] = `OB_K_FILL;
+    op[`OB_OP_SIDE] = side;
+    op[`OB_OP_USE_OTAB] = 1'b0;
+    op[`OB_OP_USE_ROW] = 1'b0;
+    op[`OB_OP_CHAN] = 4'($urandom);
+    op[`OB_OP_SEQ] = $urandom;
+    info = '0;
+    info[`OB_DEC_SIDE] = side;
+
+    rep.cycle = now + BookToResult;
+    rep.inst = b.inst;
+    rep.side = side;
+    rep.inc = op[`OB_OP_INC];
+    rep.fill = 1'b1;
+    report_q.push_back(rep);
+
+    x.cycle = now + BookToResult;
+    x.inst = b.inst;
+    x.fault = op_fault;
+    x.clear = 1'b0;
+    x.side_index = -1;
+    x.bbo_valid = 1'b0;
+    x.bbo = '0;
+    x.depth = '0;
+    if (rep.fill_done) begin
+      logic [`OB_BREC_W-1:0] now_state;
+      fills_done++;
+      x.kind = 0;
+      x.depth[`OB_DREC_KIND] = `OB_KIND_FILL;
+      x.depth[`OB_DREC_SIDE] = side;
+      x.depth[`OB_DREC_INST] = op[`OB_OP_INST];
+      x.depth[`OB_DREC_EPOCH] = op[`OB_OP_EPOCH];
+      x.depth[Chg1+:ChgW] = chg[1];
+      x.side_index = 2 * e + side;
+      x.pub_n = s.listed();
+      for (int i = 0; i < x.pub_n; i++) x.pub[i] = s.row() [i*LvlW+:LvlW];
+      // A fill keeps the stale bit of the last m_bbo state unless it faults a side.
+      now_state = bbo_state(b, last_pub[b.inst][`OB_BREC_STALE]);
+      if (now_state != last_pub[b.inst]) begin
+        fill_bbo++;
+        x.bbo_valid = 1'b1;
+        last_pub[b.inst] = now_state;
+        x.bbo = now_state;
+        x.bbo[`OB_BREC_INST] = op[`OB_OP_INST];
+        x.bbo[`OB_BREC_EPOCH] = op[`OB_OP_EPOCH];
+        if (now_state[`OB_BREC_DINC]) dinc_records++;
+      end
+      b.sides[0].carry[`OB_SIDE_PSTALE] = last_pub[b.inst][`OB_BREC_STALE];
+    end else begin
+      fills_none++;
+      x.kind = 2;
+    end
+    expect_q.push_back(x);
+
+    b.last_cycle = now;
+    last_book = now;
+    bk_valid = 1'b1;
+    bk_op = op;
+    bk_info = info;
+    fill_append = append;
+    fill_price = best;
+    fill_qty = qty[31:0];
+    fill_cnt = count[15:0];
+    fill_end = ending;
+  endtask
+
   // COPY OPERATIONS
   task automatic issue_bind(int e);
     book_c b = books[e];
@@ -969,18 +1295,18 @@ module tb_hot;
     last_book = now;
   endtask
 
-  // Operations the engines must ignore: other paths, walks and fills.
+  // Operations the engines must ignore: other paths and walks.
   task automatic issue_noise();
     logic [`OB_OP_W-1:0] op = base_op(0, $urandom_range(10, 1), 1'b1);
     int unsigned pick = $urandom_range(3);
     if (pick == 0) op[`OB_OP_PATH] = `OB_PATH_COLD;
     else if (pick == 1) op[`OB_OP_PATH] = 4'($urandom_range(15, Engines + 1));
     else begin
-      // a walk or fill of an engine path, kept off busy engines to keep the spacing rule
+      // a walk of an engine path, kept off busy engines to keep the spacing rule
       int e = $urandom_range(Engines - 1);
       op[`OB_OP_PATH]   = 4'(e + 1);
       op[`OB_OP_IS_MSG] = 1'b0;
-      op[`OB_OP_KIND]   = (pick == 2) ? `OB_K_WALK : `OB_K_FILL;
+      op[`OB_OP_KIND]   = `OB_K_WALK;
       if (now < books[e].last_cycle + 2) op[`OB_OP_PATH] = `OB_PATH_COLD;
       else books[e].last_cycle = now;
     end
@@ -1063,6 +1389,7 @@ module tb_hot;
   localparam int CmdBind = 2;
   localparam int CmdUnbind = 3;
   localparam int CmdMixed = 4;
+  localparam int CmdFill = 5;
 
   int   cmd_kind;
   int   cmd_engine;
@@ -1095,6 +1422,8 @@ module tb_hot;
           while (now < books[cmd_engine].last_cycle + 2) @(cycle_start);
           if (cmd_kind == CmdMsg) issue_msg(cmd_engine, cmd_msg);
           else if (cmd_kind == CmdBind) issue_bind(cmd_engine);
+          else if (cmd_kind == CmdFill)
+            issue_fill(cmd_engine, cmd_msg.side, cmd_msg.qty[0], cmd_msg.qty[1]);
           else issue_unbind(cmd_engine);
         end
       endcase
@@ -1123,6 +1452,14 @@ module tb_hot;
 
   task automatic unbind(int e);
     run(CmdUnbind, e, 1, blank(0));
+  endtask
+
+  // The append and end flags of a fill ride in the quantity field of the command.
+  task automatic send_fill(int e, bit side, bit append, bit ending);
+    msg_t m = blank(0);
+    m.side = side;
+    m.qty = {ending, append};
+    run(CmdFill, e, 1, m);
   endtask
 
   function automatic longint unsigned pick_live(int e);
@@ -1237,6 +1574,8 @@ module tb_hot;
       issue_unbind(e);
     end else if (dice < 8) begin
       issue_noise();
+    end else if (dice < 12) begin
+      issue_fill(e, 1'($urandom), $urandom_range(9) != 0, $urandom_range(2) == 0);
     end else begin
       flip_stale(e);
       issue_msg(e, make_bounded(e));
@@ -1460,6 +1799,54 @@ module tb_hot;
     end
   endtask
 
+  function automatic longint unsigned order_at(int e, bit side, int unsigned p);
+    foreach (books[e].orders[id])
+    if (books[e].orders[id].side == side && books[e].orders[id].price == p) return id;
+    return 0;
+  endfunction
+
+  task automatic send_delete(int e, longint unsigned id);
+    msg_t m = blank(`OB_T_DELETE);
+    m.id = id;
+    send(e, m);
+  endtask
+
+  // A side with orders beyond level 64, thinned so that fills append past the
+  // published levels, into them and into an empty side, and then full again.
+  task automatic test_fills(int e);
+    msg_t m;
+    for (int side = 0; side < 2; side++) begin
+      side_c s = books[e].sides[side];
+      send(e, blank(`OB_T_CLEAR));
+      for (int i = 0; i < Levels + 8; i++) begin
+        m = blank(`OB_T_ADD);
+        m.side = side[0];
+        m.id = next_id++;
+        m.price = side ? mid_price + 10 + i : mid_price - 10 - i;
+        m.qty = 100 + i;
+        send(e, m);
+      end
+      while (s.kept() > Pub + 1) send_delete(e, order_at(e, side[0], s.price[s.kept()-1]));
+      send_fill(e, side[0], 1'b1, 1'b0);
+      while (s.kept() > 2) send_delete(e, order_at(e, side[0], s.price[1]));
+      send_fill(e, side[0], 1'b1, 1'b0);
+      while (s.kept() > 0) send_delete(e, order_at(e, side[0], s.price[0]));
+      send_fill(e, side[0], 1'b1, 1'b1);
+      send_fill(e, side[0], 1'b1, 1'b0);
+      for (int i = 0; i < Levels; i++) begin
+        m = blank(`OB_T_ADD);
+        m.side = side[0];
+        m.id = next_id++;
+        m.price = side ? mid_price + 9 - i : mid_price - 9 + i;
+        m.qty = 7;
+        send(e, m);
+      end
+      send_fill(e, side[0], 1'b1, 1'b0);
+      send_fill(e, side[0], 1'b0, 1'b1);
+    end
+    send(e, blank(`OB_T_CLEAR));
+  endtask
+
   // CLEAR and SNAP_BEGIN followed at once by new orders, then SNAP_END.
   task automatic test_clear(int e);
     for (int round = 0; round < 4; round++) begin
@@ -1486,6 +1873,7 @@ module tb_hot;
     for (int i = 0; i < 4; i++) ring_load[i] = 1'b0;
     idle(3);
     expect_q.delete();
+    report_q.delete();
     for (int e = 0; e < Engines; e++) begin
       books[e].bound = 1'b0;
       books[e].last_cycle = 0;
@@ -1528,6 +1916,7 @@ module tb_hot;
     test_exec_after_insert(Engines - 1);
     test_clear(0);
     test_thin(0);
+    test_fills(Engines - 1);
     drain();
     test_faults(Engines - 1);
     drain();
@@ -1553,6 +1942,10 @@ module tb_hot;
              same_cycle_pairs, best_emptied);
     $display("tb_hot: modify across published depth %0d, across kept depth %0d", cross_pub,
              cross_kept);
+    $display("tb_hot: fills %0d appended (%0d with m_bbo), %0d without a record", fills_done,
+             fill_bbo, fills_none);
+    $display("tb_hot: %0d reports, %0d refill requests, %0d new levels inside the boundary",
+             reports, requests, inside_bound);
     $display(
         "tb_hot: pinned over/under: level qty %0d/%0d, count %0d/%0d, beyond qty %0d/%0d, beyond count %0d/%0d",
         pins_over[PinQty], pins_under[PinQty], pins_over[PinCount], pins_under[PinCount],
@@ -1564,7 +1957,8 @@ module tb_hot;
         same_cycle_pairs == 0 || best_emptied == 0 || cross_pub == 0 || cross_kept == 0 ||
         pins_over[PinQty] == 0 || pins_under[PinQty] == 0 || pins_over[PinCount] == 0 ||
         pins_over[PinBqty] == 0 || pins_over[PinBcnt] == 0 || pins_under[PinBqty] == 0 ||
-        pins_under[PinBcnt] == 0) begin
+        pins_under[PinBcnt] == 0 || fills_done == 0 || fills_none == 0 || fill_bbo == 0 ||
+        reports == 0 || requests == 0 || inside_bound == 0) begin
       $display("FAIL tb_hot: a check class never ran");
       $fatal(1);
     end
