@@ -1553,6 +1553,14 @@ module tb_cold;
         send(m);
         idle(1);
       end
+      // the worst kept level goes, and an order at the boundary it leaves is kept
+      send_delete(inst, ids[Levels-1]);
+      m = make_add(inst);
+      m.side = side[0];
+      m.price = side ? mid_price + 5 + Levels - 1 : mid_price - 5 - (Levels - 1);
+      ids[Levels-1] = m.id;
+      send(m);
+      idle(1);
       for (int i = Levels - 1; i > Pub; i--) send_delete(inst, ids[i]);
       send_fill(inst, side[0], 1'b1, 1'b0);
       for (int i = Pub; i > 0; i--) send_delete(inst, ids[i]);

@@ -1826,6 +1826,14 @@ module tb_hot;
         m.qty = 100 + i;
         send(e, m);
       end
+      // the worst kept level goes, and an order at the boundary it leaves is kept
+      send_delete(e, order_at(e, side[0], s.price[s.kept()-1]));
+      m = blank(`OB_T_ADD);
+      m.side = side[0];
+      m.id = next_id++;
+      m.price = s.bound;
+      m.qty = 40;
+      send(e, m);
       while (s.kept() > Pub + 1) send_delete(e, order_at(e, side[0], s.price[s.kept()-1]));
       send_fill(e, side[0], 1'b1, 1'b0);
       while (s.kept() > 2) send_delete(e, order_at(e, side[0], s.price[1]));
