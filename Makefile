@@ -70,11 +70,13 @@ MODELS := migration migration_pipe rescan
 
 # Each variant sets one rule constant of a model to false and must end with
 # the counterexample that the rule prevents.
-MODEL_VARIANTS := rescan_old_fill migration_purge_at_check migration_pipe_unload_unforwarded
+MODEL_VARIANTS := rescan_old_fill rescan_modify_emptied migration_purge_at_check migration_pipe_unload_unforwarded
 variant_rescan_old_fill := rescan FILL_MOVES_BOUNDARY
+variant_rescan_modify_emptied := rescan STOP_ON_EMPTIED
 variant_migration_purge_at_check := migration PURGE_AT_TABLE
 variant_migration_pipe_unload_unforwarded := migration_pipe UNLOAD_FORWARDED
-expect_rescan_old_fill := invariant "(kept level equals|beyond counters equal)
+expect_rescan_old_fill := rescan unit placed a new order in the wrong region
+expect_rescan_modify_emptied := fill is not the best beyond level
 expect_migration_purge_at_check := order table outcome differs from stream order
 expect_migration_pipe_unload_unforwarded := cold operation saw a stale row
 model_rparen := )

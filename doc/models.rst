@@ -87,33 +87,54 @@ Rescan
 ------
 
 ``model/rescan.m`` models one bid side with its kept levels, beyond
-counters, the boundary P, the refill array with its cutoff, the walk over
-the CAM and two buckets (CAM first), the fills, and ADD, MODIFY, EXECUTE,
-CANCEL, DELETE, CLEAR and SNAP_BEGIN at any point of a lap, for orders in
-locations already scanned and not yet scanned. Every operation acts at its
-book stage in one step. It checks at every state:
+counters and the permanent boundary P of the book rules, the request flag
+(``OB_SIDE_RESCAN``) with the request queue, and the rescan unit: the probe
+fill, the walk over the CAM and two buckets (CAM first), the refill array
+with its cutoff, the fills with ``fill_append`` and ``fill_end``, and the
+fill that only clears the flag. Messages are ADD, MODIFY, EXECUTE, CANCEL,
+DELETE, CLEAR and SNAP_BEGIN, at any point of a lap, for orders in
+locations already scanned and not yet scanned. The unit decides the region
+of every change by its own copy of P, as the RTL does, and the model
+asserts that this agrees with the book. It checks at every state:
 
 * kept levels are sorted, unique and contiguous;
 * each kept level's quantity and count equal the live orders at its price;
 * the beyond counters equal the live orders outside kept levels, so no
   order is counted twice or missed;
-* every beyond order is worse than every kept level, and while a rescan is
-  open kept levels are at or better than P and beyond orders worse;
-* the refill array is sorted with unique prices, holds nothing at or
-  beyond the cutoff or at P or better, and between the cutoff and P holds
-  exactly the live orders of the scanned locations.
+* while the side has beyond orders, kept levels are at or better than P and
+  beyond orders worse;
+* a flagged side is queued or being served;
+* while the unit follows the side, its P equals the book's, and the refill
+  array is sorted with unique prices, holds nothing at or beyond the cutoff
+  or at P or better, and between the cutoff and P holds exactly the live
+  orders of the scanned locations;
+* every fill that appends takes the best beyond price with the exact
+  quantity and count of its orders.
 
-Sizes: four order IDs (one in the CAM, one in bucket 0, two in bucket 1),
-four prices, quantities 1 and 2, 3 kept levels standing for 64, a trigger
-of 2 standing for 32, and a refill array of 2. Messages are not counted,
-because the state is finite without a limit.
+The report of an operation reaches the unit after the book stage. An
+operation that brings the side to 64 levels or takes its last beyond order
+ends the rescan once its report is seen, and the model lets exactly one
+further operation of the instrument, which may be a fill, reach the book in
+that gap, because that is what the fill spacing of the RTL allows.
 
-Left out: the ask side, TABLE_FULL and DUP_ORDER rejects, integrity faults,
-snapshot state, and the pipeline between the order table and the book
-stage. The model assumes that walk visits, messages and fills reach the
-book stage with one fixed latency after the order table, so the order in
-which they meet a bucket is the order in which they meet the array.
-CANCEL acts as EXECUTE and SNAP_BEGIN as CLEAR, so each pair shares a rule.
+Sizes: three order IDs (one in the CAM, one in each of two buckets), five
+prices, quantities 1 and 2, 2 kept levels standing for 64, a trigger of 2
+standing for 32 (so every short side with beyond orders asks), and a refill
+array of 2. A quiet bit stops the messages for good, and the liveness
+property asks that once messages have stopped the unit always reaches an
+idle state with no request queued and the flag clear.
+
+Left out: the ask side, other instruments and the queue order between
+sides, TABLE_FULL and DUP_ORDER rejects, integrity faults, snapshot state,
+migrations, and the pipeline between the order table and the book stage. A
+message changes the order table, the book and the array in one step, and
+the array takes changes in the order of their T3 writes, which the RTL
+keeps with its in-order collect queue. A fill issues and reaches the book
+in one step, because the RTL has one fill in flight at a time. CANCEL acts
+as EXECUTE and SNAP_BEGIN as CLEAR, so each pair shares a rule. Four order
+IDs and three kept levels ran past five minutes, so the run was cut to
+three IDs and two kept levels, with a fifth price so that the array can
+still drop a price.
 
 Rules decided
 -------------
@@ -162,23 +183,37 @@ Migration:
 
 Rescan:
 
+* P is the book's own boundary and holds while the side has beyond orders.
+  The rescan unit takes it from the report of its probe and moves it at
+  every fill it makes, so it never needs the book path to report a change.
 * A fill, at its book stage, appends the head of the array, moves P to the
   price it appended and removes that entry in the same cycle.
-* While a rescan is open, P alone decides the region of a change to a
-  resting order, as it does for a new order.
-* The rescan closes when an insert or a fill brings the side to 64 kept
-  levels, so an order at P never meets a full side.
-* A rescan that opens with no kept level sets P above every price, so every
-  new order goes beyond until the first fill.
-* The lap end issues as many fills as the smaller of 64 less the kept depth
-  and the array's entries. A fill that finds the array empty or the side
-  full appends nothing.
-* A full array that takes a better price drops its worst entry, and the
-  cutoff becomes that entry's price. A price worse than every entry of a
-  full array sets the cutoff to that price. An entry whose count reaches
-  zero is removed and the cutoff stays.
-* Whether a live change is applied to the array is decided by the location
-  (CAM entry or bucket) that holds the order at its book stage.
+* The region of every change is decided by the unit's copy of P. An order
+  at or better than P is kept and one worse than P is beyond.
+* A live change is applied to the array exactly when the order's location
+  had been scanned at the operation's T3 write.
+* A request is queued once per side. A side already queued is not queued
+  again, and a CLEAR leaves its queued request in place, to be served when
+  it comes up.
+* The probe at its book stage gives P, the kept depth and whether beyond
+  orders remain. Changes until its report are ignored, because nothing is
+  scanned yet. A side that no longer needs a refill gets a fill that only
+  clears the flag.
+* The lap end issues at most the smaller of 64 less the kept depth and the
+  array's entries. The fill that empties the array or is the last carries
+  ``fill_end``.
+* A report of the side at 64 levels or without beyond orders ends the
+  rescan, and a fill that only clears the flag follows. One operation can
+  reach the book before the report is seen. If it is a fill, it still
+  appends correctly: a full side takes nothing, and with no beyond orders
+  the array is empty.
+* In the fill phase a MODIFY whose sub empties the array while its new
+  price is worse than P ends the fills. The unit cannot tell whether that
+  sub took the last beyond order, and when it did the book places the add
+  in a new kept level.
+* The book path tests for a request after the operation's own effect,
+  including the clear of the flag by ``fill_end``, so a side left short by
+  its fills asks again at once.
 
 Counterexamples and tests
 -------------------------
@@ -190,15 +225,23 @@ Counterexamples and tests
      - counterexample
      - test and stimulus
    * - rescan, old fill rule (``FILL_MOVES_BOUNDARY`` false)
-     - Kept level 70 is P, beyond orders at 60 and 59. The first fill
-       appends 60, then an order of 59 is modified to 60. It goes beyond
-       because 60 is worse than P, and level 60 shows one of two orders. A
-       DELETE of the order at 60 in the same place goes beyond too and
-       leaves a phantom level 60 of 10.
+     - The first fill appends a level below P while P stays. An order then
+       added at that price joins the appended kept level, while the unit,
+       holding P above it, counts it in the array, so the next fill counts
+       it again.
      - ``rescan_fill_race``: bid levels 70 (kept) and 60 and 59 (beyond),
        rescan, then between the two FILL records a DELETE at 60 and, in a
        second run, a MODIFY from 59 to 60.
-   * - rescan, first run
+   * - rescan, ``STOP_ON_EMPTIED`` false
+     - Bid levels 4 and 3 with one beyond order at 1 (P is 3). Both levels
+       are executed away and the rescan collects 1. Before its fill the order
+       is modified from 1 to 2. The sub takes the last beyond order, so the
+       book makes a new kept level at 2, while the unit files 2 in the array
+       by P. The fill appends 2 a second time.
+     - ``rescan_modify64``: a rescan in its fill phase with one beyond
+       price left, then a MODIFY of that order to a price worse than P just
+       ahead of the fill.
+   * - rescan, first run (earlier model)
      - A fill has moved P to 59, and the side keeps 80, 70 and 59. The order
        at 59 moves to 60, so level 59 goes and level 60 fills the side. An
        order then moved to 59 is at P but worse than every level of a full
@@ -235,7 +278,7 @@ Counterexamples and tests
 Runs
 ----
 
-Figures from ``make model`` on two cores (``taskset -c 6-7``), with the
+Figures from ``make model`` on two cores (``taskset -c 2-3``), with the
 verifier using two threads. The seconds are wall-clock time on a shared
 machine, and the state counts of the runs that stop at a counterexample
 vary with thread timing.
@@ -249,25 +292,29 @@ vary with thread timing.
      - result
    * - migration
      - 1,307,319
-     - 41
+     - 37
      - no error, every cover hit
    * - migration_pipe
      - 4,815,730
-     - 115
+     - 109
      - no error, every cover hit
    * - rescan
-     - 198,911
-     - 143
+     - 1,033,056
+     - 131
      - no error, every cover hit
    * - rescan, ``FILL_MOVES_BOUNDARY`` false
-     - 111,737
-     - 37
-     - counterexample, kept level 60 short of its live orders
+     - 334,000
+     - 30
+     - counterexample, new order placed in the wrong region
+   * - rescan, ``STOP_ON_EMPTIED`` false
+     - 364,558
+     - 42
+     - counterexample, fill is not the best beyond level
    * - migration, ``PURGE_AT_TABLE`` false
-     - 116,567
-     - 1
+     - 117,516
+     - 2
      - counterexample, order-table outcome differs from stream order
    * - migration_pipe, ``UNLOAD_FORWARDED`` false
-     - 568,053
-     - 5
+     - 265,266
+     - 3
      - counterexample, cold operation saw a stale row

@@ -1,24 +1,31 @@
--- Rebuild rescan of one bid side: kept levels, beyond counters, boundary P,
--- refill array with its cutoff, the order-table walk and the fills.
+-- Rebuild rescan of one bid side: kept levels, beyond counters, the
+-- permanent boundary P, the request flag and queue, the probe, the refill
+-- array with its cutoff, the walk, the fills and the aborts.
 
 -- SIZES
 const
-  NUM_KEYS : 4;     -- order IDs
-  NUM_PRICES : 4;   -- bid prices 1 to 4, higher is better
+  NUM_KEYS : 3;     -- order IDs
+  NUM_PRICES : 5;   -- bid prices 1 to 5, higher is better
   MAX_QTY : 2;
-  KEPT : 3;         -- stands for 64 kept levels
-  TRIGGER : 2;      -- stands for 32 published levels
+  KEPT : 2;         -- stands for 64 kept levels
+  TRIGGER : 2;      -- stands for 32, so every short side with beyond orders asks
   REFILL : 2;       -- refill array entries
   NUM_LOCS : 3;     -- CAM, bucket 0, bucket 1, walked in that order
 
   -- Fill rule. With true, a fill at its book stage moves P to the price it
-  -- appends and removes that entry from the array. With false, P stays put
-  -- until the rescan closes and fill n takes array entry n.
+  -- appends and removes that entry from the array. With false, the book
+  -- leaves P alone at a fill and fill n takes array entry n.
   FILL_MOVES_BOUNDARY : true;
+
+  -- Fill-phase rule for a MODIFY whose sub empties the array while its add
+  -- is worse than P. With true the fills end there. With false the add goes
+  -- into the array by P, which is wrong when the sub took the last beyond
+  -- order.
+  STOP_ON_EMPTIED : true;
 
 type
   key_t : 0..NUM_KEYS-1;
-  price_t : 0..NUM_PRICES+1;  -- 0 none, NUM_PRICES+1 above every price
+  price_t : 0..NUM_PRICES;    -- 0 none
   qty_t : 0..MAX_QTY;
   sum_t : 0..NUM_KEYS*MAX_QTY;
   count_t : 0..NUM_KEYS;
@@ -38,23 +45,38 @@ type
     count : count_t;
   end;
 
-  rescan_state_t : enum { IDLE, SCAN, FILL };
+  -- PROBE: the probe fill is issued and has not reached the book.
+  -- FINISH: the scan is over and the fill that clears the flag is due.
+  rescan_state_t : enum { IDLE, PROBE, SCAN, FILL, FINISH };
 
 var
+  -- book of the side
   orders : array [key_t] of order_t;
   kept : array [kept_idx_t] of level_t;
   kept_depth : 0..KEPT;
   beyond_qty : sum_t;
   beyond_count : count_t;
+  boundary : price_t;              -- P, defined while beyond_count > 0
+  flag : boolean;                  -- OB_SIDE_RESCAN
+  queued : boolean;                -- the side waits in the request queue
 
+  -- rescan unit
   rescan : rescan_state_t;
-  boundary : price_t;              -- P while the rescan is open
+  scan_p : price_t;                -- P as the rescan unit holds it
   walk_next : 0..NUM_LOCS;         -- locations below it are scanned
   refill : array [refill_idx_t] of level_t;
   refill_count : 0..REFILL;
-  cutoff : price_t;                -- 0 none, else this price and worse are forbidden
+  cutoff : price_t;                -- 0 none, else this price and worse are dropped
   fills_left : 0..KEPT;
   fills_done : 0..KEPT;
+
+  -- report lag: the side came to KEPT levels or lost its beyond orders at
+  -- the book, and the rescan unit has not seen the report yet
+  unseen : boolean;
+  unseen_op : boolean;             -- an operation reached the book since then
+  gap_fill : boolean;              -- a fill met the gap since the last probe
+
+  quiet : boolean;                 -- no more messages
 
 -- HELPERS
 function location(k : key_t) : loc_t;
@@ -125,6 +147,18 @@ begin
   return total;
 end;
 
+function best_outside() : price_t;
+var best : price_t;
+begin
+  best := 0;
+  for k : key_t do
+    if orders[k].live & kept_index(orders[k].price) = KEPT & orders[k].price > best then
+      best := orders[k].price;
+    endif;
+  endfor;
+  return best;
+end;
+
 function scanned_count(p : price_t) : count_t;
 var total : count_t;
 begin
@@ -151,36 +185,20 @@ begin
   return kept[kept_depth-1].price;
 end;
 
--- Region of a price for a new order. While the rescan is open, P is the
--- boundary. Otherwise the book rules of the interface specification apply.
-function goes_to_kept(p : price_t) : boolean;
+-- The rescan unit follows changes only while its copy of P is exact.
+function tracking() : boolean;
 begin
-  if rescan != IDLE then return p >= boundary; endif;
-  if kept_index(p) < KEPT then return true; endif;
-  if kept_depth > 0 & p > worst_kept() then return true; endif;
-  return kept_depth < KEPT & beyond_count = 0;
-end;
-
--- Region of a price for a change to a resting order.
-function held_in_kept(p : price_t) : boolean;
-begin
-  if rescan != IDLE then return p >= boundary; endif;
-  return kept_index(p) < KEPT;
-end;
-
-procedure abort_rescan();
-begin
-  rescan := IDLE;
-  boundary := 0;
-  walk_next := 0;
-  refill_count := 0;
-  cutoff := 0;
-  fills_left := 0;
-  fills_done := 0;
-  for i : refill_idx_t do undefine refill[i]; endfor;
+  return (rescan = SCAN | rescan = FILL) & !unseen;
 end;
 
 -- REFILL ARRAY
+procedure refill_clear();
+begin
+  refill_count := 0;
+  cutoff := 0;
+  for i : refill_idx_t do undefine refill[i]; endfor;
+end;
+
 procedure refill_add(p : price_t; q : qty_t);
 var i : 0..REFILL;
 var pos : 0..REFILL;
@@ -236,6 +254,39 @@ begin
   endif;
 end;
 
+-- RESCAN UNIT
+procedure stop_scan();
+begin
+  refill_clear();
+  walk_next := 0;
+  fills_left := 0;
+  fills_done := 0;
+  unseen := false;
+  unseen_op := false;
+end;
+
+-- The book path sends a request when an operation, after its own effect
+-- and any clear of the flag, leaves the side short with beyond orders and
+-- the flag clear. A side already in the queue is not queued again.
+procedure book_request();
+begin
+  if kept_depth < TRIGGER & beyond_count > 0 & !flag then
+    flag := true;
+    queued := true;
+  endif;
+end;
+
+-- An operation at the book that brings the side to KEPT levels or takes its
+-- last beyond order ends any tracking, once its report is seen.
+procedure book_event();
+begin
+  if unseen then
+    unseen_op := true;
+  elsif (rescan = SCAN | rescan = FILL) & (kept_depth = KEPT | beyond_count = 0) then
+    unseen := true;
+  endif;
+end;
+
 -- BOOK STAGE
 procedure level_insert(p : price_t; q : qty_t);
 var pos : 0..KEPT;
@@ -246,13 +297,11 @@ begin
 
   -- push-out of the worst level of a full side
   if kept_depth = KEPT then
-    if pos = KEPT then
-      error "insert below a full side should have gone beyond";
-    endif;
+    assert pos < KEPT "insert below a full side";
     beyond_qty := beyond_qty + kept[KEPT-1].qty;
     beyond_count := beyond_count + kept[KEPT-1].count;
     kept_depth := KEPT - 1;
-    if rescan != IDLE then abort_rescan(); endif;
+    undefine kept[KEPT-1];
   endif;
 
   i := kept_depth;
@@ -261,10 +310,7 @@ begin
   kept[pos].qty := q;
   kept[pos].count := 1;
   kept_depth := kept_depth + 1;
-
-  -- A full side has nothing left to fill. Closing here also keeps an order
-  -- at P from landing below a full side whose P level has gone.
-  if rescan != IDLE & kept_depth = KEPT then abort_rescan(); endif;
+  if kept_depth = KEPT then boundary := kept[KEPT-1].price; endif;
 end;
 
 procedure level_delete(i : kept_idx_t);
@@ -276,11 +322,38 @@ begin
   undefine kept[kept_depth];
 end;
 
+procedure beyond_take(q : qty_t; c : 0..1);
+begin
+  assert beyond_qty >= q & beyond_count >= c "beyond counter underflow";
+  beyond_qty := beyond_qty - q;
+  beyond_count := beyond_count - c;
+  if beyond_count = 0 then boundary := 0; endif;
+end;
+
+-- Placement of a new order by the book rules of the specification. The
+-- rescan unit decides the region by its own copy of P, and the two must
+-- agree while it tracks the side.
 procedure book_add(k : key_t; p : price_t; q : qty_t);
 var i : 0..KEPT;
+var to_kept : boolean;
 begin
-  if goes_to_kept(p) then
-    i := kept_index(p);
+  i := kept_index(p);
+  if i < KEPT then
+    to_kept := true;
+  elsif beyond_count > 0 then
+    to_kept := p >= boundary;
+  else
+    to_kept := kept_depth < KEPT | p > worst_kept();
+  endif;
+  -- With no beyond orders left the operation ends the tracking anyway.
+  if tracking() & beyond_count > 0 then
+    assert to_kept = (p >= scan_p) "rescan unit placed a new order in the wrong region";
+  endif;
+
+  -- the unit's own view, by its copy of P
+  if tracking() & scanned(k) & p < scan_p then refill_add(p, q); endif;
+
+  if to_kept then
     if i < KEPT then
       kept[i].qty := kept[i].qty + q;
       kept[i].count := kept[i].count + 1;
@@ -288,9 +361,9 @@ begin
       level_insert(p, q);
     endif;
   else
+    if beyond_count = 0 then boundary := worst_kept(); endif;
     beyond_qty := beyond_qty + q;
     beyond_count := beyond_count + 1;
-    if rescan != IDLE & scanned(k) then refill_add(p, q); endif;
   endif;
 end;
 
@@ -298,41 +371,36 @@ end;
 procedure book_sub(k : key_t; p : price_t; q : qty_t; c : 0..1);
 var i : 0..KEPT;
 begin
-  if held_in_kept(p) then
-    i := kept_index(p);
-    assert i < KEPT "kept-region order has no kept level";
+  i := kept_index(p);
+  if tracking() then
+    assert (i < KEPT) = (p >= scan_p) "rescan unit took a resting order from the wrong region";
+  endif;
+  if tracking() & scanned(k) & p < scan_p then refill_sub(p, q, c); endif;
+  if i < KEPT then
     assert kept[i].qty >= q & kept[i].count >= c "kept level underflow";
     kept[i].qty := kept[i].qty - q;
     kept[i].count := kept[i].count - c;
     if kept[i].count = 0 then level_delete(i); endif;
   else
-    assert beyond_qty >= q & beyond_count >= c "beyond counter underflow";
-    beyond_qty := beyond_qty - q;
-    beyond_count := beyond_count - c;
-    if rescan != IDLE & scanned(k) then refill_sub(p, q, c); endif;
+    beyond_take(q, c);
   endif;
 end;
 
--- A same-price quantity change keeps the order's place.
 procedure book_requantify(k : key_t; p : price_t; old_q : qty_t; new_q : qty_t);
-var i : 0..KEPT;
-var r : 0..REFILL;
 begin
-  if held_in_kept(p) then
-    i := kept_index(p);
-    assert i < KEPT "kept-region order has no kept level";
-    kept[i].qty := kept[i].qty - old_q + new_q;
+  book_sub(k, p, old_q, 0);
+  if tracking() & scanned(k) & p < scan_p & !(cutoff != 0 & p <= cutoff) then
+    assert refill_index(p) < REFILL "refill array lost a collected order";
+    refill[refill_index(p)].qty := refill[refill_index(p)].qty + new_q;
+  endif;
+  if kept_index(p) < KEPT then
+    kept[kept_index(p)].qty := kept[kept_index(p)].qty + new_q;
   else
-    beyond_qty := beyond_qty - old_q + new_q;
-    if rescan != IDLE & scanned(k) & !(cutoff != 0 & p <= cutoff) then
-      r := refill_index(p);
-      assert r < REFILL "refill array lost a collected order";
-      refill[r].qty := refill[r].qty - old_q + new_q;
-    endif;
+    beyond_qty := beyond_qty + new_q;
   endif;
 end;
 
-procedure purge_side();
+procedure clear_side();
 begin
   for k : key_t do
     orders[k].live := false;
@@ -343,7 +411,13 @@ begin
   kept_depth := 0;
   beyond_qty := 0;
   beyond_count := 0;
-  abort_rescan();
+  boundary := 0;
+  flag := false;
+  -- an open rescan of the instrument is dropped; a queued request stays
+  if rescan != IDLE then
+    rescan := IDLE;
+    stop_scan();
+  endif;
 end;
 
 -- START
@@ -355,46 +429,65 @@ begin
   kept_depth := 0;
   beyond_qty := 0;
   beyond_count := 0;
-  rescan := IDLE;
   boundary := 0;
+  flag := false;
+  queued := false;
+  rescan := IDLE;
+  scan_p := 0;
   walk_next := 0;
   refill_count := 0;
   cutoff := 0;
   fills_left := 0;
   fills_done := 0;
+  unseen := false;
+  unseen_op := false;
+  gap_fill := false;
+  quiet := false;
 end;
 
 -- MESSAGES
--- Each message acts at its book stage in one step. The order table, the
--- kept levels, the beyond counters and the refill array change together.
+-- The order table, the book and the refill array change in one step. The
+-- scanned state is the one at the order table, and the array takes the
+-- change in T3 order, which here is the step order.
 ruleset k : key_t; p : 1..NUM_PRICES; q : 1..MAX_QTY do
   rule "ADD"
-    !orders[k].live
+    !quiet & !(unseen & unseen_op) & !orders[k].live
   ==>
   begin
     orders[k].live := true;
     orders[k].price := p;
     orders[k].qty := q;
     book_add(k, p, q);
+    book_event();
+    book_request();
   end;
 
   rule "MODIFY"
-    orders[k].live & (orders[k].price != p | orders[k].qty != q)
+    !quiet & !(unseen & unseen_op) & orders[k].live & (orders[k].price != p | orders[k].qty != q)
   ==>
   var old_p : price_t;
   var old_q : qty_t;
   begin
     old_p := orders[k].price;
     old_q := orders[k].qty;
+    orders[k].qty := q;
     if old_p = p then
-      orders[k].qty := q;
       book_requantify(k, p, old_q, q);
     else
       book_sub(k, old_p, old_q, 1);
       orders[k].price := p;
-      orders[k].qty := q;
+      -- The unit cannot tell whether the sub took the last beyond order, so
+      -- once the sub has emptied the array in the fill phase it ends the
+      -- fills rather than trust its region for the add.
+      if STOP_ON_EMPTIED & rescan = FILL & !unseen & old_p < scan_p & p < scan_p &
+         refill_count = 0 then
+        rescan := FINISH;
+        stop_scan();
+      endif;
       book_add(k, p, q);
     endif;
+    book_event();
+    book_request();
   end;
 end;
 
@@ -402,7 +495,7 @@ end;
 -- so each pair shares one rule.
 ruleset k : key_t; d : 1..MAX_QTY do
   rule "EXECUTE or CANCEL"
-    orders[k].live & d <= orders[k].qty
+    !quiet & !(unseen & unseen_op) & orders[k].live & d <= orders[k].qty
   ==>
   begin
     if d = orders[k].qty then
@@ -414,99 +507,165 @@ ruleset k : key_t; d : 1..MAX_QTY do
       book_sub(k, orders[k].price, d, 0);
       orders[k].qty := orders[k].qty - d;
     endif;
+    book_event();
+    book_request();
   end;
 end;
 
 ruleset k : key_t do
   rule "DELETE"
-    orders[k].live
+    !quiet & !(unseen & unseen_op) & orders[k].live
   ==>
   begin
     book_sub(k, orders[k].price, orders[k].qty, 1);
     orders[k].live := false;
     undefine orders[k].price;
     undefine orders[k].qty;
+    book_event();
+    book_request();
   end;
 end;
 
 rule "CLEAR or SNAP_BEGIN"
-  true
+  !quiet & !(unseen & unseen_op)
 ==>
 begin
-  purge_side();
+  clear_side();
+end;
+
+rule "messages stop"
+  !quiet
+==>
+begin
+  quiet := true;
 end;
 
 -- RESCAN
-rule "open rescan"
-  rescan = IDLE & kept_depth < TRIGGER & beyond_count > 0
+rule "serve the queue head"
+  rescan = IDLE & queued
 ==>
 begin
-  rescan := SCAN;
-  if kept_depth = 0 then
-    boundary := NUM_PRICES + 1;
+  queued := false;
+  rescan := PROBE;
+end;
+
+-- The probe reads the side at its book stage. Changes until its report
+-- are ignored, because nothing is scanned yet.
+rule "probe at the book"
+  rescan = PROBE
+==>
+begin
+  if kept_depth < TRIGGER & beyond_count > 0 then
+    rescan := SCAN;
+    scan_p := boundary;
+    stop_scan();
+    gap_fill := false;
   else
-    boundary := worst_kept();
+    rescan := FINISH;
   endif;
-  walk_next := 0;
-  refill_count := 0;
-  cutoff := 0;
 end;
 
 rule "walk visit"
-  rescan = SCAN & walk_next < NUM_LOCS
+  rescan = SCAN & !unseen & walk_next < NUM_LOCS
 ==>
 begin
   for k : key_t do
-    if orders[k].live & location(k) = walk_next & orders[k].price < boundary then
+    if orders[k].live & location(k) = walk_next & orders[k].price < scan_p then
       refill_add(orders[k].price, orders[k].qty);
     endif;
   endfor;
   walk_next := walk_next + 1;
+end;
 
-  -- end of the lap
-  if walk_next = NUM_LOCS then
-    fills_left := KEPT - kept_depth;
-    if refill_count < fills_left then fills_left := refill_count; endif;
-    fills_done := 0;
-    if fills_left = 0 then
-      abort_rescan();
-    else
-      rescan := FILL;
-    endif;
+rule "lap end"
+  rescan = SCAN & !unseen & walk_next = NUM_LOCS
+==>
+begin
+  fills_left := KEPT - kept_depth;
+  if refill_count < fills_left then fills_left := refill_count; endif;
+  fills_done := 0;
+  if fills_left = 0 then
+    rescan := FINISH;
+    stop_scan();
+  else
+    rescan := FILL;
   endif;
 end;
 
+-- A report of an operation that filled the side or took its last beyond
+-- order stops the rescan, and a fill that only clears the flag follows.
+rule "report seen"
+  unseen
+==>
+begin
+  rescan := FINISH;
+  stop_scan();
+end;
+
+-- One operation, which may be a fill, can reach the book between the
+-- operation and its report. A fill there appends by the book rules as
+-- usual and must still append the best beyond price.
 rule "fill"
-  rescan = FILL & fills_left > 0
+  rescan = FILL & fills_left > 0 & !(unseen & unseen_op)
 ==>
 var i : kept_idx_t;
+var append : boolean;
+var last : boolean;
+var gap : boolean;
 begin
+  last := fills_left = 1 | (FILL_MOVES_BOUNDARY & refill_count <= 1);
+  gap := unseen;
   if FILL_MOVES_BOUNDARY then
-    if refill_count > 0 & kept_depth < KEPT then
-      assert refill[0].price < worst_kept() | kept_depth = 0 "fill not below the kept levels";
-      i := kept_depth;
-      kept[i] := refill[0];
-      kept_depth := kept_depth + 1;
-      beyond_qty := beyond_qty - refill[0].qty;
-      beyond_count := beyond_count - refill[0].count;
-      boundary := refill[0].price;
-      refill_remove_entry(0);
-    endif;
+    append := refill_count > 0 & kept_depth < KEPT;
   else
-    if fills_done < refill_count & kept_depth < KEPT then
-      i := kept_depth;
-      kept[i] := refill[fills_done];
-      kept_depth := kept_depth + 1;
-      assert beyond_qty >= refill[fills_done].qty & beyond_count >= refill[fills_done].count
-        "beyond counter underflow";
-      beyond_qty := beyond_qty - refill[fills_done].qty;
-      beyond_count := beyond_count - refill[fills_done].count;
-    endif;
-    fills_done := fills_done + 1;
+    append := fills_done < refill_count & kept_depth < KEPT;
   endif;
 
+  if append then
+    if FILL_MOVES_BOUNDARY then
+      assert refill[0].price = best_outside() & refill[0].qty = live_qty(refill[0].price) &
+             refill[0].count = live_count(refill[0].price) "fill is not the best beyond level";
+      i := kept_depth;
+      kept[i] := refill[0];
+      scan_p := refill[0].price;
+      refill_remove_entry(0);
+    else
+      i := kept_depth;
+      kept[i] := refill[fills_done];
+    endif;
+    assert kept_depth = 0 | kept[i].price < worst_kept() "fill not below the kept levels";
+    assert beyond_qty >= kept[i].qty & beyond_count >= kept[i].count "beyond counter underflow";
+    beyond_qty := beyond_qty - kept[i].qty;
+    beyond_count := beyond_count - kept[i].count;
+    kept_depth := kept_depth + 1;
+    if beyond_count = 0 then
+      boundary := 0;
+    elsif FILL_MOVES_BOUNDARY then
+      boundary := kept[i].price;
+    endif;
+  endif;
+  fills_done := fills_done + 1;
   fills_left := fills_left - 1;
-  if fills_left = 0 | kept_depth = KEPT then abort_rescan(); endif;
+
+  if gap then gap_fill := true; endif;
+  if last then
+    flag := false;
+    rescan := IDLE;
+    stop_scan();
+  else
+    book_event();
+  endif;
+  book_request();
+end;
+
+rule "finishing fill"
+  rescan = FINISH
+==>
+begin
+  flag := false;
+  rescan := IDLE;
+  stop_scan();
+  book_request();
 end;
 
 -- BOOK INVARIANTS
@@ -524,41 +683,42 @@ invariant "kept level equals the live orders at its price"
 invariant "beyond counters equal the live orders outside kept levels"
   beyond_count = outside_count() & beyond_qty = outside_qty();
 
-invariant "every beyond order is worse than every kept level"
-  forall k : key_t do
-    orders[k].live & kept_index(orders[k].price) = KEPT & kept_depth > 0 -> orders[k].price < worst_kept()
-  endforall;
-
--- With the old fill rule the appended levels sit below P by design, so this
+-- With the old fill rule the appended levels sit below P by design, so the
 -- boundary check applies to the moving boundary only.
 invariant "kept levels at or better than P, beyond orders worse"
-  !FILL_MOVES_BOUNDARY | rescan = IDLE |
-  ((kept_depth = 0 | worst_kept() >= boundary) &
+  !FILL_MOVES_BOUNDARY | beyond_count = 0 |
+  (boundary != 0 & (kept_depth = 0 | worst_kept() >= boundary) &
    forall k : key_t do
      orders[k].live & kept_index(orders[k].price) = KEPT -> orders[k].price < boundary
    endforall);
 
+invariant "a flagged side is queued or served"
+  !flag | queued | rescan != IDLE;
+
 -- REFILL INVARIANTS
+invariant "rescan P equals the book P while it tracks"
+  !tracking() | scan_p = boundary | beyond_count = 0;
+
 invariant "refill array sorted with unique prices"
-  rescan = IDLE |
+  !tracking() |
   forall i : refill_idx_t do
     (i < refill_count -> refill[i].count > 0) &
     (i + 1 < refill_count -> refill[i].price > refill[i+1].price)
   endforall;
 
 invariant "refill array holds no price at or beyond the cutoff and none at P or better"
-  rescan = IDLE |
+  !tracking() |
   forall i : refill_idx_t do
     i < refill_count ->
-      refill[i].price < boundary & (cutoff = 0 | refill[i].price > cutoff)
+      refill[i].price < scan_p & (cutoff = 0 | refill[i].price > cutoff)
   endforall;
 
 -- Between the cutoff and P, the array holds exactly the live orders of the
 -- scanned locations, so no order is counted twice or missed.
 invariant "refill array equals the scanned orders between the cutoff and P"
-  !FILL_MOVES_BOUNDARY | rescan = IDLE |
+  !FILL_MOVES_BOUNDARY | !tracking() |
   forall p : 1..NUM_PRICES do
-    (p < boundary & (cutoff = 0 | p > cutoff)) ->
+    (p < scan_p & (cutoff = 0 | p > cutoff)) ->
       (refill_index(p) < REFILL ->
          refill[refill_index(p)].count = scanned_count(p) &
          refill[refill_index(p)].qty = scanned_qty(p)) &
@@ -566,17 +726,27 @@ invariant "refill array equals the scanned orders between the cutoff and P"
   endforall;
 
 -- PROGRESS
+-- Once messages stop, every request is served and the unit goes idle.
 liveness "rescan closes and none is left pending"
-  rescan = IDLE & !(kept_depth < TRIGGER & beyond_count > 0);
+  !quiet | (rescan = IDLE & !queued & !flag);
 
 -- SCENARIOS THAT MUST BE REACHED
--- Fill race: kept level 70 is P, the array holds 60 (one order) and 59.
-cover "fill phase, P above two refill entries, one order at the first"
-  rescan = FILL & fills_left = 2 & kept_depth = 1 & refill_count = 2 &
-  refill[0].count = 1 & boundary = kept[0].price;
+-- Fill race: two fills due, one order at the first price, and then one
+-- fill done with the second still due.
+cover "fill phase, two refill entries, one order at the first"
+  rescan = FILL & fills_left = 2 & refill_count = 2 & refill[0].count = 1;
+
+cover "fill phase, one fill done and one due"
+  rescan = FILL & fills_done = 1 & fills_left = 1 & refill_count = 1 & !unseen;
 
 cover "refill array has dropped a price"
-  rescan != IDLE & cutoff != 0;
+  tracking() & cutoff != 0;
 
 cover "rescan with every kept level gone"
-  rescan != IDLE & kept_depth = 0 & boundary <= NUM_PRICES;
+  tracking() & kept_depth = 0;
+
+cover "fill in the gap before a report"
+  gap_fill;
+
+cover "request served after its side was cleared"
+  rescan = PROBE & !flag;
