@@ -567,7 +567,7 @@ A candidate can take frame F when all of these hold:
 * Its instrument is not that of the operation of frame F-1. Messages,
   copies and fills belong to an instrument, and walk visits to none.
 * No copy of its instrument is on the issue bus or in F+1 to F+7.
-* A message needs both credit counters above zero.
+* A message or a fill needs both credit counters above zero.
 
 The oldest queue candidate that meets the rules is picked by a daisy chain.
 A candidate may pass older ones of other instruments, but never an older
@@ -577,9 +577,10 @@ the markers therefore see stream order. Records of different instruments can
 leave in another order, and the epoch field of each record places it
 against the markers.
 
-The copy goes first when it meets its rule below. Next comes a walk visit
-that has waited ``OB_STARVE`` (64) cycles, then the oldest queue candidate,
-and a walk visit only when no queue candidate can go. A visit of the phase
+The copy goes first when it meets its rule below. Next comes a rescan fill
+or a walk visit that has waited ``OB_STARVE`` (64) cycles, the fill first,
+then the oldest queue candidate, and a fill or a walk visit only when no
+queue candidate can go. A visit of the phase
 bank reads in F and one of the other bank in F+1. A visit that would read in
 F+1 is held back while a waiting table operation wants the lookup of F+1,
 because that operation would slip a frame and the slips of one busy
@@ -593,7 +594,10 @@ copy has passed F+7 (B0+3), by which time the rows or the engine are
 written, so copies never need row forwarding. Two copies are at least nine
 cycles apart.
 
-Each credit counter starts at 32 and falls by one for every message issued.
+Each credit counter starts at 32 and falls by one for every message and
+every fill issued. ``credit_depth_ret`` is two bits wide, because ob_pub
+gives back the depth credit of a fill that made no record beside that of a
+record taken by ``m_depth``.
 ob_pub returns a depth credit when ``m_depth`` takes a record, and a BBO
 credit when ``m_bbo`` takes a record and when a record enters the queues
 without an ``m_bbo`` record, so up to two BBO credits come back in a cycle.
@@ -879,8 +883,171 @@ only through a copy, which waits for its old path to drain, so its records
 keep message order. The BBO table is written as a record enters the m_bbo
 queue, so it follows m_bbo order.
 
-Binding under traffic at an EPOCH marker, with its replay queue, and the
-rebuild rescan with its fills are not in this release.
+Binding under traffic at an EPOCH marker, with its replay queue, is not in
+this release.
+
+Rescan
+------
+
+ob_rescan serves the refill requests of the book paths one side at a time.
+It has four parts: the request queue (ob_rescan_queue), the scan control
+and the fills (ob_rescan), the collect queue (ob_rescan_collect) and the
+refill array (ob_rescan_array).
+
+Request queue
+~~~~~~~~~~~~~
+
+Each report bus can carry a request in any cycle. A request passes only if
+its side has no pending bit, which is set as it passes and cleared when the
+side is served. The two requests of one cycle enter a four-entry skid of
+flops and are written one per cycle into a single-port RAM of one word per
+side (4,096 x 32 at full size), which is read into a head register while
+the skid is empty. One issue per cycle over the two report latencies brings
+at most n+1 reports in n cycles, so the skid never holds more than two.
+
+Scan control
+~~~~~~~~~~~~
+
+A scan runs through these states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - work
+   * - probe
+     - a fill is offered, and at its B0 the incarnation of the instrument
+       is read from a table that every accepted CLEAR and SNAP_BEGIN writes
+       at T3
+   * - probe report
+     - the report of the probe gives P, the kept depth and whether beyond
+       orders remain
+   * - CAM
+     - the CAM is read one row of ``OB_WAYS`` entries per cycle into the
+       collect queue, through a read port of ob_cam
+   * - walk
+     - ob_rebuild walks both banks, and every visit image of a lap is
+       collected at its T3
+   * - drain
+     - the collect queue empties, and the number of fills is set
+   * - fill
+     - fills are offered one at a time
+   * - finish
+     - one fill with ``fill_end`` and nothing to append is offered
+
+The scan keeps its instrument, side, incarnation and P (as a key, the
+price for bids and its complement for asks, so one compare serves both
+sides). It takes P from the probe report and moves it at every fill it
+appends. P moves in the book only when the side comes to 64 levels or
+pushes a level out, and a report of either ends the scan, so the two copies
+agree while the scan follows the side. Each decision at T3 of an accepted
+message of the side is turned into a change of the array by P alone: the
+sub and the add count when their prices are worse than P.
+
+A change counts only if the order's location had been scanned at its T3.
+For the CAM that is a row read before T3, or read in the T3 cycle itself,
+because the read sees the entry before the T3 write. For a bucket it is a
+row of the lap so far: the walk phase records, per bank, the row of the
+first visit it collects and the number of visits since, and the visits of
+each bank arrive in cursor order. Visits that were taken before the walk
+phase began are counted off at their T3 and not collected.
+
+Collect queue
+~~~~~~~~~~~~~
+
+Visit images (from the CAM port or the T3 bus) enter a two-entry buffer as
+a match mask of live slots of the side worse than P with their keys and
+quantities, and changes enter a queue of 20 entries. Each cycle the array
+takes one update: the fill at its B0 first, then the oldest change, if every
+visit queued ahead of it has drained, then the next matched slot of the
+head visit. A change therefore never acts on an order whose slot is still
+waiting in the buffer. A visit is taken from the walk only while the buffer
+and the visits in flight leave it an entry and no change waits, which bounds
+the change queue by the slots of two visits.
+
+Refill array
+~~~~~~~~~~~~
+
+The array is 64 entries of key, quantity and count in flops, sorted best
+first, with a cutoff key. Every entry compares the sub and the add key in
+parallel, a sub unit and an add unit read their matched entries and write
+them back, and one shift moves the entries for a removal, an insert or
+both. The sub acts before the add, which matters only at one key. An insert
+into a full array drops the worst entry and sets the cutoff to it, and a key
+worse than every entry of a full array sets the cutoff to itself.
+
+Fills
+~~~~~
+
+One fill is in flight at a time. Its role is settled at its B0 by the state
+then: the probe, an appending fill, or the fill that ends the refill. A
+fill already issued when a CLEAR ends the scan appends nothing and carries
+no ``fill_end``. The next scan opens only after that fill has passed its
+B0, and so after its report. ob_rescan drives the fill data to both book
+paths in B0 from the array head.
+
+.. list-table:: ob_rescan
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - meaning
+   * - ``rpt_valid``, ``rpt_inst``, ``rpt_side``, ``rpt_request``,
+       ``rpt_kept``, ``rpt_beyond``, ``rpt_bound``, ``rpt_fill``
+     - in
+     - cold report bus, B0+3
+   * - ``hrpt_*``
+     - in
+     - engine report bus, B0+2, same fields
+   * - ``dec_valid``, ``dec_op``, ``dec_info``
+     - in
+     - T3 decision, with ``OB_DEC_IN_CAM``
+   * - ``dec_cam_index``, ``dec_image``
+     - in
+     - T3 CAM entry of the order and the bucket image written
+   * - ``bk_valid``, ``bk_op``
+     - in
+     - B0, for the fills
+   * - ``cam_rd_row``, ``cam_rd_image``
+     - out, in
+     - CAM scan read, combinational
+   * - ``walk_req_ready``
+     - in
+     - visits taken, for the visits in flight
+   * - ``scan_walk[1:0]``, ``walk_hold``
+     - out
+     - walk request per bank and hold of every visit, to ob_rebuild
+   * - ``bind_valid``, ``bind_inst``, ``epoch_cur``
+     - in
+     - path and epoch of a fill
+   * - ``migr_busy``, ``migr_inst``
+     - in
+     - no fill is offered for ``migr_inst`` while ``migr_busy`` is high
+   * - ``fill_req_valid``, ``fill_req_op``, ``fill_req_ready``
+     - out, out, in
+     - FILL operation to ob_hzd
+   * - ``fill_append``, ``fill_price``, ``fill_qty``, ``fill_cnt``,
+       ``fill_end``
+     - out
+     - B0 fill data to ob_cold and ob_hot
+   * - ``rescan_busy``, ``rescan_waiting``, ``rescan_count``,
+       ``rescan_abort``
+     - out
+     - RESCAN registers
+
+A FILL operation has ``OB_OP_IS_MSG`` 0, kind ``OB_K_FILL``, the instrument,
+side and incarnation of the scan, the path from the binding table (engine
+e+1 or the cold path), the epoch in force, ``OB_OP_USE_OTAB`` 0 and
+``OB_OP_USE_ROW`` 1 on the cold path only. Its type field is zero, because
+the role is chosen at B0.
+
+ob_rebuild ORs ``scan_walk`` into its walk requests and masks both with
+``walk_hold``. ob_otab adds ``OB_DEC_IN_CAM`` to the decision (set when the
+order's slot is a CAM entry), ``dec_cam_index`` and ``dec_image`` from its
+T3 registers, and passes the CAM read port through.
+
+The report buses and the migration window are held idle in ob_top of this
+release, so no request reaches the queue at the top level yet.
 
 RAMs
 ----

@@ -356,6 +356,79 @@ bound on the time from the moment a side needs a refill to its fills.
 A side is depth-incomplete while it keeps fewer than 32 levels and has at
 least one beyond order.
 
+Rebuild
+~~~~~~~
+
+A side asks for a refill when an operation, after its own effect, leaves it
+keeping fewer than 32 levels with beyond orders while its request flag is
+clear. The operation sets the flag. The flag is cleared by a CLEAR or
+SNAP_BEGIN of the instrument and by the fill that ends the refill, and the
+test is made again after that fill, so a side that its fills left short
+asks again at once.
+
+Requests wait in one queue and are served in arrival order, one at a time.
+Of two requests made in one cycle, the one from the cold path goes first. A
+side is in the queue at most once. A request for a side that is already
+waiting is served by the waiting entry, and a CLEAR leaves a waiting entry in
+place. The queue has room for every side, so no request is refused.
+
+Serving a request starts with a probe, a fill that appends nothing and
+makes no record, which reads P, the kept depth and the beyond orders of the
+side at its place among the instrument's records. A side that keeps 32
+levels or more or has no beyond orders by then gets one more fill that only
+clears the flag. Otherwise the block scans the overflow CAM and then every
+bucket of the order table once. It collects the live orders of the side
+worse than P into a refill array of the 64 best prices with the total
+quantity and count of each. When a better price arrives at a full array, the
+worst price leaves it, and that price and every worse one are left out for
+the rest of the scan. An order changed during the scan is counted exactly
+once: the change is followed when the scan had already read the order's
+CAM entry or bucket as the operation passed the order table, and is
+otherwise seen when the scan reads it.
+
+After the scan the block issues up to the smaller of 64 less the kept depth
+and the number of collected prices as fills, one at a time. Each fill
+appends the best collected price at its place as the Book section states. A
+fill appends nothing when the side already keeps 64 levels or nothing is
+left in the array. The refill ends with the last of these fills, or with the
+fill that takes the last collected price.
+
+Fills use the issue slots that messages leave. A fill that has waited 64
+cycles takes the next slot it may use ahead of the input FIFO, which can
+move a message of its instrument back by two cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event during a refill
+     - outcome
+   * - CLEAR or SNAP_BEGIN of the instrument
+     - The refill is dropped and both flags are clear. A fill already issued
+       appends nothing and makes no record.
+   * - the side comes to keep 64 levels or loses its last beyond order,
+       before the fills
+     - The refill is dropped, and a fill that only clears the flag follows.
+   * - the same during the fills
+     - The fills end, and a fill that only clears the flag follows.
+   * - a MODIFY during the fills whose old and new prices are both worse
+       than P and which leaves nothing collected
+     - The fills end, and a fill that only clears the flag follows. The
+       block cannot tell whether that MODIFY took the last beyond order, in
+       which case its new price went to a kept level.
+   * - migration of the instrument
+     - The scan goes on. No fill issues from the start of the migration to
+       its marked point, and later fills take the new path.
+   * - book reset
+     - Every request and refill is dropped.
+
+One scan, from its probe to its last fill, takes at most
+(2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles at full size, because every
+bucket visit of the two banks, every CAM row, every fill and the probe waits
+at most the 64-cycle starvation limit and one drain of the collect queue. A
+request is served within one such bound for each side waiting ahead of it
+and one more. At the full message rate a scan reads about one bucket every
+2.5 cycles, so its lap takes about 41,000 cycles.
+
 Integrity faults
 ~~~~~~~~~~~~~~~~
 
@@ -876,6 +949,12 @@ PENDING after the commit and watches ``EPOCH``. Two commits to one entry
 before a marker leave the second.
 
 ``REJ_COUNT`` counts the REJECT records handed to the output queue.
+RESCAN_STATUS.BUSY is high from the serving of a request to its last fill,
+and its waiting field counts the sides in the queue, saturating at 4,095.
+RESCAN_COUNT counts the scans that reached their fills. RESCAN_ABORT counts
+the requests that ended before their fills: dropped by a CLEAR or
+SNAP_BEGIN, by a side that came to 64 levels or lost its beyond orders, or
+found at the probe to need no refill.
 ``FAULT`` and ``IRQ_STATUS.INTEGRITY`` are cleared together by writing 1 to
 ``IRQ_STATUS`` bit 0.
 

@@ -17,6 +17,10 @@ rtl/ob_hzd.v
 rtl/ob_cam.v
 rtl/ob_otab.v
 rtl/ob_rebuild.v
+rtl/ob_rescan_array.v
+rtl/ob_rescan_collect.v
+rtl/ob_rescan_queue.v
+rtl/ob_rescan.v
 rtl/ob_side_acc.v
 rtl/ob_side_decide.v
 rtl/ob_side_update.v

@@ -17,6 +17,8 @@ module ob_cam (
     input  wire [`OB_SLOT_W-1:0] wr_slot,
     input  wire                  kill_valid,
     input  wire [ `OB_SLOT_INST] kill_inst,
+    input  wire [           7:0] rd_row,
+    output reg  [`OB_WAYS*`OB_SLOT_W-1:0] rd_image,
     output wire [   `OB_CAM_W:0] used
 );
 
@@ -140,5 +142,28 @@ module ob_cam (
   end
 
   assign used = used_reg;
+
+  // SCAN READ PORT
+  // Row r holds entries r*WAYS to r*WAYS+WAYS-1 as a bucket image, with the
+  // valid bit of each slot taken from its entry and entries past the end
+  // empty. It shows the entries before this cycle's write.
+  localparam integer WAYS = `OB_WAYS;
+  reg [SLOT_W-1:0] rd_slot;
+  integer rd_way;
+  integer rd_entry;
+
+  always @* begin
+    rd_image = {(WAYS * SLOT_W) {1'b0}};
+    for (rd_way = 0; rd_way < WAYS; rd_way = rd_way + 1) begin
+      rd_slot = {SLOT_W{1'b0}};
+      for (rd_entry = rd_way; rd_entry < ENTRIES; rd_entry = rd_entry + WAYS) begin
+        if (rd_row == (rd_entry[7:0] >> `OB_WAY_W)) begin
+          rd_slot = slot_reg[rd_entry];
+          rd_slot[`OB_SLOT_VALID] = valid_reg[rd_entry];
+        end
+      end
+      rd_image[rd_way*SLOT_W+:SLOT_W] = rd_slot;
+    end
+  end
 
 endmodule

@@ -71,7 +71,13 @@ module ob_csr (
     input wire        fault_valid,
     input wire [15:0] fault_inst,
     input wire        hfault_valid,
-    input wire [15:0] hfault_inst
+    input wire [15:0] hfault_inst,
+
+    // rescan status
+    input wire                  rescan_busy,
+    input wire [`OB_INST_W+1:0] rescan_waiting,
+    input wire [          31:0] rescan_count,
+    input wire [          31:0] rescan_abort
 );
 
   localparam integer AW = `OB_CSR_AW;
@@ -310,6 +316,13 @@ module ob_csr (
   reg  [            31:0] rdata_reg;
   reg  [            31:0] rdata_next;
 
+  // RESCAN STATUS
+  // The waiting count saturates at the width of its field.
+  localparam integer WAITING_W = `OB_INST_W + 2;
+  wire [31:0] rescan_waiting_wide = {{(32 - WAITING_W) {1'b0}}, rescan_waiting};
+  wire [11:0] rescan_waiting_field = (rescan_waiting_wide > 32'd4095) ? 12'hFFF :
+      rescan_waiting_wide[11:0];
+
   wire [          AW-1:0] raddr = {s_csr_araddr[AW-1:2], 2'b00};
   wire [          AW-3:0] rword = raddr[AW-1:2];
   wire [          AW-3:0] rej_word = rword - REJ_BASE[AW-1:2];
@@ -356,6 +369,9 @@ module ob_csr (
       `OB_A_IRQ_STATUS: rdata_next = {31'd0, fault_held_reg};
       `OB_A_IRQ_ENABLE: rdata_next = {31'd0, irq_enable_reg};
       `OB_A_SEQ_SYNC: rdata_next = {16'd0, seq_sync};
+      `OB_A_RESCAN_STATUS: rdata_next = {4'd0, rescan_waiting_field, 15'd0, rescan_busy};
+      `OB_A_RESCAN_COUNT: rdata_next = rescan_count;
+      `OB_A_RESCAN_ABORT: rdata_next = rescan_abort;
       default: begin
         if (in_rej) begin
           rdata_next = rej_count_reg[rej_slot*32+:32];

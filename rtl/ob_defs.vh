@@ -171,7 +171,7 @@
 `define OB_COPY_UNBIND 4'd1
 
 // ORDER-TABLE DECISION (otab to book path, beside the operation)
-`define OB_DEC_W       138
+`define OB_DEC_W       139
 `define OB_DEC_REJ     3:0
 `define OB_DEC_SIDE    4
 `define OB_DEC_SUB_V   5
@@ -183,6 +183,7 @@
 `define OB_DEC_ADD_PRICE 104:73
 `define OB_DEC_ADD_QTY 136:105
 `define OB_DEC_FAULT   137
+`define OB_DEC_IN_CAM  138
 
 // ORDER-TABLE SLOT (144 bits)
 `define OB_SLOT_W      144

@@ -17,7 +17,10 @@ module ob_hzd (
     input  wire                      copy_req_valid,
     input  wire [      `OB_OP_W-1:0] copy_req_op,
     output wire                      copy_req_ready,
-    input  wire                      credit_depth_ret,
+    input  wire                      fill_req_valid,
+    input  wire [      `OB_OP_W-1:0] fill_req_op,
+    output wire                      fill_req_ready,
+    input  wire [               1:0] credit_depth_ret,
     input  wire [               1:0] credit_bbo_ret,
     output wire                      iss_valid,
     output wire [      `OB_OP_W-1:0] iss_op,
@@ -63,6 +66,7 @@ module ob_hzd (
   reg [  CREDIT_W-1:0] credit_bbo_reg;
   reg [    WAIT_W-1:0] wait0_reg;
   reg [    WAIT_W-1:0] wait1_reg;
+  reg [    WAIT_W-1:0] wait_fill_reg;
   reg [  TRACK_LAST:1] track_valid_reg;
   reg [  TRACK_LAST:1] track_owner_reg;
   reg [`OB_INST_W-1:0] track_inst_reg   [   1:TRACK_LAST];
@@ -135,7 +139,7 @@ module ob_hzd (
           !(op[`OB_OP_USE_ROW] && last_row_busy && (op[INST_LSB] == last_row_bank)) &&
           !(last_owner && (op[INST_LSB+:`OB_INST_W] == last_inst)) &&
           !(copy_busy && (op[INST_LSB+:`OB_INST_W] == copy_inst)) &&
-          (!op[`OB_OP_IS_MSG] || credit_any);
+          ((!op[`OB_OP_IS_MSG] && (op[`OB_OP_KIND] != `OB_K_FILL)) || credit_any);
     end
   endfunction
 
@@ -266,20 +270,32 @@ module ob_hzd (
   wire copy_ok = copy_req_valid && !copy_busy && (copy_inst_busy == {(TRACK_LAST + 1) {1'b0}}) &&
       (copy_inst_queued == {CANDIDATES{1'b0}}) && frame_ok(copy_req_op);
 
+  // FILL CANDIDATE
+  // A rescan fill needs both output credits like a message. It takes a
+  // frame that no queued operation can use, or the next one it fits once it
+  // has waited the starvation limit.
+  wire fill_ok = fill_req_valid && frame_ok(fill_req_op);
+  wire fill_urgent = fill_ok && (wait_fill_reg == STARVE_LIMIT);
+
   // SELECTION
   wire take_copy = !book_rst && copy_ok;
-  wire take_walk = !book_rst && !copy_ok && (walk_urgent || (walk_fill && !head_ok));
-  wire take_head = !book_rst && !copy_ok && head_ok && !take_walk;
+  wire take_fill = !book_rst && !copy_ok && fill_ok && (fill_urgent || !head_ok);
+  wire take_walk = !book_rst && !copy_ok && !take_fill && (walk_urgent || (walk_fill && !head_ok));
+  wire take_head = !book_rst && !copy_ok && head_ok && !take_walk && !take_fill;
   wire take_msg = take_head && head_op[`OB_OP_IS_MSG];
+  wire take_credit = take_msg || take_fill;
 
   assign walk_req_ready[0] = take_walk && !walk_bank;
   assign walk_req_ready[1] = take_walk && walk_bank;
   assign copy_req_ready = take_copy;
+  assign fill_req_ready = take_fill;
 
   reg [`OB_OP_W-1:0] take_op;
   always @* begin
     if (take_copy) begin
       take_op = copy_req_op;
+    end else if (take_fill) begin
+      take_op = fill_req_op;
     end else if (take_walk) begin
       take_op = walk_op;
     end else begin
@@ -336,7 +352,7 @@ module ob_hzd (
   end
 
   // ISSUE REGISTER
-  wire take_any = take_copy || take_walk || take_head;
+  wire take_any = take_copy || take_fill || take_walk || take_head;
 
   always @(posedge clk) begin
     if (book_rst) begin
@@ -375,15 +391,23 @@ module ob_hzd (
     end
   end
 
+  always @(posedge clk) begin
+    if (book_rst || !fill_req_valid || fill_req_ready) begin
+      wait_fill_reg <= {WAIT_W{1'b0}};
+    end else if (wait_fill_reg != STARVE_LIMIT) begin
+      wait_fill_reg <= wait_fill_reg + 1'b1;
+    end
+  end
+
   // OUTPUT CREDITS
   always @(posedge clk) begin
     if (book_rst) begin
       credit_depth_reg <= CREDIT_INIT;
       credit_bbo_reg   <= CREDIT_INIT;
     end else begin
-      credit_depth_reg <= credit_depth_reg - {{(CREDIT_W - 1) {1'b0}}, take_msg} +
-          {{(CREDIT_W - 1) {1'b0}}, credit_depth_ret};
-      credit_bbo_reg <= credit_bbo_reg - {{(CREDIT_W - 1) {1'b0}}, take_msg} +
+      credit_depth_reg <= credit_depth_reg - {{(CREDIT_W - 1) {1'b0}}, take_credit} +
+          {{(CREDIT_W - 2) {1'b0}}, credit_depth_ret};
+      credit_bbo_reg <= credit_bbo_reg - {{(CREDIT_W - 1) {1'b0}}, take_credit} +
           {{(CREDIT_W - 2) {1'b0}}, credit_bbo_ret};
     end
   end

@@ -22,7 +22,12 @@ module ob_otab (
     output wire [            `OB_OP_W-1:0] bk_op,
     output wire [           `OB_DEC_W-1:0] bk_info,
     output wire [             `OB_CAM_W:0] cam_used,
-    output wire                            init_done
+    output wire                            init_done,
+    // rescan scan paths
+    output wire [           `OB_CAM_W-1:0] dec_cam_index,
+    output wire [ `OB_WAYS*`OB_SLOT_W-1:0] dec_image,
+    input  wire [                     7:0] cam_rd_row,
+    output wire [ `OB_WAYS*`OB_SLOT_W-1:0] cam_rd_image
 );
 
   localparam integer WAYS = `OB_WAYS;
@@ -285,6 +290,8 @@ module ob_otab (
       .wr_slot   (t3_cam_slot_reg),
       .kill_valid(t3_commit_reg),
       .kill_inst (t3_commit_inst),
+      .rd_row    (cam_rd_row),
+      .rd_image  (cam_rd_image),
       .used      (cam_used)
   );
 
@@ -463,6 +470,10 @@ module ob_otab (
         end
       endcase
     end
+
+    // RESCAN LOCATION
+    // The order's slot is a CAM entry, for the scanned-location rule.
+    dec_info_next[`OB_DEC_IN_CAM] = slot_write && !slot_in_way;
   end
 
   // T2 WRITE IMAGE
@@ -518,6 +529,12 @@ module ob_otab (
   assign dec_valid = dec_valid_reg;
   assign dec_op = dec_op_reg;
   assign dec_info = dec_info_reg;
+
+  // RESCAN VIEW OF T3
+  // The CAM entry and the bucket image written in T3, which for a walk
+  // visit is the bucket with its dead slots dropped.
+  assign dec_cam_index = t3_cam_index_reg;
+  assign dec_image = t3_image_reg;
 
   // BOOK BUS (B0 = F+4)
   // An operation read in F leaves the decision register one cycle before

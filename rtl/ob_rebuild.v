@@ -25,7 +25,10 @@ module ob_rebuild (
     output wire [      `OB_BANK_ROW_W-1:0] walk_req_row0,
     output wire [      `OB_BANK_ROW_W-1:0] walk_req_row1,
     input  wire [                     1:0] walk_req_ready,
-    output wire [           `OB_PURGE_W:0] purge_used
+    output wire [           `OB_PURGE_W:0] purge_used,
+    // rescan walk
+    input  wire [                     1:0] scan_walk,
+    input  wire                            walk_hold
 );
 
   // SIZES AND FIELDS
@@ -194,11 +197,14 @@ module ob_rebuild (
       if (walk_req_ready[1]) begin
         cursor1_reg <= cursor1_reg + 1'b1;
       end
-      walk_valid_reg <= {|need1, |need0};
+      walk_valid_reg <= {|need1, |need0} | scan_walk;
     end
   end
 
-  assign walk_req_valid = walk_valid_reg;
+  // RESCAN WALK
+  // A rescan lap runs the walk on a bank too, and holds every visit while
+  // its collect buffer has no room for one more.
+  assign walk_req_valid = walk_valid_reg & ~{2{walk_hold}};
   assign walk_req_row0  = cursor0_reg;
   assign walk_req_row1  = cursor1_reg;
 

@@ -187,6 +187,52 @@ module ob_top (
   wire [                       2:0] rec_kind;
   wire [                       3:0] rec_reason;
 
+  // RESCAN
+  wire                              fill_req_valid;
+  wire [              `OB_OP_W-1:0] fill_req_op;
+  wire                              fill_req_ready;
+  wire [                       1:0] scan_walk;
+  wire                              walk_hold;
+  wire [                       7:0] cam_rd_row;
+  wire [   `OB_WAYS*`OB_SLOT_W-1:0] cam_rd_image;
+  wire [             `OB_CAM_W-1:0] dec_cam_index;
+  wire [   `OB_WAYS*`OB_SLOT_W-1:0] dec_image;
+  wire                              rescan_busy;
+  wire [            `OB_INST_W+1:0] rescan_waiting;
+  wire [                      31:0] rescan_count;
+  wire [                      31:0] rescan_abort;
+
+  // Fill data for the book paths at the book stage of a fill.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                              fill_append;
+  wire [                      31:0] fill_price;
+  wire [                      31:0] fill_qty;
+  wire [                      15:0] fill_cnt;
+  wire                              fill_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Report buses of the book paths (rpt_* cold, hrpt_* engines) and the
+  // migration window. They are held idle until ob_cold, ob_hot and ob_migr
+  // drive them, so no refill is requested yet at this level.
+  wire                              rpt_valid = 1'b0;
+  wire [            `OB_INST_W-1:0] rpt_inst = {`OB_INST_W{1'b0}};
+  wire                              rpt_side = 1'b0;
+  wire                              rpt_request = 1'b0;
+  wire [             `OB_LEVEL_W:0] rpt_kept = {(`OB_LEVEL_W + 1) {1'b0}};
+  wire                              rpt_beyond = 1'b0;
+  wire [                      31:0] rpt_bound = 32'd0;
+  wire                              rpt_fill = 1'b0;
+  wire                              hrpt_valid = 1'b0;
+  wire [            `OB_INST_W-1:0] hrpt_inst = {`OB_INST_W{1'b0}};
+  wire                              hrpt_side = 1'b0;
+  wire                              hrpt_request = 1'b0;
+  wire [             `OB_LEVEL_W:0] hrpt_kept = {(`OB_LEVEL_W + 1) {1'b0}};
+  wire                              hrpt_beyond = 1'b0;
+  wire [                      31:0] hrpt_bound = 32'd0;
+  wire                              hrpt_fill = 1'b0;
+  wire                              migr_busy = 1'b0;
+  wire [                      15:0] migr_inst = 16'd0;
+
   // REGISTER FILE
   ob_csr u_csr (
       .clk              (clk),
@@ -247,7 +293,11 @@ module ob_top (
       .fault_valid      (fault_valid),
       .fault_inst       (fault_inst),
       .hfault_valid     (hfault_valid),
-      .hfault_inst      (hfault_inst)
+      .hfault_inst      (hfault_inst),
+      .rescan_busy      (rescan_busy),
+      .rescan_waiting   (rescan_waiting),
+      .rescan_count     (rescan_count),
+      .rescan_abort     (rescan_abort)
   );
 
   // INGRESS AND CHECK STAGE
@@ -357,7 +407,10 @@ module ob_top (
       .copy_req_valid  (copy_req_valid),
       .copy_req_op     (copy_req_op),
       .copy_req_ready  (copy_req_ready),
-      .credit_depth_ret(credit_depth_ret),
+      .fill_req_valid  (fill_req_valid),
+      .fill_req_op     (fill_req_op),
+      .fill_req_ready  (fill_req_ready),
+      .credit_depth_ret({1'b0, credit_depth_ret}),
       .credit_bbo_ret  (credit_bbo_ret),
       .iss_valid       (iss_valid),
       .iss_op          (iss_op),
@@ -383,7 +436,11 @@ module ob_top (
       .bk_op      (bk_op),
       .bk_info    (bk_info),
       .cam_used   (cam_used),
-      .init_done  (otab_init_done)
+      .init_done  (otab_init_done),
+      .dec_cam_index(dec_cam_index),
+      .dec_image    (dec_image),
+      .cam_rd_row   (cam_rd_row),
+      .cam_rd_image (cam_rd_image)
   );
 
   // PURGE TABLE AND WALK
@@ -405,7 +462,60 @@ module ob_top (
       .walk_req_row0 (walk_req_row0),
       .walk_req_row1 (walk_req_row1),
       .walk_req_ready(walk_req_ready),
-      .purge_used    (purge_used)
+      .purge_used    (purge_used),
+      .scan_walk     (scan_walk),
+      .walk_hold     (walk_hold)
+  );
+
+  // RESCAN
+  ob_rescan u_rescan (
+      .clk           (clk),
+      .book_rst      (book_rst),
+      .rpt_valid     (rpt_valid),
+      .rpt_inst      (rpt_inst),
+      .rpt_side      (rpt_side),
+      .rpt_request   (rpt_request),
+      .rpt_kept      (rpt_kept),
+      .rpt_beyond    (rpt_beyond),
+      .rpt_bound     (rpt_bound),
+      .rpt_fill      (rpt_fill),
+      .hrpt_valid    (hrpt_valid),
+      .hrpt_inst     (hrpt_inst),
+      .hrpt_side     (hrpt_side),
+      .hrpt_request  (hrpt_request),
+      .hrpt_kept     (hrpt_kept),
+      .hrpt_beyond   (hrpt_beyond),
+      .hrpt_bound    (hrpt_bound),
+      .hrpt_fill     (hrpt_fill),
+      .dec_valid     (dec_valid),
+      .dec_op        (dec_op),
+      .dec_info      (dec_info),
+      .dec_cam_index (dec_cam_index),
+      .dec_image     (dec_image),
+      .bk_valid      (bk_valid),
+      .bk_op         (bk_op),
+      .migr_inst     (migr_inst),
+      .cam_rd_row    (cam_rd_row),
+      .cam_rd_image  (cam_rd_image),
+      .walk_req_ready(walk_req_ready),
+      .scan_walk     (scan_walk),
+      .walk_hold     (walk_hold),
+      .bind_valid    (bind_valid),
+      .bind_inst     (bind_inst),
+      .migr_busy     (migr_busy),
+      .epoch_cur     (epoch_cur),
+      .fill_req_valid(fill_req_valid),
+      .fill_req_op   (fill_req_op),
+      .fill_req_ready(fill_req_ready),
+      .fill_append   (fill_append),
+      .fill_price    (fill_price),
+      .fill_qty      (fill_qty),
+      .fill_cnt      (fill_cnt),
+      .fill_end      (fill_end),
+      .rescan_busy   (rescan_busy),
+      .rescan_waiting(rescan_waiting),
+      .rescan_count  (rescan_count),
+      .rescan_abort  (rescan_abort)
   );
 
   // COLD BOOK PATH

@@ -34,6 +34,10 @@
 #define OB_REG_BIND(e)       (0x0C0u + 4u * (e))         /* e from 0 to 7 */
 #define OB_REG_SEQ_LAST(c)   (0x100u + 4u * (c))         /* c from 0 to 15 */
 
+#define OB_REG_RESCAN_STATUS 0x0F0u
+#define OB_REG_RESCAN_COUNT  0x0F4u
+#define OB_REG_RESCAN_ABORT  0x0F8u
+
 #define OB_ID_VALUE          0x4F420100u
 
 /* CONTROL */
@@ -133,5 +137,11 @@
 #define OB_REJ_TABLE_FULL            10u
 #define OB_REJ_SNAP_STATE            11u
 #define OB_REJ_REASONS               11u
+
+/* RESCAN_STATUS */
+#define OB_RESCAN_STATUS_BUSY_SHIFT     0
+#define OB_RESCAN_STATUS_BUSY_MASK      0x00000001u
+#define OB_RESCAN_STATUS_WAITING_SHIFT  16
+#define OB_RESCAN_STATUS_WAITING_MASK   0x0FFF0000u
 
 #endif

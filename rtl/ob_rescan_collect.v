@@ -1,0 +1,259 @@
+// Collect queue of the rescan: visit images and live changes into the refill array.
+`include "ob_defs.vh"
+
+module ob_rescan_collect (
+    input  wire                           clk,
+    input  wire                           book_rst,
+    input  wire                           clear,
+    input  wire [         `OB_INST_W-1:0] scan_inst,
+    input  wire [          `OB_INC_W-1:0] scan_inc,
+    input  wire                           scan_side,
+    input  wire [                   31:0] scan_bound_key,
+    input  wire                           visit_valid,
+    input  wire [`OB_WAYS*`OB_SLOT_W-1:0] visit_image,
+    input  wire                           change_valid,
+    input  wire                           change_sub_valid,
+    input  wire [                   31:0] change_sub_key,
+    input  wire [                   31:0] change_sub_qty,
+    input  wire                           change_sub_cnt,
+    input  wire                           change_add_valid,
+    input  wire [                   31:0] change_add_key,
+    input  wire [                   31:0] change_add_qty,
+    input  wire                           change_add_cnt,
+    input  wire                           pop,
+    output wire                           head_valid,
+    output wire [                   31:0] head_key,
+    output wire [                   31:0] head_qty,
+    output wire [                   15:0] head_cnt,
+    output wire [          `OB_LEVEL_W:0] count,
+    output wire [                    1:0] visit_count,
+    output wire                           change_waiting,
+    output wire                           idle,
+    output wire                           emptied,
+    output wire                           fault
+);
+
+  // SIZES
+  localparam integer WAYS = `OB_WAYS;
+  localparam integer WAY_W = `OB_WAY_W;
+  localparam integer SLOT_W = `OB_SLOT_W;
+  localparam integer VISITS = 2;
+  // A change waits at most for the slots of the visits ahead of it, one
+  // slot a cycle, while changes arrive at most every other cycle.
+  localparam integer CHANGES = VISITS * WAYS / 2 + 4;
+  localparam integer CHANGE_W = 6;
+  localparam integer STAMP_W = 2;
+  localparam integer SLOT_INST_LSB = 0 ? `OB_SLOT_INST;
+
+  // KEY ORDER
+  // Keys grow with how good a price is, so one compare serves both sides.
+  function [31:0] side_key;
+    input side;
+    input [31:0] price;
+    begin
+      side_key = side ? ~price : price;
+    end
+  endfunction
+
+  // SLOT MATCH
+  // A slot is collected when it is a live order of the side worse than P.
+  reg [WAYS-1:0] match;
+  reg [31:0] match_key[0:WAYS-1];
+  reg [31:0] match_qty[0:WAYS-1];
+  // The order ID and the instrument bits above the configuration's width
+  // play no part in the match.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [SLOT_W-1:0] image_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer way;
+
+  always @* begin
+    for (way = 0; way < WAYS; way = way + 1) begin
+      image_slot = visit_image[way*SLOT_W+:SLOT_W];
+      match_key[way] = side_key(scan_side, image_slot[`OB_SLOT_PRICE]);
+      match_qty[way] = image_slot[`OB_SLOT_QTY];
+      match[way] = image_slot[`OB_SLOT_VALID] &&
+          (image_slot[SLOT_INST_LSB+:`OB_INST_W] == scan_inst) &&
+          (image_slot[`OB_SLOT_INC] == scan_inc) && (image_slot[`OB_SLOT_SIDE] == scan_side) &&
+          (match_key[way] < scan_bound_key);
+    end
+  end
+
+  // VISIT BUFFER
+  reg [WAYS-1:0] visit_mask_reg[0:VISITS-1];
+  reg [31:0] visit_key_reg[0:VISITS-1][0:WAYS-1];
+  reg [31:0] visit_qty_reg[0:VISITS-1][0:WAYS-1];
+  reg [1:0] visit_count_reg;
+  reg visit_head_reg;  // buffer entry at the head
+  reg [STAMP_W-1:0] visit_in_reg;  // visits queued so far
+  reg [STAMP_W-1:0] visit_out_reg;  // visits drained so far
+
+  wire visit_push = visit_valid && (match != {WAYS{1'b0}});
+  wire visit_any = (visit_count_reg != 2'd0);
+  wire [WAYS-1:0] head_mask = visit_mask_reg[visit_head_reg];
+
+  wire [WAYS-1:0] slot_grant;
+  wire [WAY_W-1:0] slot_index;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire slot_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ob_daisy #(
+      .WIDTH  (WAYS),
+      .INDEX_W(WAY_W)
+  ) u_slot (
+      .req  (head_mask),
+      .grant(slot_grant),
+      .index(slot_index),
+      .any  (slot_any)
+  );
+
+  // CHANGE QUEUE
+  reg change_sv_reg[0:CHANGES-1];
+  reg [31:0] change_sk_reg[0:CHANGES-1];
+  reg [31:0] change_sq_reg[0:CHANGES-1];
+  reg change_sc_reg[0:CHANGES-1];
+  reg change_av_reg[0:CHANGES-1];
+  reg [31:0] change_ak_reg[0:CHANGES-1];
+  reg [31:0] change_aq_reg[0:CHANGES-1];
+  reg change_ac_reg[0:CHANGES-1];
+  reg [STAMP_W-1:0] change_stamp_reg[0:CHANGES-1];
+  reg [CHANGE_W-1:0] change_count_reg;
+
+  // A change may go once every visit queued ahead of it has drained, so it
+  // never acts on an order whose slot is still waiting to be collected.
+  wire change_any = (change_count_reg != {CHANGE_W{1'b0}});
+  wire change_ready = change_any && (change_stamp_reg[0] == visit_out_reg);
+
+  // ARBITRATION
+  wire take_change = !pop && change_ready;
+  wire take_slot = !pop && !change_ready && visit_any;
+  wire slot_last = ((head_mask & ~slot_grant) == {WAYS{1'b0}});
+  wire visit_pop = take_slot && slot_last;
+
+  wire array_sub_valid = take_change && change_sv_reg[0];
+  wire array_add_valid = (take_change && change_av_reg[0]) || take_slot;
+  wire [31:0] array_add_key = take_slot ? visit_key_reg[visit_head_reg][slot_index] :
+      change_ak_reg[0];
+  wire [31:0] array_add_qty = take_slot ? visit_qty_reg[visit_head_reg][slot_index] :
+      change_aq_reg[0];
+  wire array_add_cnt = take_slot || change_ac_reg[0];
+  wire array_fault;
+  wire sub_empties;
+
+  // The cutoff is read by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cutoff_valid;
+  wire [31:0] cutoff_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ob_rescan_array u_array (
+      .clk         (clk),
+      .book_rst    (book_rst),
+      .clear       (clear),
+      .pop         (pop),
+      .sub_valid   (array_sub_valid),
+      .sub_key     (change_sk_reg[0]),
+      .sub_qty     (change_sq_reg[0]),
+      .sub_cnt     (change_sc_reg[0]),
+      .add_valid   (array_add_valid),
+      .add_key     (array_add_key),
+      .add_qty     (array_add_qty),
+      .add_cnt     (array_add_cnt),
+      .head_valid  (head_valid),
+      .head_key    (head_key),
+      .head_qty    (head_qty),
+      .head_cnt    (head_cnt),
+      .count       (count),
+      .sub_empties (sub_empties),
+      .cutoff_valid(cutoff_valid),
+      .cutoff_key  (cutoff_key),
+      .fault       (array_fault)
+  );
+
+  // A MODIFY to a new price worse than P that leaves the array empty
+  assign emptied = take_change && change_sv_reg[0] && change_av_reg[0] &&
+      (change_sk_reg[0] != change_ak_reg[0]) && sub_empties;
+
+  // VISIT BUFFER UPDATE
+  wire visit_tail = visit_head_reg ^ visit_count_reg[0];
+
+  always @(posedge clk) begin
+    if (book_rst || clear) begin
+      visit_count_reg <= 2'd0;
+      visit_head_reg  <= 1'b0;
+      visit_in_reg    <= {STAMP_W{1'b0}};
+      visit_out_reg   <= {STAMP_W{1'b0}};
+    end else begin
+      visit_count_reg <= visit_count_reg + {1'b0, visit_push} - {1'b0, visit_pop};
+      if (visit_pop) begin
+        visit_head_reg <= !visit_head_reg;
+        visit_out_reg  <= visit_out_reg + 1'b1;
+      end
+      if (visit_push) begin
+        visit_in_reg <= visit_in_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (visit_push) begin
+      visit_mask_reg[visit_tail] <= match;
+      for (way = 0; way < WAYS; way = way + 1) begin
+        visit_key_reg[visit_tail][way] <= match_key[way];
+        visit_qty_reg[visit_tail][way] <= match_qty[way];
+      end
+    end
+    if (take_slot && !slot_last) begin
+      visit_mask_reg[visit_head_reg] <= head_mask & ~slot_grant;
+    end
+  end
+
+  // CHANGE QUEUE UPDATE
+  wire [CHANGE_W-1:0] change_left = change_count_reg - {{(CHANGE_W - 1) {1'b0}}, take_change};
+  integer entry;
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < CHANGES; entry = entry + 1) begin
+      if (change_valid && (entry == {{(32 - CHANGE_W) {1'b0}}, change_left})) begin
+        change_sv_reg[entry]    <= change_sub_valid;
+        change_sk_reg[entry]    <= change_sub_key;
+        change_sq_reg[entry]    <= change_sub_qty;
+        change_sc_reg[entry]    <= change_sub_cnt;
+        change_av_reg[entry]    <= change_add_valid;
+        change_ak_reg[entry]    <= change_add_key;
+        change_aq_reg[entry]    <= change_add_qty;
+        change_ac_reg[entry]    <= change_add_cnt;
+        change_stamp_reg[entry] <= visit_in_reg + {{(STAMP_W - 1) {1'b0}}, visit_push};
+      end else if (take_change && (entry + 1 < CHANGES)) begin
+        change_sv_reg[entry]    <= change_sv_reg[(entry+1)%CHANGES];
+        change_sk_reg[entry]    <= change_sk_reg[(entry+1)%CHANGES];
+        change_sq_reg[entry]    <= change_sq_reg[(entry+1)%CHANGES];
+        change_sc_reg[entry]    <= change_sc_reg[(entry+1)%CHANGES];
+        change_av_reg[entry]    <= change_av_reg[(entry+1)%CHANGES];
+        change_ak_reg[entry]    <= change_ak_reg[(entry+1)%CHANGES];
+        change_aq_reg[entry]    <= change_aq_reg[(entry+1)%CHANGES];
+        change_ac_reg[entry]    <= change_ac_reg[(entry+1)%CHANGES];
+        change_stamp_reg[entry] <= change_stamp_reg[(entry+1)%CHANGES];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst || clear) begin
+      change_count_reg <= {CHANGE_W{1'b0}};
+    end else begin
+      change_count_reg <= change_left + {{(CHANGE_W - 1) {1'b0}}, change_valid};
+    end
+  end
+
+  // STATUS
+  wire visit_overflow = visit_push && (visit_count_reg == VISITS[1:0]) && !visit_pop;
+  wire change_overflow = change_valid && (change_left == CHANGES[CHANGE_W-1:0]);
+
+  assign visit_count = visit_count_reg;
+  assign change_waiting = change_any;
+  assign idle = !visit_any && !change_any;
+  assign fault = array_fault || visit_overflow || change_overflow;
+
+endmodule
