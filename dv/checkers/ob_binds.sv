@@ -104,3 +104,7 @@ bind ob_side ob_book_chk u_book_chk (
 
 // UNIT CHECKERS WITHOUT A BIND OF THEIR OWN
 bind ob_cold ob_cold_chk u_cold_chk (.*);
+
+// RESCAN
+bind ob_rescan ob_rescan_chk u_rescan_chk (.*);
+bind ob_rescan_array ob_refill_chk u_refill_chk (.*);

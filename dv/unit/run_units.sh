@@ -5,13 +5,13 @@ build=${1:?usage: run_units.sh BUILD_DIR}
 here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$build"
 
-for unit in otab side cold hot migr pub; do
+for unit in otab side cold hot migr pub rescan; do
   "$here/$unit/run.sh" "$build/$unit" >"$build/$unit.txt" 2>&1 &
   eval "pid_$unit=$!"
 done
 
 status=0
-for unit in otab side cold hot migr pub; do
+for unit in otab side cold hot migr pub rescan; do
   eval "pid=\$pid_$unit"
   if wait "$pid"; then
     echo "UNIT $unit PASS"

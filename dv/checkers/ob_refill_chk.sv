@@ -1,0 +1,115 @@
+// Refill array rules: sorted unique keys, cutoff, counts and quantity conservation.
+`include "ob_defs.vh"
+
+// A checker watches whole buses and reads only the fields it checks.
+/* verilator lint_off UNUSEDSIGNAL */
+
+module ob_refill_chk (
+    input logic                 clk,
+    input logic                 book_rst,
+    input logic                 clear,
+    input logic                 pop,
+    input logic [`OB_LEVELS-1:0] valid_reg,
+    input logic [         31:0] key_reg [0:`OB_LEVELS-1],
+    input logic [         31:0] qty_reg [0:`OB_LEVELS-1],
+    input logic [         15:0] cnt_reg [0:`OB_LEVELS-1],
+    input logic [ `OB_LEVEL_W:0] count_reg,
+    input logic                 cut_valid_reg,
+    input logic [         31:0] cut_key_reg,
+    input logic                 sub_hit,
+    input logic                 add_hit,
+    input logic                 same_key,
+    input logic                 insert,
+    input logic                 drop,
+    input logic                 add_worst,
+    input logic                 add_over,
+    input logic                 sub_short,
+    input logic [         31:0] sub_qty,
+    input logic [         31:0] add_qty,
+    input logic                 fault
+);
+
+  localparam int N = `OB_LEVELS;
+
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
+  wire checks_off = book_rst || !reset_seen;
+
+  // SHAPE
+  logic sorted;
+  logic above_cut;
+  logic counted;
+  int valid_n;
+
+  always_comb begin
+    sorted = 1'b1;
+    above_cut = 1'b1;
+    counted = 1'b1;
+    valid_n = 0;
+    for (int k = 0; k < N; k++) begin
+      if (valid_reg[k]) valid_n++;
+      if (valid_reg[k] && cnt_reg[k] == 16'd0) counted = 1'b0;
+      if (valid_reg[k] && cut_valid_reg && key_reg[k] <= cut_key_reg) above_cut = 1'b0;
+      if (k + 1 < N && valid_reg[k+1] && !(valid_reg[k] && key_reg[k] > key_reg[k+1]))
+        sorted = 1'b0;
+    end
+  end
+
+  a_sorted_unique :
+  assert property (@(posedge clk) disable iff (checks_off) sorted)
+  else $error("ob_refill_chk a_sorted_unique: refill array out of order or with a repeated price");
+
+  a_above_cutoff :
+  assert property (@(posedge clk) disable iff (checks_off) above_cut)
+  else $error("ob_refill_chk a_above_cutoff: refill array holds a price at or beyond the cutoff");
+
+  a_count :
+  assert property (@(posedge clk) disable iff (checks_off) count_reg == ($bits(count_reg))'(valid_n))
+  else $error("ob_refill_chk a_count: entry count differs from the valid entries");
+
+  a_no_empty_entry :
+  assert property (@(posedge clk) disable iff (checks_off) counted)
+  else $error("ob_refill_chk a_no_empty_entry: refill entry with no order");
+
+  a_no_fault :
+  assert property (@(posedge clk) disable iff (checks_off) !fault)
+  else $error("ob_refill_chk a_no_fault: a change found no entry or took more than it held");
+
+  // QUANTITY CONSERVATION
+  // The array's total moves by exactly the quantity the update units and
+  // the fill took or gave, less the worst entry when a full array drops it.
+  longint total;
+  longint delta;
+
+  always_comb begin
+    total = 0;
+    for (int k = 0; k < N; k++) if (valid_reg[k]) total += longint'(qty_reg[k]);
+    delta = 0;
+    if (pop) begin
+      delta = valid_reg[0] ? -longint'(qty_reg[0]) : 0;
+    end else begin
+      if (sub_hit && !sub_short) delta -= longint'(sub_qty);
+      if ((add_hit || same_key && sub_hit || insert) && !add_over) delta += longint'(add_qty);
+      if (drop && !add_worst) delta -= longint'(qty_reg[N-1]);
+    end
+  end
+
+  logic [63:0] expect_total;
+  logic expect_valid;
+
+  always_ff @(posedge clk) begin
+    if (book_rst || clear) begin
+      expect_valid <= 1'b0;
+    end else begin
+      expect_valid <= !fault;
+      expect_total <= 64'(total + delta);
+    end
+  end
+
+  a_conserved :
+  assert property (@(posedge clk) disable iff (checks_off || clear) expect_valid |->
+      64'(total) == expect_total)
+  else $error("ob_refill_chk a_conserved: refill array total %0d, expected %0d", total, expect_total);
+
+endmodule

@@ -1,0 +1,37 @@
+#!/bin/sh
+# Build and run the ob_rescan unit testbench: run.sh BUILD_DIR
+set -eu
+build=${1:?usage: run.sh BUILD_DIR}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+mkdir -p "$build"
+
+verilator --binary --assert --timing -Wno-fatal -j 2 -O2 \
+  +define+OB_CFG_FORMAL -I"$root/rtl" \
+  --top-module tb_rescan -Mdir "$build/FORMAL" -o tb_rescan \
+  "$root/rtl/ob_ram_1rw.v" "$root/rtl/ob_daisy.v" "$root/rtl/ob_rescan_array.v" \
+  "$root/rtl/ob_rescan_collect.v" "$root/rtl/ob_rescan_queue.v" "$root/rtl/ob_rescan.v" \
+  "$root/dv/checkers/ob_refill_chk.sv" "$root/dv/checkers/ob_rescan_chk.sv" \
+  "$root/dv/unit/rescan/tb_rescan.sv" >"$build/build.log" 2>&1 ||
+  { tail -40 "$build/build.log"; echo "FAIL build"; exit 1; }
+
+status=0
+run() {
+  log="$build/$(echo "$*" | tr ' +=' '_..').log"
+  if timeout 600 "$build/FORMAL/tb_rescan" "$@" >"$log" 2>&1 && grep -q "tb_rescan: PASS" "$log" &&
+    ! grep -q "%Error" "$log"; then
+    echo "PASS $* : $(grep '^tb_rescan .* seed' "$log")"
+  else
+    echo "FAIL $* (log $log)"
+    tail -20 "$log"
+    status=1
+  fi
+}
+
+for test in basic hot fill_race empty_p delete_collected modify_emptied abort_clear abort_snap \
+  full_side migrate; do
+  run +test=$test +seed=1
+done
+run +test=random +seed=1 +ops=20000
+run +test=random +seed=2 +ops=20000
+run +test=random +seed=3 +ops=20000
+exit $status
