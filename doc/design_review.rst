@@ -68,9 +68,12 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - A rescan that loses a level emptied at its boundary price, or a fill
        that double-reduces the beyond counters.
      - serious
-     - The boundary price rule and fills that read the refill array at their
-       own book stage.
-     - not yet covered: the rescan is not in this release
+     - P is the book's permanent boundary, the rescan unit decides the
+       region of every change by it, changes count by the scanned-location
+       rule at T3, and fills read the refill array at their own book stage.
+     - ob_rescan unit bench (``empty_p``, ``delete_collected``, random), the
+       rescan model of ``make model``; top level ``rescan_changes`` and
+       ``rescan_random`` (not yet run, the book paths do not report yet)
    * - R8
      - A tick test with two dependent multiplies adds cycles to the hot
        path.
@@ -101,8 +104,10 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
    * - R12
      - SNAP_BEGIN during a rescan appends dead orders to the new book.
      - minor
-     - CLEAR and SNAP_BEGIN abort the rescan.
-     - not yet covered: the rescan is not in this release
+     - CLEAR and SNAP_BEGIN abort the rescan at their T3, and a fill
+       already issued appends nothing.
+     - ob_rescan unit bench (``abort_clear``, ``abort_snap``); top level
+       ``rescan_abort_clear`` and ``rescan_abort_snap`` (not yet run)
    * - R13
      - A directory flip at the check stage comes after a later message has
        read the old entry.
@@ -158,11 +163,11 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        phantom quantity.
      - serious
      - A fill moves P to the price it appends and removes that entry from
-       the refill array in the same cycle. The rule is in the protocol
-       model.
-     - ``make model`` (the rescan model finds the fault with the old rule);
-       the rescan is not in this release, and ``rescan_fill_race`` is in
-       the test plan of the protocol models
+       the refill array in the same cycle. In the fill phase a MODIFY whose
+       sub empties the array with its new price worse than P ends the fills.
+     - ``make model`` (the rescan model finds both faults with the old
+       rules), ob_rescan unit bench (``fill_race``, ``modify_emptied``);
+       top level ``rescan_fill_race`` and ``rescan_modify64`` (not yet run)
    * - R21
      - A CLEAR that makes its incarnation dead at the check stage kills an
        order that an older parked EXECUTE still needs, and a walk visit can

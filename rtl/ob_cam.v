@@ -2,24 +2,24 @@
 `include "ob_defs.vh"
 
 module ob_cam (
-    input  wire                  clk,
-    input  wire                  book_rst,
-    input  wire [   `OB_SLOT_ID] look_id,
-    input  wire [ `OB_SLOT_INST] look_inst,
-    input  wire [  `OB_SLOT_INC] look_inc,
-    output wire                  hit_any,
-    output reg  [ `OB_CAM_W-1:0] hit_index,
-    output reg  [`OB_SLOT_W-1:0] hit_slot,
-    output wire                  free_any,
-    output wire [ `OB_CAM_W-1:0] free_index,
-    input  wire                  wr_valid,
-    input  wire [ `OB_CAM_W-1:0] wr_index,
-    input  wire [`OB_SLOT_W-1:0] wr_slot,
-    input  wire                  kill_valid,
-    input  wire [ `OB_SLOT_INST] kill_inst,
-    input  wire [           7:0] rd_row,
+    input  wire                           clk,
+    input  wire                           book_rst,
+    input  wire [            `OB_SLOT_ID] look_id,
+    input  wire [          `OB_SLOT_INST] look_inst,
+    input  wire [           `OB_SLOT_INC] look_inc,
+    output wire                           hit_any,
+    output reg  [          `OB_CAM_W-1:0] hit_index,
+    output reg  [         `OB_SLOT_W-1:0] hit_slot,
+    output wire                           free_any,
+    output wire [          `OB_CAM_W-1:0] free_index,
+    input  wire                           wr_valid,
+    input  wire [          `OB_CAM_W-1:0] wr_index,
+    input  wire [         `OB_SLOT_W-1:0] wr_slot,
+    input  wire                           kill_valid,
+    input  wire [          `OB_SLOT_INST] kill_inst,
+    input  wire [                    7:0] rd_row,
     output reg  [`OB_WAYS*`OB_SLOT_W-1:0] rd_image,
-    output wire [   `OB_CAM_W:0] used
+    output wire [            `OB_CAM_W:0] used
 );
 
   localparam integer ENTRIES = `OB_CAM;
@@ -64,8 +64,8 @@ module ob_cam (
   // A live key hits at most one entry, so the slot and the index are ORed
   // over the entries in a balanced tree.
   reg     [ SLOT_W-1:0] look_slot;
-  reg     [ SLOT_W-1:0] slot_tree    [0:ENTRIES-1];
-  reg     [INDEX_W-1:0] index_tree   [0:ENTRIES-1];
+  reg     [ SLOT_W-1:0] slot_tree [0:ENTRIES-1];
+  reg     [INDEX_W-1:0] index_tree[0:ENTRIES-1];
   integer               look_span;
 
   always @* begin

@@ -309,12 +309,12 @@ module ob_csr (
     end
   end
 
-  wire                    dir_busy_any = dir_busy || bind_busy;
+  wire        dir_busy_any = dir_busy || bind_busy;
 
   // READ CHANNEL
-  reg                     rvalid_reg;
-  reg  [            31:0] rdata_reg;
-  reg  [            31:0] rdata_next;
+  reg         rvalid_reg;
+  reg  [31:0] rdata_reg;
+  reg  [31:0] rdata_next;
 
   // RESCAN STATUS
   // The waiting count saturates at the width of its field.
@@ -323,18 +323,18 @@ module ob_csr (
   wire [11:0] rescan_waiting_field = (rescan_waiting_wide > 32'd4095) ? 12'hFFF :
       rescan_waiting_wide[11:0];
 
-  wire [          AW-1:0] raddr = {s_csr_araddr[AW-1:2], 2'b00};
-  wire [          AW-3:0] rword = raddr[AW-1:2];
-  wire [          AW-3:0] rej_word = rword - REJ_BASE[AW-1:2];
-  wire [          AW-3:0] seq_word = rword - SEQ_BASE[AW-1:2];
-  wire [          AW-3:0] bind_word = rword - BIND_BASE[AW-1:2];
-  wire [             3:0] rej_slot = rej_word[3:0];
-  wire [             3:0] seq_slot = seq_word[3:0];
+  wire [AW-1:0] raddr = {s_csr_araddr[AW-1:2], 2'b00};
+  wire [AW-3:0] rword = raddr[AW-1:2];
+  wire [AW-3:0] rej_word = rword - REJ_BASE[AW-1:2];
+  wire [AW-3:0] seq_word = rword - SEQ_BASE[AW-1:2];
+  wire [AW-3:0] bind_word = rword - BIND_BASE[AW-1:2];
+  wire [3:0] rej_slot = rej_word[3:0];
+  wire [3:0] seq_slot = seq_word[3:0];
   wire [`OB_ENGINE_W-1:0] bind_slot = bind_word[`OB_ENGINE_W-1:0];
-  wire                    in_rej = (rword >= REJ_BASE[AW-1:2]) && (rej_word < REJ_WORDS);
-  wire                    in_seq = (rword >= SEQ_BASE[AW-1:2]) && (seq_word < SEQ_WORDS);
-  wire                    in_bind = (rword >= BIND_BASE[AW-1:2]) && (bind_word < BIND_WORDS);
-  wire                    init_done_status = init_done_all && !book_reset_reg && !book_rst_reg;
+  wire in_rej = (rword >= REJ_BASE[AW-1:2]) && (rej_word < REJ_WORDS);
+  wire in_seq = (rword >= SEQ_BASE[AW-1:2]) && (seq_word < SEQ_WORDS);
+  wire in_bind = (rword >= BIND_BASE[AW-1:2]) && (bind_word < BIND_WORDS);
+  wire init_done_status = init_done_all && !book_reset_reg && !book_rst_reg;
 
   always @* begin
     rdata_next = 32'd0;

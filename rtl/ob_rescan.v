@@ -5,62 +5,62 @@
 `define OB_RESCAN_LOW(range) (0 ? range)
 
 module ob_rescan (
-    input  wire                                clk,
-    input  wire                                book_rst,
+    input  wire                              clk,
+    input  wire                              book_rst,
     // cold path reports
-    input  wire                                rpt_valid,
-    input  wire [              `OB_INST_W-1:0] rpt_inst,
-    input  wire                                rpt_side,
-    input  wire                                rpt_request,
-    input  wire [               `OB_LEVEL_W:0] rpt_kept,
-    input  wire                                rpt_beyond,
-    input  wire [                        31:0] rpt_bound,
-    input  wire                                rpt_fill,
+    input  wire                              rpt_valid,
+    input  wire [            `OB_INST_W-1:0] rpt_inst,
+    input  wire                              rpt_side,
+    input  wire                              rpt_request,
+    input  wire [             `OB_LEVEL_W:0] rpt_kept,
+    input  wire                              rpt_beyond,
+    input  wire [                      31:0] rpt_bound,
+    input  wire                              rpt_fill,
     // engine reports
-    input  wire                                hrpt_valid,
-    input  wire [              `OB_INST_W-1:0] hrpt_inst,
-    input  wire                                hrpt_side,
-    input  wire                                hrpt_request,
-    input  wire [               `OB_LEVEL_W:0] hrpt_kept,
-    input  wire                                hrpt_beyond,
-    input  wire [                        31:0] hrpt_bound,
-    input  wire                                hrpt_fill,
+    input  wire                              hrpt_valid,
+    input  wire [            `OB_INST_W-1:0] hrpt_inst,
+    input  wire                              hrpt_side,
+    input  wire                              hrpt_request,
+    input  wire [             `OB_LEVEL_W:0] hrpt_kept,
+    input  wire                              hrpt_beyond,
+    input  wire [                      31:0] hrpt_bound,
+    input  wire                              hrpt_fill,
     // order table
-    input  wire                                dec_valid,
+    input  wire                              dec_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // A few fields of the decision and of the book bus matter here.
-    input  wire [                `OB_OP_W-1:0] dec_op,
-    input  wire [               `OB_DEC_W-1:0] dec_info,
-    input  wire [               `OB_CAM_W-1:0] dec_cam_index,
-    input  wire [     `OB_WAYS*`OB_SLOT_W-1:0] dec_image,
-    input  wire                                bk_valid,
-    input  wire [                `OB_OP_W-1:0] bk_op,
-    input  wire [                        15:0] migr_inst,
+    input  wire [              `OB_OP_W-1:0] dec_op,
+    input  wire [             `OB_DEC_W-1:0] dec_info,
+    input  wire [             `OB_CAM_W-1:0] dec_cam_index,
+    input  wire [   `OB_WAYS*`OB_SLOT_W-1:0] dec_image,
+    input  wire                              bk_valid,
+    input  wire [              `OB_OP_W-1:0] bk_op,
+    input  wire [                      15:0] migr_inst,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [                         7:0] cam_rd_row,
-    input  wire [     `OB_WAYS*`OB_SLOT_W-1:0] cam_rd_image,
-    input  wire [                         1:0] walk_req_ready,
-    output wire [                         1:0] scan_walk,
-    output wire                                walk_hold,
+    output wire [                       7:0] cam_rd_row,
+    input  wire [   `OB_WAYS*`OB_SLOT_W-1:0] cam_rd_image,
+    input  wire [                       1:0] walk_req_ready,
+    output wire [                       1:0] scan_walk,
+    output wire                              walk_hold,
     // binding, migration and epoch
-    input  wire [             `OB_ENGINES-1:0] bind_valid,
-    input  wire [`OB_ENGINES*`OB_INST_W-1:0]   bind_inst,
-    input  wire                                migr_busy,
-    input  wire [                        15:0] epoch_cur,
+    input  wire [           `OB_ENGINES-1:0] bind_valid,
+    input  wire [`OB_ENGINES*`OB_INST_W-1:0] bind_inst,
+    input  wire                              migr_busy,
+    input  wire [                      15:0] epoch_cur,
     // fill issue and book stage
-    output wire                                fill_req_valid,
-    output wire [                `OB_OP_W-1:0] fill_req_op,
-    input  wire                                fill_req_ready,
-    output wire                                fill_append,
-    output wire [                        31:0] fill_price,
-    output wire [                        31:0] fill_qty,
-    output wire [                        15:0] fill_cnt,
-    output wire                                fill_end,
+    output wire                              fill_req_valid,
+    output wire [              `OB_OP_W-1:0] fill_req_op,
+    input  wire                              fill_req_ready,
+    output wire                              fill_append,
+    output wire [                      31:0] fill_price,
+    output wire [                      31:0] fill_qty,
+    output wire [                      15:0] fill_cnt,
+    output wire                              fill_end,
     // status
-    output wire                                rescan_busy,
-    output wire [               `OB_INST_W+1:0] rescan_waiting,
-    output wire [                        31:0] rescan_count,
-    output wire [                        31:0] rescan_abort
+    output wire                              rescan_busy,
+    output wire [            `OB_INST_W+1:0] rescan_waiting,
+    output wire [                      31:0] rescan_count,
+    output wire [                      31:0] rescan_abort
 );
 
   // SIZES AND FIELDS
@@ -196,8 +196,8 @@ module ob_rescan (
 
   always @* begin
     case (state_reg)
-      S_CAM: scanned = dec_info[`OB_DEC_IN_CAM] && cam_scanned;
-      S_WALK: scanned = dec_info[`OB_DEC_IN_CAM] || bucket_scanned;
+      S_CAM:   scanned = dec_info[`OB_DEC_IN_CAM] && cam_scanned;
+      S_WALK:  scanned = dec_info[`OB_DEC_IN_CAM] || bucket_scanned;
       default: scanned = 1'b1;
     endcase
   end
@@ -209,8 +209,7 @@ module ob_rescan (
   wire [31:0] add_key = side_key(side_reg, dec_info[`OB_DEC_ADD_PRICE]);
   wire change_sub = dec_info[`OB_DEC_SUB_V] && (sub_key < bound_key_reg);
   wire change_add = dec_info[`OB_DEC_ADD_V] && (add_key < bound_key_reg);
-  wire change_valid = tracking && dec_mine && scanned && (change_sub || change_add) &&
-      !abort_clear;
+  wire change_valid = tracking && dec_mine && scanned && (change_sub || change_add) && !abort_clear;
 
   // WALK VISITS
   wire visit_taken = |walk_req_ready;
@@ -236,7 +235,7 @@ module ob_rescan (
   wire fill_pop;
   wire scan_clear;
 
-  assign cam_read = (state_reg == S_CAM) && (visit_count != VISITS[1:0]);
+  assign cam_read   = (state_reg == S_CAM) && (visit_count != VISITS[1:0]);
   assign cam_rd_row = cam_row_reg;
 
   ob_rescan_collect u_collect (
@@ -411,7 +410,7 @@ module ob_rescan (
       state_next = S_IDLE;
       abort_up   = (state_reg == S_PROBE_RPT) || (state_reg == S_CAM) ||
           (state_reg == S_WALK) || (state_reg == S_DRAIN);
-      count_up   = 1'b0;
+      count_up = 1'b0;
     end
   end
 
@@ -524,7 +523,7 @@ module ob_rescan (
   end
 
   // STATUS
-  assign rescan_busy = (state_reg != S_IDLE);
+  assign rescan_busy  = (state_reg != S_IDLE);
   assign rescan_count = count_reg;
   assign rescan_abort = abort_reg;
 

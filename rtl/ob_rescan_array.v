@@ -2,27 +2,27 @@
 `include "ob_defs.vh"
 
 module ob_rescan_array (
-    input  wire                   clk,
-    input  wire                   book_rst,
-    input  wire                   clear,
-    input  wire                   pop,
-    input  wire                   sub_valid,
-    input  wire [           31:0] sub_key,
-    input  wire [           31:0] sub_qty,
-    input  wire                   sub_cnt,
-    input  wire                   add_valid,
-    input  wire [           31:0] add_key,
-    input  wire [           31:0] add_qty,
-    input  wire                   add_cnt,
-    output wire                   head_valid,
-    output wire [           31:0] head_key,
-    output wire [           31:0] head_qty,
-    output wire [           15:0] head_cnt,
-    output wire [`OB_LEVEL_W:0]   count,
-    output wire                   sub_empties,
-    output wire                   cutoff_valid,
-    output wire [           31:0] cutoff_key,
-    output wire                   fault
+    input  wire                 clk,
+    input  wire                 book_rst,
+    input  wire                 clear,
+    input  wire                 pop,
+    input  wire                 sub_valid,
+    input  wire [         31:0] sub_key,
+    input  wire [         31:0] sub_qty,
+    input  wire                 sub_cnt,
+    input  wire                 add_valid,
+    input  wire [         31:0] add_key,
+    input  wire [         31:0] add_qty,
+    input  wire                 add_cnt,
+    output wire                 head_valid,
+    output wire [         31:0] head_key,
+    output wire [         31:0] head_qty,
+    output wire [         15:0] head_cnt,
+    output wire [`OB_LEVEL_W:0] count,
+    output wire                 sub_empties,
+    output wire                 cutoff_valid,
+    output wire [         31:0] cutoff_key,
+    output wire                 fault
 );
 
   // SIZES
@@ -55,8 +55,8 @@ module ob_rescan_array (
 
   always @* begin
     for (entry = 0; entry < N; entry = entry + 1) begin
-      sub_match[entry] = sub_live && valid_reg[entry] && (key_reg[entry] == sub_key);
-      add_match[entry] = add_live && valid_reg[entry] && (key_reg[entry] == add_key);
+      sub_match[entry]  = sub_live && valid_reg[entry] && (key_reg[entry] == sub_key);
+      add_match[entry]  = add_live && valid_reg[entry] && (key_reg[entry] == add_key);
       add_better[entry] = valid_reg[entry] && (key_reg[entry] > add_key);
     end
   end
@@ -119,7 +119,7 @@ module ob_rescan_array (
   // the array as it stands.
   reg [N-1:0] at_or_past_d;
   reg [N-1:0] at_i;
-  reg     remove_ahead;  // the removed entry is ahead of the insert point
+  reg         remove_ahead;  // the removed entry is ahead of the insert point
   always @* begin
     at_or_past_d[0] = remove_match[0];
     for (entry = 1; entry < N; entry = entry + 1) begin
@@ -178,7 +178,7 @@ module ob_rescan_array (
           take_up  = at_or_past_d[entry] && ((entry + 1 < N) ? add_better[(entry+1)%N] : 1'b0);
           take_new = (entry + 1 < N) ? at_i[(entry+1)%N] : add_better[N-1];
         end else begin
-          take_new  = at_i[entry];
+          take_new = at_i[entry];
           take_down = !add_better[entry] && !at_i[entry] &&
               !((entry > 0) ? at_or_past_d[(entry+N-1)%N] : 1'b0);
         end

@@ -1,6 +1,9 @@
 // Collect queue of the rescan: visit images and live changes into the refill array.
 `include "ob_defs.vh"
 
+// Low bit of a field range from the shared definitions
+`define OB_COLLECT_LOW(range) (0 ? range)
+
 module ob_rescan_collect (
     input  wire                           clk,
     input  wire                           book_rst,
@@ -43,7 +46,7 @@ module ob_rescan_collect (
   localparam integer CHANGES = VISITS * WAYS / 2 + 4;
   localparam integer CHANGE_W = 6;
   localparam integer STAMP_W = 2;
-  localparam integer SLOT_INST_LSB = 0 ? `OB_SLOT_INST;
+  localparam integer SLOT_INST_LSB = `OB_COLLECT_LOW(`OB_SLOT_INST);
 
   // KEY ORDER
   // Keys grow with how good a price is, so one compare serves both sides.
@@ -257,3 +260,5 @@ module ob_rescan_collect (
   assign fault = array_fault || visit_overflow || change_overflow;
 
 endmodule
+
+`undef OB_COLLECT_LOW

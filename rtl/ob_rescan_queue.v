@@ -101,8 +101,7 @@ module ob_rescan_queue (
       head_valid_reg <= 1'b0;
       head_reg       <= {SIDE_W{1'b0}};
     end else begin
-      skid_count_reg <= skid_left + {{(SKID_W - 1) {1'b0}}, push0} +
-          {{(SKID_W - 1) {1'b0}}, push1};
+      skid_count_reg <= skid_left + {{(SKID_W - 1) {1'b0}}, push0} + {{(SKID_W - 1) {1'b0}}, push1};
       if (ram_write) begin
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
       end
