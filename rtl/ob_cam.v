@@ -2,22 +2,24 @@
 `include "ob_defs.vh"
 
 module ob_cam (
-    input  wire                  clk,
-    input  wire                  book_rst,
-    input  wire [   `OB_SLOT_ID] look_id,
-    input  wire [ `OB_SLOT_INST] look_inst,
-    input  wire [  `OB_SLOT_INC] look_inc,
-    output wire                  hit_any,
-    output reg  [ `OB_CAM_W-1:0] hit_index,
-    output reg  [`OB_SLOT_W-1:0] hit_slot,
-    output wire                  free_any,
-    output wire [ `OB_CAM_W-1:0] free_index,
-    input  wire                  wr_valid,
-    input  wire [ `OB_CAM_W-1:0] wr_index,
-    input  wire [`OB_SLOT_W-1:0] wr_slot,
-    input  wire                  kill_valid,
-    input  wire [ `OB_SLOT_INST] kill_inst,
-    output wire [   `OB_CAM_W:0] used
+    input  wire                           clk,
+    input  wire                           book_rst,
+    input  wire [            `OB_SLOT_ID] look_id,
+    input  wire [          `OB_SLOT_INST] look_inst,
+    input  wire [           `OB_SLOT_INC] look_inc,
+    output wire                           hit_any,
+    output reg  [          `OB_CAM_W-1:0] hit_index,
+    output reg  [         `OB_SLOT_W-1:0] hit_slot,
+    output wire                           free_any,
+    output wire [          `OB_CAM_W-1:0] free_index,
+    input  wire                           wr_valid,
+    input  wire [          `OB_CAM_W-1:0] wr_index,
+    input  wire [         `OB_SLOT_W-1:0] wr_slot,
+    input  wire                           kill_valid,
+    input  wire [          `OB_SLOT_INST] kill_inst,
+    input  wire [                    7:0] rd_row,
+    output reg  [`OB_WAYS*`OB_SLOT_W-1:0] rd_image,
+    output wire [            `OB_CAM_W:0] used
 );
 
   localparam integer ENTRIES = `OB_CAM;
@@ -62,8 +64,8 @@ module ob_cam (
   // A live key hits at most one entry, so the slot and the index are ORed
   // over the entries in a balanced tree.
   reg     [ SLOT_W-1:0] look_slot;
-  reg     [ SLOT_W-1:0] slot_tree    [0:ENTRIES-1];
-  reg     [INDEX_W-1:0] index_tree   [0:ENTRIES-1];
+  reg     [ SLOT_W-1:0] slot_tree [0:ENTRIES-1];
+  reg     [INDEX_W-1:0] index_tree[0:ENTRIES-1];
   integer               look_span;
 
   always @* begin
@@ -140,5 +142,28 @@ module ob_cam (
   end
 
   assign used = used_reg;
+
+  // SCAN READ PORT
+  // Row r holds entries r*WAYS to r*WAYS+WAYS-1 as a bucket image, with the
+  // valid bit of each slot taken from its entry and entries past the end
+  // empty. It shows the entries before this cycle's write.
+  localparam integer WAYS = `OB_WAYS;
+  reg [SLOT_W-1:0] rd_slot;
+  integer rd_way;
+  integer rd_entry;
+
+  always @* begin
+    rd_image = {(WAYS * SLOT_W) {1'b0}};
+    for (rd_way = 0; rd_way < WAYS; rd_way = rd_way + 1) begin
+      rd_slot = {SLOT_W{1'b0}};
+      for (rd_entry = rd_way; rd_entry < ENTRIES; rd_entry = rd_entry + WAYS) begin
+        if (rd_row == (rd_entry[7:0] >> `OB_WAY_W)) begin
+          rd_slot = slot_reg[rd_entry];
+          rd_slot[`OB_SLOT_VALID] = valid_reg[rd_entry];
+        end
+      end
+      rd_image[rd_way*SLOT_W+:SLOT_W] = rd_slot;
+    end
+  end
 
 endmodule

@@ -76,7 +76,13 @@ module ob_csr (
     input wire        fault_valid,
     input wire [15:0] fault_inst,
     input wire        hfault_valid,
-    input wire [15:0] hfault_inst
+    input wire [15:0] hfault_inst,
+
+    // rescan status
+    input wire                  rescan_busy,
+    input wire [`OB_INST_W+1:0] rescan_waiting,
+    input wire [          31:0] rescan_count,
+    input wire [          31:0] rescan_abort
 );
 
   localparam integer AW = `OB_CSR_AW;
@@ -322,7 +328,7 @@ module ob_csr (
     end
   end
 
-  wire                    dir_busy_any = dir_busy || bind_busy;
+  wire        dir_busy_any = dir_busy || bind_busy;
 
   // MIGRATION STATUS
   // A migration that ends in the cycle of a clearing write is kept, so its
@@ -358,22 +364,29 @@ module ob_csr (
   end
 
   // READ CHANNEL
-  reg                     rvalid_reg;
-  reg  [            31:0] rdata_reg;
-  reg  [            31:0] rdata_next;
+  reg         rvalid_reg;
+  reg  [31:0] rdata_reg;
+  reg  [31:0] rdata_next;
 
-  wire [          AW-1:0] raddr = {s_csr_araddr[AW-1:2], 2'b00};
-  wire [          AW-3:0] rword = raddr[AW-1:2];
-  wire [          AW-3:0] rej_word = rword - REJ_BASE[AW-1:2];
-  wire [          AW-3:0] seq_word = rword - SEQ_BASE[AW-1:2];
-  wire [          AW-3:0] bind_word = rword - BIND_BASE[AW-1:2];
-  wire [             3:0] rej_slot = rej_word[3:0];
-  wire [             3:0] seq_slot = seq_word[3:0];
+  // RESCAN STATUS
+  // The waiting count saturates at the width of its field.
+  localparam integer WAITING_W = `OB_INST_W + 2;
+  wire [31:0] rescan_waiting_wide = {{(32 - WAITING_W) {1'b0}}, rescan_waiting};
+  wire [11:0] rescan_waiting_field = (rescan_waiting_wide > 32'd4095) ? 12'hFFF :
+      rescan_waiting_wide[11:0];
+
+  wire [AW-1:0] raddr = {s_csr_araddr[AW-1:2], 2'b00};
+  wire [AW-3:0] rword = raddr[AW-1:2];
+  wire [AW-3:0] rej_word = rword - REJ_BASE[AW-1:2];
+  wire [AW-3:0] seq_word = rword - SEQ_BASE[AW-1:2];
+  wire [AW-3:0] bind_word = rword - BIND_BASE[AW-1:2];
+  wire [3:0] rej_slot = rej_word[3:0];
+  wire [3:0] seq_slot = seq_word[3:0];
   wire [`OB_ENGINE_W-1:0] bind_slot = bind_word[`OB_ENGINE_W-1:0];
-  wire                    in_rej = (rword >= REJ_BASE[AW-1:2]) && (rej_word < REJ_WORDS);
-  wire                    in_seq = (rword >= SEQ_BASE[AW-1:2]) && (seq_word < SEQ_WORDS);
-  wire                    in_bind = (rword >= BIND_BASE[AW-1:2]) && (bind_word < BIND_WORDS);
-  wire                    init_done_status = init_done_all && !book_reset_reg && !book_rst_reg;
+  wire in_rej = (rword >= REJ_BASE[AW-1:2]) && (rej_word < REJ_WORDS);
+  wire in_seq = (rword >= SEQ_BASE[AW-1:2]) && (seq_word < SEQ_WORDS);
+  wire in_bind = (rword >= BIND_BASE[AW-1:2]) && (bind_word < BIND_WORDS);
+  wire init_done_status = init_done_all && !book_reset_reg && !book_rst_reg;
 
   always @* begin
     rdata_next = 32'd0;
@@ -412,6 +425,9 @@ module ob_csr (
       `OB_A_MIGR_STATUS: rdata_next = {31'd0, migr_pending};
       `OB_A_MIGR_COUNT: rdata_next = migr_count_reg;
       `OB_A_MIGR_WORST: rdata_next = {migr_worst_stall_reg, migr_worst_length_reg};
+      `OB_A_RESCAN_STATUS: rdata_next = {4'd0, rescan_waiting_field, 15'd0, rescan_busy};
+      `OB_A_RESCAN_COUNT: rdata_next = rescan_count;
+      `OB_A_RESCAN_ABORT: rdata_next = rescan_abort;
       default: begin
         if (in_rej) begin
           rdata_next = rej_count_reg[rej_slot*32+:32];

@@ -162,13 +162,6 @@ module ob_top (
     end
   end
 
-  // REFILL DATA
-  // Tied low until the rescan unit drives the fills.
-  wire                              fill_append = 1'b0;
-  wire [                      31:0] fill_price = 32'd0;
-  wire [                      31:0] fill_qty = 32'd0;
-  wire [                      15:0] fill_cnt = 16'd0;
-  wire                              fill_end = 1'b0;
   wire                              res_none;
   wire                              hres_none;
 
@@ -201,17 +194,54 @@ module ob_top (
   wire                              migr_done;
   wire [                      15:0] migr_length;
   wire [                      15:0] migr_stall;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The running migration, for the rescan of ob_rebuild, which does not read it yet.
   wire                              migr_busy;
   wire [                      15:0] migr_inst;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                       9:0] fifo_level;
 
   // PUBLISHED RECORDS
   wire                              rec_valid;
   wire [                       2:0] rec_kind;
   wire [                       3:0] rec_reason;
+
+  // RESCAN
+  wire                              fill_req_valid;
+  wire [              `OB_OP_W-1:0] fill_req_op;
+  wire                              fill_req_ready;
+  wire [                       1:0] scan_walk;
+  wire                              walk_hold;
+  wire [                       7:0] cam_rd_row;
+  wire [   `OB_WAYS*`OB_SLOT_W-1:0] cam_rd_image;
+  wire [             `OB_CAM_W-1:0] dec_cam_index;
+  wire [   `OB_WAYS*`OB_SLOT_W-1:0] dec_image;
+  wire                              rescan_busy;
+  wire [            `OB_INST_W+1:0] rescan_waiting;
+  wire [                      31:0] rescan_count;
+  wire [                      31:0] rescan_abort;
+
+  // Fill data for the book paths at the book stage of a fill.
+  wire                              fill_append;
+  wire [                      31:0] fill_price;
+  wire [                      31:0] fill_qty;
+  wire [                      15:0] fill_cnt;
+  wire                              fill_end;
+
+  // Report buses of the book paths (rpt_* cold, hrpt_* engines)
+  wire                              rpt_valid;
+  wire [            `OB_INST_W-1:0] rpt_inst;
+  wire                              rpt_side;
+  wire                              rpt_request;
+  wire [             `OB_LEVEL_W:0] rpt_kept;
+  wire                              rpt_beyond;
+  wire [                      31:0] rpt_bound;
+  wire                              rpt_fill;
+  wire                              hrpt_valid;
+  wire [            `OB_INST_W-1:0] hrpt_inst;
+  wire                              hrpt_side;
+  wire                              hrpt_request;
+  wire [             `OB_LEVEL_W:0] hrpt_kept;
+  wire                              hrpt_beyond;
+  wire [                      31:0] hrpt_bound;
+  wire                              hrpt_fill;
 
   // REGISTER FILE
   ob_csr u_csr (
@@ -277,7 +307,11 @@ module ob_top (
       .fault_valid      (fault_valid),
       .fault_inst       (fault_inst),
       .hfault_valid     (hfault_valid),
-      .hfault_inst      (hfault_inst)
+      .hfault_inst      (hfault_inst),
+      .rescan_busy      (rescan_busy),
+      .rescan_waiting   (rescan_waiting),
+      .rescan_count     (rescan_count),
+      .rescan_abort     (rescan_abort)
   );
 
   // INGRESS AND CHECK STAGE
@@ -392,7 +426,10 @@ module ob_top (
       .park_release    (park_release),
       .replay_idle     (replay_idle),
       .park_stall      (park_stall),
-      .credit_depth_ret(credit_depth_ret[0]),
+      .fill_req_valid  (fill_req_valid),
+      .fill_req_op     (fill_req_op),
+      .fill_req_ready  (fill_req_ready),
+      .credit_depth_ret(credit_depth_ret),
       .credit_bbo_ret  (credit_bbo_ret),
       .iss_valid       (iss_valid),
       .iss_op          (iss_op),
@@ -416,7 +453,11 @@ module ob_top (
       .bk_op     (bk_op),
       .bk_info   (bk_info),
       .cam_used  (cam_used),
-      .init_done (otab_init_done)
+      .init_done (otab_init_done),
+      .dec_cam_index(dec_cam_index),
+      .dec_image    (dec_image),
+      .cam_rd_row   (cam_rd_row),
+      .cam_rd_image (cam_rd_image)
   );
 
   // DEAD INCARNATIONS, PURGE TABLE AND WALK
@@ -435,11 +476,63 @@ module ob_top (
       .walk_req_row0 (walk_req_row0),
       .walk_req_row1 (walk_req_row1),
       .walk_req_ready(walk_req_ready),
-      .purge_used    (purge_used)
+      .purge_used    (purge_used),
+      .scan_walk     (scan_walk),
+      .walk_hold     (walk_hold)
+  );
+
+  // RESCAN
+  ob_rescan u_rescan (
+      .clk           (clk),
+      .book_rst      (book_rst),
+      .rpt_valid     (rpt_valid),
+      .rpt_inst      (rpt_inst),
+      .rpt_side      (rpt_side),
+      .rpt_request   (rpt_request),
+      .rpt_kept      (rpt_kept),
+      .rpt_beyond    (rpt_beyond),
+      .rpt_bound     (rpt_bound),
+      .rpt_fill      (rpt_fill),
+      .hrpt_valid    (hrpt_valid),
+      .hrpt_inst     (hrpt_inst),
+      .hrpt_side     (hrpt_side),
+      .hrpt_request  (hrpt_request),
+      .hrpt_kept     (hrpt_kept),
+      .hrpt_beyond   (hrpt_beyond),
+      .hrpt_bound    (hrpt_bound),
+      .hrpt_fill     (hrpt_fill),
+      .dec_valid     (dec_valid),
+      .dec_op        (dec_op),
+      .dec_info      (dec_info),
+      .dec_cam_index (dec_cam_index),
+      .dec_image     (dec_image),
+      .bk_valid      (bk_valid),
+      .bk_op         (bk_op),
+      .migr_inst     (migr_inst),
+      .cam_rd_row    (cam_rd_row),
+      .cam_rd_image  (cam_rd_image),
+      .walk_req_ready(walk_req_ready),
+      .scan_walk     (scan_walk),
+      .walk_hold     (walk_hold),
+      .bind_valid    (bind_valid),
+      .bind_inst     (bind_inst),
+      .migr_busy     (migr_busy),
+      .epoch_cur     (epoch_cur),
+      .fill_req_valid(fill_req_valid),
+      .fill_req_op   (fill_req_op),
+      .fill_req_ready(fill_req_ready),
+      .fill_append   (fill_append),
+      .fill_price    (fill_price),
+      .fill_qty      (fill_qty),
+      .fill_cnt      (fill_cnt),
+      .fill_end      (fill_end),
+      .rescan_busy   (rescan_busy),
+      .rescan_waiting(rescan_waiting),
+      .rescan_count  (rescan_count),
+      .rescan_abort  (rescan_abort)
   );
 
   // COLD BOOK PATH
-  // The rpt_ and hrpt_ reports of both paths stay open until the rescan unit takes them.
   /* verilator lint_off PINCONNECTEMPTY */
   ob_cold u_cold (
       .clk             (clk),
@@ -462,15 +555,15 @@ module ob_top (
       .res_bbo         (res_bbo),
       .fault_valid     (fault_valid),
       .fault_inst      (fault_inst),
-      .rpt_valid       (),
-      .rpt_inst        (),
-      .rpt_side        (),
+      .rpt_valid       (rpt_valid),
+      .rpt_inst        (rpt_inst),
+      .rpt_side        (rpt_side),
       .rpt_inc         (),
       .rpt_clear       (),
-      .rpt_request     (),
-      .rpt_kept        (),
-      .rpt_beyond      (),
-      .rpt_bound       (),
+      .rpt_request     (rpt_request),
+      .rpt_kept        (rpt_kept),
+      .rpt_beyond      (rpt_beyond),
+      .rpt_bound       (rpt_bound),
       .rpt_sub_v       (),
       .rpt_sub_price   (),
       .rpt_sub_qty     (),
@@ -483,7 +576,7 @@ module ob_top (
       .rpt_push_price  (),
       .rpt_push_qty    (),
       .rpt_push_cnt    (),
-      .rpt_fill        (),
+      .rpt_fill        (rpt_fill),
       .rpt_fill_done   (),
       .load_valid      (load_valid),
       .load_engine     (load_engine),
@@ -529,15 +622,15 @@ module ob_top (
       .res_bbo         (hres_bbo),
       .fault_valid     (hfault_valid),
       .fault_inst      (hfault_inst),
-      .hrpt_valid      (),
-      .hrpt_inst       (),
-      .hrpt_side       (),
+      .hrpt_valid      (hrpt_valid),
+      .hrpt_inst       (hrpt_inst),
+      .hrpt_side       (hrpt_side),
       .hrpt_inc        (),
       .hrpt_clear      (),
-      .hrpt_request    (),
-      .hrpt_kept       (),
-      .hrpt_beyond     (),
-      .hrpt_bound      (),
+      .hrpt_request    (hrpt_request),
+      .hrpt_kept       (hrpt_kept),
+      .hrpt_beyond     (hrpt_beyond),
+      .hrpt_bound      (hrpt_bound),
       .hrpt_sub_v      (),
       .hrpt_sub_price  (),
       .hrpt_sub_qty    (),
@@ -550,7 +643,7 @@ module ob_top (
       .hrpt_push_price (),
       .hrpt_push_qty   (),
       .hrpt_push_cnt   (),
-      .hrpt_fill       (),
+      .hrpt_fill       (hrpt_fill),
       .hrpt_fill_done  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
