@@ -53,6 +53,37 @@ package ob_tb_pkg;
     bit     value;
   } ls_event_t;
 
+  // Book action of one message, kept until its record is taken so that fills can be placed
+  // ahead of it and the book replayed
+  typedef struct {
+    bit        level;     // runs the side datapath
+    bit        clear;     // empties both sides
+    bit        side;
+    bit        sub_v;
+    bit        adjust;    // MODIFY at the same price
+    bit        remove;
+    bit [31:0] sub_price;
+    longint    sub_qty;
+    longint    new_qty;
+    bit        add_v;
+    bit [31:0] add_price;
+    longint    add_qty;
+    bit        ord_v;     // the order changes
+    bit        ord_gone;
+    bit [63:0] id;
+    bit [31:0] ord_price;
+    bit [31:0] ord_qty;
+    bit        bbo_rule;  // accepted message of an instrument
+    bit        live;      // stale or snapshot open after the message
+    drec_t     head;
+    longint    pos;
+  } bop_t;
+
+  typedef struct {
+    longint    pos;
+    bit [15:0] epoch;
+  } epoch_event_t;
+
   // Outcome of one message
   typedef struct {
     drec_t     drec;
@@ -264,6 +295,7 @@ package ob_tb_pkg;
     bit [`OB_BQTY_W-1:0] bqty;
     bit fault;
     bit is_ask;
+    bit [31:0] bound;  // P, meaningful while bcnt is non-zero
 
     function new(bit ask);
       is_ask = ask;
@@ -275,6 +307,15 @@ package ob_tb_pkg;
       bcnt  = '0;
       bqty  = '0;
       fault = 0;
+      bound = '0;
+    endfunction
+
+    function void copy_from(ob_book_side o);
+      lv = o.lv;
+      bcnt = o.bcnt;
+      bqty = o.bqty;
+      fault = o.fault;
+      bound = o.bound;
     endfunction
 
     function bit better(bit [31:0] a, bit [31:0] b);
@@ -357,6 +398,17 @@ package ob_tb_pkg;
     int cam_used;
     int cam_high;
 
+    // Committed books: the state after the last record taken from m_depth, with the book
+    // actions of the records still due
+    ob_book_side cbook[INSTS][2];
+    brec_t clast_bbo[INSTS];
+    order_t cord[INSTS][bit [63:0]];
+    bop_t pend_ops[INSTS][$];
+    longint cpos[INSTS];
+    epoch_event_t ep_hist[$];
+    bit replaying;
+    longint fills;
+
     // Status
     bit [31:0] rej_count[REASONS+1];
     bit fault_valid;
@@ -377,10 +429,14 @@ package ob_tb_pkg;
 
     function new();
       for (int i = 0; i < INSTS; i++) begin
-        book[i][0] = new(0);
-        book[i][1] = new(1);
+        book[i][0]  = new(0);
+        book[i][1]  = new(1);
+        cbook[i][0] = new(0);
+        cbook[i][1] = new(1);
       end
       pos = 0;
+      replaying = 0;
+      fills = 0;
       hard_reset();
     endfunction
 
@@ -417,6 +473,12 @@ package ob_tb_pkg;
         book[i][0].clear();
         book[i][1].clear();
         last_bbo[i] = '0;
+        cbook[i][0].clear();
+        cbook[i][1].clear();
+        clast_bbo[i] = '0;
+        cord[i].delete();
+        pend_ops[i].delete();
+        cpos[i] = pos;
         pool[i].delete();
         ls_hist[i].delete();
       end
@@ -438,6 +500,8 @@ package ob_tb_pkg;
       fault_inst  = '0;
       irq_status  = 0;
       reset_pos   = pos;
+      ep_hist.delete();
+      ep_hist.push_back('{pos: pos, epoch: 16'h0});
     endfunction
 
     // CSR MODEL
@@ -723,6 +787,7 @@ package ob_tb_pkg;
     // BOOK ARITHMETIC
     function void raise_fault(int inst, ob_book_side s);
       s.fault = 1;
+      if (replaying) return;
       faults++;
       if (!fault_valid) begin
         fault_valid = 1;
@@ -751,6 +816,14 @@ package ob_tb_pkg;
       if (f) raise_fault(inst, s);
     endfunction
 
+    // A new price goes to a kept level at or better than P while the side has beyond orders,
+    // and otherwise while the side has room or the price beats its worst kept level
+    function bit place_kept(ob_book_side s, bit [31:0] price);
+      int n = s.lv.size();
+      if (s.bcnt != 0) return (price == s.bound) || s.better(price, s.bound);
+      return (n < LEVELS) || s.better(price, s.lv[n-1].price);
+    endfunction
+
     // Places a new order, giving its level index (-1 beyond) and whether the level is new
     function void book_add(int inst, ob_book_side s, bit [31:0] price, longint q, output int index,
                            output bit inserted);
@@ -761,7 +834,7 @@ package ob_tb_pkg;
       if (index >= 0) begin
         s.lv[index].qty   = 32'(sat(longint'(s.lv[index].qty), q, QTY_MAX, f));
         s.lv[index].count = 16'(sat(longint'(s.lv[index].count), 1, COUNT_MAX, f));
-      end else if ((n > 0 && s.better(price, s.lv[n-1].price)) || (n < LEVELS && s.bcnt == 0)) begin
+      end else if (place_kept(s, price)) begin
         level_t nl;
         int at = 0;
         while (at < n && s.better(s.lv[at].price, price)) at++;
@@ -773,12 +846,13 @@ package ob_tb_pkg;
         inserted = 1;
         if (s.lv.size() > LEVELS) begin
           level_t out = s.lv.pop_back();
-          pushouts++;
+          if (!replaying) pushouts++;
           s.bcnt = `OB_BCNT_W'(sat(longint'(s.bcnt), longint'(out.count), BCNT_MAX, f));
           s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), longint'(out.qty), BQTY_MAX, f));
         end
+        if (s.lv.size() == LEVELS) s.bound = s.lv[LEVELS-1].price;
       end else begin
-        beyond_adds++;
+        if (!replaying) beyond_adds++;
         s.bcnt = `OB_BCNT_W'(sat(longint'(s.bcnt), 1, BCNT_MAX, f));
         s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), q, BQTY_MAX, f));
       end
@@ -802,13 +876,11 @@ package ob_tb_pkg;
     endfunction
 
     // BBO STATE
-    function brec_t bbo_state(int inst);
+    function brec_t bbo_state_of(ob_book_side bid, ob_book_side ask, bit live);
       brec_t b = '0;
-      ob_book_side bid = book[inst][0];
-      ob_book_side ask = book[inst][1];
       bit bv = bid.lv.size() > 0;
       bit av = ask.lv.size() > 0;
-      b[`OB_BREC_STALE] = stale[inst] | snap_open[inst] | bid.fault | ask.fault;
+      b[`OB_BREC_STALE] = live | bid.fault | ask.fault;
       b[`OB_BREC_BID_V] = bv;
       b[`OB_BREC_ASK_V] = av;
       if (bv) begin
@@ -823,6 +895,10 @@ package ob_tb_pkg;
       b[`OB_BREC_LOCKED] = bv && av && (bid.lv[0].price == ask.lv[0].price);
       b[`OB_BREC_DINC] = bid.incomplete() | ask.incomplete();
       return b;
+    endfunction
+
+    function brec_t bbo_state(int inst);
+      return bbo_state_of(book[inst][0], book[inst][1], live_stale(inst));
     endfunction
 
     function void mark_gap(int chan);
@@ -861,6 +937,7 @@ package ob_tb_pkg;
     // MESSAGE
     function result_t apply(beat_t d, bit tlast);
       result_t res;
+      bop_t op;
       bit [3:0] typ = d[`OB_MSG_TYPE];
       bit [3:0] ch = d[`OB_MSG_CHAN];
       bit [31:0] seq = d[`OB_MSG_SEQ];
@@ -886,6 +963,8 @@ package ob_tb_pkg;
       res.drec[`OB_DREC_INST] = inst;
       res.drec[`OB_DREC_EPOCH] = epoch;
       res.drec[`OB_DREC_SEQ] = seq;
+      op = '{default: 0};
+      op.pos = pos;
 
       // Type, sequence and instrument checks
       if (typ == 0 || typ > `OB_T_EPOCH || !tlast) rej = `OB_R_BAD_TYPE;
@@ -916,12 +995,18 @@ package ob_tb_pkg;
         res.drec[`OB_DREC_REASON] = rej;
         rej_count[rej]++;
         rejected++;
+        if (typ != `OB_T_EPOCH && inst < INSTS) begin
+          op.head = res.drec;
+          pend_ops[inst].push_back(op);
+        end
         return res;
       end
       accepted++;
 
       if (typ == `OB_T_EPOCH) begin
         epoch = d[`OB_MSG_EPOCH];
+        ep_hist.push_back('{pos: pos, epoch: epoch});
+        if (ep_hist.size() > 4096) void'(ep_hist.pop_front());
         res.drec[`OB_DREC_EPOCH] = epoch;
         res.drec[`OB_DREC_KIND] = `OB_KIND_INFO;
         return res;
@@ -932,8 +1017,7 @@ package ob_tb_pkg;
         case (typ)
           `OB_T_CLEAR, `OB_T_SNAP_BEGIN: begin
             table_clear(inst);
-            book[inst][0].clear();
-            book[inst][1].clear();
+            op.clear = 1;
             if (typ == `OB_T_SNAP_BEGIN) begin
               snap_open[inst] = 1;
               snap_gap[inst]  = 0;
@@ -947,115 +1031,158 @@ package ob_tb_pkg;
             res.drec[`OB_DREC_KIND] = `OB_KIND_INFO;
           end
           default: begin
-            apply_level(typ, inst, id, d[`OB_MSG_SIDE], price, qty, res);
+            table_level(typ, inst, id, d[`OB_MSG_SIDE], price, qty, op);
+            res.drec[`OB_DREC_KIND] = `OB_KIND_LEVEL;
           end
         endcase
         note_live(inst, before_live);
       end
 
-      res.sig_v   = 1;
-      res.sig_bid = book[inst][0].sig();
-      res.sig_ask = book[inst][1].sig();
-
-      // m_bbo emission rule
+      op.head = res.drec;
+      op.bbo_rule = 1;
+      op.live = live_stale(inst);
       begin
-        brec_t st = bbo_state(inst);
-        brec_t m = bbo_state_mask();
-        if ((st & m) != (last_bbo[inst] & m)) begin
-          brec_t b = st;
-          b[`OB_BREC_INST] = inst;
-          b[`OB_BREC_EPOCH] = epoch;
-          b[`OB_BREC_CHAN] = ch;
-          b[`OB_BREC_SEQ] = seq;
-          last_bbo[inst] = b;
-          res.bbo_v = 1;
-          res.brec = b;
-        end
+        brec_t lb = last_bbo[inst];
+        exec(int'(inst), book[inst], lb, op, res);
+        last_bbo[inst] = lb;
       end
+      pend_ops[inst].push_back(op);
       return res;
     endfunction
 
-    // ADD, MODIFY, EXECUTE, CANCEL, DELETE and SNAP_LEVEL
-    function void apply_level(bit [3:0] typ, bit [15:0] inst, bit [63:0] id, bit beat_side,
-                              bit [31:0] price, bit [31:0] qty, ref result_t res);
-      bit side;
-      ob_book_side s;
-      int before_len;
-      int sub_index = -1;
-      bit sub_deleted = 0;
-      bit sub_done = 0;
-      bit [31:0] sub_price = '0;
-      int add_index = -1;
-      bit add_new = 0;
-      bit add_done = 0;
-      int list_len;
-      chg_t c0 = '0;
-      chg_t c1 = '0;
-      chg_t c2 = '0;
+    // Order-table part of ADD, MODIFY, EXECUTE, CANCEL, DELETE and SNAP_LEVEL, which fixes the
+    // book action whatever fills come before it
+    function void table_level(bit [3:0] typ, bit [15:0] inst, bit [63:0] id, bit beat_side,
+                              bit [31:0] price, bit [31:0] qty, ref bop_t op);
       bit creates = (typ == `OB_T_ADD) || (typ == `OB_T_SNAP_LEVEL);
-
-      if (creates) side = beat_side;
-      else side = orders[okey(inst, id)].side;
-      s = book[inst][side];
-      before_len = (s.lv.size() < PUB) ? s.lv.size() : PUB;
-
+      op.level = 1;
+      op.id = id;
+      op.ord_v = 1;
       if (creates) begin
-        book_add(inst, s, price, longint'(qty), add_index, add_new);
-        add_done = 1;
-        table_insert(inst, id, side, price, qty);
+        op.side = beat_side;
+        op.add_v = 1;
+        op.add_price = price;
+        op.add_qty = longint'(qty);
+        op.ord_price = price;
+        op.ord_qty = qty;
+        table_insert(inst, id, beat_side, price, qty);
       end else begin
         order_t o = orders[okey(inst, id)];
-        sub_price = o.price;
+        op.side = o.side;
+        op.sub_price = o.price;
+        op.ord_price = o.price;
         case (typ)
           `OB_T_EXECUTE, `OB_T_CANCEL: begin
-            bit remove = (qty == o.qty);
-            book_sub(inst, s, o.price, longint'(qty), remove, sub_index, sub_deleted);
-            sub_done = 1;
-            if (remove) table_remove(inst, id);
+            op.sub_v = 1;
+            op.sub_qty = longint'(qty);
+            op.remove = (qty == o.qty);
+            op.ord_gone = op.remove;
+            op.ord_qty = o.qty - qty;
+            if (op.remove) table_remove(inst, id);
             else orders[okey(inst, id)].qty = o.qty - qty;
           end
           `OB_T_DELETE: begin
-            book_sub(inst, s, o.price, longint'(o.qty), 1, sub_index, sub_deleted);
-            sub_done = 1;
+            op.sub_v = 1;
+            op.sub_qty = longint'(o.qty);
+            op.remove = 1;
+            op.ord_gone = 1;
             table_remove(inst, id);
           end
           default: begin
+            op.sub_v = 1;
+            op.sub_qty = longint'(o.qty);
             if (price == o.price) begin
-              book_adjust(inst, s, o.price, longint'(o.qty), longint'(qty), sub_index);
-              sub_done = 1;
+              op.adjust  = 1;
+              op.new_qty = longint'(qty);
             end else begin
-              book_sub(inst, s, o.price, longint'(o.qty), 1, sub_index, sub_deleted);
-              sub_done = 1;
-              book_add(inst, s, price, longint'(qty), add_index, add_new);
-              add_done = 1;
+              op.remove = 1;
+              op.add_v = 1;
+              op.add_price = price;
+              op.add_qty = longint'(qty);
             end
+            op.ord_price = price;
+            op.ord_qty = qty;
             orders[okey(inst, id)].price = price;
             orders[okey(inst, id)].qty   = qty;
           end
         endcase
       end
+    endfunction
+
+    // Book part of a message on the given sides, with its record and the m_bbo rule
+    function void exec(int inst, ob_book_side sides[2], ref brec_t last, input bop_t op,
+                       ref result_t res);
+      res.drec = op.head;
+      res.pos = op.pos;
+      res.bbo_v = 0;
+      res.brec = '0;
+      res.sig_v = 0;
+      if (op.clear) begin
+        sides[0].clear();
+        sides[1].clear();
+      end
+      if (op.level) book_level(inst, sides[op.side], op, res);
+      if (!op.bbo_rule) return;
+      res.sig_v   = 1;
+      res.sig_bid = sides[0].sig();
+      res.sig_ask = sides[1].sig();
+      bbo_rule(bbo_state_of(sides[0], sides[1], op.live), last, op.head[`OB_DREC_INST],
+               op.head[`OB_DREC_EPOCH], op.head[`OB_DREC_CHAN], op.head[`OB_DREC_SEQ], res);
+    endfunction
+
+    // m_bbo emission rule
+    function void bbo_rule(brec_t st, ref brec_t last, input bit [15:0] inst, bit [15:0] ep,
+                           bit [3:0] ch, bit [31:0] seq, ref result_t res);
+      brec_t m = bbo_state_mask();
+      if ((st & m) != (last & m)) begin
+        brec_t b = st;
+        b[`OB_BREC_INST] = inst;
+        b[`OB_BREC_EPOCH] = ep;
+        b[`OB_BREC_CHAN] = ch;
+        b[`OB_BREC_SEQ] = seq;
+        last = b;
+        res.bbo_v = 1;
+        res.brec = b;
+      end
+    endfunction
+
+    // Level changes of one message on one side
+    function void book_level(int inst, ob_book_side s, bop_t op, ref result_t res);
+      int before_len = (s.lv.size() < PUB) ? s.lv.size() : PUB;
+      int sub_index = -1;
+      bit sub_deleted = 0;
+      int add_index = -1;
+      bit add_new = 0;
+      int list_len;
+      chg_t c0 = '0;
+      chg_t c1 = '0;
+      chg_t c2 = '0;
+
+      if (op.adjust) book_adjust(inst, s, op.sub_price, op.sub_qty, op.new_qty, sub_index);
+      else if (op.sub_v) book_sub(inst, s, op.sub_price, op.sub_qty, op.remove, sub_index, sub_deleted);
+      if (op.add_v) book_add(inst, s, op.add_price, op.add_qty, add_index, add_new);
 
       // Change 0 at the old-price level, index before the message
       list_len = before_len;
-      if (sub_done && sub_index >= 0 && sub_index < PUB) begin
+      if (op.sub_v && sub_index >= 0 && sub_index < PUB) begin
         if (sub_deleted) begin
           // A delete carries the level price with zero quantity and count
           level_t z;
-          z.price = sub_price;
+          z.price = op.sub_price;
           z.qty = 0;
           z.count = 0;
           c0 = mk_chg(`OB_CHG_DELETE, sub_index, z);
           list_len--;
         end else begin
           // The add of a MODIFY comes after the sub, so find the level again
-          int now = s.find(sub_price);
+          int now = s.find(op.sub_price);
           c0 = mk_chg(`OB_CHG_UPDATE, sub_index, s.lv[now]);
         end
       end
 
       // Change 1 at the new-price level, index after the message. A kept level that the
       // delete of change 0 pulls from index 32 to 31 has no list entry yet, so it is inserted.
-      if (add_done && add_index >= 0 && add_index < PUB) begin
+      if (op.add_v && add_index >= 0 && add_index < PUB) begin
         int was_at = add_index;
         bit enters;
         if (!add_new && sub_deleted && sub_index >= 0 && sub_index <= add_index) was_at++;
@@ -1068,11 +1195,168 @@ package ob_tb_pkg;
       if (list_len == PUB - 1 && s.lv.size() >= PUB)
         c2 = mk_chg(`OB_CHG_INSERT, PUB - 1, s.lv[PUB-1]);
 
-      res.drec[`OB_DREC_KIND] = `OB_KIND_LEVEL;
-      res.drec[`OB_DREC_SIDE] = side;
+      res.drec[`OB_DREC_SIDE] = op.side;
       res.drec[`OB_DREC_CHG0+:`OB_CHG_W] = c0;
       res.drec[`OB_DREC_CHG0+`OB_CHG_W+:`OB_CHG_W] = c1;
       res.drec[`OB_DREC_CHG0+2*`OB_CHG_W+:`OB_CHG_W] = c2;
+    endfunction
+
+    // COMMITTED BOOKS
+    // The record of the oldest due message of inst has been taken
+    function void commit_msg(int inst);
+      bop_t op;
+      result_t r;
+      brec_t lb;
+      if (inst < 0 || inst >= INSTS || pend_ops[inst].size() == 0) return;
+      op = pend_ops[inst].pop_front();
+      cpos[inst] = op.pos;
+      if (op.clear) cord[inst].delete();
+      if (op.ord_v) begin
+        if (op.ord_gone) cord[inst].delete(op.id);
+        else begin
+          order_t o;
+          o.side = op.side;
+          o.price = op.ord_price;
+          o.qty = op.ord_qty;
+          o.in_cam = 0;
+          o.bucket = 0;
+          o.pidx = 0;
+          cord[inst][op.id] = o;
+        end
+      end
+      lb = clast_bbo[inst];
+      replaying = 1;
+      exec(inst, cbook[inst], lb, op, r);
+      replaying = 0;
+      clast_bbo[inst] = lb;
+    endfunction
+
+    // Epochs that a fill taken now may carry: the one in force at the last committed message of
+    // the instrument and every later one
+    function bit fill_epoch_ok(int inst, bit [15:0] ep);
+      int first = 0;
+      foreach (ep_hist[k]) if (ep_hist[k].pos <= cpos[inst]) first = k;
+      for (int k = first; k < ep_hist.size(); k++) if (ep_hist[k].epoch == ep) return 1;
+      return 0;
+    endfunction
+
+    // A FILL record of inst has been taken. It is applied to the committed book, its expected
+    // record and m_bbo record go to fill, and the due messages are replayed on top of it into
+    // the working book, with their new outcomes in redo. Returns an empty string or the error.
+    function string commit_fill(int inst, drec_t got, output result_t fill, ref result_t redo[$]);
+      bit side = got[`OB_DREC_SIDE];
+      bit [15:0] ep = got[`OB_DREC_EPOCH];
+      ob_book_side s;
+      level_t lv;
+      bit found = 0;
+      bit f = 0;
+      int k;
+      brec_t lb;
+      string why = "";
+      fill.drec = '0;
+      fill.bbo_v = 0;
+      fill.brec = '0;
+      fill.sig_v = 0;
+      fill.key = inst;
+      fill.inst = 16'(inst);
+      fill.pos = cpos[inst];
+      redo.delete();
+      if (inst < 0 || inst >= INSTS) return $sformatf("FILL of instrument %0d", inst);
+      s = cbook[inst][side];
+      if (!fill_epoch_ok(inst, ep))
+        why = $sformatf("FILL carries epoch %0d, not one in force since its place", ep);
+      fill.drec[`OB_DREC_KIND] = `OB_KIND_FILL;
+      fill.drec[`OB_DREC_SIDE] = side;
+      fill.drec[`OB_DREC_INST] = 16'(inst);
+      fill.drec[`OB_DREC_EPOCH] = ep;
+      if (s.bcnt == 0) return $sformatf("FILL on inst %0d side %0d, which has no beyond orders", inst, side);
+      if (s.lv.size() >= LEVELS) return $sformatf("FILL on inst %0d side %0d, which keeps %0d levels", inst, side, LEVELS);
+
+      // Best beyond price with its quantity and count
+      lv = '0;
+      foreach (cord[inst][id]) begin
+        order_t o = cord[inst][id];
+        if (o.side != side || s.find(o.price) >= 0) continue;
+        if (!found || s.better(o.price, lv.price)) begin
+          found = 1;
+          lv.price = o.price;
+          lv.qty = 0;
+          lv.count = 0;
+        end
+        if (o.price == lv.price) begin
+          lv.qty = 32'(sat(longint'(lv.qty), longint'(o.qty), QTY_MAX, f));
+          lv.count = 16'(sat(longint'(lv.count), 1, COUNT_MAX, f));
+        end
+      end
+      if (!found) return $sformatf("FILL on inst %0d side %0d, whose beyond counters hold no live order", inst, side);
+
+      // Append, move P and take the level from the beyond counters
+      s.lv.push_back(lv);
+      k = s.lv.size() - 1;
+      s.bound = lv.price;
+      s.bcnt = `OB_BCNT_W'(sat(longint'(s.bcnt), -longint'(lv.count), BCNT_MAX, f));
+      s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), -longint'(lv.qty), BQTY_MAX, f));
+      if (f) begin
+        replaying = 1;
+        raise_fault(inst, s);
+        replaying = 0;
+      end
+      fills++;
+      if (k < PUB) fill.drec[`OB_DREC_CHG0+`OB_CHG_W+:`OB_CHG_W] = mk_chg(`OB_CHG_INSERT, k, lv);
+      fill.sig_v   = 1;
+      fill.sig_bid = cbook[inst][0].sig();
+      fill.sig_ask = cbook[inst][1].sig();
+      lb = clast_bbo[inst];
+      bbo_rule(bbo_state_of(cbook[inst][0], cbook[inst][1], live_at(inst, cpos[inst])), lb,
+               16'(inst), ep, 4'h0, 32'h0, fill);
+      clast_bbo[inst] = lb;
+
+      // Replay the due messages on the committed book
+      book[inst][0].copy_from(cbook[inst][0]);
+      book[inst][1].copy_from(cbook[inst][1]);
+      replaying = 1;
+      foreach (pend_ops[inst][n]) begin
+        result_t r;
+        r.key = inst;
+        r.inst = 16'(inst);
+        exec(inst, book[inst], lb, pend_ops[inst][n], r);
+        redo.push_back(r);
+      end
+      replaying = 0;
+      last_bbo[inst] = lb;
+      return why;
+    endfunction
+
+    // Stale or snapshot open after stream position p, from the live stale history
+    function bit live_at(int inst, longint p);
+      bit v = (ls_hist[inst].size() > 0) ? !ls_hist[inst][0].value : 1'b0;
+      foreach (ls_hist[inst][k]) if (ls_hist[inst][k].pos <= p) v = ls_hist[inst][k].value;
+      return v;
+    endfunction
+
+    // Sides that keep fewer than the published depth while they have beyond orders
+    function int incomplete_sides(output int first_inst, output int first_side);
+      int n = 0;
+      first_inst = -1;
+      first_side = -1;
+      for (int i = 0; i < INSTS; i++) begin
+        for (int sd = 0; sd < 2; sd++) begin
+          if (book[i][sd].incomplete()) begin
+            if (n == 0) begin
+              first_inst = i;
+              first_side = sd;
+            end
+            n++;
+          end
+        end
+      end
+      return n;
+    endfunction
+
+    function bit may_fill(int inst);
+      if (inst < 0 || inst >= INSTS) return 0;
+      return (book[inst][0].bcnt != 0) || (book[inst][1].bcnt != 0) ||
+          (cbook[inst][0].bcnt != 0) || (cbook[inst][1].bcnt != 0);
     endfunction
 
     // Published levels of one side, for the consumer check
@@ -1520,19 +1804,39 @@ package ob_tb_pkg;
     longint pos;
     longint present;
     bit     hot;
+    bit     committed;  // its m_depth record has been taken, so no fill can come before it
+    bit     fill;
   } exp_bbo_t;
+
+  // m_bbo record presented and not yet matched
+  typedef struct {
+    brec_t  brec;
+    longint present;
+  } got_bbo_t;
+
+  // Read-port answer that matched no record known at the time, while a fill could explain it
+  class ob_read_wait;
+    longint t;
+    int inst;
+    brec_t ans;
+    exp_bbo_t cand[$];
+  endclass
 
   // Expected records, presented history and rebuilt levels of one instrument
   class ob_inst_track;
     exp_depth_t dq[$];
     exp_bbo_t bq[$];
     exp_bbo_t hist[$];
+    got_bbo_t rq[$];
     level_t pub[2][$];
+    longint last_hs;  // handshake of the message of the last m_depth record taken
 
     function void flush();
       dq.delete();
       bq.delete();
       hist.delete();
+      rq.delete();
+      last_hs = 0;
       pub[0].delete();
       pub[1].delete();
     endfunction

@@ -138,6 +138,17 @@ module tb_top;
   longint rd_none_book = 0;
   longint rd_any_seen = 0;
 
+  // Fills and the refill bound. Until the specification gives the bound, two walks of the
+  // order table at idle (one bucket a cycle) are allowed.
+  localparam longint RESCAN_QUIET = 2 * BUCKETS;
+  longint fills_seen = 0;
+  int fill_count[int];  // per instrument and side, 2 * inst + side
+  ob_read_wait rd_wait[$];
+  int watch_inst = -1;
+  int watch_log[$];  // record order of watch_inst: message type, or 16 + side for a FILL
+  longint watch_fill_cyc = -1;  // cycle of the first FILL record of watch_inst
+  longint watch_fill_last = -1;
+
   // Instruments bound to engines in the _hot runs
   bit hot_mode = 0;
   int hot_list[$];
@@ -192,6 +203,7 @@ module tb_top;
 
   function automatic void flush_tracks();
     foreach (track[k]) track[k].flush();
+    rd_wait.delete();
     depth_done.delete();
     depth_done_upto = model.pos;
     outstanding_depth = 0;
@@ -284,7 +296,14 @@ module tb_top;
       ob_inst_track t = get_track(key);
       depth_taken++;
       if (key == KEY_EPOCH) epoch_out = cyc;
-      if (t.dq.size() == 0) error($sformatf("unexpected m_depth record %s", drec_str(r)));
+      if (key == watch_inst) begin
+        bit fill = r[`OB_DREC_KIND] == `OB_KIND_FILL;
+        watch_log.push_back(fill ? 16 + int'(r[`OB_DREC_SIDE]) : int'(r[`OB_DREC_TYPE]));
+        if (fill && watch_fill_cyc < 0) watch_fill_cyc = cyc;
+        if (fill) watch_fill_last = cyc;
+      end
+      if (r[`OB_DREC_KIND] == `OB_KIND_FILL) take_fill(r, key, t);
+      else if (t.dq.size() == 0) error($sformatf("unexpected m_depth record %s", drec_str(r)));
       else begin
         exp_depth_t e = t.dq.pop_front();
         outstanding_depth--;
@@ -308,10 +327,133 @@ module tb_top;
                 )
                 ));
         consumer_apply(r, e);
+        if (key >= 0 && key < INSTS) begin
+          model.commit_msg(key);
+          t.last_hs = e.hs;
+          foreach (t.bq[k]) if (!t.bq[k].committed && t.bq[k].pos == e.pos) t.bq[k].committed = 1;
+          bbo_match(t, key);
+          settle_reads(key, e.hs);
+        end
       end
     end
     depth_hold = m_depth_tvalid && !m_depth_tready;
     depth_hold_data = m_depth_tdata;
+  endfunction
+
+  // A FILL record is checked in its place: the model appends the level to the committed book
+  // and replays the messages whose records are still due on top of it
+  function automatic void take_fill(drec_t r, int key, ob_inst_track t);
+    result_t f;
+    result_t redo[$];
+    exp_depth_t e;
+    exp_bbo_t keep[$];
+    string why;
+    int inst = int'(r[`OB_DREC_INST]);
+    fills_seen++;
+    if (inst >= INSTS) begin
+      error($sformatf("FILL record of inst %0d", inst));
+      return;
+    end
+    if (!fill_count.exists(2 * inst + int'(r[`OB_DREC_SIDE])))
+      fill_count[2*inst+int'(r[`OB_DREC_SIDE])] = 0;
+    fill_count[2*inst+int'(r[`OB_DREC_SIDE])]++;
+    why = model.commit_fill(inst, r, f, redo);
+    if (why != "") begin
+      error($sformatf("%s: %s", why, drec_str(r)));
+      if (f.drec[`OB_DREC_KIND] != `OB_KIND_FILL || redo.size() != t.dq.size()) return;
+    end
+    if (r != f.drec)
+      error($sformatf(
+            "FILL mismatch inst %0d\n  expected %s\n  got      %s", inst, drec_str(f.drec),
+            drec_str(r)));
+    e.drec = f.drec;
+    e.hs = t.last_hs;
+    e.pos = -1;
+    e.sig_v = f.sig_v;
+    e.sig_bid = f.sig_bid;
+    e.sig_ask = f.sig_ask;
+    consumer_apply(r, e);
+
+    // Records still due take their outcomes from the replay
+    if (redo.size() != t.dq.size()) begin
+      error($sformatf("model replayed %0d records of inst %0d, %0d due", redo.size(), inst,
+                      t.dq.size()));
+      return;
+    end
+    foreach (t.dq[k]) begin
+      t.dq[k].drec = redo[k].drec;
+      t.dq[k].sig_v = redo[k].sig_v;
+      t.dq[k].sig_bid = redo[k].sig_bid;
+      t.dq[k].sig_ask = redo[k].sig_ask;
+    end
+    foreach (t.bq[k]) begin
+      if (t.bq[k].committed) keep.push_back(t.bq[k]);
+      else outstanding_bbo--;
+    end
+    if (f.bbo_v) keep.push_back(expect_bbo(f.brec, t.last_hs, -1, inst, 1));
+    foreach (redo[k]) if (redo[k].bbo_v) keep.push_back(expect_bbo(redo[k].brec, t.dq[k].hs, t.dq[k].pos, inst, 0));
+    t.bq = keep;
+    bbo_match(t, inst);
+    retry_reads(inst);
+  endfunction
+
+  function automatic exp_bbo_t expect_bbo(brec_t brec, longint hs, longint pos, int inst, bit fill);
+    exp_bbo_t b;
+    b.brec = brec;
+    b.hs = hs;
+    b.pos = pos;
+    b.present = -1;
+    b.hot = model.engine_of(inst) >= 0;
+    b.committed = fill;
+    b.fill = fill;
+    outstanding_bbo++;
+    return b;
+  endfunction
+
+  // Presented m_bbo records are compared in order once no fill can come before their
+  // expectation, that is once its m_depth record has been taken
+  function automatic void bbo_match(ob_inst_track t, int inst);
+    while (t.rq.size() > 0) begin
+      got_bbo_t g;
+      exp_bbo_t e;
+      longint lat;
+      if (t.bq.size() == 0) begin
+        if (model.may_fill(inst)) break;
+        g = t.rq.pop_front();
+        error($sformatf("unexpected m_bbo record %s", brec_str(g.brec)));
+        continue;
+      end
+      if (!t.bq[0].committed) break;
+      g = t.rq.pop_front();
+      e = t.bq.pop_front();
+      outstanding_bbo--;
+      e.present = g.present;
+      lat = g.present - e.hs;
+      if (g.brec != e.brec)
+        error($sformatf(
+              "m_bbo mismatch inst %0d\n  expected %s\n  got      %s",
+              inst,
+              brec_str(
+                  e.brec
+              ),
+              brec_str(
+                  g.brec
+              )
+              ));
+      t.hist.push_back(e);
+      while (t.hist.size() > 1 && t.hist[1].present < cyc - 8) void'(t.hist.pop_front());
+      if (lat_on && !e.fill && (lat_inst < 0 || lat_inst == inst)) begin
+        int path = e.hot ? 1 : 0;
+        lat_hist[path][(lat>=LAT_BINS)?LAT_BINS-1 : lat]++;
+        lat_n[path]++;
+        lat_sum[path] += lat;
+        if (lat > lat_max[path]) lat_max[path] = lat;
+      end
+    end
+    if (t.rq.size() > 256) begin
+      error($sformatf("%0d m_bbo records of inst %0d match nothing", t.rq.size(), inst));
+      t.rq.delete();
+    end
   endfunction
 
   function automatic void monitor_bbo();
@@ -324,33 +466,8 @@ module tb_top;
       brec_t b = m_bbo_tdata;
       int inst = int'(b[`OB_BREC_INST]);
       ob_inst_track t = get_track(inst);
-      if (t.bq.size() == 0) error($sformatf("unexpected m_bbo record %s", brec_str(b)));
-      else begin
-        exp_bbo_t e = t.bq.pop_front();
-        longint   lat = cyc - e.hs;
-        outstanding_bbo--;
-        e.present = cyc;
-        if (b != e.brec)
-          error($sformatf(
-                "m_bbo mismatch inst %0d\n  expected %s\n  got      %s",
-                inst,
-                brec_str(
-                    e.brec
-                ),
-                brec_str(
-                    b
-                )
-                ));
-        t.hist.push_back(e);
-        while (t.hist.size() > 1 && t.hist[1].present < cyc - 8) void'(t.hist.pop_front());
-        if (lat_on && (lat_inst < 0 || lat_inst == inst)) begin
-          int path = e.hot ? 1 : 0;
-          lat_hist[path][(lat>=LAT_BINS)?LAT_BINS-1 : lat]++;
-          lat_n[path]++;
-          lat_sum[path] += lat;
-          if (lat > lat_max[path]) lat_max[path] = lat;
-        end
-      end
+      t.rq.push_back('{brec: b, present: cyc});
+      bbo_match(t, inst);
     end
     if (m_bbo_tvalid && m_bbo_tready) bbo_taken++;
     bbo_hold = m_bbo_tvalid && !m_bbo_tready;
@@ -362,8 +479,7 @@ module tb_top;
     ob_inst_track tr;
     exp_bbo_t cand[$];
     int base = -1;
-    brec_t nostale = ~(brec_t'(1) << `OB_BREC_STALE);
-    bit ok = 0;
+    int rbase = -1;
     rd_checked++;
     rd_seen[int'(inst)] = ans;
     if (ans[`OB_BREC_STALE]) rd_stale_seen++;
@@ -372,8 +488,11 @@ module tb_top;
       return;
     end
     tr = get_track(int'(inst));
+
+    // Presented records are the matched history followed by those still waiting for a match
     foreach (tr.hist[k]) if (tr.hist[k].present <= t - 1) base = k;
-    if (base < 0) begin
+    foreach (tr.rq[k]) if (tr.rq[k].present <= t - 1) rbase = k;
+    if (rbase < 0 && base < 0) begin
       exp_bbo_t z;
       z.brec = '0;
       z.brec[`OB_BREC_INST] = inst;
@@ -381,11 +500,39 @@ module tb_top;
       z.hs = 0;
       cand.push_back(z);
       foreach (tr.hist[k]) if (tr.hist[k].hs <= t - 1) cand.push_back(tr.hist[k]);
-    end else begin
+    end else if (rbase < 0) begin
       for (int k = base; k < tr.hist.size(); k++)
       if (k == base || tr.hist[k].hs <= t - 1) cand.push_back(tr.hist[k]);
     end
+    foreach (tr.rq[k]) begin
+      if (k < rbase || (k > rbase && tr.rq[k].present > t)) continue;
+      begin
+        exp_bbo_t c;
+        c.brec = tr.rq[k].brec;
+        c.pos = (k < tr.bq.size()) ? tr.bq[k].pos : depth_done_upto;
+        c.hs = 0;
+        cand.push_back(c);
+      end
+    end
     foreach (tr.bq[k]) if (tr.bq[k].hs <= t - 1) cand.push_back(tr.bq[k]);
+    if (read_match(int'(inst), ans, cand)) return;
+
+    // A fill not yet seen on m_depth may explain the answer
+    if (model.may_fill(int'(inst))) begin
+      ob_read_wait w = new();
+      w.t = t;
+      w.inst = int'(inst);
+      w.ans = ans;
+      w.cand = cand;
+      rd_wait.push_back(w);
+      return;
+    end
+    read_fail(t, int'(inst), ans, cand);
+  endfunction
+
+  function automatic bit read_match(int inst, brec_t ans, exp_bbo_t cand[$]);
+    brec_t nostale = ~(brec_t'(1) << `OB_BREC_STALE);
+    bit ok = 0;
     foreach (cand[k]) begin
       if ((cand[k].brec & nostale) == (ans & nostale)) begin
         if (cand[k].brec[`OB_BREC_STALE]) ok = ans[`OB_BREC_STALE];
@@ -395,24 +542,49 @@ module tb_top;
           bit can0;
           bit can1;
           longint from = (cand[k].pos > depth_done_upto) ? cand[k].pos : depth_done_upto;
-          model.live_range(int'(inst), from, model.pos, can0, can1);
+          model.live_range(inst, from, model.pos, can0, can1);
           ok = ans[`OB_BREC_STALE] ? can1 : can0;
         end
-        if (ok) break;
+        if (ok) return 1;
       end
     end
-    if (!ok) begin
-      error($sformatf(
-            "read port inst %0d at %0d answered %s, %0d candidates",
-            inst,
-            t,
-            brec_str(
-                ans
-            ),
-            cand.size()
-            ));
-      foreach (cand[k]) $display("  candidate %s", brec_str(cand[k].brec));
+    return 0;
+  endfunction
+
+  function automatic void read_fail(longint t, int inst, brec_t ans, exp_bbo_t cand[$]);
+    error($sformatf(
+          "read port inst %0d at %0d answered %s, %0d candidates", inst, t, brec_str(ans),
+          cand.size()));
+    foreach (cand[k]) $display("  candidate %s", brec_str(cand[k].brec));
+  endfunction
+
+  // Adds the fills of the instrument and its expected records queued before the read
+  function automatic bit read_again(ob_read_wait w);
+    ob_inst_track tr = get_track(w.inst);
+    foreach (tr.hist[k]) if (tr.hist[k].fill) w.cand.push_back(tr.hist[k]);
+    foreach (tr.bq[k]) if (tr.bq[k].fill || tr.bq[k].hs <= w.t - 1) w.cand.push_back(tr.bq[k]);
+    return read_match(w.inst, w.ans, w.cand);
+  endfunction
+
+  // After a fill the waiting reads of its instrument also accept the records it changed
+  function automatic void retry_reads(int inst);
+    ob_read_wait left[$];
+    foreach (rd_wait[n]) if (rd_wait[n].inst != inst || !read_again(rd_wait[n])) left.push_back(rd_wait[n]);
+    rd_wait = left;
+  endfunction
+
+  // A waiting read is decided once a message of its instrument taken after the read has its
+  // record checked, because any fill queued before the read comes ahead of that record. With
+  // all set, every waiting read is decided.
+  function automatic void settle_reads(int inst, longint hs, bit all = 0);
+    ob_read_wait left[$];
+    foreach (rd_wait[n]) begin
+      ob_read_wait w = rd_wait[n];
+      if (all || (w.inst == inst && hs >= w.t)) begin
+        if (!read_again(w)) read_fail(w.t, w.inst, w.ans, w.cand);
+      end else left.push_back(w);
     end
+    rd_wait = left;
   endfunction
 
   function automatic void take_message();
@@ -432,16 +604,8 @@ module tb_top;
     e.sig_ask = res.sig_ask;
     t.dq.push_back(e);
     outstanding_depth++;
-    if (res.bbo_v) begin
-      exp_bbo_t b;
-      b.brec = res.brec;
-      b.hs = cyc;
-      b.pos = res.pos;
-      b.present = -1;
-      b.hot = model.engine_of(int'(res.inst)) >= 0;
-      get_track(int'(res.inst)).bq.push_back(b);
-      outstanding_bbo++;
-    end
+    if (res.bbo_v)
+      get_track(int'(res.inst)).bq.push_back(expect_bbo(res.brec, cyc, res.pos, int'(res.inst), 0));
   endfunction
 
   // DRIVERS
@@ -940,20 +1104,56 @@ module tb_top;
     wait_cycles(4);
   endtask
 
+  // Waits until no side keeps fewer than the published depth with beyond orders and no scan is
+  // open or waiting, and fails when that takes longer than the refill bound
+  task automatic wait_refills(input longint limit = RESCAN_QUIET);
+    longint start = cyc;
+    int inst;
+    int side;
+    int n;
+    bit [31:0] v;
+    forever begin
+      n = model.incomplete_sides(inst, side);
+      v = 0;
+      if (n == 0) begin
+        csr_read(`OB_A_RESCAN_STATUS, v);
+        if ((v & 32'h0FFF_0001) == 0) break;
+      end
+      if (cyc - start > limit) begin
+        if (n != 0)
+          error($sformatf(
+                "%0d sides depth-incomplete %0d cycles after the last message, first inst %0d side %0d with %0d levels and %0d beyond orders",
+                n, cyc - start, inst, side, model.book[inst][side].lv.size(),
+                model.book[inst][side].bcnt));
+        else error($sformatf("RESCAN_STATUS 0x%08x after %0d quiet cycles", v, cyc - start));
+        break;
+      end
+      wait_cycles(256);
+    end
+    wait_records();
+  endtask
+
   task automatic end_test();
     drain();
     bp_depth_mode = 0;
     bp_bbo_mode   = 0;
     wait_records();
+    wait_refills();
     wait_cycles(100);
+    foreach (track[k]) begin
+      if (track[k].rq.size() > 0)
+        error($sformatf("%0d m_bbo records of key %0d match nothing, first %s", track[k].rq.size(),
+                        k, brec_str(track[k].rq[0].brec)));
+    end
+    settle_reads(0, 0, 1);
     check_status();
     check_books();
     read_sweep();
     report_latency();
     $display(
-        "STATS msgs %0d accepted %0d rejected %0d depth %0d bbo %0d reads %0d pushouts %0d beyond %0d cam_high %0d stall %0d",
+        "STATS msgs %0d accepted %0d rejected %0d depth %0d bbo %0d reads %0d pushouts %0d beyond %0d cam_high %0d stall %0d fills %0d",
         msgs_taken, model.accepted, model.rejected, depth_taken, bbo_taken, rd_checked,
-        model.pushouts, model.beyond_adds, model.cam_high, input_stall);
+        model.pushouts, model.beyond_adds, model.cam_high, input_stall, fills_seen);
     if (errors == 0) begin
       $display("TEST PASS %s seed %0d cycles %0d", test_name, seed, cyc);
       $finish;
