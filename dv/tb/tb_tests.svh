@@ -2159,6 +2159,9 @@ task automatic t_dir_busy_error();
   start_gen(2000);
 endtask
 
+// Rebuild rescan and overflow CAM tests
+`include "tests_rescan.svh"
+
 // A name ending in _hot runs its test with the instruments it names bound to engines
 task automatic run_test(string name);
   string twins[$] = '{
@@ -2231,6 +2234,18 @@ task automatic run_test(string name);
     "purge_burst": t_purge_burst();
     "dir_commit_epoch": t_dir_commit_epoch();
     "dir_busy_error": t_dir_busy_error();
+    // Rebuild rescan and target (d)
+    "rescan_basic": t_rescan_basic();
+    "rescan_changes": t_rescan_changes();
+    "rescan_modify64": t_rescan_modify64();
+    "rescan_fill_race": t_rescan_fill_race();
+    "rescan_full_side": t_rescan_full_side();
+    "rescan_abort_clear": t_rescan_abort_clear();
+    "rescan_abort_snap": t_rescan_abort_snap();
+    "rescan_hot": t_rescan_hot();
+    "rescan_random": t_rescan_random();
+    "cam_theorem": t_cam_theorem();
+    "cam_theorem_zero": t_cam_theorem_zero();
     default: begin
       $display("TEST FAIL %s: no such test", name);
       $fatal(1, "no such test");

@@ -1,0 +1,656 @@
+// REBUILD RESCAN HELPERS
+longint rescan_id = 64'hE000_0000;
+
+// Price of level k of a side counted from the middle of the band, step ticks apart
+function automatic bit [31:0] rescan_price(int inst, int side, int k, int step = 1);
+  longint tick = longint'(model.active[inst].tick);
+  longint mid = longint'(stim.mid_price(inst));
+  return side ? 32'(mid + tick * (1 + k * step)) : 32'(mid - tick * k * step);
+endfunction
+
+// Levels first to first+levels-1 of a side with one to three orders each
+function automatic void deep_side(int inst, int side, int levels, int step = 1, int first = 0,
+                                  bit [3:0] typ = `OB_T_ADD);
+  for (int k = first; k < first + levels; k++) begin
+    for (int j = 0; j <= k % 3; j++)
+      send_msg(typ, inst, side[0], 64'(rescan_id++), rescan_price(inst, side, k, step),
+               32'(1 + $urandom() % 50));
+  end
+endfunction
+
+function automatic void delete_level(int inst, int side, bit [31:0] price);
+  bit [63:0] ids[$];
+  foreach (model.pool[inst][n]) begin
+    order_t o = model.orders[model.okey(16'(inst), model.pool[inst][n])];
+    if (o.side == side && o.price == price) ids.push_back(model.pool[inst][n]);
+  end
+  foreach (ids[k]) send_msg(`OB_T_DELETE, inst, 0, ids[k], 0, 0);
+endfunction
+
+// Deletes the orders of the best n kept levels of a side as the model holds it now
+function automatic void delete_best(int inst, int side, int n);
+  ob_book_side s = model.book[inst][side];
+  bit [31:0] prices[$];
+  for (int k = 0; k < n && k < s.lv.size(); k++) prices.push_back(s.lv[k].price);
+  foreach (prices[k]) delete_level(inst, side, prices[k]);
+endfunction
+
+// Some live order of a side at a price, or none
+function automatic bit [63:0] order_priced(int inst, int side, bit [31:0] price, output bit found);
+  found = 0;
+  foreach (model.pool[inst][n]) begin
+    order_t o = model.orders[model.okey(16'(inst), model.pool[inst][n])];
+    if (o.side == side && o.price == price) begin
+      found = 1;
+      return model.pool[inst][n];
+    end
+  end
+  return 0;
+endfunction
+
+// A fresh order ID of inst whose bucket under the present key lies in [low, high)
+function automatic bit [63:0] id_in_buckets(int inst, int low, int high);
+  bit [63:0] id;
+  int b;
+  do begin
+    id = 64'(rescan_id++);
+    b  = bucket_of(model.hash_key, 16'(inst), id);
+  end while (b < low || b >= high);
+  return id;
+endfunction
+
+function automatic int fills_of(int inst, int side);
+  return fill_count.exists(2 * inst + side) ? fill_count[2*inst+side] : 0;
+endfunction
+
+task automatic rescan_counts(output bit [31:0] done, output bit [31:0] aborted);
+  csr_read(`OB_A_RESCAN_COUNT, done);
+  csr_read(`OB_A_RESCAN_ABORT, aborted);
+endtask
+
+// Waits for the refills, then requires FILL records on the side since fills_before and
+// RESCAN_COUNT above count_before
+task automatic expect_refill(int inst, int side, int fills_before, bit [31:0] count_before,
+                             string what);
+  bit [31:0] done;
+  bit [31:0] aborted;
+  wait_refills();
+  rescan_counts(done, aborted);
+  $display("NOTE %s: %0d FILL records on inst %0d side %0d, RESCAN_COUNT %0d, RESCAN_ABORT %0d",
+           what, fills_of(inst, side) - fills_before, inst, side, done, aborted);
+  if (fills_of(inst, side) <= fills_before)
+    error($sformatf("%s: no FILL record on inst %0d side %0d", what, inst, side));
+  if (done == count_before) error($sformatf("%s: RESCAN_COUNT stayed at %0d", what, done));
+endtask
+
+// Waits until the scan of a side is open or queued
+task automatic expect_scan_pending(string what);
+  bit [31:0] v;
+  wait_cycles(200);
+  csr_read(`OB_A_RESCAN_STATUS, v);
+  if (v[0] == 0 && v[27:16] == 0)
+    error($sformatf("%s: RESCAN_STATUS 0x%08x shows no scan", what, v));
+endtask
+
+// Fills counted before and after the last message of the given type in the watched records
+function automatic void fills_around(int typ, output int lead, output int trail);
+  int at = -1;
+  lead = 0;
+  trail = 0;
+  foreach (watch_log[k]) if (watch_log[k] == typ) at = k;
+  foreach (watch_log[k]) begin
+    if (watch_log[k] < 16) continue;
+    if (k < at) lead++;
+    else trail++;
+  end
+  if (at < 0) lead = -1;
+endfunction
+
+// TESTS
+// Deletes that take deep sides below 32 kept levels, and the boundary rule without a refill
+task automatic t_rescan_basic();
+  int inst = 3;
+  int other = 5;
+  int f_bid;
+  int f_ask;
+  bit [31:0] done;
+  bit [31:0] aborted;
+  bit [31:0] p;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  deep_side(inst, 0, 130);
+  deep_side(inst, 1, 80, 2);
+  deep_side(other, 0, 70);
+  wait_sent();
+  drain();
+
+  // Both sides drop below 32 kept levels
+  rescan_counts(done, aborted);
+  f_bid = fills_of(inst, 0);
+  f_ask = fills_of(inst, 1);
+  delete_best(inst, 0, 40);
+  delete_best(inst, 1, 35);
+  wait_sent();
+  expect_scan_pending("first deletes");
+  expect_refill(inst, 0, f_bid, done, "bid refill to a full side");
+  if (fills_of(inst, 1) <= f_ask) error("no FILL record on the ask side");
+  if (model.book[inst][0].lv.size() != LEVELS)
+    error($sformatf("bid keeps %0d levels after its refill", model.book[inst][0].lv.size()));
+
+  // The refill runs out of beyond orders
+  rescan_counts(done, aborted);
+  f_bid = fills_of(inst, 0);
+  delete_best(inst, 0, 50);
+  wait_sent();
+  expect_refill(inst, 0, f_bid, done, "bid refill that empties the beyond counters");
+  if (model.book[inst][0].bcnt != 0)
+    error($sformatf("bid keeps %0d beyond orders after its refill", model.book[inst][0].bcnt));
+
+  // Worst kept levels deleted at 54 kept levels: no refill, and a new price between the worst
+  // kept level and P is kept
+  f_bid = fills_of(other, 0);
+  delete_best(other, 0, 10);
+  wait_sent();
+  p = level_price(other, 0, model.book[other][0].lv.size() - 1);
+  delete_level(other, 0, p);
+  delete_level(other, 0, level_price(other, 0, model.book[other][0].lv.size() - 2));
+  wait_sent();
+  send_add(other, 0, 64'(rescan_id++), p, 7);
+  send_add(other, 0, 64'(rescan_id++), rescan_price(other, 0, 63), 8);
+  send_add(other, 0, 64'(rescan_id++), rescan_price(other, 0, 64), 9);
+  drain();
+  wait_refills();
+  if (fills_of(other, 0) != f_bid)
+    error($sformatf("%0d FILL records on a side that kept 50 levels", fills_of(other, 0) - f_bid));
+endtask
+
+// Beyond orders placed in buckets over the whole table and in the CAM, changed while the scan
+// runs
+task automatic t_rescan_changes();
+  int inst = 3;
+  int filler = 9;
+  int zones = 16;
+  int cam_bucket;
+  bit [63:0] zone_ids[$];
+  bit [63:0] cam_ids[$];
+  bit [31:0] done;
+  bit [31:0] aborted;
+  int f0;
+  int gap;
+  bit [127:0] key = {$urandom(), $urandom(), $urandom(), $urandom()};
+  wait_init();
+  book_reset(key);
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+
+  // Kept levels 0 to 63, beyond levels 64 to 139
+  deep_side(inst, 0, 64);
+  wait_sent();
+  for (int k = 64; k < 140; k++) begin
+    bit [63:0] id = id_in_buckets(inst, (k % zones) * (BUCKETS / zones),
+                                  (k % zones + 1) * (BUCKETS / zones));
+    zone_ids.push_back(id);
+    send_add(inst, 0, id, rescan_price(inst, 0, k), 32'(10 + k));
+  end
+
+  // A full bucket of another instrument sends three beyond orders to the CAM
+  cam_bucket = int'($urandom() % BUCKETS);
+  for (int n = 0; n < WAYS; n++)
+    send_add(filler, 1, id_in_buckets(filler, cam_bucket, cam_bucket + 1),
+             rescan_price(filler, 1, n % 4), 5);
+  for (int n = 0; n < 3; n++) begin
+    bit [63:0] id = id_in_buckets(inst, cam_bucket, cam_bucket + 1);
+    cam_ids.push_back(id);
+    send_add(inst, 0, id, rescan_price(inst, 0, 70 + 2 * n), 3);
+  end
+  wait_sent();
+  drain();
+  foreach (cam_ids[k])
+    if (!model.orders[model.okey(16'(inst), cam_ids[k])].in_cam)
+      error($sformatf("order 0x%016x is not in the CAM", cam_ids[k]));
+
+  // Trigger, then changes spread over one walk
+  rescan_counts(done, aborted);
+  f0 = fills_of(inst, 0);
+  delete_best(inst, 0, 40);
+  wait_sent();
+  gap = int'(BUCKETS / 48);
+  for (int n = 0; n < 48; n++) begin
+    bit [63:0] id = (n % 8 == 7) ? cam_ids[(n/8)%3] : zone_ids[(n*5)%zone_ids.size()];
+    bit [79:0] okey = model.okey(16'(inst), id);
+    bit [31:0] p;
+    if (!model.orders.exists(okey)) begin
+      bit [63:0] fresh = id_in_buckets(inst, (n % zones) * (BUCKETS / zones),
+                                       (n % zones + 1) * (BUCKETS / zones));
+      zone_ids.push_back(fresh);
+      send_add(inst, 0, fresh, rescan_price(inst, 0, 64 + int'($urandom() % 80)), 4);
+    end else begin
+      order_t o = model.orders[okey];
+      case (n % 6)
+        0: send_msg(`OB_T_EXECUTE, inst, 0, id, 0, (o.qty > 1) ? 1 : o.qty);
+        1: send_msg(`OB_T_CANCEL, inst, 0, id, 0, o.qty);
+        2: send_msg(`OB_T_MODIFY, inst, 0, id, o.price, o.qty + 5);
+        3: send_msg(`OB_T_MODIFY, inst, 0, id, rescan_price(inst, 0, 64 + int'($urandom() % 80)), 6);
+        4: begin
+          p = rescan_price(inst, 0, 26 + int'($urandom() % 12));
+          send_msg(`OB_T_MODIFY, inst, 0, id, p, 7);
+        end
+        default: send_msg(`OB_T_DELETE, inst, 0, id, 0, 0);
+      endcase
+    end
+    wait_sent();
+    wait_cycles(gap);
+  end
+  expect_refill(inst, 0, f0, done, "refill with changes during the scan");
+endtask
+
+// A modify across level 64 while a refill is pending
+task automatic t_rescan_modify64();
+  int inst = 4;
+  bit [31:0] done;
+  bit [31:0] aborted;
+  int f0;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  deep_side(inst, 1, 100);
+  wait_sent();
+  drain();
+  for (int round = 0; round < 2; round++) begin
+    ob_book_side s = model.book[inst][1];
+    bit found;
+    bit [63:0] id;
+    rescan_counts(done, aborted);
+    f0 = fills_of(inst, 1);
+    delete_best(inst, 1, 36);
+    wait_sent();
+
+    // Beyond to kept, kept to beyond, kept to between the worst kept level and P, and at P
+    id = order_priced(inst, 1, rescan_price(inst, 1, 70 + round), found);
+    if (found) send_msg(`OB_T_MODIFY, inst, 0, id, rescan_price(inst, 1, 45), 11);
+    id = order_at(inst, 1, 5, found);
+    if (found) send_msg(`OB_T_MODIFY, inst, 0, id, rescan_price(inst, 1, 80), 12);
+    id = order_at(inst, 1, s.lv.size() - 1, found);
+    if (found) send_msg(`OB_T_DELETE, inst, 0, id, 0, 0);
+    id = order_at(inst, 1, 0, found);
+    if (found) send_msg(`OB_T_MODIFY, inst, 0, id, s.bound, 13);
+    id = order_priced(inst, 1, rescan_price(inst, 1, 64 + round), found);
+    if (found) send_msg(`OB_T_MODIFY, inst, 0, id, rescan_price(inst, 1, 62), 14);
+    wait_sent();
+    wait_cycles(int'(BUCKETS / 4));
+    id = order_priced(inst, 1, rescan_price(inst, 1, 90), found);
+    if (found) send_msg(`OB_T_MODIFY, inst, 0, id, rescan_price(inst, 1, 30), 15);
+    id = order_at(inst, 1, 2, found);
+    if (found) send_msg(`OB_T_MODIFY, inst, 0, id, rescan_price(inst, 1, 95), 16);
+    expect_refill(inst, 1, f0, done, $sformatf("modify across level 64, round %0d", round));
+  end
+endtask
+
+// Side shapes of the race tests on a cleared bid side, with base the worst of 64 kept levels.
+// For the fill race (the protocol model's kept 70 and beyond 60 and 59) one order lies 10 and
+// one 11 ticks below base, and every kept level but base is deleted. For the full side 70
+// beyond levels lie 2 ticks apart below base and 40 kept levels are deleted, so 40 fills
+// bring the side to 64 levels with P 80 ticks below base.
+function automatic void race_setup(int inst, int variant, bit [31:0] base, longint tick);
+  send_msg(`OB_T_CLEAR, inst, 0, 0, 0, 0);
+  for (int k = 63; k >= 0; k--) send_add(inst, 0, 64'(rescan_id++), 32'(base + tick * k), 10);
+  if (variant < 2) begin
+    send_add(inst, 0, 64'(rescan_id++), 32'(base - tick * 10), 10);
+    send_add(inst, 0, 64'(rescan_id++), 32'(base - tick * 11), 10);
+  end else begin
+    for (int k = 1; k <= 70; k++) send_add(inst, 0, 64'(rescan_id++), 32'(base - tick * 2 * k), 10);
+  end
+endfunction
+
+function automatic void race_trigger(int inst, int variant, bit [31:0] base, longint tick);
+  int keep = (variant < 2) ? 1 : 24;
+  for (int k = 63; k >= keep; k--) delete_level(inst, 0, 32'(base + tick * k));
+endfunction
+
+// The change of a trial, returning the type of its last message
+function automatic int race_change(int inst, int variant, bit [31:0] base, longint tick);
+  bit found;
+  bit [63:0] id;
+  case (variant)
+    0: begin
+      id = order_priced(inst, 0, 32'(base - tick * 10), found);
+      if (found) send_msg(`OB_T_DELETE, inst, 0, id, 0, 0);
+      return `OB_T_DELETE;
+    end
+    1: begin
+      id = order_priced(inst, 0, 32'(base - tick * 11), found);
+      if (found) send_msg(`OB_T_MODIFY, inst, 0, id, 32'(base - tick * 10), 10);
+      return `OB_T_MODIFY;
+    end
+    default: begin
+      // The order at the last appended price moves one tick better, and a deeper one to it
+      id = order_priced(inst, 0, 32'(base - tick * 80), found);
+      if (found) send_msg(`OB_T_MODIFY, inst, 0, id, 32'(base - tick * 79), 10);
+      id = order_priced(inst, 0, 32'(base - tick * 100), found);
+      if (found) send_msg(`OB_T_MODIFY, inst, 0, id, 32'(base - tick * 80), 10);
+      return `OB_T_MODIFY;
+    end
+  endcase
+endfunction
+
+// Runs one calibration trial, then trials whose change is sent at offsets swept from before
+// the first FILL record to after the last one, and counts the changes that landed between two
+// FILL records. A change reaches the book about 14 cycles before its record would appear.
+task automatic race_sweep(int inst, int variant, int trials, output int hits);
+  longint tick = longint'(model.active[inst].tick);
+  bit [31:0] base = stim.mid_price(inst) - 32'(100 * tick);
+  longint first = -1;
+  longint span = 0;
+  longint low;
+  longint high;
+  longint t0;
+  hits = 0;
+  for (int trial = 0; trial <= trials; trial++) begin
+    int lead;
+    int trail;
+    int typ = 0;
+    longint offset;
+    race_setup(inst, variant, base, tick);
+    wait_sent();
+    drain();
+    watch_inst = inst;
+    watch_log.delete();
+    watch_fill_cyc = -1;
+    watch_fill_last = -1;
+    race_trigger(inst, variant, base, tick);
+    wait_sent();
+    t0 = last_hs;
+    if (trial == 0) begin
+      wait_refills();
+      drain();
+      if (watch_fill_cyc < 0) begin
+        error($sformatf("race variant %0d: the refill produced no FILL record", variant));
+        watch_inst = -1;
+        return;
+      end
+      first = watch_fill_cyc - t0;
+      span = watch_fill_last - watch_fill_cyc;
+      $display("NOTE race variant %0d: FILL records from %0d to %0d cycles after the trigger",
+               variant, first, first + span);
+      continue;
+    end
+    low = first - 20;
+    high = first + span + ((variant < 2) ? -8 : 10);
+    offset = low + ((high - low) * (trial - 1)) / ((trials > 1) ? trials - 1 : 1);
+    while (cyc < t0 + offset) @(posedge clk);
+    typ = race_change(inst, variant, base, tick);
+    wait_sent();
+    wait_refills();
+    drain();
+    fills_around(typ, lead, trail);
+    if (lead > 0 && trail > 0) hits++;
+    $display("NOTE race variant %0d trial %0d offset %0d: %0d FILL records before the change, %0d after",
+             variant, trial, offset, lead, trail);
+  end
+  watch_inst = -1;
+endtask
+
+// The fill race of the protocol model: a DELETE at the first appended price, and in a second
+// sweep a MODIFY to it, between the two FILL records
+task automatic t_rescan_fill_race();
+  int inst = 6;
+  int hits;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  for (int variant = 0; variant < 2; variant++) begin
+    race_sweep(inst, variant, 14, hits);
+    $display("NOTE race variant %0d: %0d trials between the two FILL records", variant, hits);
+    if (hits == 0) error($sformatf("race variant %0d never landed between the FILL records", variant));
+  end
+endtask
+
+// Fills that bring the side to 64 levels, with the order at P moved one tick better and
+// another order moved to P, from before the first fill to after the last
+task automatic t_rescan_full_side();
+  int inst = 7;
+  int hits;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  race_sweep(inst, 2, 12, hits);
+  $display("NOTE full side: %0d trials with the moves between FILL records", hits);
+  if (hits == 0) error("full side: the moves never landed between FILL records");
+endtask
+
+// A CLEAR, or a snapshot, of the instrument while its scan is open, then a new deep book and
+// a new refill
+task automatic rescan_abort(bit snapshot);
+  int inst = 3;
+  bit [31:0] done;
+  bit [31:0] aborted;
+  bit [31:0] done1;
+  bit [31:0] aborted1;
+  int f0;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  deep_side(inst, 0, 130);
+  deep_side(inst, 1, 100);
+  wait_sent();
+  drain();
+  for (int round = 0; round < 2; round++) begin
+    rescan_counts(done, aborted);
+    delete_best(inst, 0, 40);
+    delete_best(inst, 1, 40);
+    wait_sent();
+    expect_scan_pending("deletes before the abort");
+
+    // The new book is loaded while other messages of the instrument are in flight
+    if (snapshot) begin
+      send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+      deep_side(inst, 0, 120, 1, 2, `OB_T_SNAP_LEVEL);
+      deep_side(inst, 1, 90, 1, 2, `OB_T_SNAP_LEVEL);
+      send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+    end else begin
+      send_msg(`OB_T_CLEAR, inst, 0, 0, 0, 0);
+      deep_side(inst, 0, 120, 1, 2);
+      deep_side(inst, 1, 90, 1, 2);
+    end
+    wait_sent();
+    drain();
+    wait_refills();
+    rescan_counts(done1, aborted1);
+    $display("NOTE abort round %0d: RESCAN_ABORT %0d to %0d, RESCAN_COUNT %0d to %0d", round,
+             aborted, aborted1, done, done1);
+    if (aborted1 == aborted) error($sformatf("abort round %0d: RESCAN_ABORT stayed at %0d", round, aborted));
+
+    // A refill of the new book
+    f0 = fills_of(inst, 0);
+    delete_best(inst, 0, 45);
+    wait_sent();
+    expect_refill(inst, 0, f0, done1, $sformatf("refill after the abort, round %0d", round));
+  end
+endtask
+
+task automatic t_rescan_abort_clear();
+  rescan_abort(0);
+endtask
+
+task automatic t_rescan_abort_snap();
+  rescan_abort(1);
+endtask
+
+// The refill with changes during the scan on an engine
+task automatic t_rescan_hot();
+  hot_mode = 1;
+  t_rescan_changes();
+  if (model.engine_of(3) < 0) error("instrument 3 is not bound to an engine");
+endtask
+
+// Long random run on books deeper than 64 levels, with bursts of deletes at the best levels
+task automatic t_rescan_random();
+  int n = 8;
+  bit [31:0] done;
+  bit [31:0] aborted;
+  bit [31:0] done1;
+  bit [31:0] aborted1;
+  longint f0;
+  hot_mode = 1;
+  hot_list = '{1, 5};
+  bringup(n);
+  rd_on = 1;
+  for (int i = 0; i < n; i++) begin
+    deep_side(i, 0, 90);
+    deep_side(i, 1, 90);
+  end
+  wait_sent();
+  drain();
+  rescan_counts(done, aborted);
+  f0 = fills_seen;
+  stim.live_target = 240;
+  stim.span = 110;
+  stim.w_clear = 1;
+  stim.w_snap = 1;
+  stim.snap_max = 150;
+  stim.p_error = 10;
+  stim.p_stale = 2;
+  drv_period = 2;
+  drv_idle_pct = 10;
+  bp_depth_mode = 2;
+  bp_bbo_mode = 2;
+  for (int round = 0; round < 30; round++) begin
+    start_gen(1500);
+    wait_taken(1200);
+    for (int b = 0; b < 2; b++) begin
+      int inst = int'($urandom() % n);
+      int side = int'($urandom() % 2);
+      ob_book_side s = model.book[inst][side];
+      if (s.lv.size() >= 40 && s.bcnt != 0) delete_best(inst, side, s.lv.size() - 12 - int'($urandom() % 16));
+    end
+  end
+  wait_sent();
+  drain();
+  bp_depth_mode = 0;
+  bp_bbo_mode = 0;
+  wait_refills();
+  rescan_counts(done1, aborted1);
+  $display("NOTE random: %0d FILL records, RESCAN_COUNT %0d to %0d, RESCAN_ABORT %0d to %0d",
+           fills_seen - f0, done, done1, aborted, aborted1);
+  if (fills_seen - f0 < 20) error($sformatf("only %0d FILL records", fills_seen - f0));
+  if (done1 - done < 3) error($sformatf("RESCAN_COUNT rose by %0d", done1 - done));
+endtask
+
+// OVERFLOW CAM UNDER A COLLIDING ID SEQUENCE
+bit cam_poll_on = 0;
+longint cam_poll_n = 0;
+longint cam_poll_sum = 0;
+
+// Reads OCCUPANCY every 64 cycles while cam_poll_on is set
+task automatic cam_poll();
+  bit [31:0] v;
+  while (cam_poll_on) begin
+    csr_read(`OB_A_OCCUPANCY, v);
+    cam_poll_n++;
+    cam_poll_sum += longint'(v[8:0]);
+    wait_cycles(64);
+  end
+endtask
+
+// Theorem 1 of the reference paper bounds the blocking of a d-dilated block at load h by
+// (eh/d)^d e^-h
+function automatic real theorem1_bound(real h, real d);
+  return ((2.718281828459045 * h / d) ** d) * (2.718281828459045 ** (-h));
+endfunction
+
+// The rated 65,536 live orders over 16 instruments, with IDs whose bucket under the key zero
+// lies in the lowest quarter of the table, first added and then replaced one by one
+task automatic cam_theorem(bit zero_key);
+  int insts = 16;
+  int live = 65536;
+  int per = live / insts;
+  int churn = 16384;
+  bit [63:0] ids[16][$];
+  bit [127:0] key = zero_key ? 128'h0 : {$urandom(), $urandom(), $urandom(), $urandom()};
+  bit [31:0] v;
+  real bound;
+  real expected;
+  real mean_hold;
+  int occupancy;
+  int hwm;
+  wait_init();
+  book_reset(key);
+  bringup(insts);
+  csr_write(`OB_A_CAM_HWM, 0);
+
+  // The colliding sequence, found with the hash of the specification and the key zero
+  for (int i = 0; i < insts; i++) begin
+    bit [63:0] id = {8'hC0, 8'(i), 48'h0};
+    while (ids[i].size() < per + churn / insts) begin
+      if (bucket_of(128'h0, 16'(i), id) < BUCKETS / 4) ids[i].push_back(id);
+      id++;
+    end
+  end
+
+  // Load
+  drv_period = 2;
+  for (int k = 0; k < per; k++)
+    for (int i = 0; i < insts; i++)
+      send_add(i, k % 2, ids[i][k], rescan_price(i, k % 2, k % 30), 32'(1 + k % 50));
+  wait_sent();
+  drain();
+  $display("NOTE cam: %0d orders live, %0d in the CAM, %0d TABLE_FULL after the load",
+           model.orders.num(), model.cam_used, model.rej_count[`OB_R_TABLE_FULL]);
+
+  // Hold at the rated load: each step deletes the oldest order of an instrument and adds the
+  // next ID of the sequence
+  cam_poll_on = 1;
+  fork
+    cam_poll();
+  join_none
+  for (int k = 0; k < churn / insts; k++) begin
+    for (int i = 0; i < insts; i++) begin
+      send_msg(`OB_T_DELETE, i, 0, ids[i][k], 0, 0);
+      send_add(i, k % 2, ids[i][per+k], rescan_price(i, k % 2, k % 30), 32'(1 + k % 50));
+    end
+    if (k % 64 == 63) wait_sent();
+  end
+  wait_sent();
+  drain();
+  cam_poll_on = 0;
+  wait_cycles(200);
+
+  // Figures
+  csr_read(`OB_A_CAM_HWM, v);
+  hwm = int'(v[8:0]);
+  csr_read(`OB_A_OCCUPANCY, v);
+  occupancy = int'(v[8:0]);
+  bound = theorem1_bound(real'(live) / real'(BUCKETS), real'(WAYS));
+  expected = bound * real'(live);
+  mean_hold = (cam_poll_n > 0) ? real'(cam_poll_sum) / real'(cam_poll_n) : -1.0;
+  $display("NOTE cam %s key: load h %0.2f, d %0d, Theorem 1 bound %0.3e, expected CAM occupancy %0.3f",
+           zero_key ? "zero" : "random", real'(live) / real'(BUCKETS), WAYS, bound, expected);
+  $display("NOTE cam %s key: mean OCCUPANCY %0.3f over %0d polls at the rated load, CAM_HWM %0d, now %0d, model high %0d, TABLE_FULL %0d",
+           zero_key ? "zero" : "random", mean_hold, cam_poll_n, hwm, occupancy, model.cam_high,
+           model.rej_count[`OB_R_TABLE_FULL]);
+  if (cam_poll_n < 100) error($sformatf("only %0d OCCUPANCY polls", cam_poll_n));
+  if (occupancy != model.cam_used)
+    error($sformatf("OCCUPANCY shows %0d CAM entries at rest, expected %0d", occupancy, model.cam_used));
+  if (hwm != model.cam_high) error($sformatf("CAM_HWM %0d, expected %0d", hwm, model.cam_high));
+  if (zero_key) begin
+    if (model.rej_count[`OB_R_TABLE_FULL] == 0) error("the key zero gave no TABLE_FULL");
+    if (hwm != CAM) error($sformatf("CAM_HWM %0d with the key zero, expected %0d", hwm, CAM));
+    if (mean_hold <= expected)
+      error($sformatf("mean CAM occupancy %0.3f is within the bound %0.3f with the key zero", mean_hold, expected));
+  end else begin
+    if (mean_hold > expected)
+      error($sformatf("mean CAM occupancy %0.3f above the bound %0.3f", mean_hold, expected));
+    if (model.rej_count[`OB_R_TABLE_FULL] != 0)
+      error($sformatf("%0d TABLE_FULL with a random key", model.rej_count[`OB_R_TABLE_FULL]));
+  end
+endtask
+
+task automatic t_cam_theorem();
+  cam_theorem(0);
+endtask
+
+task automatic t_cam_theorem_zero();
+  cam_theorem(1);
+endtask
