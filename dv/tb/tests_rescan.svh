@@ -159,10 +159,14 @@ task automatic t_rescan_basic();
   send_add(other, 0, 64'(rescan_id++), p, 7);
   send_add(other, 0, 64'(rescan_id++), rescan_price(other, 0, 63), 8);
   send_add(other, 0, 64'(rescan_id++), rescan_price(other, 0, 64), 9);
+  wait_sent();
+
+  // The level at P comes up to published index 31, which it reaches only as a kept level
+  delete_best(other, 0, 21);
   drain();
   wait_refills();
   if (fills_of(other, 0) != f_bid)
-    error($sformatf("%0d FILL records on a side that kept 50 levels", fills_of(other, 0) - f_bid));
+    error($sformatf("%0d FILL records on a side that kept 32 levels or more", fills_of(other, 0) - f_bid));
 endtask
 
 // Beyond orders placed in buckets over the whole table and in the CAM, changed while the scan
