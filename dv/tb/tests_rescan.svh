@@ -579,6 +579,7 @@ task automatic cam_theorem(bit zero_key);
   real mean_hold;
   int occupancy;
   int hwm;
+  string name = zero_key ? "zero" : "random";
   wait_init();
   book_reset(key);
   bringup(insts);
@@ -630,9 +631,9 @@ task automatic cam_theorem(bit zero_key);
   expected = bound * real'(live);
   mean_hold = (cam_poll_n > 0) ? real'(cam_poll_sum) / real'(cam_poll_n) : -1.0;
   $display("NOTE cam %s key: load h %0.2f, d %0d, Theorem 1 bound %0.3e, expected CAM occupancy %0.3f",
-           zero_key ? "zero" : "random", real'(live) / real'(BUCKETS), WAYS, bound, expected);
+           name, real'(live) / real'(BUCKETS), WAYS, bound, expected);
   $display("NOTE cam %s key: mean OCCUPANCY %0.3f over %0d polls at the rated load, CAM_HWM %0d, now %0d, model high %0d, TABLE_FULL %0d",
-           zero_key ? "zero" : "random", mean_hold, cam_poll_n, hwm, occupancy, model.cam_high,
+           name, mean_hold, cam_poll_n, hwm, occupancy, model.cam_high,
            model.rej_count[`OB_R_TABLE_FULL]);
   if (cam_poll_n < 100) error($sformatf("only %0d OCCUPANCY polls", cam_poll_n));
   if (occupancy != model.cam_used)
