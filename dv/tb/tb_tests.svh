@@ -2214,6 +2214,8 @@ task automatic t_dir_busy_error();
 endtask
 
 `include "tests_migr.svh"
+// Rebuild rescan and overflow CAM tests
+`include "tests_rescan.svh"
 
 // A name ending in _hot runs its test with the instruments it names bound to engines
 task automatic run_test(string name);
@@ -2300,6 +2302,18 @@ task automatic run_test(string name);
     "migr_rebind": t_migr_rebind();
     "migr_park_at_copy": t_migr_offset(0);
     "migr_unbind_replay": t_migr_offset(1);
+    // Rebuild rescan and target (d)
+    "rescan_basic": t_rescan_basic();
+    "rescan_changes": t_rescan_changes();
+    "rescan_modify64": t_rescan_modify64();
+    "rescan_fill_race": t_rescan_fill_race();
+    "rescan_full_side": t_rescan_full_side();
+    "rescan_abort_clear": t_rescan_abort_clear();
+    "rescan_abort_snap": t_rescan_abort_snap();
+    "rescan_hot": t_rescan_hot();
+    "rescan_random": t_rescan_random();
+    "cam_theorem": t_cam_theorem();
+    "cam_theorem_zero": t_cam_theorem_zero();
     default: begin
       $display("TEST FAIL %s: no such test", name);
       $fatal(1, "no such test");
