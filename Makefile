@@ -16,7 +16,7 @@ slang_define_formal := -DOB_CFG_FORMAL
 
 RTL_FILES := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ob.f)
 
-.PHONY: all ci lint elab test test-unit test-top synth synth-pnr synth-hot model clean
+.PHONY: all ci lint elab test test-unit test-top synth synth-pnr synth-hot synth-unit model clean
 
 all: ci
 
@@ -28,8 +28,12 @@ ci:
 # LINT
 lint: $(addprefix lint-,$(CONFIGS))
 
+# Verilator runs its whole optimizer under --lint-only, and its DFG peephole
+# pass took nine tenths of the full-size lint time, so it is turned off. The
+# warnings come from passes ahead of it, and it only simplifies logic, so the
+# scheduling checks after it see no less without it.
 lint-%:
-	$(VERILATOR) --lint-only -Wall --top-module ob_top $(cfg_define_$*) -f rtl/ob.f
+	$(VERILATOR) --lint-only -Wall -fno-dfg-peephole --top-module ob_top $(cfg_define_$*) -f rtl/ob.f
 	$(SLANG) -q --top ob_top $(slang_define_$*) -I rtl $(RTL_FILES)
 
 
@@ -52,6 +56,10 @@ synth-pnr: | $(BUILD)
 
 synth-hot: | $(BUILD)
 	$(MAKE) -C syn hot BUILD=$(abspath $(BUILD))/syn
+
+# One module alone, for example make synth-unit UNIT=ob_cam CFG=full
+synth-unit: | $(BUILD)
+	$(MAKE) -C syn unit BUILD=$(abspath $(BUILD))/syn UNIT=$(UNIT) CFG=$(or $(CFG),full) $(if $(AREA),AREA=$(AREA))
 
 # TESTS
 test: test-unit test-top
