@@ -24,19 +24,36 @@ abc_area_full := 1
 abc_area_pnr := 0
 abc_area_hot := 0
 
-.PHONY: full pnr hot
+# UNIT RUNS
+# make unit UNIT=ob_cam CFG=full synthesizes one module alone with the same
+# config and SDC, for a size that does not fit in one run. AREA=0 or 1
+# overrides the ABC script of the configuration.
+UNIT ?=
+CFG ?= full
+AREA ?= $(abc_area_$(CFG))
+cfg_unit := $(CFG)
+top_unit := $(UNIT)
+hier_unit := 1
+abc_area_unit := $(AREA)
+name_unit := unit_$(CFG)_$(UNIT)
+name_full := full
+name_pnr := pnr
+name_hot := hot
 
-full pnr hot:
+.PHONY: full pnr hot unit
+
+full pnr hot unit:
+	test -n "$(top_$@)" || { echo "ERROR: UNIT is not set"; exit 1; }
 	test -f $(RTL)/$(top_$@).v || { echo "ERROR: no $(top_$@).v in $(RTL)"; exit 1; }
-	rm -rf $(BUILD)/$@/rtl
-	mkdir -p $(BUILD)/$@
-	cp -r $(RTL) $(BUILD)/$@/rtl
+	rm -rf $(BUILD)/$(name_$@)/rtl
+	mkdir -p $(BUILD)/$(name_$@)
+	cp -r $(RTL) $(BUILD)/$(name_$@)/rtl
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk OB_CFG=$(cfg_$@) \
-	  OB_TOP=$(top_$@) OB_RTL=$(BUILD)/$@/rtl WORK_HOME=$(BUILD)/$@ \
+	  OB_TOP=$(top_$@) OB_RTL=$(BUILD)/$(name_$@)/rtl WORK_HOME=$(BUILD)/$(name_$@) \
 	  NUM_CORES=$(CORES) SYNTH_HIERARCHICAL=$(hier_$@) ABC_AREA=$(abc_area_$@) \
 	  TMPDIR=/tmp synth
-	OB_WORK=$(BUILD)/$@ OB_CFG=$(cfg_$@) OB_TOP=$(top_$@) \
+	OB_WORK=$(BUILD)/$(name_$@) OB_CFG=$(cfg_$@) OB_TOP=$(top_$@) \
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SDC_FILE=$(SYN)/ob_top.sdc \
-	  sta -no_init -no_splash -exit $(SYN)/report.tcl > $(BUILD)/$@/synth_report.txt \
-	  || { cat $(BUILD)/$@/synth_report.txt; exit 1; }
-	cat $(BUILD)/$@/synth_report.txt
+	  sta -no_init -no_splash -exit $(SYN)/report.tcl > $(BUILD)/$(name_$@)/synth_report.txt \
+	  || { cat $(BUILD)/$(name_$@)/synth_report.txt; exit 1; }
+	cat $(BUILD)/$(name_$@)/synth_report.txt
