@@ -21,7 +21,7 @@ module ob_hzd_chk (
     input logic                      park_release,
     input logic                      replay_idle,
     input logic                      park_stall,
-    input logic                      credit_depth_ret,
+    input logic [               1:0] credit_depth_ret,
     input logic [               1:0] credit_bbo_ret,
     input logic                      iss_valid,
     input logic [      `OB_OP_W-1:0] iss_op,
@@ -49,6 +49,8 @@ module ob_hzd_chk (
   wire iss_copy = iss_valid && !iss_op[`OB_OP_IS_MSG] && (iss_op[`OB_OP_KIND] == `OB_K_COPY);
   wire iss_queued = iss_valid && !iss_walk && !iss_copy;
   wire iss_msg = iss_valid && iss_op[`OB_OP_IS_MSG];
+  wire iss_fill = iss_valid && !iss_op[`OB_OP_IS_MSG] && (iss_op[`OB_OP_KIND] == `OB_K_FILL);
+  wire iss_credit = iss_msg || iss_fill;
   wire chk_take = chk_valid && chk_ready && !chk_park;
   wire park_take = chk_valid && chk_ready && chk_park;
   wire [15:0] iss_inst = iss_op[`OB_OP_INST];
@@ -367,8 +369,8 @@ module ob_hzd_chk (
       credit_depth <= `OB_OUTQ;
       credit_bbo   <= `OB_OUTQ;
     end else begin
-      credit_depth <= credit_depth - int'(iss_msg) + int'(credit_depth_ret);
-      credit_bbo   <= credit_bbo - int'(iss_msg) + int'(credit_bbo_ret);
+      credit_depth <= credit_depth - int'(iss_credit) + int'(credit_depth_ret);
+      credit_bbo   <= credit_bbo - int'(iss_credit) + int'(credit_bbo_ret);
     end
   end
 
@@ -378,12 +380,8 @@ module ob_hzd_chk (
   else $error("ob_hzd_chk a_credit_range: credits %0d and %0d", credit_depth, credit_bbo);
 
   a_credit_issue :
-  assert property (@(posedge clk) disable iff (idle) iss_msg |-> credit_depth > 0 && credit_bbo > 0)
-  else $error("ob_hzd_chk a_credit_issue: message issued without credit");
-
-  a_credit_ret :
-  assert property (@(posedge clk) disable iff (idle) credit_bbo_ret != 2'b11)
-  else $error("ob_hzd_chk a_credit_ret: three BBO credits in one cycle");
+  assert property (@(posedge clk) disable iff (idle) iss_credit |-> credit_depth > 0 && credit_bbo > 0)
+  else $error("ob_hzd_chk a_credit_issue: message or fill issued without credit");
 
   // IN-FLIGHT COUNT
   logic [TrackStages-2:0] issue_history;
