@@ -921,7 +921,7 @@ module tb_rescan;
         migr_inst = 0;
         wait_state(4'd7, 5000);
         msg(`OB_T_MODIFY, 0, ids[4], 2, 1);
-        run(3);
+        run(1);
         migr_busy = 0;
         drain(5000);
         if (fills_made != 0) fail("modify_emptied appended a level");
