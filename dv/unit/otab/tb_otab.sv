@@ -1220,11 +1220,13 @@ module tb_otab;
       if (valid) sent++;
       drive(valid, op, taken);
     end
+    // Every instrument can need two passes, the second for CLEARs that came
+    // during its first one.
     drain();
-    walk_until_idle(Insts / Purge + 3, "random");
+    walk_rate = 100;
+    walk_until_idle(2 * Insts / Purge + 4, "random");
     $display("tb_otab: random: %0d CLEARs, %0d held for the wrap, %0d visits", clears, clears_held,
              visits);
-    walk_rate = 100;
   endtask
 
   // MAIN
