@@ -1867,7 +1867,7 @@ task automatic t_cam_hwm();
   cam_expect(0, 0, "before any order");
 
   drv_period = 2;
-  for (int n = 0; n < WAYS + 9; n++) send_add(inst, n[0], ids[n], 32'(400000 + 10 * n), 2);
+  for (int n = 0; n < WAYS + 9; n++) send_add(inst, n[0], ids[n], 32'(400000 + 100 * n), 2);
   drain();
   peak = model.cam_used;
   if (peak != 9) error($sformatf("model holds %0d CAM entries, expected 9", peak));
@@ -1879,7 +1879,7 @@ task automatic t_cam_hwm();
   csr_write(`OB_A_CAM_HWM, 32'hFFFF_FFFF);
   cam_expect(model.cam_used, model.cam_used, "after a write");
 
-  for (int n = WAYS + 9; n < WAYS + 12; n++) send_add(inst, 1, ids[n], 32'(400500 + n), 1);
+  for (int n = WAYS + 9; n < WAYS + 12; n++) send_add(inst, 1, ids[n], 32'(401000 + 100 * n), 1);
   drain();
   peak = model.cam_used;
   cam_expect(model.cam_used, peak, "after a second fill");
