@@ -332,7 +332,7 @@ module ob_hzd (
   // Taken queue entry, and whether the incoming operation is taken directly
   wire [QUEUE_DEPTH-1:0] take_entry = take_head ? pick_grant[QUEUE_DEPTH-1:0] : {QUEUE_DEPTH{1'b0}};
   wire take_incoming = take_head && pick_grant[QUEUE_DEPTH];
-  wire push = chk_valid && !queue_full && !take_incoming;
+  wire push = chk_valid && !chk_park && !queue_full && !take_incoming;
   wire pop = |take_entry;
 
   // PHASE
