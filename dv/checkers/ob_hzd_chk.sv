@@ -205,12 +205,16 @@ module ob_hzd_chk (
 
   // REPLAY ORDER
   // Parked operations are held apart. Each one is presented exactly once, in
-  // the order it was parked, only after the replays were released, and no
-  // other operation of its instrument goes while any is left.
+  // the order it was parked, only after the replays were released, and once
+  // they are released no other operation of its instrument goes while any
+  // is left. Older ones still queued go before the copy.
   logic [`OB_OP_W-1:0] parked[$];
   logic release_last;
   wire iss_replay = iss_queued && parked.size() != 0 && iss_op == parked[0] && release_last;
   wire iss_from_queue = iss_queued && !iss_replay;
+  // The queue lets go of a replay when it is chosen, a cycle before the bus
+  // shows it.
+  wire [31:0] parked_left = parked.size() - (iss_replay ? 1 : 0);
 
   always_ff @(posedge clk) begin
     release_last <= !book_rst && park_release;
@@ -240,7 +244,8 @@ module ob_hzd_chk (
 
   a_replay_in_order :
   assert property (@(posedge clk) disable iff (idle)
-      iss_owner && parked.size() != 0 && iss_inst == parked[0][`OB_OP_INST] |-> iss_replay)
+      iss_owner && !iss_copy && !(iss_msg && iss_op[`OB_OP_TYPE] == `OB_T_EPOCH) &&
+      release_last && parked.size() != 0 && iss_inst == parked[0][`OB_OP_INST] |-> iss_replay)
   else $error("ob_hzd_chk a_replay_in_order: instrument %0d issued ahead of its parked operations",
               iss_inst);
 
@@ -255,12 +260,12 @@ module ob_hzd_chk (
 
   a_replay_ready :
   assert property (@(posedge clk) disable iff (idle)
-      chk_park |-> chk_ready == (parked.size() < `OB_REPLAY))
+      chk_park |-> chk_ready == (parked_left < `OB_REPLAY))
   else $error("ob_hzd_chk a_replay_ready: parked operation refused or taken wrongly");
 
   a_replay_idle :
   assert property (@(posedge clk) disable iff (idle)
-      replay_idle == (parked.size() == 0 && !park_take))
+      replay_idle == (parked_left == 0 && !park_take))
   else $error("ob_hzd_chk a_replay_idle: replay_idle disagrees with the parked operations");
 
   a_park_stall :

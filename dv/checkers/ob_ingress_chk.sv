@@ -42,8 +42,12 @@ module ob_ingress_chk #(
     input logic [           `OB_ENGINES-1:0] bind_valid,
     input logic [`OB_ENGINES*`OB_INST_W-1:0] bind_inst,
     input logic                              bind_busy,
+    input logic                              park_valid,
+    input logic [            `OB_INST_W-1:0] park_inst,
+    input logic [                       3:0] park_path,
     input logic                              chk_valid,
     input logic [              `OB_OP_W-1:0] chk_op,
+    input logic                              chk_park,
     input logic                              chk_ready,
     input logic [                 16*32-1:0] seq_last,
     input logic [                      15:0] seq_sync,
@@ -203,8 +207,17 @@ module ob_ingress_chk #(
         if (bind_valid[engine] && bind_inst[engine*InstW+:InstW] == op_inst[InstW-1:0])
           expect_path = 4'(engine + 1);
       end
+      // An operation of the migrating instrument is parked with the path of
+      // the migration.
+      if (park_valid && op_inst[InstW-1:0] == park_inst) expect_path = park_path;
     end
   end
+
+  a_chk_park :
+  assert property (@(posedge clk) disable iff (checks_off)
+      chk_valid |-> chk_park == (park_valid && !path_fixed_cold &&
+                                 chk_op[`OB_OP_INST] == 16'(park_inst)))
+  else $error("ob_ingress_chk a_chk_park: operation of %0d parked wrongly", chk_op[`OB_OP_INST]);
 
   a_chk_path :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -440,8 +453,12 @@ bind ob_ingress ob_ingress_chk #(
     .bind_valid      (bind_valid),
     .bind_inst       (bind_inst),
     .bind_busy       (bind_busy),
+    .park_valid      (park_valid),
+    .park_inst       (park_inst),
+    .park_path       (park_path),
     .chk_valid       (chk_valid),
     .chk_op          (chk_op),
+    .chk_park        (chk_park),
     .chk_ready       (chk_ready),
     .seq_last        (seq_last),
     .seq_sync        (seq_sync),

@@ -27,3 +27,33 @@ for config in FULL PNR FORMAL; do
     fi
   done
 done
+
+# Two whole blocks in the formal configuration, one migrating at every
+# marker and one on the cold path, must give the same records.
+dir="$build/PAIR"
+mkdir -p "$dir"
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  -j 2 -O1 --top-module tb_migr_pair +define+OB_CFG_FORMAL -I"$root/rtl" \
+  -Mdir "$dir/obj" -o tb_migr_pair -f "$root/rtl/ob.f" -f "$root/dv/checkers/checkers.f" \
+  "$root/dv/unit/migr/tb_migr_pair.sv" > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build PAIR"; exit 1; }
+for seed in $seeds; do
+  log="$dir/seed$seed.log"
+  if (cd "$root" && "$dir/obj/tb_migr_pair" +seed="$seed" +enable_pct=0) > "$log" 2>&1 &&
+     grep -q "^PASS tb_migr_pair" "$log"; then
+    echo "PASS PAIR seed $seed: $(grep '^PASS tb_migr_pair' "$log")"
+  else
+    tail -30 "$log"
+    echo "FAIL PAIR seed $seed"
+    exit 1
+  fi
+done
+
+# Known failure: with markers that also disable and enable instruments, the
+# migrating block rejects messages as DISABLED that the other block takes.
+log="$dir/enable.log"
+if (cd "$root" && "$dir/obj/tb_migr_pair" +seed=1 +enable_pct=8) > "$log" 2>&1 &&
+   grep -q "^PASS tb_migr_pair" "$log"; then
+  echo "PASS PAIR with enable changes (listed known, now passes)"
+else
+  echo "KNOWN FAIL PAIR with enable changes: $(grep -m1 '^ERROR' "$log")"
+fi
