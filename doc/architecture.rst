@@ -737,9 +737,13 @@ an instrument, its operations leaving C2 take ``park_path``, the path of
 the running migration, and go to the replay queue (``chk_park``). EPOCH and
 BAD_INSTRUMENT messages always take the cold path and are never parked. An operation reads the
 order table (``OB_OP_USE_OTAB``) when it is an ADD, MODIFY, EXECUTE, CANCEL,
-DELETE or SNAP_LEVEL with no reject so far. It uses a row
-(``OB_OP_USE_ROW``) when it is one of these or a CLEAR, SNAP_BEGIN or
-SNAP_END, has no reject so far and takes the cold path.
+DELETE or SNAP_LEVEL with no reject from C1 and a non-zero quantity. It
+uses a row (``OB_OP_USE_ROW``) when it is one of these or a CLEAR,
+SNAP_BEGIN or SNAP_END, passes the same test and takes the cold path. The
+TICK reject of C2 is left out of both bits, because the tick product would
+otherwise reach the issue pick in the cycle it is formed (the critical path
+of ``make synth-pnr``). A TICK-rejected message therefore reads its bucket
+and row and passes both as a bubble, as a reject of the order table does.
 
 Order table
 -----------

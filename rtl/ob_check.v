@@ -408,6 +408,11 @@ module ob_check (
 
   wire c2_ok = c2_rej == `OB_R_NONE;
 
+  // Table and row use leave out the tick reject, so the tick product does not
+  // reach the issue pick in its own cycle. A TICK-rejected message reads its
+  // bucket and row and passes them as a bubble, like a reject found later.
+  wire c2_use_ok = (c2_rej_reg == `OB_R_NONE) && !c2_qty_zero_reg;
+
   // PATH
   // Taken from the binding table in the cycle the operation leaves C2, so a
   // binding changed by a copy ahead of it is seen. An operation of the
@@ -451,8 +456,8 @@ module ob_check (
     c2_op[`OB_OP_BUCKET] = {{(16 - `OB_BUCKET_W) {1'b0}}, c2_bucket_reg};
     c2_op[`OB_OP_CHAN] = c2_chan_reg;
     c2_op[`OB_OP_PATH] = c2_path;
-    c2_op[`OB_OP_USE_OTAB] = c2_ok && c2_otab_type_reg;
-    c2_op[`OB_OP_USE_ROW] = c2_ok && c2_row_type_reg && c2_cold;
+    c2_op[`OB_OP_USE_OTAB] = c2_use_ok && c2_otab_type_reg;
+    c2_op[`OB_OP_USE_ROW] = c2_use_ok && c2_row_type_reg && c2_cold;
     c2_op[`OB_OP_GAP] = c2_gap_reg;
     c2_op[`OB_OP_EPOCH] = c2_epoch_reg;
     c2_op[`OB_OP_SEQ] = c2_seq_reg;

@@ -184,9 +184,11 @@ module ob_ingress_chk #(
   assert property (@(posedge clk) disable iff (checks_off)
       chk_valid |-> (chk_op[`OB_OP_IS_MSG] && (chk_op[`OB_OP_KIND] == 2'd0)));
 
+  // A TICK reject still reads its bucket and row, because the tick test is
+  // left out of the table and row use for timing.
   a_chk_reject_unused :
   assert property (@(posedge clk) disable iff (checks_off)
-      (chk_valid && (chk_op[`OB_OP_REJ] != `OB_R_NONE)) |->
+      (chk_valid && (chk_op[`OB_OP_REJ] != `OB_R_NONE) && (chk_op[`OB_OP_REJ] != `OB_R_TICK)) |->
       (!chk_op[`OB_OP_USE_OTAB] && !chk_op[`OB_OP_USE_ROW]));
 
   // STEERING
