@@ -47,9 +47,9 @@ module ob_hzd_chk (
 
   wire iss_walk = iss_valid && !iss_op[`OB_OP_IS_MSG] && (iss_op[`OB_OP_KIND] == `OB_K_WALK);
   wire iss_copy = iss_valid && !iss_op[`OB_OP_IS_MSG] && (iss_op[`OB_OP_KIND] == `OB_K_COPY);
-  wire iss_queued = iss_valid && !iss_walk && !iss_copy;
-  wire iss_msg = iss_valid && iss_op[`OB_OP_IS_MSG];
   wire iss_fill = iss_valid && !iss_op[`OB_OP_IS_MSG] && (iss_op[`OB_OP_KIND] == `OB_K_FILL);
+  wire iss_queued = iss_valid && !iss_walk && !iss_copy && !iss_fill;
+  wire iss_msg = iss_valid && iss_op[`OB_OP_IS_MSG];
   wire iss_credit = iss_msg || iss_fill;
   wire chk_take = chk_valid && chk_ready && !chk_park;
   wire park_take = chk_valid && chk_ready && chk_park;
