@@ -470,7 +470,9 @@ package ob_tb_pkg;
       return -1;
     endfunction
 
-    // Unbinds first, then binds in rising instrument order to the lowest free engine
+    // The binding that the migrations of a marker or an APPLY settle on: unbinds first, then binds
+    // in rising instrument order to the lowest free engine. A marker that arrives while earlier
+    // migrations still run can leave another engine order, so tests settle between such markers.
     function void apply_binding();
       for (int e = 0; e < ENGINES; e++) if (bind_v[e] && !active[bind_i[e]].hot) bind_v[e] = 0;
       for (int i = 0; i < INSTS; i++) begin
@@ -895,7 +897,10 @@ package ob_tb_pkg;
         sync[ci] = 1;
         last_seq[ci] = seq;
         // A marker with a gap applies the pending entries before the gap marks by channel
-        if (typ == `OB_T_EPOCH) apply_pending();
+        if (typ == `OB_T_EPOCH) begin
+          apply_pending();
+          apply_binding();
+        end
         if (gap) mark_gap(ci);
         if (typ != `OB_T_EPOCH) begin
           if (inst >= inst_count) rej = `OB_R_BAD_INST;
@@ -1655,8 +1660,22 @@ package ob_tb_pkg;
       check_bind();
     endtask
 
+    // BIND e lags the marker while its migrations run, so it is read once MIGR_STATUS.BUSY is low
     task check_bind();
+      wait_migr();
       for (int e = 0; e < ENGINES; e++) check(12'(`OB_A_BIND_BASE + 4 * e));
+    endtask
+
+    task wait_migr();
+      bit [31:0] v;
+      int guard = 0;
+      do begin
+        read(`OB_A_MIGR_STATUS, v);
+        if (++guard > 20000) begin
+          errs.push_back("MIGR_STATUS.BUSY never fell");
+          return;
+        end
+      end while (v[0]);
     endtask
   endclass
 

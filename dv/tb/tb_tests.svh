@@ -1490,7 +1490,7 @@ task automatic t_rebind();
       send_add(moved[0], 0, 64'(deep_id++), p, 32'hFFFF_FFFF);
     end
 
-    // A marker can make the new hot requests active ahead of the APPLY, which alone binds
+    // A marker can make the new hot requests active ahead of the APPLY, and the binding follows
     if (early) begin
       commit_hot(hot_set, next_set);
       send_epoch(0, 16'(200 + round));

@@ -108,7 +108,6 @@ task automatic migr_settle(int want_lo, int want_hi, string what, output int mov
   if (int'(v[31:16]) > migr_worst_stall) migr_worst_stall = int'(v[31:16]);
   csr_write(`OB_A_MIGR_WORST, 0);
 
-  model.apply_binding();
   ctl.check_bind();
   migr_total += moved;
   migr_markers++;
