@@ -788,6 +788,17 @@ task automatic t_migr_rebind();
       migr_marker();
       at_later++;
     end
+    wait_epochs();
+
+    // The model took the commit when its write was answered, so it follows the outcome here,
+    // binding included, before the binding is read
+    if (model.pend[x]) begin
+      model.active[x] = model.shadow[x];
+      model.pend[x]   = 0;
+      model.apply_binding();
+    end
+    if (!model.active[x].hot) error("model: rebinding request not active");
+
     migr_settle(0, 2, $sformatf("migr_rebind offset %0d", offset), moved);
     if (moved == 1) error($sformatf("offset %0d: one migration, expected none or two", offset));
     if (pending && moved != 2)
@@ -795,13 +806,6 @@ task automatic t_migr_rebind();
                       moved));
     if (!pending && moved == 2) at_second++;
     if (!pending && moved == 0) at_first++;
-
-    // The model took the commit when its write was answered, so it follows the outcome here
-    if (model.pend[x]) begin
-      model.active[x] = model.shadow[x];
-      model.pend[x]   = 0;
-    end
-    if (!model.active[x].hot) error("model: rebinding request not active");
     csr_check(`OB_A_DIR_PENDING);
   end
   migr_report("migr_rebind");
