@@ -406,8 +406,6 @@ module ob_check (
     end
   end
 
-  wire c2_ok = c2_rej == `OB_R_NONE;
-
   // Table and row use leave out the tick reject, so the tick product does not
   // reach the issue pick in its own cycle. A TICK-rejected message reads its
   // bucket and row and passes them as a bubble, like a reject found later.
