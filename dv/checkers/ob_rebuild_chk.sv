@@ -19,6 +19,8 @@ module ob_rebuild_chk (
     input logic [      `OB_BANK_ROW_W-1:0] walk_req_row0,
     input logic [      `OB_BANK_ROW_W-1:0] walk_req_row1,
     input logic [                     1:0] walk_req_ready,
+    input logic [                     1:0] scan_walk,
+    input logic                            walk_hold,
     input logic [           `OB_PURGE_W:0] purge_used,
     // internal state
     input logic [           `OB_PURGE-1:0] entry_valid,
@@ -262,6 +264,7 @@ module ob_rebuild_chk (
   // WALK
   logic [1:0] need;
   logic [1:0] need_last;
+  logic [1:0] scan_last;
   logic [1:0] ready_last;
   logic [`OB_BANK_ROW_W-1:0] row_last[2];
   logic [Entries-1:0] valid_used_last;
@@ -278,17 +281,22 @@ module ob_rebuild_chk (
 
   always_ff @(posedge clk) begin
     need_last <= book_rst ? 2'b00 : need;
+    scan_last <= book_rst ? 2'b00 : scan_walk;
     ready_last <= book_rst ? 2'b00 : walk_req_ready;
     row_last[0] <= walk_req_row0;
     row_last[1] <= walk_req_row1;
     valid_used_last <= book_rst ? '0 : entry_valid;
   end
 
+  // A rescan asks for visits of its own (scan_walk) and holds them back
+  // while its collect queue is busy (walk_hold).
   a_walk_valid :
-  assert property (@(posedge clk) disable iff (idle) walk_req_valid == need_last)
+  assert property (@(posedge clk) disable iff (idle)
+      walk_req_valid == ((need_last | scan_last) & ~{2{walk_hold}}))
   else
     $error(
-        "ob_rebuild_chk a_walk_valid: walk_req_valid %b, expected %b", walk_req_valid, need_last
+        "ob_rebuild_chk a_walk_valid: walk_req_valid %b, expected %b", walk_req_valid,
+        (need_last | scan_last) & ~{2{walk_hold}}
     );
 
   a_cursor0 :
@@ -336,6 +344,8 @@ bind ob_rebuild ob_rebuild_chk u_rebuild_chk (
     .walk_req_row0 (walk_req_row0),
     .walk_req_row1 (walk_req_row1),
     .walk_req_ready(walk_req_ready),
+    .scan_walk     (scan_walk),
+    .walk_hold     (walk_hold),
     .purge_used    (purge_used),
     .entry_valid   (valid_reg),
     .retire        (retire),

@@ -316,6 +316,7 @@ class otab_model;
             info[`OB_DEC_ADD_CNT] = 1'b1;
             info[`OB_DEC_ADD_PRICE] = order.price;
             info[`OB_DEC_ADD_QTY] = qty;
+            info[`OB_DEC_IN_CAM] = order.in_cam;
           end
         end
       end
@@ -338,11 +339,13 @@ class otab_model;
             order.price = op[`OB_OP_PRICE];
             order.qty = qty;
             orders[key] = order;
+            info[`OB_DEC_IN_CAM] = order.in_cam;
             if (!order.in_cam) drop_dead(op, bucket);
           end else if (op_type != `OB_T_DELETE && qty > order.qty) begin
             info[`OB_DEC_REJ] = `OB_R_BAD_QTY;
           end else begin
             bit gone = (op_type == `OB_T_DELETE) || (qty == order.qty);
+            info[`OB_DEC_IN_CAM] = order.in_cam;
             info[`OB_DEC_SUB_V] = 1'b1;
             info[`OB_DEC_SUB_CNT] = gone;
             info[`OB_DEC_SUB_PRICE] = order.price;
