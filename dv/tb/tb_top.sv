@@ -138,9 +138,10 @@ module tb_top;
   longint rd_none_book = 0;
   longint rd_any_seen = 0;
 
-  // Fills and the refill bound. Until the specification gives the bound, two walks of the
-  // order table at idle (one bucket a cycle) are allowed.
-  localparam longint RESCAN_QUIET = 2 * BUCKETS;
+  // Fills and the refill bound: one scan of the CAM rows, every bucket of both banks, the
+  // probe and the fills, each waiting at most 136 cycles (Rebuild section of the
+  // specification), for each side waiting and one more.
+  localparam longint RESCAN_QUIET = (BUCKETS + `OB_CAM / `OB_WAYS + `OB_LEVELS + 2) * 136;
   longint fills_seen = 0;
   int fill_count[int];  // per instrument and side, 2 * inst + side
   ob_read_wait rd_wait[$];
@@ -1106,12 +1107,14 @@ module tb_top;
 
   // Waits until no side keeps fewer than the published depth with beyond orders and no scan is
   // open or waiting, and fails when that takes longer than the refill bound
-  task automatic wait_refills(input longint limit = RESCAN_QUIET);
+  task automatic wait_refills(input longint scan_bound = RESCAN_QUIET);
     longint start = cyc;
+    longint limit;
     int inst;
     int side;
     int n;
     bit [31:0] v;
+    limit = scan_bound * (longint'(model.incomplete_sides(inst, side)) + 1);
     forever begin
       n = model.incomplete_sides(inst, side);
       v = 0;

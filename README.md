@@ -16,7 +16,7 @@ as a stream and through a two-cycle read port.
                   |             ^            ^          ob_side, ob_rank
             +-----+-----+   +---+----+   +---+---------------+   in both
             | ob_idir   |   | ob_migr|   | ob_rebuild        |
-            | directory |   | binding|   | purge table, walk |
+            | directory |   | replay |   | walk, ob_rescan   |
             +-----------+   +--------+   +-------------------+
  s_csr <--> ob_csr (configuration, status, reject counters, irq)
 ```
@@ -42,16 +42,30 @@ as a stream and through a two-cycle read port.
   rules) and one record formatter, so both paths give the same records.
 - Cold book path with 64 levels per side in row RAM and row forwarding, so
   back-to-back messages to one instrument never stall.
-- Binding of hot requests to engines at APPLY, with both sides of the book
-  copied between the cold rows and the engine.
+- Migration of instruments between the cold path and the engines under
+  traffic, at EPOCH markers and at APPLY: the messages of a moving
+  instrument wait in a 16-entry replay queue while both sides of its book
+  are copied, and are replayed in order on the new path. MIGR_STATUS,
+  MIGR_COUNT and MIGR_WORST give the status and the worst duration and
+  stall.
+- A boundary price per side that keeps every beyond order outside the kept
+  levels, and a background refill of sides that fall below 32 kept levels
+  with beyond orders: a scan of the CAM and one lap of both order-table
+  banks into a 64-entry sorted refill array, with changes during the scan
+  counted exactly once, then fills that append the best beyond levels as
+  FILL records. RESCAN_STATUS, RESCAN_COUNT and RESCAN_ABORT give the
+  status.
 - Level-change records that rebuild the published 32 levels exactly, BBO
   records with stale, crossed, locked and depth-incomplete flags, and a BBO
   read port that returns both sides of one update.
 - Stale kept until a clean snapshot after a gap or a DISABLED reject.
 - Shadow and active instrument directory switched by epoch markers in the
   stream.
-- CLEAR and SNAP_BEGIN in constant time through incarnations and a purge
-  table, with a background walk of the order table.
+- CLEAR and SNAP_BEGIN in constant time through incarnations. A cleared
+  instrument reuses its own ways at once, and a 16-entry lap table fed from
+  a pending set over every instrument lets the background walk free the
+  rest, so no CLEAR or SNAP_BEGIN waits for table space.
+- CAM occupancy and its high mark (OCCUPANCY, CAM_HWM).
 
 ## Documents
 
@@ -74,11 +88,13 @@ and top-level targets side by side. `.ci/run` calls it on a clean clone.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation view of the full, pnr and formal builds |
 | `make elab` | Yosys reads the whole design with the RAM macros as black boxes and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | unit benches of ob_otab, ob_side, ob_cold, ob_hot, ob_migr and ob_pub, then the top-level tests of `dv/tb/tests.txt` with every bound checker, one simulation per core |
+| `make test` | unit benches of ob_otab (with ob_rebuild), ob_side, ob_cold, ob_hot, ob_migr, ob_pub and ob_rescan, then the top-level tests of `dv/tb/tests.txt` with every bound checker, one simulation per core |
+| `make test-migr` | target (c) at full length, 1,000 migrations in each traffic mix (outside CI) |
 | `make model` | the Murphi models of migration and of the rebuild rescan with rumur, each under five minutes (outside CI) |
 | `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 and an OpenSTA report (outside CI) |
 | `make synth-pnr` | the same for the layout configuration (outside CI) |
 | `make synth-hot` | the same for one hot engine (`ob_hot_engine`) of the layout configuration alone (outside CI) |
+| `make synth-unit UNIT=m CFG=full\|pnr` | the same for one module alone at the chosen size (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, a C++ compiler, and for
 synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform.
@@ -88,14 +104,14 @@ synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform.
 The configuration is chosen at build time by a define, and one `syn/config.mk`
 and one SDC (`syn/ob_top.sdc`) serve both synthesized configurations.
 
-| define | instruments | levels | buckets | CAM | purge table | use |
+| define | instruments | levels | buckets | CAM | lap table | use |
 |---|---|---|---|---|---|---|
-| none | 2,048 | 64 | 16,384 x 16 | 256 | 64 | product, `make synth`, top-level tests |
+| none | 2,048 | 64 | 16,384 x 16 | 256 | 16 | product, `make synth`, top-level tests |
 | `OB_CFG_PNR` | 256 | 64 | 1,024 x 16 | 16 | 8 | layout (two hot engines), `make synth-pnr` |
 | `OB_CFG_FORMAL` | 2 | 4 | 4 x 4 | 2 | 2 | proofs and unit benches |
 
-The pnr configuration scales the CAM and the purge table with the bucket
-count. `make pnr` is not provided yet. The synthesized pnr configuration is
+The pnr configuration scales the CAM and the lap table of the purge state
+with the bucket count. `make pnr` is not provided yet. The synthesized pnr configuration is
 already far above the 40,000 cells that one layout run can take (below), so
 layout will run unit by unit at reduced sizes from the same config and SDC.
 
@@ -114,48 +130,43 @@ arrays stay in flops.
 | cold path, the 40% of `rate_hot` not on the engine | at most 24 cycles | mean 14.59, 99th percentile 16, worst 16 cycles | `make test` (`rate_hot_latency`) |
 | hot path, last beat to `m_bbo_tvalid`, the 60% of `rate_hot` on the engine | at most 14 cycles | mean 13.65, 99th percentile 14, worst 14 cycles | `make test` (`rate_hot_latency`) |
 | hot and cold path, 20,000 messages | at most 14 and 24 cycles | worst 13 hot, 14 cold | `make test` (`latency_hot`, `latency_cold`) |
-| standard cells, layout configuration, RTL without hot engines | | 320,791 | `make synth-pnr` |
-| macros, layout configuration, RTL without hot engines | | 401 (224,964 um2) | `make synth-pnr` |
-| worst setup slack, layout configuration, RTL without hot engines, slow corner, before placement | 0 ps or more | -99 ps (three endpoint groups below zero, TNS -496 ps) | `make synth-pnr` |
-| standard cells, one hot engine (ob_hot_engine alone, layout configuration) | | 206,421 | `make synth-hot` |
-| worst setup slack, one hot engine, slow corner, before placement | 0 ps or more | +46 ps, from the insert decision of A2 through the kept-depth ranker to `res_bbo_valid` | `make synth-hot` |
-| standard cells and slack, full configuration, RTL without hot engines | | not measured, ABC did not finish on the 256-entry CAM | `make synth` |
+| standard cells and macros, layout configuration with its two engines | | 877,626 cells, 401 macros (224,964 um2) | `make synth-pnr` |
+| worst setup slack, layout configuration, slow corner, before placement | 0 ps or more | -160.9 ps (TNS -157,529 ps), from the tick product of C2 through the issue pick to the walk cursor | `make synth-pnr` |
+| worst setup slack of the engines within the layout configuration | 0 ps or more | +155.3 ps (`insert_reg` of the ask lane to `res_bbo_valid`) | `make synth-pnr` |
+| worst setup slack of the cold side datapath within the layout configuration | 0 ps or more | +378.4 ps | `make synth-pnr` |
+| standard cells and slack, full configuration | | not measured, ABC ran 23 minutes on the 256-entry CAM alone without finishing | `make synth-unit UNIT=ob_cam CFG=full AREA=0` |
+| purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
+| gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
+@@TARGETS@@
 
 Every synthesis figure comes from the stock flow with the SDC of the block,
 timed by OpenSTA at the slow corner on data pins before placement, with paths
-from the reset ports left out. The layout and full runs used the top level
-with its timing changes (registered row macro enables and addresses,
-duplicated forwarding selects, state read from the flops ahead of the late
-update) and without hot engines, before this release's check stage, issue
-frames and side datapath. `make synth-hot` synthesizes one engine alone, on
-the RTL of this release, so its book bus arrives at input ports with the
-SDC's port delay of 375 ps rather than from the order-table flops. Before
-the ranker was moved out of the compare stage the same engine was 215,235
-cells at -239 ps.
+from the reset ports left out. `make synth-pnr` was run on the RTL as it
+stood before this release's migration, rescan and purge changes, with both
+engines in. Its failing endpoints all start at the tick product registers of
+C2. This release keeps the tick reject out of the table and row use bits, so
+the product no longer reaches the issue pick, but the layout configuration
+has not been synthesized again since, and the new rescan, purge and
+migration logic has not been synthesized at all.
 
 Cell counts of the layout configuration by unit (`make synth-pnr`,
-hierarchical):
+hierarchical, before this release's migration, rescan and purge changes):
 
 | unit | cells | macros |
 |---|---|---|
-| ob_cold | 174,058 | 328 |
-| ob_otab | 59,967 | 36 |
-| ob_idir | 32,995 | 12 |
-| ob_ingress | 20,546 | 2 |
-| ob_hzd | 17,003 | 0 |
-| ob_pub | 8,763 | 23 |
-| ob_csr | 5,498 | 0 |
-| ob_rebuild | 1,958 | 0 |
+| ob_hot (two engines) | 413,421 | 0 |
+| ob_cold | 295,232 | 328 |
+| ob_otab | 62,269 | 36 |
+| ob_idir | 40,014 | 12 |
+| ob_ingress | 23,841 | 2 |
+| ob_hzd | 19,475 | 0 |
+| ob_pub | 15,196 | 23 |
+| ob_csr | 5,613 | 0 |
+| ob_rebuild | 1,962 | 0 |
+| ob_migr | 600 | 0 |
 
-One side datapath of the cold path (ob_side) was 84,560 cells. One hot
-engine (`make synth-hot`) is 206,421 cells, so the two engines of the layout
-configuration add about 410,000 cells.
-
-The full configuration is synthesized unit by unit with the ABC area script.
-It has not finished. Coarse synthesis took 26 minutes, and ABC then ran for 13
-minutes on the 256-entry CAM (a 163,000-gate network in one module) without
-finishing. The speed script ran for 27 minutes on the same module without
-finishing.
+The layout configuration is far above the 40,000 cells that one layout run
+can take, so layout must run unit by unit at reduced sizes.
 
 ## Known issues
 
