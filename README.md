@@ -137,7 +137,11 @@ arrays stay in flops.
 | standard cells and slack, full configuration | | not measured, ABC ran 23 minutes on the 256-entry CAM alone without finishing | `make synth-unit UNIT=ob_cam CFG=full AREA=0` |
 | purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
-@@TARGETS@@
+| target (c) at CI length: 201 migrations at 77 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 85 cycles, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
+| target (c) at full length, 1,000 migrations in each mix | as above | not run | `make test-migr` |
+| target (d): 65,536 live orders with IDs that collide under the hash with its key at zero, random key | within Theorem 1's bound, (eh/d)^d e^-h = 3.789e-5 at h = 4, d = 16, so 2.48 entries expected | mean CAM occupancy 0.000 over 979 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
+| the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
+| lint of the full configuration, Verilator part | | 62 s of CPU time | `make lint-full` |
 
 Every synthesis figure comes from the stock flow with the SDC of the block,
 timed by OpenSTA at the slow corner on data pins before placement, with paths
@@ -170,44 +174,78 @@ can take, so layout must run unit by unit at reduced sizes.
 
 ## Known issues
 
-Each line is a test listed as known in `dv/tb/tests.txt`, a missed target,
-a feature not yet built, or a weakness found by a run or by reasoning.
+Each line is a test listed as known in `dv/tb/tests.txt` or in a unit
+bench's script, a missed target, a feature not yet built, or a weakness
+found by a run or by reasoning.
 
-- Migration under traffic is not built. A hot request made active by an
-  EPOCH marker takes effect at the next APPLY, so target (c) (1,000
-  migrations under traffic) is not measured. The protocol models of
-  `make model` fix its rules first. They place the cold row read in F+1 or
-  F+2 and forward the rows an unbind writes, where the RTL reads in F+2 or
-  F+3 and holds the instrument until a copy has passed its book stage, and
-  they unbind in rising instrument order where ob_migr unbinds the lowest
-  engine first. The models must be brought in line before the migration RTL
-  is written. The input stall bound of the migration model is shown for a
-  replay queue of 2, not 16.
-- The rebuild rescan, its refill array and FILL records are not built, and
-  target (d) (overflow CAM occupancy against Theorem 1's bound) is not
-  measured.
-- The purge table has 64 entries. A gap followed by snapshots of the 128
-  instruments of one channel needs more within one walk, and the 65th
-  SNAP_BEGIN holds the input (`purge_burst`).
-- Of the status registers and counters the plan names, only the reject
-  counters, FIFO_LEVEL, BIND e and the occupancy fields are built.
-- Synthesis before placement at the slow corner, measured on the RTL before
-  this release's check stage, issue frames and side datapath: the layout
-  configuration failed by -99 ps from the side bit of the book bus through
-  the row select copies and the 64-input ranker to `sub_index_reg` in the
-  side datapath, and by -42 ps from the tick-check adder through the issue
-  pick to the walk cursor (`make synth-pnr`). The ranker has since moved out
-  of the compare stage, which took one engine from -239 ps to +46 ps
-  (`make synth-hot`), but the whole layout configuration with its engines
-  has not been synthesized again, so neither path is confirmed fixed. The
-  engine's +46 ps margin before placement is thin.
-- The full-size synthesis (`make synth`) did not finish: ABC ran for more
-  than 13 minutes on the 256-entry CAM. The CAM lookup has since been
-  written as balanced OR trees, and the full size has not been run again.
-- `make pnr` does not exist. The layout configuration is about 320,800
-  cells without its engines and about 215,000 per engine, far past the
-  40,000 cells that one layout run can take, so layout must go unit by unit
-  at reduced sizes.
+- `rebind` fails on ob_level_chk a_level_value (level 500500 of instrument
+  1 at a quantity of 4,294,967,236 against a pinned live sum). It passed
+  before this release, so this is a regression, not yet diagnosed.
+- The rescan tests (`rescan_*`) and `modify_cross` and `modify_cross_hot`
+  failed in the last full run. Most waited only 33,024 quiet cycles for
+  their refills, less than one scan takes, and the wait has since been set
+  to the scan bound of the specification without a new run.
+  `rescan_changes` stopped on ob_retire_chk a_cold_result_owed, because that
+  checker counts messages only and not the records of fills. The refill is
+  therefore not yet shown at the top level, and target (d)'s companion, the
+  refill bound, is not measured.
+- The two-block migration bench (dv/unit/migr pair run) stops on
+  ob_ingress_chk a_wrap_wait_only, which does not allow for the check stage
+  held by a full replay queue, so it no longer compares records. With
+  markers that also enable or disable instruments, the two blocks give
+  different records (not diagnosed).
+- Target (c) at full length (`make test-migr`) has not been run.
+- If every message goes to the migrating instrument, the replay queue never
+  empties and the migration ends only when the input leaves a gap. A FIFO
+  backlog of the migrating instrument can hold the check stage for more
+  than 32 cycles. The specification gives the bounds for at most 60% of the
+  messages on that instrument. The 16-entry stall bound is argued, not
+  model-checked.
+- MIGR_WORST bits 15:0 count from the earliest marker the binding had not
+  yet followed, so they can over-count.
+- The hot-engine bench's layout seed 1 is listed known: its stream never
+  pins a count or a beyond counter at zero, so a required check class does
+  not run.
+- A fill that has waited 64 cycles goes ahead of the FIFO head and can move
+  a message of its instrument back two cycles, which can take a hot message
+  past 14 cycles. Not measured. The lap of a scan is estimated at about
+  41,000 cycles at full rate, not measured. Refill entries pin at the field
+  limits without an integrity fault.
+- The eighth CLEAR of one instrument within about ceil(n/16)+1 walk laps,
+  with n instruments pending, holds the input. `clear_older_ops` had
+  `s_msg_tready` low 163,770 cycles (longest 32,776). An ADD of another
+  instrument sees the dead ways of a cleared instrument that is still
+  pending as taken, while the reference model treats them as free. No test
+  reaches that case.
+- Synthesis (`make synth-pnr`, the second attempt at the layout
+  configuration's timing) failed by -160.9 ps, every failing path starting
+  at the tick product of C2 and ending at the walk cursor or the issue
+  registers. The tick reject has since been kept out of the table and row
+  use bits, but the layout configuration has not been synthesized again.
+  The migration, rescan and purge logic of this release (among them the
+  64-entry refill array, which compares, updates and shifts in one cycle,
+  and the park compare of C2) has not been synthesized. The engines meet
+  timing in place by +155.3 ps before placement only.
+- The full-size synthesis (`make synth`) has not been measured. ABC ran 23
+  minutes on the 256-entry CAM alone without finishing. The cells of the
+  new purge state at full size are not measured.
+- `make pnr` does not exist. The layout configuration is about 877,600
+  cells, far past the 40,000 cells that one layout run can take.
+- Of the status registers and counters the plan names, the reject counters,
+  FIFO_LEVEL, CAM_HWM, BIND e, MIGR_* and RESCAN_* are built. Accepted
+  counts by type, live order count, per-channel gap counts, stale count and
+  counter clearing rules are not.
+- Of the 50 lines of the planted-fault table (`dv/checkers/faults.tsv`,
+  `dv/checkers/run_faults.sh --pnr`, outside CI), 16 have been run on this
+  RTL in the layout configuration and all fired. The other 34 have not been
+  run, 178 assertions have no planted fault yet, and the register-bus hold
+  rules cannot be shown because the testbench's register master never holds
+  a ready low or overlaps requests. The order-table checker is bound at the
+  top level, and has been run there in the full-size tests of `make test`.
+- The reference model takes a fill's stale bit at the fill's position, so
+  a gap of another instrument between that position and the fill is not
+  modelled (`rescan_random` has no gaps), and it accepts a FILL's epoch if
+  it was in force anywhere from that position to the present.
 - A key found both in a bucket and in the CAM is reported in FAULT and the
   interrupt, but it marks no side faulted, on either path.
 - The row and side-state RAMs are read ahead of their use, so a macro must
@@ -216,20 +254,12 @@ a feature not yet built, or a weakness found by a run or by reasoning.
   needs its own macro models. That test has not been run.
 - `make lint` checks the simulation view. The synthesis view of the RAM
   wrappers is read only by `make elab`.
-- The ob_otab checker is bound in the order-table unit bench only, because
-  it reaches internal signals.
-- The planted-fault table of the checkers (`dv/checkers/faults.tsv`, run by
-  `dv/checkers/run_faults.sh`, outside CI) has not been run on this RTL.
-  Three of its lines (f3, f4, f7) name text of the issue stage and the order
-  table that no longer exists.
 - With hot and cold records meeting at the publisher, a hot record waits
   one cycle behind a cold record already held in the one-entry skid.
-- Walk visits that would read late give way to waiting table operations up
-  to the starvation limit. The walk's lap time under full load has not been
-  measured.
-- Lint of the full configuration and the Verilator build of the full-size
-  testbench each take many minutes, because Verilator processes each of the
-  eight engines on its own, so `.ci/run` took 28 minutes on a clean clone
-  on 8 cores, well above its 10-minute aim.
+- The top-level testbench build takes many minutes because Verilator
+  processes each of the eight engines on its own, so `.ci/run` takes about
+  40 minutes on 8 cores, far above its 10-minute aim. Hierarchical
+  verilation of the engine was tried and cut the verilation time, but its
+  build has not been completed or tested.
 - Coverage, SymbiYosys proofs and the mutant table are not yet in the
   project.
