@@ -182,13 +182,13 @@ found by a run or by reasoning.
   1 at a quantity of 4,294,967,236 against a pinned live sum). It passed
   before this release, so this is a regression, not yet diagnosed.
 - The rescan tests (`rescan_*`) and `modify_cross` and `modify_cross_hot`
-  failed in the last full run. Most waited only 33,024 quiet cycles for
-  their refills, less than one scan takes, and the wait has since been set
-  to the scan bound of the specification without a new run.
-  `rescan_changes` stopped on ob_retire_chk a_cold_result_owed, because that
-  checker counts messages only and not the records of fills. The refill is
-  therefore not yet shown at the top level, and target (d)'s companion, the
-  refill bound, is not measured.
+  fail. With the end-of-test wait at the scan bound of the specification,
+  `smoke` passes and the fills of `modify_cross`, `modify_cross_hot`,
+  `rescan_basic`, `rescan_hot` and `rescan_modify64` reach the cold result
+  bus, where ob_retire_chk a_cold_result_owed stops them, because that
+  checker counts messages only and not the records of fills (a short run
+  of those six tests after the last full run). The refill is therefore not
+  yet shown correct at the top level.
 - The two-block migration bench (dv/unit/migr pair run) stops on
   ob_ingress_chk a_wrap_wait_only, which does not allow for the check stage
   held by a full replay queue, so it no longer compares records. With
