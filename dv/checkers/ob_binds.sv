@@ -75,7 +75,9 @@ bind ob_top ob_retire_chk u_retire_chk (
     .iss_valid (u_hzd.iss_valid),
     .iss_op    (u_hzd.iss_op),
     .res_valid (u_cold.res_valid),
-    .hres_valid(u_hot.res_valid)
+    .res_none  (u_cold.res_none),
+    .hres_valid(u_hot.res_valid),
+    .hres_none (u_hot.res_none)
 );
 
 bind ob_top ob_level_chk u_level_chk (
