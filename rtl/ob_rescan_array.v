@@ -66,7 +66,9 @@ module ob_rescan_array (
 
   // UPDATE UNITS
   // Each unit reads its matched entry, changes it and writes it back. A sub
-  // and an add at one key act on one entry in turn.
+  // and an add at one key meet on one entry, and the add unit then applies
+  // their net change in a single adder, so only one carry chain lies between
+  // the compares and the shift.
   reg [31:0] sub_old_qty;
   reg [15:0] sub_old_cnt;
   reg [31:0] add_old_qty;
@@ -85,21 +87,31 @@ module ob_rescan_array (
     end
   end
 
-  wire sub_short = (sub_old_qty < sub_qty) || (sub_old_cnt < {15'd0, sub_cnt});
-  wire [31:0] sub_new_qty = (sub_old_qty < sub_qty) ? 32'd0 : sub_old_qty - sub_qty;
-  wire [15:0] sub_new_cnt = (sub_old_cnt < {15'd0, sub_cnt}) ? 16'd0 : sub_old_cnt - {15'd0, sub_cnt};
+  // sub unit, pinned at zero
+  wire sub_qty_under = sub_old_qty < sub_qty;
+  wire sub_cnt_under = (sub_old_cnt == 16'd0) && sub_cnt;
+  wire sub_cnt_spent = sub_old_cnt <= {15'd0, sub_cnt};  // no order left after the sub
+  wire sub_short = sub_qty_under || sub_cnt_under;
+  wire [31:0] sub_new_qty = sub_qty_under ? 32'd0 : sub_old_qty - sub_qty;
+  wire [15:0] sub_new_cnt = sub_cnt_under ? 16'd0 : sub_old_cnt - {15'd0, sub_cnt};
 
-  wire [31:0] add_base_qty = same_key ? sub_new_qty : add_old_qty;
-  wire [15:0] add_base_cnt = same_key ? sub_new_cnt : add_old_cnt;
-  wire [32:0] add_sum_qty = {1'b0, add_base_qty} + {1'b0, add_qty};
-  wire [16:0] add_sum_cnt = {1'b0, add_base_cnt} + {16'd0, add_cnt};
-  wire add_over = add_sum_qty[32] || add_sum_cnt[16];
-  wire [31:0] add_new_qty = add_sum_qty[32] ? QTY_MAX : add_sum_qty[31:0];
-  wire [15:0] add_new_cnt = add_sum_cnt[16] ? CNT_MAX : add_sum_cnt[15:0];
+  // add unit, pinned at the field limits
+  wire [32:0] add_step_qty = same_key ? {1'b0, add_qty} - {1'b0, sub_qty} : {1'b0, add_qty};
+  wire [16:0] add_step_cnt = same_key ? {16'd0, add_cnt} - {16'd0, sub_cnt} : {16'd0, add_cnt};
+  wire [32:0] add_sum_qty = {1'b0, add_old_qty} + add_step_qty;
+  wire [16:0] add_sum_cnt = {1'b0, add_old_cnt} + add_step_cnt;
+  wire add_floor_qty = same_key && sub_qty_under;  // the sub alone would pin at zero
+  wire add_floor_cnt = same_key && sub_cnt_under;
+  wire add_over_qty = !add_floor_qty && add_sum_qty[32];
+  wire add_over_cnt = !add_floor_cnt && add_sum_cnt[16];
+  wire add_over = add_over_qty || add_over_cnt;
+  wire [31:0] add_new_qty = add_floor_qty ? add_qty : add_over_qty ? QTY_MAX : add_sum_qty[31:0];
+  wire [15:0] add_new_cnt = add_floor_cnt ? {15'd0, add_cnt} :
+      add_over_cnt ? CNT_MAX : add_sum_cnt[15:0];
 
   // REMOVE AND INSERT
-  wire same_remove = same_key && sub_hit && (add_new_cnt == 16'd0);
-  wire sub_remove = sub_hit && !same_key && (sub_new_cnt == 16'd0);
+  wire same_remove = same_key && sub_hit && !add_cnt && sub_cnt_spent;
+  wire sub_remove = sub_hit && !same_key && sub_cnt_spent;
   wire remove = pop ? valid_reg[0] : (sub_remove || same_remove);
   wire [N-1:0] remove_match = pop ? {{(N - 1) {1'b0}}, 1'b1} : same_key ? add_match : sub_match;
 
