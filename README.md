@@ -135,6 +135,12 @@ arrays stay in flops.
 | worst setup slack of the engines within the layout configuration | 0 ps or more | +155.3 ps (`insert_reg` of the ask lane to `res_bbo_valid`) | `make synth-pnr` |
 | worst setup slack of the cold side datapath within the layout configuration | 0 ps or more | +378.4 ps | `make synth-pnr` |
 | standard cells and slack, full configuration | | not measured, ABC ran 23 minutes on the 256-entry CAM alone without finishing | `make synth-unit UNIT=ob_cam CFG=full AREA=0` |
+| worst setup slack of ob_check alone, layout configuration, slow corner, before placement | 0 ps or more | +173.5 ps (directory entry to the C2 partial-product registers), +246.5 ps from the C2 tick product to the reject field of `chk_op`, 6,913 cells | `make synth-unit UNIT=ob_check CFG=pnr` |
+| worst setup slack of ob_hzd alone, layout configuration, as above | 0 ps or more | +426.0 ps (instrument bits of `chk_op` to `walk_req_ready`), 39,795 cells | `make synth-unit UNIT=ob_hzd CFG=pnr` |
+| worst setup slack of ob_migr alone, layout configuration, as above | 0 ps or more | +885.6 ps (`hot_inst` to `migr_pending`), 768 cells | `make synth-unit UNIT=ob_migr CFG=pnr` |
+| worst setup slack of ob_rebuild alone, full configuration, as above | 0 ps or more | +81.3 ps (pending-search pointer through the chunk select, the first-free chain and the live-incarnation read to the purge masks, 46 levels), 109,000 cells | `make synth-unit UNIT=ob_rebuild CFG=full` |
+| worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script | 0 ps or more | -826.0 ps from the report bus inputs and -621.5 ps from registers (TNS -3,869,572 ps), every failing endpoint in the refill array, 107,036 cells and 2 macros | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
+| the same with the speed script of the layout configuration, and ob_rescan at full size | 0 ps or more | not measured, ABC ran over 40 minutes of CPU time on the refill array alone without finishing | `make synth-unit UNIT=ob_rescan CFG=pnr`, `CFG=full` |
 | purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
 | target (c) at CI length: 201 migrations at 77 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 85 cycles, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
@@ -149,9 +155,20 @@ from the reset ports left out. `make synth-pnr` was run on the RTL as it
 stood before this release's migration, rescan and purge changes, with both
 engines in. Its failing endpoints all start at the tick product registers of
 C2. This release keeps the tick reject out of the table and row use bits, so
-the product no longer reaches the issue pick, but the layout configuration
-has not been synthesized again since, and the new rescan, purge and
-migration logic has not been synthesized at all.
+the product no longer reaches the issue pick. The layout configuration has
+not been synthesized again since.
+
+The unit rows above come from `make synth-unit` on this release's RTL, each
+module alone, mapped with the ABC script of its configuration in
+`syn/Makefile` (area at full size, speed in the layout configuration)
+unless the row names `AREA=1`. A unit
+run puts the SDC's port delay (a fifth of the period) on every port of the
+module, so a path that crosses units is timed there only in part. Adding the
+two unit runs gives the tick path across C2 and the issue stage: the reject
+field leaves ob_check 1,254 ps after the clock edge, and ob_hzd takes it
+through 170 ps of issue muxes into the issue register, which leaves about
++440 ps. This sum was formed by hand from the two reports, not by a run of
+the whole block.
 
 Cell counts of the layout configuration by unit (`make synth-pnr`,
 hierarchical, before this release's migration, rescan and purge changes):
@@ -168,6 +185,23 @@ hierarchical, before this release's migration, rescan and purge changes):
 | ob_csr | 5,613 | 0 |
 | ob_rebuild | 1,962 | 0 |
 | ob_migr | 600 | 0 |
+
+Cells of single modules on this release's RTL (`make synth-unit`). The
+ob_rebuild row at full size holds the dead-incarnation state of all 2,048
+instruments, the pending set and the 16-entry lap table, where the table
+above gives 1,962 cells for the layout configuration's ob_rebuild with the
+purge table it replaced.
+
+| module | configuration | cells | macros |
+|---|---|---|---|
+| ob_rebuild | full | 109,000 | 0 |
+| ob_rescan (area script) | pnr | 107,036 | 2 |
+| of which the refill array | pnr | 63,222 | 0 |
+| of which ob_rescan_collect without the array | pnr | 25,759 | 0 |
+| of which ob_rescan_queue | pnr | 6,041 | 2 |
+| ob_hzd | pnr | 39,795 | 0 |
+| ob_check | pnr | 6,913 | 0 |
+| ob_migr | pnr | 768 | 0 |
 
 The layout configuration is far above the 40,000 cells that one layout run
 can take, so layout must run unit by unit at reduced sizes.
@@ -217,18 +251,40 @@ found by a run or by reasoning.
   instrument sees the dead ways of a cleared instrument that is still
   pending as taken, while the reference model treats them as free. No test
   reaches that case.
-- Synthesis (`make synth-pnr`, the second attempt at the layout
-  configuration's timing) failed by -160.9 ps, every failing path starting
-  at the tick product of C2 and ending at the walk cursor or the issue
-  registers. The tick reject has since been kept out of the table and row
-  use bits, but the layout configuration has not been synthesized again.
-  The migration, rescan and purge logic of this release (among them the
-  64-entry refill array, which compares, updates and shifts in one cycle,
-  and the park compare of C2) has not been synthesized. The engines meet
-  timing in place by +155.3 ps before placement only.
+- ob_rescan fails timing alone in the layout configuration by -826.0 ps
+  (-621.5 ps from registers) with the area script (`make synth-unit
+  UNIT=ob_rescan CFG=pnr AREA=1`), so the refill array does not yet meet 533
+  MHz. The path runs from the visit buffer of ob_rescan_collect through its
+  slot pick and add-key mux, the refill array's key compare, its 64-way
+  quantity mux and adder, and the shift into the array, and from the report
+  bus through the pop of a fill into the same chain. The array now applies a
+  sub and an add at one key in one adder, which this figure includes. Giving
+  every entry its own sub and add results beside the compares would take the
+  64-way mux and the adder off the path. The rest needs ob_rescan_collect to
+  register the next slot one cycle ahead and to keep the pop of a fill out
+  of the array's update valids, or the array to take its update one cycle
+  after it is chosen, with no update chosen in the cycle before a fill's
+  book stage. The speed-script run and the full-size run of ob_rescan did
+  not finish, because ABC ran over 40 minutes of CPU time on the array.
+- ob_rebuild at full size meets timing by only +81.3 ps before placement,
+  on the allocation path from the pending-search pointer through the chunk
+  select, the first-free chain and the live-incarnation read to the purge
+  masks (46 levels), so wires after placement will likely take the margin.
+  Registering the chosen instrument and free entry and writing the entry in
+  the next cycle would take the search off that path, at the cost of one
+  cycle per allocation.
+- The layout configuration (`make synth-pnr`) was last synthesized before
+  this release and failed by -160.9 ps from the C2 tick product through the
+  issue pick to the walk cursor. The tick reject has since been kept out of
+  the table and row use bits. ob_check (+173.5 ps), ob_hzd (+426.0 ps) and
+  ob_migr (+885.6 ps) meet timing alone on this release's RTL, and the sum
+  of the ob_check and ob_hzd runs leaves about +440 ps on the tick path,
+  but `make synth-pnr` has not been run again, so the paths between units
+  (among them the park compare of C2 into the ready of ob_hzd and back to
+  the check stage) have not been timed together. The engines meet timing
+  in place by +155.3 ps before placement only.
 - The full-size synthesis (`make synth`) has not been measured. ABC ran 23
-  minutes on the 256-entry CAM alone without finishing. The cells of the
-  new purge state at full size are not measured.
+  minutes on the 256-entry CAM alone without finishing.
 - `make pnr` does not exist. The layout configuration is about 877,600
   cells, far past the 40,000 cells that one layout run can take.
 - Of the status registers and counters the plan names, the reject counters,
