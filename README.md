@@ -140,7 +140,7 @@ arrays stay in flops.
 | worst setup slack of ob_migr alone, layout configuration, as above | 0 ps or more | +885.6 ps (`hot_inst` to `migr_pending`), 768 cells | `make synth-unit UNIT=ob_migr CFG=pnr` |
 | worst setup slack of ob_rebuild alone, full configuration, as above | 0 ps or more | +81.3 ps (pending-search pointer through the chunk select, the first-free chain and the live-incarnation read to the purge masks, 46 levels), 109,000 cells | `make synth-unit UNIT=ob_rebuild CFG=full` |
 | worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script | 0 ps or more | -826.0 ps from the report bus inputs and -621.5 ps from registers (TNS -3,869,572 ps), every failing endpoint in the refill array, 107,036 cells and 2 macros | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
-| the same with the speed script of the layout configuration, and ob_rescan at full size | 0 ps or more | not measured, ABC ran over 40 minutes of CPU time on the refill array alone without finishing | `make synth-unit UNIT=ob_rescan CFG=pnr`, `CFG=full` |
+| the same with the speed script of the layout configuration, and ob_rescan at full size | 0 ps or more | not measured, the speed-script run was stopped after ABC had spent over 40 minutes of CPU time on the refill array, and the full-size run was not started | `make synth-unit UNIT=ob_rescan CFG=pnr`, `CFG=full` |
 | purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
 | target (c) at CI length: 201 migrations at 77 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 85 cycles, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
@@ -264,8 +264,9 @@ found by a run or by reasoning.
   register the next slot one cycle ahead and to keep the pop of a fill out
   of the array's update valids, or the array to take its update one cycle
   after it is chosen, with no update chosen in the cycle before a fill's
-  book stage. The speed-script run and the full-size run of ob_rescan did
-  not finish, because ABC ran over 40 minutes of CPU time on the array.
+  book stage. The speed-script run of ob_rescan was stopped after ABC had
+  spent over 40 minutes of CPU time on the array, and the full-size run was
+  not started.
 - ob_rebuild at full size meets timing by only +81.3 ps before placement,
   on the allocation path from the pending-search pointer through the chunk
   select, the first-free chain and the live-incarnation read to the purge
