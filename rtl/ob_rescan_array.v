@@ -128,14 +128,17 @@ module ob_rescan_array (
 
   // CELL SELECTS
   // Entry d is removed and the new key goes before entry i, both counted in
-  // the array as it stands.
+  // the array as it stands. The marks from d onward are a prefix OR formed
+  // in doubling steps, because a ripple over 64 entries put about thirty
+  // gates between the compares and the shift selects.
   reg [N-1:0] at_or_past_d;
   reg [N-1:0] at_i;
   reg         remove_ahead;  // the removed entry is ahead of the insert point
+  integer     span;
   always @* begin
-    at_or_past_d[0] = remove_match[0];
-    for (entry = 1; entry < N; entry = entry + 1) begin
-      at_or_past_d[entry] = at_or_past_d[entry-1] || remove_match[entry];
+    at_or_past_d = remove_match;
+    for (span = 1; span < N; span = span * 2) begin
+      at_or_past_d = at_or_past_d | (at_or_past_d << span);
     end
     at_i[0] = !add_better[0];
     for (entry = 1; entry < N; entry = entry + 1) begin

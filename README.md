@@ -139,7 +139,8 @@ arrays stay in flops.
 | worst setup slack of ob_hzd alone, layout configuration, as above | 0 ps or more | +426.0 ps (instrument bits of `chk_op` to `walk_req_ready`), 39,795 cells | `make synth-unit UNIT=ob_hzd CFG=pnr` |
 | worst setup slack of ob_migr alone, layout configuration, as above | 0 ps or more | +885.6 ps (`hot_inst` to `migr_pending`), 768 cells | `make synth-unit UNIT=ob_migr CFG=pnr` |
 | worst setup slack of ob_rebuild alone, full configuration, as above | 0 ps or more | +81.3 ps (pending-search pointer through the chunk select, the first-free chain and the live-incarnation read to the purge masks, 46 levels), 109,000 cells | `make synth-unit UNIT=ob_rebuild CFG=full` |
-| worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script | 0 ps or more | -826.0 ps from the report bus inputs and -621.5 ps from registers (TNS -3,869,572 ps), every failing endpoint in the refill array, 107,036 cells and 2 macros | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
+| worst setup slack of ob_rebuild alone, layout configuration, as above | 0 ps or more | +397.7 ps (the same allocation path, 31 levels), 14,870 cells | `make synth-unit UNIT=ob_rebuild CFG=pnr` |
+| worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script | 0 ps or more | -826.0 ps from the report bus inputs and -621.5 ps from registers (TNS -3,869,572 ps), every failing endpoint in the refill array, 107,036 cells and 2 macros, measured before the prefix OR of the array (known issues) | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
 | the same with the speed script of the layout configuration, and ob_rescan at full size | 0 ps or more | not measured, the speed-script run was stopped after ABC had spent over 40 minutes of CPU time on the refill array, and the full-size run was not started | `make synth-unit UNIT=ob_rescan CFG=pnr`, `CFG=full` |
 | purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
@@ -186,15 +187,16 @@ hierarchical, before this release's migration, rescan and purge changes):
 | ob_rebuild | 1,962 | 0 |
 | ob_migr | 600 | 0 |
 
-Cells of single modules on this release's RTL (`make synth-unit`). The
-ob_rebuild row at full size holds the dead-incarnation state of all 2,048
-instruments, the pending set and the 16-entry lap table, where the table
-above gives 1,962 cells for the layout configuration's ob_rebuild with the
-purge table it replaced.
+Cells of single modules on this release's RTL (`make synth-unit`). ob_rebuild
+holds the dead-incarnation state of every instrument, the pending set and the
+lap table (16 entries at full size, 8 in the layout configuration). In the
+layout configuration it takes 14,870 cells, where the table above gives 1,962
+cells for ob_rebuild with the purge table it replaced.
 
 | module | configuration | cells | macros |
 |---|---|---|---|
 | ob_rebuild | full | 109,000 | 0 |
+| ob_rebuild | pnr | 14,870 | 0 |
 | ob_rescan (area script) | pnr | 107,036 | 2 |
 | of which the refill array | pnr | 63,222 | 0 |
 | of which ob_rescan_collect without the array | pnr | 25,759 | 0 |
@@ -258,15 +260,17 @@ found by a run or by reasoning.
   slot pick and add-key mux, the refill array's key compare, its 64-way
   quantity mux and adder, and the shift into the array, and from the report
   bus through the pop of a fill into the same chain. The array now applies a
-  sub and an add at one key in one adder, which this figure includes. Giving
-  every entry its own sub and add results beside the compares would take the
-  64-way mux and the adder off the path. The rest needs ob_rescan_collect to
-  register the next slot one cycle ahead and to keep the pop of a fill out
-  of the array's update valids, or the array to take its update one cycle
-  after it is chosen, with no update chosen in the cycle before a fill's
-  book stage. The speed-script run of ob_rescan was stopped after ABC had
-  spent over 40 minutes of CPU time on the array, and the full-size run was
-  not started.
+  sub and an add at one key in one adder, which this figure includes. A
+  second path of the array runs from the sub key through the marks of the
+  entries behind a removed one, which were a ripple through all 64 entries,
+  about thirty gates deep. Those marks are now a prefix OR of six levels,
+  which no synthesis run has measured yet. The rest needs ob_rescan_collect
+  to register the next slot one cycle ahead and to keep the pop of a fill
+  out of the array's update valids, or the array to take its update one
+  cycle after it is chosen, with no update chosen in the cycle before a
+  fill's book stage. The speed-script run of ob_rescan was stopped after ABC
+  had spent over 40 minutes of CPU time on the array, and the full-size run
+  was not started.
 - ob_rebuild at full size meets timing by only +81.3 ps before placement,
   on the allocation path from the pending-search pointer through the chunk
   select, the first-free chain and the live-incarnation read to the purge
