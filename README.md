@@ -141,6 +141,7 @@ arrays stay in flops.
 | worst setup slack of ob_rebuild alone, full configuration, as above | 0 ps or more | +81.3 ps (pending-search pointer through the chunk select, the first-free chain and the live-incarnation read to the purge masks, 46 levels), 109,000 cells | `make synth-unit UNIT=ob_rebuild CFG=full` |
 | worst setup slack of ob_rebuild alone, layout configuration, as above | 0 ps or more | +397.7 ps (the same allocation path, 31 levels), 14,870 cells | `make synth-unit UNIT=ob_rebuild CFG=pnr` |
 | worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script | 0 ps or more | -826.0 ps from the report bus inputs and -621.5 ps from registers (TNS -3,869,572 ps), every failing endpoint in the refill array, 107,036 cells and 2 macros, measured before the prefix OR of the array (known issues) | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
+| worst setup slack of the refill array alone (ob_rescan_array) with its prefix OR, layout configuration, as above, mapped with the area script | 0 ps or more | +231.8 ps to the array registers (sub key to the quantity registers), +56.4 ps to the `fault` output that only the checker reads, 72,918 cells | `make synth-unit UNIT=ob_rescan_array CFG=pnr AREA=1` |
 | the same with the speed script of the layout configuration, and ob_rescan at full size | 0 ps or more | not measured, the speed-script run was stopped after ABC had spent over 40 minutes of CPU time on the refill array, and the full-size run was not started | `make synth-unit UNIT=ob_rescan CFG=pnr`, `CFG=full` |
 | purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
@@ -198,7 +199,8 @@ cells for ob_rebuild with the purge table it replaced.
 | ob_rebuild | full | 109,000 | 0 |
 | ob_rebuild | pnr | 14,870 | 0 |
 | ob_rescan (area script) | pnr | 107,036 | 2 |
-| of which the refill array | pnr | 63,222 | 0 |
+| of which the refill array, before its prefix OR | pnr | 63,222 | 0 |
+| the refill array alone, with its prefix OR (area script) | pnr | 72,918 | 0 |
 | of which ob_rescan_collect without the array | pnr | 25,759 | 0 |
 | of which ob_rescan_queue | pnr | 6,041 | 2 |
 | ob_hzd | pnr | 39,795 | 0 |
@@ -264,13 +266,15 @@ found by a run or by reasoning.
   second path of the array runs from the sub key through the marks of the
   entries behind a removed one, which were a ripple through all 64 entries,
   about thirty gates deep. Those marks are now a prefix OR of six levels,
-  which no synthesis run has measured yet. The rest needs ob_rescan_collect
-  to register the next slot one cycle ahead and to keep the pop of a fill
-  out of the array's update valids, or the array to take its update one
-  cycle after it is chosen, with no update chosen in the cycle before a
-  fill's book stage. The speed-script run of ob_rescan was stopped after ABC
-  had spent over 40 minutes of CPU time on the array, and the full-size run
-  was not started.
+  and the array alone then meets timing by +231.8 ps with its inputs at the
+  SDC port delay (`make synth-unit UNIT=ob_rescan_array CFG=pnr AREA=1`),
+  but its inputs arrive later than that inside ob_rescan. The rest needs
+  ob_rescan_collect to register the next slot one cycle ahead and to keep
+  the pop of a fill out of the array's update valids, or the array to take
+  its update one cycle after it is chosen, with no update chosen in the
+  cycle before a fill's book stage. The speed-script run of ob_rescan was
+  stopped after ABC had spent over 40 minutes of CPU time on the array, and
+  the full-size run was not started.
 - ob_rebuild at full size meets timing by only +81.3 ps before placement,
   on the allocation path from the pending-search pointer through the chunk
   select, the first-free chain and the live-incarnation read to the purge
