@@ -255,26 +255,27 @@ found by a run or by reasoning.
   instrument sees the dead ways of a cleared instrument that is still
   pending as taken, while the reference model treats them as free. No test
   reaches that case.
-- ob_rescan fails timing alone in the layout configuration by -826.0 ps
-  (-621.5 ps from registers) with the area script (`make synth-unit
-  UNIT=ob_rescan CFG=pnr AREA=1`), so the refill array does not yet meet 533
-  MHz. The path runs from the visit buffer of ob_rescan_collect through its
-  slot pick and add-key mux, the refill array's key compare, its 64-way
-  quantity mux and adder, and the shift into the array, and from the report
-  bus through the pop of a fill into the same chain. The array now applies a
-  sub and an add at one key in one adder, which this figure includes. A
-  second path of the array runs from the sub key through the marks of the
-  entries behind a removed one, which were a ripple through all 64 entries,
-  about thirty gates deep. Those marks are now a prefix OR of six levels,
-  and the array alone then meets timing by +231.8 ps with its inputs at the
-  SDC port delay (`make synth-unit UNIT=ob_rescan_array CFG=pnr AREA=1`),
-  but its inputs arrive later than that inside ob_rescan. The rest needs
-  ob_rescan_collect to register the next slot one cycle ahead and to keep
-  the pop of a fill out of the array's update valids, or the array to take
-  its update one cycle after it is chosen, with no update chosen in the
-  cycle before a fill's book stage. The speed-script run of ob_rescan was
-  stopped after ABC had spent over 40 minutes of CPU time on the array, and
-  the full-size run was not started.
+- ob_rescan failed timing alone in the layout configuration by -826.0 ps
+  (-621.5 ps from registers) with the area script, measured before the
+  prefix OR below (`make synth-unit UNIT=ob_rescan CFG=pnr AREA=1`), so the
+  refill array does not yet meet 533 MHz. The path runs from the visit
+  buffer of ob_rescan_collect through its slot pick and add-key mux, the
+  refill array's key compare, its 64-way quantity mux and adder, and the
+  shift into the array, and from the report bus through the pop of a fill
+  into the same chain. The array now applies a sub and an add at one key in
+  one adder, which this figure includes. A second path of the array runs
+  from the sub key through the marks of the entries behind a removed one,
+  which were a ripple through all 64 entries, about thirty gates deep. Those
+  marks are now a prefix OR of six levels, and the array alone then meets
+  timing by +231.8 ps with its inputs at the SDC port delay (`make
+  synth-unit UNIT=ob_rescan_array CFG=pnr AREA=1`), but its inputs arrive
+  later than that inside ob_rescan. The rest needs ob_rescan_collect to
+  register the next slot one cycle ahead and to keep the pop of a fill out
+  of the array's update valids, or the array to take its update one cycle
+  after it is chosen, with no update chosen in the cycle before a fill's
+  book stage. The speed-script run of ob_rescan was stopped after ABC had
+  spent over 40 minutes of CPU time on the array, and the full-size run was
+  not started.
 - ob_rebuild at full size meets timing by only +81.3 ps before placement,
   on the allocation path from the pending-search pointer through the chunk
   select, the first-free chain and the live-incarnation read to the purge
