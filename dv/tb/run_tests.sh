@@ -15,14 +15,57 @@ if [ -n "$extra" ] && [ "$extra" != none ]; then extra_args=(-f "$extra"); fi
 
 jobs="$(nproc)"
 limit="${TEST_TIMEOUT:-3600}"
+common=(--timing --assert -Wno-fatal --timescale 1ns/1ps --x-assign unique --x-initial unique -O2)
+lists=(-f rtl/ob.f "${extra_args[@]}" -f dv/tb/tb.f)
+obj="$build/obj"
+lib="$obj/engine"
+mkdir -p "$lib"
 echo "BUILD verilator into $build ${extra_args[*]}"
-if ! verilator --binary --timing --assert -Wno-fatal --top-module tb_top --timescale 1ns/1ps \
-    --x-assign unique --x-initial unique -O2 -j "$jobs" -Mdir "$build/obj" -o Vtb_top \
-    -f rtl/ob.f "${extra_args[@]}" -f dv/tb/tb.f >"$build/build.log" 2>&1; then
-  tail -40 "$build/build.log"
+
+build_failed() {
+  tail -40 "$1"
   echo "SUMMARY build failed"
   exit 1
+}
+
+# HOT ENGINE LIBRARY
+# The engine is verilated once, as a library with its bound checker inside,
+# and every engine of the design is an instance of its wrapper. This is the
+# hierarchical verilation of Verilator done in two steps, because its own
+# --hierarchical flow also binds ob_hot_chk into the wrapper, where the
+# engine registers that the checker reads do not exist.
+engine=ob_hot_engine
+engine_src=rtl/$engine.v
+engine_binds=dv/checkers/ob_hot_binds.sv
+if ! verilator --cc --lib-create "$engine" --prefix "V$engine" --top-module "$engine" -j "$jobs" \
+    "${common[@]}" -Mdir "$lib" -f rtl/ob.f "${extra_args[@]}" >"$build/build_engine.log" 2>&1; then
+  build_failed "$build/build_engine.log"
 fi
+make -C "$lib" -f "V$engine.mk" -j "$jobs" VM_PREFIX="V$engine" >>"$build/build_engine.log" 2>&1 &
+lib_pid=$!
+
+# TESTBENCH
+# The file lists of the rest take the wrapper in place of the engine source,
+# and leave out the engine binds, which are already in the library.
+top_lists=()
+top_files=()
+for arg in "${lists[@]}"; do
+  if [ "$arg" = -f ]; then continue; fi
+  out="$obj/$(echo "$arg" | tr / _)"
+  sed -e "s#^$engine_src\$#$lib/$engine.sv#" -e "\#^$engine_binds\$#d" "$arg" >"$out"
+  top_lists+=(-f "$out")
+  top_files+=("$out")
+done
+if ! grep -qx "$lib/$engine.sv" "${top_files[@]}"; then
+  echo "no file list names $engine_src" >"$build/build.log"
+  build_failed "$build/build.log"
+fi
+top_ok=1
+verilator --cc --exe --main -j "$jobs" --top-module tb_top "${common[@]}" -Mdir "$obj" \
+  -o Vtb_top "${top_lists[@]}" "$lib/lib$engine.a" >"$build/build.log" 2>&1 || top_ok=0
+wait "$lib_pid" || build_failed "$build/build_engine.log"
+[ "$top_ok" = 1 ] || build_failed "$build/build.log"
+make -C "$obj" -f Vtb_top.mk -j "$jobs" >>"$build/build.log" 2>&1 || build_failed "$build/build.log"
 
 # SELECTION, in file order
 names=(); seeds=(); plus=(); knowns=()
