@@ -83,6 +83,10 @@ as a stream and through a two-cycle read port.
 
 The test command is `make ci`, which runs the lint, elaboration, unit-bench
 and top-level targets side by side. `.ci/run` calls it on a clean clone.
+The top-level testbench verilates the hot engine once, as a library that
+holds its bound checker, and places that library at all eight engines
+(`dv/tb/run_tests.sh`), so its verilation no longer grows with the number of
+engines.
 
 | target | what it runs |
 |---|---|
@@ -256,10 +260,20 @@ found by a run or by reasoning.
   wrappers is read only by `make elab`.
 - With hot and cold records meeting at the publisher, a hot record waits
   one cycle behind a cold record already held in the one-entry skid.
-- The top-level testbench build takes many minutes because Verilator
-  processes each of the eight engines on its own, so `.ci/run` takes about
-  40 minutes on 8 cores, far above its 10-minute aim. Hierarchical
-  verilation of the engine was tried and cut the verilation time, but its
-  build has not been completed or tested.
+- `.ci/run` aims at 10 minutes and has not been timed since the engine
+  became a library. Before that it took about 40 minutes on 8 cores, most
+  of it in the top-level build. By Verilator's own report in the build log
+  of `make test-top`, verilation now takes 230 s of CPU time (90 s for the
+  engine library, 140 s for the rest) against 792 s for the flat build, and
+  writes 85 MB of C++ against 137 MB. Timed with `/usr/bin/time` at `-j 2`
+  on two cores of a loaded machine, the whole build took 46 minutes of wall
+  time and 2,601 s of CPU time, with at most 2.3 GB in one process, and most
+  of that is the C++ compile at `-Os`. The flat build was not timed under
+  the same conditions.
+- The engine library costs simulation time, because every engine exchanges
+  its ports, rows included, with the rest through DPI calls. Run side by
+  side, `rate_hot` took 393 s of CPU time against 327 s flat, `smoke` 11.4 s
+  against 8.5 s and `msg_types_hot` 9.5 s against 7.4 s, with the same
+  cycle counts and latency figures.
 - Coverage, SymbiYosys proofs and the mutant table are not yet in the
   project.
