@@ -16,14 +16,14 @@ slang_define_formal := -DOB_CFG_FORMAL
 
 RTL_FILES := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ob.f)
 
-.PHONY: all ci lint elab test test-unit test-top test-migr synth synth-pnr synth-hot synth-unit model clean
+.PHONY: all ci lint elab test test-unit test-top test-migr mutants mutants-unit synth synth-pnr synth-hot synth-unit model clean
 
 all: ci
 
 # The checks are independent, so they run side by side with their output
 # kept together per target.
 ci:
-	$(MAKE) -j 6 --output-sync=target lint-full lint-pnr lint-formal elab test-unit test-top
+	$(MAKE) -j 6 --output-sync=target lint-full lint-pnr lint-formal elab test-unit test-top mutants-unit
 
 # LINT
 lint: $(addprefix lint-,$(CONFIGS))
@@ -69,6 +69,16 @@ test-unit: | $(BUILD)
 
 test-top: | $(BUILD)
 	dv/tb/run_tests.sh $(BUILD)/top dv/checkers/checkers.f
+
+# MUTANTS
+# Every line of the mutant table is applied to its own copy of rtl/ and dv/
+# and run against its test. CI runs the lines whose test is a unit bench or
+# a proof, because each top-level line needs a testbench build of its own.
+mutants: | $(BUILD)
+	dv/mutants/run_mutants.sh $(BUILD)/mutants
+
+mutants-unit: | $(BUILD)
+	dv/mutants/run_mutants.sh --benches $(BUILD)/mutants-unit
 
 # MIGRATION TARGET (outside CI)
 # Target (c) at full length, 1,000 migrations in each mix. The run fails on its own log, so a

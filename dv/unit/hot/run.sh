@@ -6,7 +6,7 @@ seeds=${*:-1 2}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 jobs=$(nproc)
 
-for config in FORMAL PNR; do
+for config in ${UNIT_CONFIGS:-FORMAL PNR}; do
   dir="$build/$config"
   mkdir -p "$dir"
   case $config in

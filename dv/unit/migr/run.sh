@@ -6,7 +6,7 @@ seeds=${*:-1 2 3}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 jobs=$(nproc)
 
-for config in FULL PNR FORMAL; do
+for config in ${UNIT_CONFIGS:-FULL PNR FORMAL}; do
   dir="$build/$config"
   mkdir -p "$dir"
   define=""
@@ -30,6 +30,7 @@ done
 
 # Two whole blocks in the formal configuration, one migrating at every
 # marker and one on the cold path, must give the same records.
+case " ${UNIT_CONFIGS:-PAIR} " in *" PAIR "*) ;; *) exit 0 ;; esac
 dir="$build/PAIR"
 mkdir -p "$dir"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

@@ -6,8 +6,14 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 jobs=$(nproc)
 mkdir -p "$build"
 
+# UNIT_CONFIGS, if set, builds and runs only the configurations it names.
+wanted() {
+  case " ${UNIT_CONFIGS:-FORMAL PNR} " in *" $1 "*) return 0 ;; *) return 1 ;; esac
+}
+
 compile() {
   cfg=$1
+  wanted "$cfg" || return 0
   verilator --binary --assert --timing -Wno-fatal -j "$jobs" \
     +define+OB_CFG_"$cfg" -I"$root/rtl" \
     --top-module tb_otab -Mdir "$build/$cfg" -o tb_otab \
@@ -15,12 +21,13 @@ compile() {
     "$root/rtl/ob_otab.v" "$root/rtl/ob_rebuild.v" "$root/dv/checkers/ob_otab_chk.sv" \
     "$root/dv/checkers/ob_otab_bind.sv" "$root/dv/checkers/ob_rebuild_chk.sv" \
     "$root/dv/unit/otab/tb_otab.sv" >"$build/$cfg.build.log" 2>&1 ||
-    { cat "$build/$cfg.build.log"; exit 1; }
+    { cat "$build/$cfg.build.log"; echo "FAIL build $cfg"; exit 1; }
 }
 
 run() {
   cfg=$1
   shift
+  wanted "$cfg" || return 0
   log="$build/$cfg.$(echo "$*" | tr ' +=' '_..').log"
   if timeout 900 "$build/$cfg/tb_otab" "$@" >"$log" 2>&1 && grep -q "tb_otab: PASS" "$log"; then
     echo "PASS $cfg $*"

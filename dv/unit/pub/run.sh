@@ -6,7 +6,7 @@ seeds=${*:-1 2 3}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 jobs=$(nproc)
 
-for config in FULL PNR; do
+for config in ${UNIT_CONFIGS:-FULL PNR}; do
   dir="$build/$config"
   mkdir -p "$dir"
   define=""

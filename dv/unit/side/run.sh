@@ -27,7 +27,7 @@ compile "$build/rank" --top-module tb_rank -o tb_rank "$root/rtl/ob_rank.v" "$he
 run "$build/rank" tb_rank
 
 # SIDE DATAPATH
-for config in formal full; do
+for config in ${UNIT_CONFIGS:-formal full}; do
   case $config in
     formal) defines=+define+OB_CFG_FORMAL ;;
     full) defines= ;;

@@ -1,0 +1,275 @@
+#!/usr/bin/env bash
+# Usage: dv/mutants/run_mutants.sh [--benches] <build-dir> [mutant id ...]
+set -u
+
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+benches_only=0
+if [ "${1:-}" = "--benches" ]; then
+  benches_only=1
+  shift
+fi
+build="${1:?usage: run_mutants.sh [--benches] <build-dir> [mutant id ...]}"
+shift
+only=" $* "
+mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+table="$root/dv/mutants/mutants.tsv"
+jobs_max="${MUTANT_JOBS:-$(nproc)}"
+limit="${MUTANT_TIMEOUT:-3600}"
+
+# TABLE
+ids=()
+declare -A unit_of class_of file_of old_of new_of test_of waiver_of
+while IFS=$'\t' read -r id unit class file old new test waiver extra; do
+  case "$id" in \#* | "" | id) continue ;; esac
+  if [ -z "$waiver" ] || [ -n "$extra" ]; then
+    echo "table line $id does not have eight fields"
+    exit 1
+  fi
+  if [ "$only" != "  " ] && [[ "$only" != *" $id "* ]]; then continue; fi
+  if [ "$benches_only" = 1 ] && [[ "$test" == top:* ]]; then continue; fi
+  ids+=("$id")
+  unit_of[$id]=$unit
+  class_of[$id]=$class
+  file_of[$id]=$file
+  old_of[$id]=$old
+  new_of[$id]=$new
+  test_of[$id]=$test
+  waiver_of[$id]=$waiver
+done <"$table"
+if [ "${#ids[@]}" -eq 0 ]; then
+  echo "no mutant selected"
+  exit 1
+fi
+
+# SCRATCH TREE
+# Every run gets its own copy of rtl/ and dv/. Top-level tests build the
+# layout configuration, whose build is much faster than the full one.
+prepare() {
+  local work="$1"
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -r "$root/rtl" "$root/dv" "$work/"
+  {
+    echo "+define+OB_CFG_PNR"
+    cat "$root/dv/checkers/checkers.f"
+  } >"$work/dv/mutants/pnr.f"
+}
+
+patch_line() {
+  python3 - "$1" "$2" "$3" <<'EOF'
+import sys
+path, old, new = sys.argv[1], sys.argv[2].strip(), sys.argv[3].strip()
+with open(path) as f:
+    lines = f.read().split("\n")
+hits = [n for n, line in enumerate(lines) if line.strip() == old]
+if len(hits) != 1:
+    print("old text found %d times in %s" % (len(hits), path))
+    sys.exit(1)
+n = hits[0]
+lines[n] = lines[n][: len(lines[n]) - len(lines[n].lstrip())] + new
+with open(path, "w") as f:
+    f.write("\n".join(lines))
+EOF
+}
+
+# One test in one tree. The result file holds pass, fail, or defect with
+# its reason. A build error and a wall-clock time-out are defects, never a
+# failing test.
+run_test() {
+  local work="$1" test="$2" kind="${2%%:*}" arg rc
+  local log="$work/test.log"
+  case "$kind" in
+    top)
+      arg="${test#top:}"
+      (cd "$work" && timeout "$limit" bash dv/tb/run_tests.sh "$work/build" dv/mutants/pnr.f "$arg") \
+        >"$log" 2>&1
+      rc=$?
+      local test_log
+      test_log=$(ls "$work/build/$arg".*.log 2>/dev/null | head -1)
+      if [ "$rc" -eq 124 ]; then
+        echo "defect wall-clock time-out after ${limit}s" >"$work/result"
+      elif grep -q "SUMMARY build failed" "$log"; then
+        echo "defect build failed" >"$work/result"
+      elif [ -z "$test_log" ] || [ ! -f "$test_log.rc" ]; then
+        echo "defect test $arg did not run" >"$work/result"
+      elif [ "$(cut -d' ' -f1 "$test_log.rc")" = 124 ]; then
+        echo "defect wall-clock time-out of $arg" >"$work/result"
+      elif grep -q "^TEST PASS" "$test_log" && [ "$(cut -d' ' -f1 "$test_log.rc")" = 0 ]; then
+        echo "pass" >"$work/result"
+      else
+        echo "fail $(grep -m1 -E '^TEST FAIL|Assertion failed|%Error' "$test_log" | cut -c1-150)" \
+          >"$work/result"
+      fi
+      rm -rf "$work/build/obj"
+      ;;
+    eqy)
+      arg="${test#eqy:}"
+      if [ ! -f "$root/dv/mutants/eqy/$arg" ]; then
+        echo "defect no proof script $arg" >"$work/result"
+        return
+      fi
+      # The proof compares the unchanged RTL (gold) with the mutant (gate).
+      cp -r "$root/rtl" "$work/gold"
+      (cd "$work" && timeout "$limit" eqy -f -j "$jobs_max" -d "$work/eqy" "dv/mutants/eqy/$arg") \
+        >"$log" 2>&1
+      rc=$?
+      if [ "$rc" -eq 124 ]; then
+        echo "defect proof time-out after ${limit}s" >"$work/result"
+      elif [ "$rc" -eq 0 ] && grep -q "Successfully proved designs equivalent" "$log"; then
+        echo "proved" >"$work/result"
+      else
+        echo "fail $(grep -m1 -iE 'error|failed|not equivalent' "$log" | cut -c1-150)" >"$work/result"
+      fi
+      ;;
+    *)
+      # bench, bench:CONFIGS or bench:CONFIGS:SEEDS, lists separated by commas
+      local bench configs seeds
+      IFS=: read -r bench configs seeds <<<"$test"
+      if [ ! -x "$work/dv/unit/$bench/run.sh" ]; then
+        echo "defect no unit bench $bench" >"$work/result"
+        return
+      fi
+      # shellcheck disable=SC2086
+      (cd "$work" && UNIT_CONFIGS="${configs//,/ }" timeout "$limit" \
+        sh "dv/unit/$bench/run.sh" "$work/build" ${seeds//,/ }) >"$log" 2>&1
+      rc=$?
+      if [ "$rc" -eq 124 ]; then
+        echo "defect wall-clock time-out after ${limit}s" >"$work/result"
+      elif grep -qE "FAIL build|build failed" "$log"; then
+        echo "defect build failed" >"$work/result"
+      elif [ "$rc" -eq 0 ]; then
+        echo "pass" >"$work/result"
+      else
+        echo "fail $(grep -m1 -E 'FAIL|Assertion failed|%Error|ERROR' "$log" | cut -c1-150)" \
+          >"$work/result"
+      fi
+      find "$work/build" -name obj -type d -prune -exec rm -rf {} + 2>/dev/null
+      ;;
+  esac
+}
+
+# The models are compiled without C++ optimization, because every run is
+# short and the compile time dominates.
+export MAKEFLAGS="${MAKEFLAGS:-} OPT_FAST=-O0 OPT_GLOBAL=-O0"
+
+# BASELINES
+# Every distinct test first passes on the unchanged tree. The top-level
+# tests share one build. A proof has no baseline.
+declare -A seen
+bench_tests=()
+top_tests=()
+for id in "${ids[@]}"; do
+  test=${test_of[$id]}
+  [ -n "${seen[$test]:-}" ] && continue
+  seen[$test]=1
+  case "$test" in
+    top:*) top_tests+=("${test#top:}") ;;
+    eqy:*) ;;
+    *) bench_tests+=("$test") ;;
+  esac
+done
+
+run_top_baseline() {
+  local work="$build/base-top" name test_log
+  prepare "$work"
+  (cd "$work" && timeout "$limit" bash dv/tb/run_tests.sh "$work/build" dv/mutants/pnr.f "$@") \
+    >"$work/test.log" 2>&1
+  for name in "$@"; do
+    test_log=$(ls "$work/build/$name".*.log 2>/dev/null | head -1)
+    if [ -n "$test_log" ] && grep -q "^TEST PASS" "$test_log"; then
+      echo "pass" >"$work/result.$name"
+    else
+      echo "fail" >"$work/result.$name"
+    fi
+  done
+  rm -rf "$work/build/obj"
+}
+
+wait_slot() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
+}
+
+start=$(date +%s)
+if [ "${#top_tests[@]}" -gt 0 ]; then
+  run_top_baseline "${top_tests[@]}" &
+fi
+for test in "${bench_tests[@]}"; do
+  wait_slot
+  work="$build/base-${test//[:,]/_}"
+  (prepare "$work" && run_test "$work" "$test") &
+done
+
+# MUTANTS
+for id in "${ids[@]}"; do
+  wait_slot
+  (
+    work="$build/$id"
+    prepare "$work"
+    if ! patch_line "$work/${file_of[$id]}" "${old_of[$id]}" "${new_of[$id]}" >"$work/patch.log" 2>&1; then
+      echo "defect $(cat "$work/patch.log")" >"$work/result"
+    else
+      run_test "$work" "${test_of[$id]}"
+    fi
+  ) &
+done
+wait
+
+# RESULTS
+status=0
+for test in "${bench_tests[@]}"; do
+  result=$(cat "$build/base-${test//[:,]/_}/result" 2>/dev/null || echo "no result")
+  if [ "$result" != pass ]; then
+    echo "BASELINE $test: $result, see $build/base-${test//[:,]/_}"
+    status=1
+  fi
+done
+for test in "${top_tests[@]}"; do
+  result=$(cat "$build/base-top/result.$test" 2>/dev/null || echo "no result")
+  if [ "$result" != pass ]; then
+    echo "BASELINE top:$test: $result, see $build/base-top"
+    status=1
+  fi
+done
+
+killed=0
+proved=0
+waived=0
+survived=0
+defects=0
+for id in "${ids[@]}"; do
+  result=$(cat "$build/$id/result" 2>/dev/null || echo "defect no result")
+  test=${test_of[$id]}
+  case "$result" in
+    proved) verdict=proved; proved=$((proved + 1)) ;;
+    fail*)
+      if [[ "$test" == eqy:* ]]; then
+        verdict="not proved"
+        survived=$((survived + 1))
+      else
+        verdict=killed
+        killed=$((killed + 1))
+      fi
+      ;;
+    pass)
+      if [ "${waiver_of[$id]}" != - ]; then
+        verdict=waived
+        waived=$((waived + 1))
+      else
+        verdict=SURVIVED
+        survived=$((survived + 1))
+      fi
+      ;;
+    *) verdict=DEFECT; defects=$((defects + 1)) ;;
+  esac
+  printf '%-4s %-8s %-9s %-26s %-22s %-10s %s\n' "$id" "${unit_of[$id]}" "${class_of[$id]}" \
+    "${file_of[$id]#rtl/}" "$test" "$verdict" "${result#* }"
+done
+
+if [ "$waived" -gt 2 ]; then
+  echo "more than two mutants are waived"
+  status=1
+fi
+[ "$survived" -eq 0 ] && [ "$defects" -eq 0 ] || status=1
+echo "SUMMARY mutants ${#ids[@]} killed $killed proved $proved waived $waived survived $survived defects $defects ($(($(date +%s) - start)) s)"
+exit $status
