@@ -81,14 +81,17 @@ as a stream and through a two-cycle read port.
 
 ## Running
 
-The test command is `make ci`, which runs the lint, elaboration, unit-bench
-and top-level targets side by side. `.ci/run` calls it on a clean clone.
+The test command is `make ci`, which runs the lint, elaboration, unit-bench,
+top-level and unit-bench mutant targets side by side. `.ci/run` calls it on
+a clean clone.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation view of the full, pnr and formal builds |
 | `make elab` | Yosys reads the whole design with the RAM macros as black boxes and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit benches of ob_otab (with ob_rebuild), ob_side, ob_cold, ob_hot, ob_migr, ob_pub and ob_rescan, then the top-level tests of `dv/tb/tests.txt` with every bound checker, one simulation per core |
+| `make mutants` | the 30 one-line faults of the mutant table (`dv/mutants/mutants.tsv`), each in its own copy of `rtl/` and `dv/` against the test of its line, after that test has passed unchanged, then the counts of killed, proved, waived and surviving mutants |
+| `make mutants-unit` | the same for the lines tested by a unit bench or by an eqy proof (part of `make ci`) |
 | `make test-migr` | target (c) at full length, 1,000 migrations in each traffic mix (outside CI) |
 | `make model` | the Murphi models of migration and of the rebuild rescan with rumur, each under five minutes (outside CI) |
 | `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 and an OpenSTA report (outside CI) |
@@ -261,5 +264,4 @@ found by a run or by reasoning.
   40 minutes on 8 cores, far above its 10-minute aim. Hierarchical
   verilation of the engine was tried and cut the verilation time, but its
   build has not been completed or tested.
-- Coverage, SymbiYosys proofs and the mutant table are not yet in the
-  project.
+- Coverage and SymbiYosys proofs are not yet in the project.
