@@ -14,7 +14,11 @@ only=" $* "
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 table="$root/dv/mutants/mutants.tsv"
-jobs_max="${MUTANT_JOBS:-$(nproc)}"
+# One mutant runs on each allowed core, so each build inside it runs one
+# compile at a time.
+read -r -a cores <<<"$(python3 -c 'import os; print(*sorted(os.sched_getaffinity(0)))')"
+jobs_max="${MUTANT_JOBS:-${#cores[@]}}"
+next_core=0
 limit="${MUTANT_TIMEOUT:-3600}"
 
 # TABLE
@@ -188,22 +192,30 @@ run_top_baseline() {
 
 wait_slot() {
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
+  core=${cores[$((next_core % ${#cores[@]}))]}
+  next_core=$((next_core + 1))
+}
+
+pin() {
+  taskset -pc "$core" "$BASHPID" >/dev/null
 }
 
 start=$(date +%s)
 if [ "${#top_tests[@]}" -gt 0 ]; then
-  run_top_baseline "${top_tests[@]}" &
+  wait_slot
+  (pin && run_top_baseline "${top_tests[@]}") &
 fi
 for test in "${bench_tests[@]}"; do
   wait_slot
   work="$build/base-${test//[:,]/_}"
-  (prepare "$work" && run_test "$work" "$test") &
+  (pin && prepare "$work" && run_test "$work" "$test") &
 done
 
 # MUTANTS
 for id in "${ids[@]}"; do
   wait_slot
   (
+    pin
     work="$build/$id"
     prepare "$work"
     if ! patch_line "$work/${file_of[$id]}" "${old_of[$id]}" "${new_of[$id]}" >"$work/patch.log" 2>&1; then

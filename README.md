@@ -145,6 +145,8 @@ arrays stay in flops.
 | target (d): 65,536 live orders with IDs that collide under the hash with its key at zero, random key | within Theorem 1's bound, (eh/d)^d e^-h = 3.789e-5 at h = 4, d = 16, so 2.48 entries expected | mean CAM occupancy 0.000 over 979 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
 | lint of the full configuration, Verilator part | | 62 s of CPU time | `make lint-full` |
+| mutants with a unit bench or a proof, 20 of the 30 lines | every mutant killed or proved equivalent, at most two waived | @COUNTS@ | `make mutants-unit` |
+| mutants of the units without a unit bench, 10 lines on top-level tests | as above | not run | `make mutants` |
 
 Every synthesis figure comes from the stock flow with the SDC of the block,
 timed by OpenSTA at the slow corner on data pins before placement, with paths
@@ -264,4 +266,20 @@ found by a run or by reasoning.
   40 minutes on 8 cores, far above its 10-minute aim. Hierarchical
   verilation of the engine was tried and cut the verilation time, but its
   build has not been completed or tested.
+- The mutants of ob_ingress, ob_idir, ob_hzd and ob_csr (10 of the 30
+  lines) are left out of `make ci`, so those units' share is still to come
+  there. Each of them needs a top-level testbench build of its own in the
+  layout configuration, and one such build with a `smoke` run took 764 s on
+  two cores of this shared machine, so the ten with their baseline would
+  add far more than 10 minutes. They run in `make mutants`, which has not
+  been run to its end on them. ob_top draws no mutant, because it holds
+  only three statement lines beside its port connections.
+- Mutant m08 (ob_hzd, the reset value of the copy-owner bits) is waived.
+  After `book_rst` those bits can only hold a copy request back for seven
+  cycles, and no copy can be requested that soon, because a copy follows a
+  directory commit and an epoch marker. It has not been run.
+- Mutant m11 (ob_cam, the value of the read image before its loop) is
+  proved equivalent by eqy in the layout configuration (16 CAM entries)
+  and not at full size, where a trial was stopped unfinished after 8
+  minutes.
 - Coverage and SymbiYosys proofs are not yet in the project.
