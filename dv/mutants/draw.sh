@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
 # Prints the lines drawn for the mutant table from the RTL of a revision:
 # dv/mutants/draw.sh [REV]. The table was drawn once from the revision named
-# in its header. Rerun on that revision, this prints the same lines.
+# in its header, which is the default, and this prints the same lines again.
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
-rev="${1:-HEAD}"
 cd "$here/../.."
+rev="${1:-$(sed -n 's/.*from the RTL of commit \([0-9a-f]\{40\}\).*/\1/p' dv/mutants/mutants.tsv)}"
 
 python3 "$here/candidates.py" "$rev" shares | while read -r unit size total control datapath; do
   for class in control datapath; do
