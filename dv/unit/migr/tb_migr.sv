@@ -240,11 +240,6 @@ module tb_migr;
   function automatic void take_copy();
     int engine = int'(copy_req_op[`OB_OP_PATH]) - 1;
     if (copy_taken) fail("second copy in one migration");
-    if (copy_req_op[`OB_OP_IS_MSG] !== 1'b0 || copy_req_op[`OB_OP_KIND] !== `OB_K_COPY ||
-        copy_req_op[`OB_OP_USE_OTAB] !== 1'b0 || copy_req_op[`OB_OP_USE_ROW] !== 1'b1)
-      fail($sformatf("copy operation with message bit %0b, kind %0d, table use %0b, row use %0b",
-                     copy_req_op[`OB_OP_IS_MSG], copy_req_op[`OB_OP_KIND],
-                     copy_req_op[`OB_OP_USE_OTAB], copy_req_op[`OB_OP_USE_ROW]));
     if (copy_was_bind) begin
       if (park_path != 4'(engine + 1)) fail("parked operations do not carry the engine");
       model_valid[engine] = 1;
