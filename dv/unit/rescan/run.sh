@@ -27,8 +27,8 @@ run() {
   fi
 }
 
-for test in basic hot fill_race empty_p delete_collected modify_emptied abort_clear abort_snap \
-  full_side migrate; do
+for test in basic inc_after_clear hot fill_race empty_p delete_collected modify_emptied abort_clear \
+  abort_snap full_side migrate; do
   run +test=$test +seed=1
 done
 run +test=random +seed=1 +ops=20000

@@ -861,6 +861,27 @@ module tb_rescan;
         if (rescan_count != 1) fail("basic closed no scan");
       end
 
+      // a scan after a CLEAR takes the new incarnation of its instrument,
+      // while the operations around its probe belong to the other one, and
+      // counts the orders added during its walk
+      "inc_after_clear": begin
+        for (int round = 1; round <= 8; round++) begin
+          msg(`OB_T_CLEAR, 0, 0);
+          run(20);
+          build_short(0, 0, ids);
+          for (int k = 0; k < 8; k++) begin
+            longint other;
+            other = add(1, 1, 95 + k % 4);
+            msg(`OB_T_DELETE, 1, other);
+          end
+          wait_state(4'd5, 5000);
+          void'(add(0, 0, 91, 2));
+          void'(add(0, 0, 90, 3));
+          drain(5000);
+        end
+        if (rescan_count != 8) fail($sformatf("inc_after_clear closed %0d scans", rescan_count));
+      end
+
       // the same on the ask side of the instrument with engine reports
       "hot": begin
         build_short(1, 1, ids);
