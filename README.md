@@ -145,7 +145,7 @@ arrays stay in flops.
 | target (d): 65,536 live orders with IDs that collide under the hash with its key at zero, random key | within Theorem 1's bound, (eh/d)^d e^-h = 3.789e-5 at h = 4, d = 16, so 2.48 entries expected | mean CAM occupancy 0.000 over 979 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
 | lint of the full configuration, Verilator part | | 62 s of CPU time | `make lint-full` |
-| mutants with a unit bench or a proof, 20 of the 30 lines | every mutant killed or proved equivalent, at most two waived | @COUNTS@ | `make mutants-unit` |
+| mutants with a unit bench or a proof, 20 of the 30 lines | every mutant killed or proved equivalent, at most two waived | killed 19, proved 1 (m11), waived 0, survived 0, after the rescan bench test `inc_after_clear` was added for m29, the one survivor of the first run | `make mutants-unit` |
 | mutants of the units without a unit bench, 10 lines on top-level tests | as above | not run | `make mutants` |
 
 Every synthesis figure comes from the stock flow with the SDC of the block,
@@ -274,6 +274,9 @@ found by a run or by reasoning.
   add far more than 10 minutes. They run in `make mutants`, which has not
   been run to its end on them. ob_top draws no mutant, because it holds
   only three statement lines beside its port connections.
+- `make mutants-unit` took 3,508 s on two cores of this shared machine
+  while other builds ran, with one mutant per core. What it adds to the
+  wall time of `make ci` on eight cores has not been measured.
 - Mutant m08 (ob_hzd, the reset value of the copy-owner bits) is waived.
   After `book_rst` those bits can only hold a copy request back for seven
   cycles, and no copy can be requested that soon, because a copy follows a
