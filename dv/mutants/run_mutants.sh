@@ -144,9 +144,12 @@ run_test() {
         echo "defect build failed" >"$work/result"
       elif [ "$rc" -eq 0 ]; then
         echo "pass" >"$work/result"
+      elif grep -qE "ERROR|%Error|Assertion failed|FAIL tb_|tb_[a-z]*: FAIL" "$log"; then
+        echo "fail $(grep -m1 -E 'ERROR|%Error|Assertion failed|FAIL tb_|tb_[a-z]*: FAIL' "$log" |
+          cut -c1-150)" >"$work/result"
       else
-        echo "fail $(grep -m1 -E 'FAIL|Assertion failed|%Error|ERROR' "$log" | cut -c1-150)" \
-          >"$work/result"
+        # The scripts stop a hung run by wall clock, which leaves no error line.
+        echo "defect failed without an error line, see $log" >"$work/result"
       fi
       find "$work/build" -name obj -type d -prune -exec rm -rf {} + 2>/dev/null
       ;;
@@ -278,8 +281,8 @@ for id in "${ids[@]}"; do
     "${file_of[$id]#rtl/}" "$test" "$verdict" "${result#* }"
 done
 
-if [ "$waived" -gt 2 ]; then
-  echo "more than two mutants are waived"
+if [ "$(awk -F'\t' '$1 ~ /^m/ && $8 != "-"' "$table" | wc -l)" -gt 2 ]; then
+  echo "the table waives more than two mutants"
   status=1
 fi
 [ "$survived" -eq 0 ] && [ "$defects" -eq 0 ] || status=1
