@@ -146,7 +146,7 @@ arrays stay in flops.
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
 | lint of the full configuration, Verilator part | | 62 s of CPU time | `make lint-full` |
 | mutants with a unit bench or a proof, 20 of the 30 lines | every mutant killed or proved equivalent, at most two waived | killed 19, proved 1 (m11), waived 0, survived 0, after the rescan bench test `inc_after_clear` was added for m29, the one survivor of the first run | `make mutants-unit` |
-| mutants of the units without a unit bench, 10 lines on top-level tests | as above | not run | `make mutants` |
+| mutants of the units without a unit bench, 10 lines on top-level tests | as above | m03 and m05 killed in `smoke`, whose baseline passed in the layout configuration (1,745 s on two cores). The other eight not run | `make mutants` |
 
 Every synthesis figure comes from the stock flow with the SDC of the block,
 timed by OpenSTA at the slow corner on data pins before placement, with paths
@@ -271,8 +271,8 @@ found by a run or by reasoning.
   there. Each of them needs a top-level testbench build of its own in the
   layout configuration, and one such build with a `smoke` run took 764 s on
   two cores of this shared machine, so the ten with their baseline would
-  add far more than 10 minutes. They run in `make mutants`, which has not
-  been run to its end on them. ob_top draws no mutant, because it holds
+  add far more than 10 minutes. They run in `make mutants`, which has been
+  run on two of them (m03 and m05, both killed) and not on the other eight. ob_top draws no mutant, because it holds
   only three statement lines beside its port connections.
 - `make mutants-unit` took 3,508 s on two cores of this shared machine
   while other builds ran, with one mutant per core. What it adds to the
