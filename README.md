@@ -81,18 +81,20 @@ as a stream and through a two-cycle read port.
 
 ## Running
 
-The test command is `make ci`, which runs the lint, elaboration, unit-bench
-and top-level targets side by side. `.ci/run` calls it on a clean clone.
-The top-level testbench verilates the hot engine once, as a library that
-holds its bound checker, and places that library at all eight engines
-(`dv/tb/run_tests.sh`), so its verilation no longer grows with the number of
-engines.
+The test command is `make ci`, which runs the lint, elaboration, unit-bench,
+top-level and unit-bench mutant targets side by side. `.ci/run` calls it on
+a clean clone. The top-level testbench verilates the hot engine once, as a
+library that holds its bound checker, and places that library at all eight
+engines (`dv/tb/run_tests.sh`), so its verilation no longer grows with the
+number of engines.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation view of the full, pnr and formal builds |
 | `make elab` | Yosys reads the whole design with the RAM macros as black boxes and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit benches of ob_otab (with ob_rebuild), ob_side, ob_cold, ob_hot, ob_migr, ob_pub and ob_rescan, then the top-level tests of `dv/tb/tests.txt` with every bound checker, one simulation per core |
+| `make mutants` | the 30 one-line faults of the mutant table (`dv/mutants/mutants.tsv`), each in its own copy of `rtl/` and `dv/` against the test of its line, after that test has passed unchanged, then the counts of killed, proved, waived and surviving mutants |
+| `make mutants-unit` | the same for the lines tested by a unit bench or by an eqy proof (part of `make ci`) |
 | `make test-migr` | target (c) at full length, 1,000 migrations in each traffic mix (outside CI) |
 | `make model` | the Murphi models of migration and of the rebuild rescan with rumur, each under five minutes (outside CI) |
 | `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 and an OpenSTA report (outside CI) |
@@ -154,6 +156,8 @@ arrays stay in flops.
 | target (d): 65,536 live orders with IDs that collide under the hash with its key at zero, random key | within Theorem 1's bound, (eh/d)^d e^-h = 3.789e-5 at h = 4, d = 16, so 2.48 entries expected | mean CAM occupancy 0.000 over 979 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
 | lint of the full configuration, Verilator part | | 62 s of CPU time | `make lint-full` |
+| mutants with a unit bench or a proof, 20 of the 30 lines | every mutant killed or proved equivalent, at most two waived | killed 19, proved 1 (m11), waived 0, survived 0, after the rescan bench test `inc_after_clear` was added for m29, the one survivor of the first run | `make mutants-unit` |
+| mutants of the units without a unit bench, 10 lines on top-level tests | as above | m03 and m05 killed in `smoke`, whose baseline passed in the layout configuration (1,745 s on two cores). The other eight not run | `make mutants` |
 
 Every synthesis figure comes from the stock flow with the SDC of the block,
 timed by OpenSTA at the slow corner on data pins before placement, with paths
@@ -341,5 +345,23 @@ found by a run or by reasoning.
   side, `rate_hot` took 393 s of CPU time against 327 s flat, `smoke` 11.4 s
   against 8.5 s and `msg_types_hot` 9.5 s against 7.4 s, with the same
   cycle counts and latency figures.
-- Coverage, SymbiYosys proofs and the mutant table are not yet in the
-  project.
+- The mutants of ob_ingress, ob_idir, ob_hzd and ob_csr (10 of the 30
+  lines) are left out of `make ci`, so those units' share is still to come
+  there. Each of them needs a top-level testbench build of its own in the
+  layout configuration, and one such build with a `smoke` run took 764 s on
+  two cores of this shared machine, so the ten with their baseline would
+  add far more than 10 minutes. They run in `make mutants`, which has been
+  run on two of them (m03 and m05, both killed) and not on the other eight. ob_top draws no mutant, because it holds
+  only three statement lines beside its port connections.
+- `make mutants-unit` took 3,508 s on two cores of this shared machine
+  while other builds ran, with one mutant per core. What it adds to the
+  wall time of `make ci` on eight cores has not been measured.
+- Mutant m08 (ob_hzd, the reset value of the copy-owner bits) is waived.
+  After `book_rst` those bits can only hold a copy request back for seven
+  cycles, and no copy can be requested that soon, because a copy follows a
+  directory commit and an epoch marker. It has not been run.
+- Mutant m11 (ob_cam, the value of the read image before its loop) is
+  proved equivalent by eqy in the layout configuration (16 CAM entries)
+  and not at full size, where a trial was stopped unfinished after 8
+  minutes.
+- Coverage and SymbiYosys proofs are not yet in the project.
