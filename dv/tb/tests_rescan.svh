@@ -263,9 +263,17 @@ task automatic t_rescan_modify64();
   wait_sent();
   drain();
   for (int round = 0; round < 2; round++) begin
-    ob_book_side s = model.book[inst][1];
+    ob_book_side s;
     bit found;
     bit [63:0] id;
+    // The first refill can take every beyond order, and a side without them asks for none
+    if (round > 0) begin
+      deep_side(inst, 1, 100);
+      wait_sent();
+      drain();
+    end
+    s = model.book[inst][1];
+    if (s.bcnt == 0) error($sformatf("round %0d starts with no beyond orders", round));
     rescan_counts(done, aborted);
     f0 = fills_of(inst, 1);
     delete_best(inst, 1, 36);
