@@ -214,6 +214,10 @@ Migration:
 Rescan:
 
 * P is the book's own boundary and holds while the side has beyond orders.
+  Deleting kept levels leaves it, even the last one, so a scan that opens on
+  a side with no kept level collects the orders worse than that P, and an
+  order at or better than P starts a new kept level. The cover of a scan
+  with every kept level gone reaches this case.
   The rescan unit takes it from the report of its probe and moves it at
   every fill it makes, so it never needs the book path to report a change.
 * A fill, at its book stage, appends the head of the array, moves P to the
