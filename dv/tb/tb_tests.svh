@@ -2217,6 +2217,99 @@ endtask
 // Rebuild rescan and overflow CAM tests
 `include "tests_rescan.svh"
 
+// The traffic of rate_hot_latency with refills kept open on deep books of the engine's
+// instrument and of cold instruments. The latency limits and the input rate must hold, and
+// every scan that reaches its fills at the full rate is timed from BUSY rising to BUSY
+// falling, as seen by RESCAN_STATUS polls every 32 cycles.
+task automatic t_rate_rescan();
+  int deep[$] = '{0, 1, 2, 3};
+  longint busy_from = -1;
+  longint lap_max = 0;
+  longint lap_sum = 0;
+  int laps = 0;
+  bit [31:0] count_at_rise = 0;
+  bit [31:0] v;
+  bit [31:0] done0;
+  bit [31:0] aborted0;
+  bit [31:0] done;
+  bit [31:0] aborted;
+  longint next_round;
+  hot_list = '{0};
+  bringup(INSTS);
+  rd_on = 1;
+  drv_period = 2;
+  foreach (deep[k]) begin
+    deep_side(deep[k], 0, 100);
+    deep_side(deep[k], 1, 100);
+  end
+  wait_sent();
+  drain();
+
+  stim.w_add = 400;
+  stim.w_modify = 120;
+  stim.w_execute = 120;
+  stim.w_cancel = 80;
+  stim.w_delete = 140;
+  stim.w_clear = 1;
+  stim.w_snap = 1;
+  stim.live_target = 16;
+  stim.span = 60;
+  stim.snap_max = 8;
+  stim.hot_inst = 0;
+  stim.hot_pct = 60;
+  stim.clear_hot_ok = 0;
+  rescan_counts(done0, aborted0);
+  watch_tready = 1;
+  tready_low = 0;
+  measure_start();
+  start_gen(200000);
+  next_round = msgs_taken;
+
+  while (gen_left > 0) begin
+    // Deep sides with beyond orders lose their best levels, and sides the refills emptied of
+    // beyond orders get deep again
+    if (msgs_taken >= next_round) begin
+      foreach (deep[k]) begin
+        for (int side = 0; side < 2; side++) begin
+          ob_book_side s = model.book[deep[k]][side];
+          if (s.bcnt != 0 && s.lv.size() >= 40)
+            delete_best(deep[k], side, s.lv.size() - 12 - int'($urandom() % 16));
+          else if (s.bcnt == 0) deep_side(deep[k], side, 100);
+        end
+      end
+      next_round = msgs_taken + 25000;
+    end
+
+    csr_read(`OB_A_RESCAN_STATUS, v);
+    if (v[0] && busy_from < 0) begin
+      busy_from = cyc;
+      csr_read(`OB_A_RESCAN_COUNT, count_at_rise);
+    end else if (!v[0] && busy_from >= 0) begin
+      csr_read(`OB_A_RESCAN_COUNT, done);
+      if (done != count_at_rise && gen_left > 0) begin
+        laps++;
+        lap_sum += cyc - busy_from;
+        if (cyc - busy_from > lap_max) lap_max = cyc - busy_from;
+      end
+      busy_from = -1;
+    end
+    wait_cycles(32);
+  end
+  wait_sent();
+  watch_tready = 0;
+  drain();
+  rescan_counts(done, aborted);
+  $display("NOTE rate_rescan: s_msg_tready low in %0d cycles, RESCAN_COUNT %0d to %0d, RESCAN_ABORT %0d to %0d",
+           tready_low, done0, done, aborted0, aborted);
+  $display("NOTE rate_rescan: %0d scans timed at the full rate, mean %0d, worst %0d cycles from BUSY to BUSY low",
+           laps, (laps > 0) ? lap_sum / laps : 0, lap_max);
+  if (tready_low != 0) error($sformatf("s_msg_tready fell in %0d cycles", tready_low));
+  if (laps < 3) error($sformatf("only %0d scans reached their fills at the full rate", laps));
+  if (lap_max > RESCAN_QUIET)
+    error($sformatf("a scan took %0d cycles, above the bound of %0d", lap_max, RESCAN_QUIET));
+  check_latency(1, 1);
+endtask
+
 // A name ending in _hot runs its test with the instruments it names bound to engines
 task automatic run_test(string name);
   string twins[$] = '{
@@ -2274,6 +2367,7 @@ task automatic run_test(string name);
     "rate_uniform_latency": t_rate(0, 1);
     "rate_hot": t_rate(60, 0);
     "rate_hot_latency": t_rate(60, 1);
+    "rate_rescan_latency": t_rate_rescan();
     "latency_cold": t_latency();
     "fifo_fill": t_fifo_fill();
     "b2b_one_inst": t_b2b_one_inst();
