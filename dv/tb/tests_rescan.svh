@@ -517,6 +517,13 @@ task automatic t_rescan_random();
   drain();
   rescan_counts(done, aborted);
   f0 = fills_seen;
+  // CLEAR and SNAP_BEGIN stay near one message in 900, so they abort some refills without
+  // wiping every deep book within a round
+  stim.w_add = 400;
+  stim.w_modify = 120;
+  stim.w_execute = 120;
+  stim.w_cancel = 80;
+  stim.w_delete = 140;
   stim.live_target = 240;
   stim.span = 110;
   stim.w_clear = 1;
@@ -536,6 +543,7 @@ task automatic t_rescan_random();
       int side = int'($urandom() % 2);
       ob_book_side s = model.book[inst][side];
       if (s.lv.size() >= 40 && s.bcnt != 0) delete_best(inst, side, s.lv.size() - 12 - int'($urandom() % 16));
+      else if (s.bcnt == 0) deep_side(inst, side, 90);
     end
   end
   wait_sent();
