@@ -135,6 +135,8 @@ arrays stay in flops.
 | worst setup slack of the engines within the layout configuration | 0 ps or more | +155.3 ps (`insert_reg` of the ask lane to `res_bbo_valid`) | `make synth-pnr` |
 | worst setup slack of the cold side datapath within the layout configuration | 0 ps or more | +378.4 ps | `make synth-pnr` |
 | standard cells and slack, full configuration | | not measured, ABC ran 23 minutes on the 256-entry CAM alone without finishing | `make synth-unit UNIT=ob_cam CFG=full AREA=0` |
+| lap of a scan at the `rate_hot_latency` traffic, BUSY rising to the last fill | at most (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles | not run | `make test` (`rate_rescan_latency`) |
+| hot and cold path latency at the `rate_hot_latency` traffic with refills open | at most 14 and 24 cycles | not run | `make test` (`rate_rescan_latency`) |
 | purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
 | target (c) at CI length: 201 migrations at 77 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 85 cycles, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
@@ -181,14 +183,16 @@ found by a run or by reasoning.
 - `rebind` fails on ob_level_chk a_level_value (level 500500 of instrument
   1 at a quantity of 4,294,967,236 against a pinned live sum). It passed
   before this release, so this is a regression, not yet diagnosed.
-- The rescan tests (`rescan_*`) and `modify_cross` and `modify_cross_hot`
-  fail. With the end-of-test wait at the scan bound of the specification,
-  `smoke` passes and the fills of `modify_cross`, `modify_cross_hot`,
-  `rescan_basic`, `rescan_hot` and `rescan_modify64` reach the cold result
-  bus, where ob_retire_chk a_cold_result_owed stops them, because that
-  checker counts messages only and not the records of fills (a short run
-  of those six tests after the last full run). The refill is therefore not
-  yet shown correct at the top level.
+- `rescan_random` (seeds 1 and 2) never opened a scan: its CLEARs and
+  snapshots, about one message in 44, wiped the deep books before the first
+  delete burst, so it ended with no FILL record. Its traffic now keeps them
+  near one in 900 and deepens sides left without beyond orders, but it has
+  not been run since. `rescan_modify64` asked in its second round for a
+  refill of a side that the first refill had left without beyond orders,
+  which the specification does not require. It now tops the side up first,
+  also not yet run. `rescan_fill_race` and `rescan_full_side` have not
+  finished a run on this RTL. The other rescan tests and `modify_cross`
+  and `modify_cross_hot` pass.
 - The two-block migration bench (dv/unit/migr pair run) stops on
   ob_ingress_chk a_wrap_wait_only, which does not allow for the check stage
   held by a full replay queue, so it no longer compares records. With
@@ -207,10 +211,12 @@ found by a run or by reasoning.
   pins a count or a beyond counter at zero, so a required check class does
   not run.
 - A fill that has waited 64 cycles goes ahead of the FIFO head and can move
-  a message of its instrument back two cycles, which can take a hot message
-  past 14 cycles. Not measured. The lap of a scan is estimated at about
-  41,000 cycles at full rate, not measured. Refill entries pin at the field
-  limits without an integrity fault.
+  a message of its instrument back two cycles, and a fill in a free slot can
+  hold the next message of its instrument one cycle, which can take a hot
+  message past 14 cycles. `rate_rescan_latency` measures this and the lap
+  of a scan at full rate (estimated at about 41,000 cycles), but it has not
+  been run yet. Refill entries pin at the field limits without an integrity
+  fault.
 - The eighth CLEAR of one instrument within about ceil(n/16)+1 walk laps,
   with n instruments pending, holds the input. `clear_older_ops` had
   `s_msg_tready` low 163,770 cycles (longest 32,776). An ADD of another
