@@ -186,7 +186,7 @@ found by a run or by reasoning.
 - `rescan_random` (seeds 1 and 2) never opened a scan: its CLEARs and
   snapshots, about one message in 44, wiped the deep books before the first
   delete burst, so it ended with no FILL record. Its traffic now keeps them
-  near one in 900 and deepens sides left without beyond orders, but it has
+  near one in 430 and deepens sides left without beyond orders, but it has
   not been run since. `rescan_modify64` asked in its second round for a
   refill of a side that the first refill had left without beyond orders,
   which the specification does not require. It now tops the side up first,
