@@ -517,8 +517,8 @@ task automatic t_rescan_random();
   drain();
   rescan_counts(done, aborted);
   f0 = fills_seen;
-  // CLEAR and SNAP_BEGIN together stay near one message in 430, so they abort some refills without
-  // wiping every deep book within a round
+  // CLEAR and SNAP_BEGIN together stay near one message in 430, so they abort some refills
+  // without wiping every deep book within a round
   stim.w_add = 400;
   stim.w_modify = 120;
   stim.w_execute = 120;
