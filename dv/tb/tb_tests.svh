@@ -2218,11 +2218,12 @@ endtask
 `include "tests_rescan.svh"
 
 // The traffic of rate_hot_latency with refills kept open on deep books of the engine's
-// instrument and of cold instruments. The latency limits and the input rate must hold, and
-// every scan that reaches its fills at the full rate is timed from BUSY rising to BUSY
-// falling, as seen by RESCAN_STATUS polls every 32 cycles.
+// instrument and of cold instruments. The latency limits and the input rate must hold. The deep
+// sides take turns, and a turn starts only while no refill is open or waiting, so BUSY of
+// RESCAN_STATUS, polled every 32 cycles, frames exactly one scan.
 task automatic t_rate_rescan();
   int deep[$] = '{0, 1, 2, 3};
+  int turn = 0;
   longint busy_from = -1;
   longint lap_max = 0;
   longint lap_sum = 0;
@@ -2233,7 +2234,7 @@ task automatic t_rate_rescan();
   bit [31:0] aborted0;
   bit [31:0] done;
   bit [31:0] aborted;
-  longint next_round;
+  longint next_turn;
   hot_list = '{0};
   bringup(INSTS);
   rd_on = 1;
@@ -2263,23 +2264,9 @@ task automatic t_rate_rescan();
   tready_low = 0;
   measure_start();
   start_gen(200000);
-  next_round = msgs_taken;
+  next_turn = msgs_taken;
 
   while (gen_left > 0) begin
-    // Deep sides with beyond orders lose their best levels, and sides the refills emptied of
-    // beyond orders get deep again
-    if (msgs_taken >= next_round) begin
-      foreach (deep[k]) begin
-        for (int side = 0; side < 2; side++) begin
-          ob_book_side s = model.book[deep[k]][side];
-          if (s.bcnt != 0 && s.lv.size() >= 40)
-            delete_best(deep[k], side, s.lv.size() - 12 - int'($urandom() % 16));
-          else if (s.bcnt == 0) deep_side(deep[k], side, 100);
-        end
-      end
-      next_round = msgs_taken + 25000;
-    end
-
     csr_read(`OB_A_RESCAN_STATUS, v);
     if (v[0] && busy_from < 0) begin
       busy_from = cyc;
@@ -2292,6 +2279,19 @@ task automatic t_rate_rescan();
         if (cyc - busy_from > lap_max) lap_max = cyc - busy_from;
       end
       busy_from = -1;
+    end
+
+    // A deep side with beyond orders loses its best levels, and one that its refill emptied
+    // of beyond orders gets deep again for a later turn
+    if (!v[0] && v[27:16] == 0 && busy_from < 0 && msgs_taken >= next_turn) begin
+      int inst = deep[(turn / 2) % deep.size()];
+      int side = turn % 2;
+      ob_book_side s = model.book[inst][side];
+      if (s.bcnt != 0 && s.lv.size() >= 40)
+        delete_best(inst, side, s.lv.size() - 12 - int'($urandom() % 16));
+      else if (s.bcnt == 0) deep_side(inst, side, 100);
+      turn++;
+      next_turn = msgs_taken + 2000;
     end
     wait_cycles(32);
   end
