@@ -135,6 +135,7 @@ arrays stay in flops.
 | worst setup slack of the engines within the layout configuration | 0 ps or more | +155.3 ps (`insert_reg` of the ask lane to `res_bbo_valid`) | `make synth-pnr` |
 | worst setup slack of the cold side datapath within the layout configuration | 0 ps or more | +378.4 ps | `make synth-pnr` |
 | standard cells and slack, full configuration | | not measured, ABC ran 23 minutes on the 256-entry CAM alone without finishing | `make synth-unit UNIT=ob_cam CFG=full AREA=0` |
+| lap of a scan with the input quiet, last message of the trigger to the first and the last of 40 FILL records | at most 2,239,376 cycles | 41,054 and 41,288 cycles | `make test` (`rescan_full_side`) |
 | lap of a scan at the `rate_hot_latency` traffic, BUSY rising to the last fill | at most (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles | not run | `make test` (`rate_rescan_latency`) |
 | hot and cold path latency at the `rate_hot_latency` traffic with refills open | at most 14 and 24 cycles | not run | `make test` (`rate_rescan_latency`) |
 | purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
@@ -190,9 +191,8 @@ found by a run or by reasoning.
   not been run since. `rescan_modify64` asked in its second round for a
   refill of a side that the first refill had left without beyond orders,
   which the specification does not require. It now tops the side up first,
-  also not yet run. `rescan_fill_race` and `rescan_full_side` have not
-  finished a run on this RTL. The other rescan tests and `modify_cross`
-  and `modify_cross_hot` pass.
+  also not yet run. `rescan_fill_race` has not finished a run on this RTL.
+  The other rescan tests and `modify_cross` and `modify_cross_hot` pass.
 - The two-block migration bench (dv/unit/migr pair run) stops on
   ob_ingress_chk a_wrap_wait_only, which does not allow for the check stage
   held by a full replay queue, so it no longer compares records. With
@@ -214,8 +214,9 @@ found by a run or by reasoning.
   a message of its instrument back two cycles, and a fill in a free slot can
   hold the next message of its instrument one cycle, which can take a hot
   message past 14 cycles. `rate_rescan_latency` measures this and the lap
-  of a scan at full rate (estimated at about 41,000 cycles), but it has not
-  been run yet. Refill entries pin at the field limits without an integrity
+  of a scan at full rate, but it has not been run yet. With the input quiet
+  a lap took about 41,000 cycles, which the specification gives for the
+  full rate. Refill entries pin at the field limits without an integrity
   fault.
 - The eighth CLEAR of one instrument within about ceil(n/16)+1 walk laps,
   with n instruments pending, holds the input. `clear_older_ops` had
