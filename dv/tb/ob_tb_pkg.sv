@@ -405,6 +405,7 @@ package ob_tb_pkg;
     order_t cord[INSTS][bit [63:0]];
     bop_t pend_ops[INSTS][$];
     longint cpos[INSTS];
+    longint fill_floor[INSTS];  // stream position of the marker of the last fill taken
     epoch_event_t ep_hist[$];
     bit replaying;
     longint fills;
@@ -479,6 +480,7 @@ package ob_tb_pkg;
         cord[i].delete();
         pend_ops[i].delete();
         cpos[i] = pos;
+        fill_floor[i] = pos;
         pool[i].delete();
         ls_hist[i].delete();
       end
@@ -1236,12 +1238,22 @@ package ob_tb_pkg;
       clast_bbo[inst] = lb;
     endfunction
 
-    // Epochs that a fill taken now may carry: the one in force at the last committed message of
-    // the instrument and every later one
+    // Epochs that a fill taken now may carry: from the one of the record of its instrument ahead
+    // of it (a message or an earlier fill) to the one of the first message whose record is still
+    // due, or to the present when none is due. The earliest marker that fits becomes the floor
+    // of the next fill.
     function bit fill_epoch_ok(int inst, bit [15:0] ep);
       int first = 0;
-      foreach (ep_hist[k]) if (ep_hist[k].pos <= cpos[inst]) first = k;
-      for (int k = first; k < ep_hist.size(); k++) if (ep_hist[k].epoch == ep) return 1;
+      longint floor = cpos[inst];
+      longint upto = (pend_ops[inst].size() > 0) ? pend_ops[inst][0].pos : pos + 1;
+      if (fill_floor[inst] > floor) floor = fill_floor[inst];
+      foreach (ep_hist[k]) if (ep_hist[k].pos <= floor) first = k;
+      for (int k = first; k < ep_hist.size() && ep_hist[k].pos < upto; k++) begin
+        if (ep_hist[k].epoch == ep) begin
+          if (ep_hist[k].pos > fill_floor[inst]) fill_floor[inst] = ep_hist[k].pos;
+          return 1;
+        end
+      end
       return 0;
     endfunction
 
@@ -1269,7 +1281,7 @@ package ob_tb_pkg;
       if (inst < 0 || inst >= INSTS) return $sformatf("FILL of instrument %0d", inst);
       s = cbook[inst][side];
       if (!fill_epoch_ok(inst, ep))
-        why = $sformatf("FILL carries epoch %0d, not one in force since its place", ep);
+        why = $sformatf("FILL carries epoch %0d, outside the epochs of the records around it", ep);
       fill.drec[`OB_DREC_KIND] = `OB_KIND_FILL;
       fill.drec[`OB_DREC_SIDE] = side;
       fill.drec[`OB_DREC_INST] = 16'(inst);
@@ -1311,9 +1323,10 @@ package ob_tb_pkg;
       fill.sig_v   = 1;
       fill.sig_bid = cbook[inst][0].sig();
       fill.sig_ask = cbook[inst][1].sig();
+      // The stale bit is that of the last published state, set by a fault of either side
       lb = clast_bbo[inst];
-      bbo_rule(bbo_state_of(cbook[inst][0], cbook[inst][1], live_at(inst, cpos[inst])), lb,
-               16'(inst), ep, 4'h0, 32'h0, fill);
+      bbo_rule(bbo_state_of(cbook[inst][0], cbook[inst][1], lb[`OB_BREC_STALE]), lb, 16'(inst),
+               ep, 4'h0, 32'h0, fill);
       clast_bbo[inst] = lb;
 
       // Replay the due messages on the committed book
@@ -1330,13 +1343,6 @@ package ob_tb_pkg;
       replaying = 0;
       last_bbo[inst] = lb;
       return why;
-    endfunction
-
-    // Stale or snapshot open after stream position p, from the live stale history
-    function bit live_at(int inst, longint p);
-      bit v = (ls_hist[inst].size() > 0) ? !ls_hist[inst][0].value : 1'b0;
-      foreach (ls_hist[inst][k]) if (ls_hist[inst][k].pos <= p) v = ls_hist[inst][k].value;
-      return v;
     endfunction
 
     // Sides that keep fewer than the published depth while they have beyond orders
