@@ -1106,15 +1106,21 @@ module tb_top;
   endtask
 
   // Waits until no side keeps fewer than the published depth with beyond orders and no scan is
-  // open or waiting, and fails when that takes longer than the refill bound
+  // open or waiting, and fails when that takes longer than the refill bound. The bound counts
+  // one scan for each side that is depth-incomplete or queued, whichever is more, one for the
+  // open scan and one more.
   task automatic wait_refills(input longint scan_bound = RESCAN_QUIET);
     longint start = cyc;
     longint limit;
+    longint sides;
     int inst;
     int side;
     int n;
     bit [31:0] v;
-    limit = scan_bound * (longint'(model.incomplete_sides(inst, side)) + 1);
+    csr_read(`OB_A_RESCAN_STATUS, v);
+    sides = longint'(model.incomplete_sides(inst, side));
+    if (longint'(v[27:16]) > sides) sides = longint'(v[27:16]);
+    limit = scan_bound * (sides + longint'(v[0]) + 1);
     forever begin
       n = model.incomplete_sides(inst, side);
       v = 0;
