@@ -2239,7 +2239,11 @@ task automatic run_test(string name);
       "disabled_stale",
       "one_inst_rate",
       "clear_older_ops",
-      "clear_wrap"
+      "clear_wrap",
+      "rescan_basic",
+      "rescan_abort_full",
+      "rescan_empty_p",
+      "rescan_cam"
   };
   if (name == "latency_hot") name = "latency_cold_hot";
   if (name.len() > 4 && name.substr(name.len() - 4, name.len() - 1) == "_hot") begin
@@ -2312,6 +2316,12 @@ task automatic run_test(string name);
     "rescan_abort_snap": t_rescan_abort_snap();
     "rescan_hot": t_rescan_hot();
     "rescan_random": t_rescan_random();
+    "rescan_abort_full": t_rescan_abort_full();
+    "rescan_abort_reset": t_rescan_abort_reset();
+    "rescan_migrate": t_rescan_migrate();
+    "rescan_empty_p": t_rescan_empty_p();
+    "rescan_queue": t_rescan_queue();
+    "rescan_cam": t_rescan_cam();
     "cam_theorem": t_cam_theorem();
     "cam_theorem_zero": t_cam_theorem_zero();
     default: begin

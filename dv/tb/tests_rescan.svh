@@ -501,6 +501,16 @@ task automatic t_rescan_random();
   hot_list = '{1, 5};
   bringup(n);
   rd_on = 1;
+
+  // Instruments 4 to 7 share the channels of 0 to 3, so that a gap of one marks another stale
+  for (int i = n / 2; i < n; i++) begin
+    dir_t e = model.active[i];
+    e.chan = 4'(i - n / 2);
+    dir_commit(i, e);
+  end
+  send_epoch(0, 16'd1);
+  wait_sent();
+  drain();
   for (int i = 0; i < n; i++) begin
     deep_side(i, 0, 90);
     deep_side(i, 1, 90);
@@ -516,6 +526,7 @@ task automatic t_rescan_random();
   stim.snap_max = 150;
   stim.p_error = 10;
   stim.p_stale = 2;
+  stim.p_gap = 3;
   drv_period = 2;
   drv_idle_pct = 10;
   bp_depth_mode = 2;
@@ -658,4 +669,347 @@ endtask
 
 task automatic t_cam_theorem_zero();
   cam_theorem(1);
+endtask
+
+// REFILL ABORTS, QUEUE, MIGRATION AND CAM ENTRIES
+// Counts FILL records of a side and RESCAN registers at the start of a step
+typedef struct {
+  bit [31:0] done;
+  bit [31:0] aborted;
+  int        fills;
+} rescan_mark_t;
+
+task automatic rescan_mark(int inst, int side, output rescan_mark_t m);
+  rescan_counts(m.done, m.aborted);
+  m.fills = fills_of(inst, side);
+endtask
+
+// Waits for the refills, then requires RESCAN_COUNT and RESCAN_ABORT to have risen by exactly
+// the numbers given and the side to have had no FILL record since the mark
+task automatic expect_aborted(int inst, int side, rescan_mark_t m, int done_rise, int abort_rise,
+                              string what);
+  bit [31:0] done;
+  bit [31:0] aborted;
+  wait_refills();
+  rescan_counts(done, aborted);
+  $display("NOTE %s: RESCAN_COUNT %0d to %0d, RESCAN_ABORT %0d to %0d, %0d FILL records",
+           what, m.done, done, m.aborted, aborted, fills_of(inst, side) - m.fills);
+  if (aborted - m.aborted != 32'(abort_rise))
+    error($sformatf("%s: RESCAN_ABORT rose by %0d, expected %0d", what, aborted - m.aborted,
+                    abort_rise));
+  if (done - m.done != 32'(done_rise))
+    error($sformatf("%s: RESCAN_COUNT rose by %0d, expected %0d", what, done - m.done, done_rise));
+  if (fills_of(inst, side) != m.fills)
+    error($sformatf("%s: %0d FILL records on inst %0d side %0d after the abort", what,
+                    fills_of(inst, side) - m.fills, inst, side));
+endtask
+
+// Inserts during the scan bring the side back to 64 kept levels, and one more pushes a level
+// out, so the refill is dropped. On a second instrument the scan loses every beyond order.
+task automatic t_rescan_abort_full();
+  int inst = 3;
+  int other = 4;
+  rescan_mark_t m;
+  bit [31:0] freed[$];
+  bit [63:0] far[$];
+  ob_book_side s;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  deep_side(inst, 0, 130);
+  deep_side(other, 1, 70);
+  wait_sent();
+  drain();
+
+  // Kept levels back to 64 while the scan is open, then a push-out
+  rescan_mark(inst, 0, m);
+  for (int k = 0; k < 40; k++) freed.push_back(level_price(inst, 0, k));
+  delete_best(inst, 0, 40);
+  wait_sent();
+  expect_scan_pending("deletes before the inserts");
+  foreach (freed[k]) send_add(inst, 0, 64'(rescan_id++), freed[k], 32'(5 + k));
+  send_add(inst, 0, 64'(rescan_id++), rescan_price(inst, 0, -1), 9);
+  wait_sent();
+  s = model.book[inst][0];
+  if (s.lv.size() != LEVELS || s.bcnt == 0 || s.bound != s.lv[LEVELS-1].price)
+    error($sformatf("bid of inst %0d keeps %0d levels and %0d beyond orders after the push-out",
+                    inst, s.lv.size(), s.bcnt));
+  expect_aborted(inst, 0, m, 0, 1, "side back to 64 levels during the scan");
+
+  // The same side refills from the pushed-out level on
+  rescan_mark(inst, 0, m);
+  delete_best(inst, 0, 45);
+  wait_sent();
+  expect_refill(inst, 0, m.fills, m.done, "refill after the push-out");
+
+  // Every beyond order of the other side is deleted while its scan is open
+  rescan_mark(other, 1, m);
+  delete_best(other, 1, 40);
+  wait_sent();
+  expect_scan_pending("deletes before the beyond orders go");
+  beyond_orders(other, 1, far);
+  if (far.size() == 0) error("the ask side of the other instrument has no beyond order");
+  foreach (far[k]) send_msg(`OB_T_DELETE, other, 0, far[k], 0, 0);
+  wait_sent();
+  if (model.book[other][1].bcnt != 0) error("beyond orders left after the deletes");
+  expect_aborted(other, 1, m, 0, 1, "last beyond order deleted during the scan");
+endtask
+
+// A book reset while one scan is open and another waits drops both, and the block refills
+// again afterwards
+task automatic t_rescan_abort_reset();
+  int insts[2] = '{3, 6};
+  bit [31:0] v;
+  bit [31:0] done;
+  bit [31:0] aborted;
+  longint f0;
+  int f3;
+  use_hot('{3});
+  bringup(16);
+  rd_on = 1;
+  foreach (insts[k]) deep_side(insts[k], k % 2, 120);
+  wait_sent();
+  drain();
+  foreach (insts[k]) delete_best(insts[k], k % 2, 40);
+  wait_sent();
+  wait_cycles(200);
+  csr_read(`OB_A_RESCAN_STATUS, v);
+  $display("NOTE reset: RESCAN_STATUS 0x%08x before the book reset", v);
+  if (v[0] != 1 || v[27:16] == 0)
+    error($sformatf("RESCAN_STATUS 0x%08x before the book reset, expected a scan open and one waiting", v));
+
+  // Nothing of the old requests survives the reset
+  book_reset({$urandom(), $urandom(), $urandom(), $urandom()});
+  bringup(16);
+  csr_read(`OB_A_RESCAN_STATUS, v);
+  if (v != 0) error($sformatf("RESCAN_STATUS 0x%08x after the book reset", v));
+  f0 = fills_seen;
+  wait_cycles(int'(RESCAN_QUIET / 64));
+  if (fills_seen != f0) error($sformatf("%0d FILL records after the book reset", fills_seen - f0));
+  csr_read(`OB_A_RESCAN_STATUS, v);
+  if (v != 0) error($sformatf("RESCAN_STATUS 0x%08x on an idle book after the book reset", v));
+
+  // A new deep book refills as usual
+  rescan_counts(done, aborted);
+  foreach (insts[k]) deep_side(insts[k], k % 2, 110);
+  wait_sent();
+  drain();
+  f0 = fills_of(insts[1], 1);
+  f3 = fills_of(insts[0], 0);
+  foreach (insts[k]) delete_best(insts[k], k % 2, 40);
+  wait_sent();
+  expect_refill(insts[1], 1, int'(f0), done, "refill after the book reset");
+  if (fills_of(insts[0], 0) == f3) error("no FILL record on the bid of the first instrument");
+endtask
+
+// A scan that is open while its instrument moves to an engine goes on, and its fills take the
+// new path. Then the same from the engine back to the cold path.
+task automatic t_rescan_migrate();
+  int inst = 5;
+  int side = 1;
+  int moved;
+  rescan_mark_t m;
+  bit [31:0] done;
+  bit [31:0] aborted;
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  deep_side(inst, side, 130);
+  deep_side(inst, 1 - side, 40);
+  wait_sent();
+  drain();
+  for (int round = 0; round < 2; round++) begin
+    bit hot = (round == 0);
+    rescan_mark(inst, side, m);
+    delete_best(inst, side, 40);
+    wait_sent();
+    expect_scan_pending($sformatf("deletes before migration %0d", round));
+    migr_request(inst, hot);
+    migr_marker();
+    send_add(inst, 1 - side, 64'(rescan_id++), rescan_price(inst, 1 - side, 5), 4);
+    migr_settle(1, 1, $sformatf("migration %0d during the scan", round), moved);
+    if ((model.engine_of(inst) >= 0) != hot)
+      error($sformatf("inst %0d is %0sbound after migration %0d", inst, hot ? "not " : "", round));
+    expect_refill(inst, side, m.fills, m.done, $sformatf("refill across migration %0d", round));
+    rescan_counts(done, aborted);
+    if (aborted != m.aborted)
+      error($sformatf("migration %0d: RESCAN_ABORT rose by %0d", round, aborted - m.aborted));
+    if (model.book[inst][side].lv.size() != LEVELS)
+      error($sformatf("migration %0d: side keeps %0d levels after its refill", round,
+                      model.book[inst][side].lv.size()));
+    deep_side(inst, side, 60, 1, 200);
+  end
+endtask
+
+// The level at P empties while the scan is open, and new prices come in at P, one tick better
+// and one tick worse, with the levels two ticks apart
+task automatic t_rescan_empty_p();
+  int inst = 2;
+  rescan_mark_t m;
+  bit [31:0] p;
+  bit [31:0] tick;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  tick = model.active[inst].tick;
+  for (int side = 0; side < 2; side++) deep_side(inst, side, 130, 2);
+  wait_sent();
+  drain();
+  for (int side = 0; side < 2; side++) begin
+    bit ask = side[0];
+    rescan_mark(inst, side, m);
+    p = model.book[inst][side].bound;
+    if (p != level_price(inst, side, LEVELS - 1)) error("P is not the worst kept level");
+    delete_best(inst, side, 40);
+    wait_sent();
+    expect_scan_pending("deletes before the level at P empties");
+    delete_level(inst, side, p);
+    wait_sent();
+    send_add(inst, ask, 64'(rescan_id++), p, 21);
+    send_add(inst, ask, 64'(rescan_id++), ask ? p - tick : p + tick, 22);
+    send_add(inst, ask, 64'(rescan_id++), ask ? p + tick : p - tick, 23);
+    send_add(inst, ask, 64'(rescan_id++), ask ? p + 2 * tick : p - 2 * tick, 24);
+    wait_sent();
+    if (model.book[inst][side].find(p) < 0 || model.book[inst][side].find(ask ? p - tick : p + tick) < 0)
+      error("the new levels at and better than P are not kept");
+    expect_refill(inst, side, m.fills, m.done, $sformatf("refill after P emptied, side %0d", side));
+    if (model.book[inst][side].lv.size() != LEVELS)
+      error($sformatf("side %0d keeps %0d levels after its refill", side,
+                      model.book[inst][side].lv.size()));
+  end
+endtask
+
+// Nine sides ask in a row, on engines and on the cold path. They are served one at a time in
+// the order they asked, and the last one, back above 32 kept levels before its turn, ends at its
+// probe.
+task automatic t_rescan_queue();
+  int insts[5] = '{2, 3, 4, 5, 6};
+  int order[$];
+  int seen[$];
+  int base[10];
+  int last = 8;
+  bit [31:0] v;
+  bit [31:0] done;
+  bit [31:0] aborted;
+  bit [31:0] done1;
+  bit [31:0] aborted1;
+  bit [31:0] freed[$];
+  longint start;
+  longint changed;
+  hot_mode = 1;
+  hot_list = '{3, 5};
+  bringup(16);
+  rd_on = 1;
+  for (int k = 0; k < 9; k++) deep_side(insts[k/2], k % 2, 100);
+  wait_sent();
+  drain();
+  rescan_counts(done, aborted);
+  for (int k = 0; k < 9; k++) base[k] = fills_of(insts[k/2], k % 2);
+  for (int k = 0; k < 9; k++) begin
+    if (k == last) for (int j = 0; j < 12; j++) freed.push_back(level_price(insts[k/2], k % 2, j));
+    delete_best(insts[k/2], k % 2, 40);
+  end
+  foreach (freed[j]) send_add(insts[last/2], last % 2, 64'(rescan_id++), freed[j], 3);
+  wait_sent();
+  wait_cycles(20);
+  csr_read(`OB_A_RESCAN_STATUS, v);
+  rescan_counts(done1, aborted1);
+  $display("NOTE queue: RESCAN_STATUS 0x%08x after nine requests, RESCAN_COUNT rose by %0d",
+           v, done1 - done);
+  if (done1 != done) error("a refill ended before the last request was made");
+  if (v[0] != 1 || v[27:16] < 8 || v[27:16] > 9)
+    error($sformatf("RESCAN_STATUS 0x%08x after nine requests, expected a scan open and 8 or 9 waiting", v));
+
+  // FILL records side by side in the order of the requests
+  start = cyc;
+  changed = cyc;
+  while (cyc - start < 10 * RESCAN_QUIET && (seen.size() < 8 || cyc - changed < 5000)) begin
+    @(posedge clk);
+    for (int k = 0; k < 9; k++) begin
+      int now = fills_of(insts[k/2], k % 2);
+      if (now != base[k]) begin
+        if (order.size() == 0 || order[order.size()-1] != k) order.push_back(k);
+        if (!listed(seen, k)) seen.push_back(k);
+        base[k] = now;
+        changed = cyc;
+      end
+    end
+  end
+  wait_refills();
+  foreach (order[n]) $display("NOTE queue: FILL records of request %0d (inst %0d side %0d)",
+                              order[n], insts[order[n]/2], order[n] % 2);
+  if (order.size() != 8) error($sformatf("FILL records came in %0d runs for 8 requests", order.size()));
+  foreach (order[n]) if (order[n] != n) error($sformatf("run %0d of FILL records is request %0d", n, order[n]));
+  rescan_counts(done1, aborted1);
+  if (done1 - done != 8) error($sformatf("RESCAN_COUNT rose by %0d, expected 8", done1 - done));
+  if (aborted1 - aborted != 1) error($sformatf("RESCAN_ABORT rose by %0d, expected 1", aborted1 - aborted));
+endtask
+
+// Beyond orders in the overflow CAM, behind four buckets filled by another instrument, changed
+// from the trigger on, so that some changes meet CAM rows before and some after the CAM scan
+task automatic t_rescan_cam();
+  int inst = 3;
+  int filler = 9;
+  int buckets[4];
+  int need[4];
+  bit [63:0] cam_ids[$];
+  bit [63:0] id = 64'hCA00_0000;
+  rescan_mark_t m;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  deep_side(inst, 0, 64);
+  wait_sent();
+  drain();
+  foreach (buckets[b]) begin
+    buckets[b] = int'($urandom() % BUCKETS);
+    need[b] = WAYS;
+  end
+
+  // Fill the buckets, then put 8 beyond orders of inst behind each
+  for (int done_n = 0; done_n < 4 * WAYS; ) begin
+    int b = bucket_of(model.hash_key, 16'(filler), id);
+    foreach (buckets[j]) if (b == buckets[j] && need[j] > 0) begin
+      send_add(filler, 1, id, rescan_price(filler, 1, done_n % 8), 5);
+      need[j]--;
+      done_n++;
+      break;
+    end
+    id++;
+  end
+  foreach (need[j]) need[j] = 8;
+  for (int done_n = 0; done_n < 32; ) begin
+    int b = bucket_of(model.hash_key, 16'(inst), id);
+    foreach (buckets[j]) if (b == buckets[j] && need[j] > 0) begin
+      cam_ids.push_back(id);
+      send_add(inst, 0, id, rescan_price(inst, 0, 64 + 2 * (done_n % 12)), 32'(3 + done_n));
+      need[j]--;
+      done_n++;
+      break;
+    end
+    id++;
+  end
+  deep_side(inst, 0, 30, 2, 40);
+  wait_sent();
+  drain();
+  foreach (cam_ids[k])
+    if (!model.orders[model.okey(16'(inst), cam_ids[k])].in_cam)
+      error($sformatf("order 0x%016x is not in the CAM", cam_ids[k]));
+
+  // Changes to the CAM orders right behind the trigger
+  rescan_mark(inst, 0, m);
+  delete_best(inst, 0, 40);
+  foreach (cam_ids[k]) begin
+    order_t o = model.orders[model.okey(16'(inst), cam_ids[k])];
+    case (k % 6)
+      0: send_msg(`OB_T_EXECUTE, inst, 0, cam_ids[k], 0, 1);
+      1: send_msg(`OB_T_DELETE, inst, 0, cam_ids[k], 0, 0);
+      2: send_msg(`OB_T_MODIFY, inst, 0, cam_ids[k], o.price, o.qty + 7);
+      3: send_msg(`OB_T_MODIFY, inst, 0, cam_ids[k], rescan_price(inst, 0, 65 + 2 * (k % 10)), 8);
+      4: send_msg(`OB_T_MODIFY, inst, 0, cam_ids[k], rescan_price(inst, 0, 50), 9);
+      default: send_msg(`OB_T_CANCEL, inst, 0, cam_ids[k], 0, o.qty);
+    endcase
+  end
+  wait_sent();
+  expect_refill(inst, 0, m.fills, m.done, "refill with CAM orders changed at the scan start");
 endtask
