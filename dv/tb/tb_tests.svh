@@ -2243,7 +2243,8 @@ task automatic run_test(string name);
       "rescan_basic",
       "rescan_abort_full",
       "rescan_empty_p",
-      "rescan_cam"
+      "rescan_cam",
+      "rescan_abort_fills"
   };
   if (name == "latency_hot") name = "latency_cold_hot";
   if (name.len() > 4 && name.substr(name.len() - 4, name.len() - 1) == "_hot") begin
@@ -2322,6 +2323,7 @@ task automatic run_test(string name);
     "rescan_empty_p": t_rescan_empty_p();
     "rescan_queue": t_rescan_queue();
     "rescan_cam": t_rescan_cam();
+    "rescan_abort_fills": t_rescan_abort_fills();
     "cam_theorem": t_cam_theorem();
     "cam_theorem_zero": t_cam_theorem_zero();
     default: begin

@@ -1013,3 +1013,105 @@ task automatic t_rescan_cam();
   wait_sent();
   expect_refill(inst, 0, m.fills, m.done, "refill with CAM orders changed at the scan start");
 endtask
+
+// The side loses its last beyond order (variant 0, CANCELs) or comes back to 64 kept levels
+// (variant 1, ADDs) at offsets swept from before the first FILL record to after the last one.
+// On a cleared bid side 64 levels lie one tick apart from base up and 30 beyond levels below
+// it. A scan with any FILL record has reached its fills and counts in RESCAN_COUNT, and one
+// without counts in RESCAN_ABORT.
+task automatic abort_sweep(int inst, int variant, int trials, output int hits);
+  longint tick = longint'(model.active[inst].tick);
+  bit [31:0] base = stim.mid_price(inst) - 32'(100 * tick);
+  int event_type = variant ? `OB_T_ADD : `OB_T_CANCEL;
+  longint first = -1;
+  longint span = 0;
+  longint t0;
+  hits = 0;
+  for (int trial = 0; trial <= trials; trial++) begin
+    bit [31:0] done;
+    bit [31:0] aborted;
+    bit [31:0] done1;
+    bit [31:0] aborted1;
+    int lead = 0;
+    int total = 0;
+    int at = -1;
+    longint offset;
+    send_msg(`OB_T_CLEAR, inst, 0, 0, 0, 0);
+    for (int k = 63; k >= 0; k--) send_add(inst, 0, 64'(rescan_id++), 32'(base + tick * k), 10);
+    for (int k = 1; k <= 30; k++) send_add(inst, 0, 64'(rescan_id++), 32'(base - tick * k), 10);
+    wait_sent();
+    drain();
+    rescan_counts(done, aborted);
+    watch_inst = inst;
+    watch_log.delete();
+    watch_fill_cyc = -1;
+    watch_fill_last = -1;
+    for (int k = 63; k >= 24; k--) delete_level(inst, 0, 32'(base + tick * k));
+    wait_sent();
+    t0 = last_hs;
+    if (trial == 0) begin
+      wait_refills();
+      drain();
+      watch_inst = -1;
+      if (watch_fill_cyc < 0) begin
+        error($sformatf("abort sweep %0d: the refill produced no FILL record", variant));
+        return;
+      end
+      first = watch_fill_cyc - t0;
+      span = watch_fill_last - watch_fill_cyc;
+      $display("NOTE abort sweep %0d: FILL records from %0d to %0d cycles after the trigger",
+               variant, first, first + span);
+      continue;
+    end
+    offset = first - 20 + ((span + 20) * (trial - 1)) / ((trials > 1) ? trials - 1 : 1);
+    while (cyc < t0 + offset) @(posedge clk);
+    if (variant == 0) begin
+      bit [63:0] far[$];
+      foreach (model.pool[inst][n]) begin
+        order_t o = model.orders[model.okey(16'(inst), model.pool[inst][n])];
+        if (o.side == 0 && o.price < base) far.push_back(model.pool[inst][n]);
+      end
+      foreach (far[k]) begin
+        order_t o = model.orders[model.okey(16'(inst), far[k])];
+        send_msg(`OB_T_CANCEL, inst, 0, far[k], 0, o.qty);
+      end
+    end else begin
+      for (int k = 24; k < 64; k++) send_add(inst, 0, 64'(rescan_id++), 32'(base + tick * k), 10);
+    end
+    wait_sent();
+    wait_refills();
+    drain();
+    watch_inst = -1;
+    foreach (watch_log[k]) begin
+      if (watch_log[k] == event_type && at < 0) at = k;
+      if (watch_log[k] >= 16) begin
+        total++;
+        if (at < 0) lead++;
+      end
+    end
+    rescan_counts(done1, aborted1);
+    $display("NOTE abort sweep %0d trial %0d offset %0d: %0d FILL records, %0d before the first change, RESCAN_COUNT +%0d, RESCAN_ABORT +%0d",
+             variant, trial, offset, total, lead, done1 - done, aborted1 - aborted);
+    if (at < 0) error($sformatf("abort sweep %0d trial %0d: no record of the change", variant, trial));
+    if (total > 0 && (done1 - done != 1 || aborted1 != aborted))
+      error($sformatf("abort sweep %0d trial %0d: a scan with %0d FILL records moved RESCAN_COUNT by %0d and RESCAN_ABORT by %0d",
+                      variant, trial, total, done1 - done, aborted1 - aborted));
+    if (total == 0 && (aborted1 - aborted != 1 || done1 != done))
+      error($sformatf("abort sweep %0d trial %0d: a scan without FILL records moved RESCAN_COUNT by %0d and RESCAN_ABORT by %0d",
+                      variant, trial, done1 - done, aborted1 - aborted));
+    if (lead > 0) hits++;
+  end
+endtask
+
+task automatic t_rescan_abort_fills();
+  int inst = 7;
+  int hits;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  for (int variant = 0; variant < 2; variant++) begin
+    abort_sweep(inst, variant, 12, hits);
+    $display("NOTE abort sweep %0d: %0d trials with the change after the first FILL record", variant, hits);
+    if (hits == 0) error($sformatf("abort sweep %0d: the change never came after a FILL record", variant));
+  end
+endtask
