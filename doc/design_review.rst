@@ -79,8 +79,14 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        region of every change by it, changes count by the scanned-location
        rule at T3, and fills read the refill array at their own book stage.
      - ob_rescan unit bench (``empty_p``, ``delete_collected``, random), the
-       rescan model of ``make model``; top level ``rescan_changes`` and
-       ``rescan_random`` (not yet run, the book paths do not report yet)
+       rescan model of ``make model``; top level ``rescan_empty_p`` and
+       ``rescan_empty_p_hot`` (level at P emptied, then new prices at P and
+       one tick either side of it), ``rescan_fill_race`` (delete of a
+       collected order before and between its fills), ``rescan_full_side``,
+       ``rescan_changes``, ``rescan_hot``, ``rescan_cam`` and
+       ``rescan_cam_hot`` (changes to scanned and unscanned buckets and to
+       CAM entries), ``rescan_modify64``, ``rescan_abort_full`` and
+       ``rescan_abort_full_hot`` (push-out from a full side), ``rescan_random``
    * - R8
      - A tick test with two dependent multiplies adds cycles to the hot
        path.
@@ -114,7 +120,8 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - CLEAR and SNAP_BEGIN abort the rescan at their T3, and a fill
        already issued appends nothing.
      - ob_rescan unit bench (``abort_clear``, ``abort_snap``); top level
-       ``rescan_abort_clear`` and ``rescan_abort_snap`` (not yet run)
+       ``rescan_abort_snap`` (snapshot during a rescan),
+       ``rescan_abort_clear``, ``rescan_abort_reset``
    * - R13
      - A directory flip at the check stage comes after a later message has
        read the old entry.

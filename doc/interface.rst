@@ -681,8 +681,12 @@ A LEVEL record with no change means that the message changed the book beyond
 the published levels only.
 
 A FILL record has the side of its fill, the instrument, and the epoch in
-force at the check stage when the fill was issued. Its type, reason,
-channel and sequence are zero. Change 1 is an insert at index k of the
+force at the check stage when the fill was issued. Because a fill takes its
+place among the records of its instrument, that epoch is placed against the
+markers like its neighbours: it was put in force by a marker no earlier than
+the one in force for the record of the instrument ahead of it on
+``m_depth``, and no later than the one in force for the record behind it.
+Its type, reason, channel and sequence are zero. Change 1 is an insert at index k of the
 appended level when its kept index k is below 32, and the record has no
 change otherwise. Changes 0 and 2 are none. A fill that finds the side
 keeping 64 levels, or has no level to append, appends nothing and produces
