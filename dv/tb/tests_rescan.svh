@@ -523,6 +523,7 @@ task automatic t_rescan_random();
   stim.span = 110;
   stim.w_clear = 1;
   stim.w_snap = 1;
+  stim.w_epoch = 1;
   stim.snap_max = 150;
   stim.p_error = 10;
   stim.p_stale = 2;

@@ -242,10 +242,13 @@ found by a run or by reasoning.
   rules cannot be shown because the testbench's register master never holds
   a ready low or overlaps requests. The order-table checker is bound at the
   top level, and has been run there in the full-size tests of `make test`.
-- The reference model takes a fill's stale bit at the fill's position, so
-  a gap of another instrument between that position and the fill is not
-  modelled (`rescan_random` has no gaps), and it accepts a FILL's epoch if
-  it was in force anywhere from that position to the present.
+- A fill that has waited 64 cycles issues ahead of the oldest queued
+  message and takes the epoch in force at the check stage then, as the
+  microarchitecture notes describe it. When a message of its own instrument
+  was checked before an EPOCH that has since been checked, the FILL record
+  would carry a newer epoch than the record behind it, which the
+  specification does not allow. Found by reading the notes, not reached by
+  a test.
 - A key found both in a bucket and in the CAM is reported in FAULT and the
   interrupt, but it marks no side faulted, on either path.
 - The row and side-state RAMs are read ahead of their use, so a macro must
