@@ -87,8 +87,8 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ``rescan_cam_hot`` (changes to scanned and unscanned buckets and to
        CAM entries), ``rescan_modify64``, ``rescan_abort_full`` and
        ``rescan_abort_full_hot`` (push-out from a full side), ``rescan_random``
-       (every top-level test here is listed known, and those named with their
-       case have not been run yet)
+       (``rescan_empty_p``, ``rescan_cam``, ``rescan_abort_full`` and their
+       ``_hot`` runs pass, the others are listed known)
    * - R8
      - A tick test with two dependent multiplies adds cycles to the hot
        path.
@@ -123,8 +123,8 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        already issued appends nothing.
      - ob_rescan unit bench (``abort_clear``, ``abort_snap``); top level
        ``rescan_abort_snap`` (snapshot during a rescan),
-       ``rescan_abort_clear``, ``rescan_abort_reset`` (all listed known,
-       ``rescan_abort_reset`` not run yet)
+       ``rescan_abort_clear``, ``rescan_abort_reset`` (``rescan_abort_reset``
+       passes, the other two are listed known)
    * - R13
      - A directory flip at the check stage comes after a later message has
        read the old entry.

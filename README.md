@@ -189,16 +189,12 @@ found by a run or by reasoning.
   checker counts messages only and not the records of fills (a short run
   of those six tests after the last full run). The refill is therefore not
   yet shown correct at the top level.
-- The refill tests added with the last model change have not been run,
-  because no top-level build with them has finished: `rescan_basic_hot`,
-  `rescan_abort_full`, `rescan_abort_full_hot`, `rescan_abort_reset`,
-  `rescan_migrate`, `rescan_empty_p`, `rescan_empty_p_hot`, `rescan_queue`,
-  `rescan_cam`, `rescan_cam_hot`, `rescan_abort_fills`,
-  `rescan_abort_fills_hot` and `rescan_random` seed 3. They are listed
-  known until a run gives their result. The same holds for the reference
-  model's rules for a fill's records (the stale bit of the last published
-  BBO state, and an epoch between those of the records around it) and for
-  the gaps, shared channels and markers now in `rescan_random`.
+- `rescan_abort_fills`, `rescan_abort_fills_hot` and `rescan_random`
+  seed 3 have not been run on a build that has their present code, and are
+  listed known until they are. Nor has `rescan_random` with the markers now
+  in its traffic. The other refill tests added with the last model change
+  pass on this RTL (one run each of the testbench binary, outside
+  `make test`).
 - The two-block migration bench (dv/unit/migr pair run) stops on
   ob_ingress_chk a_wrap_wait_only, which does not allow for the check stage
   held by a full replay queue, so it no longer compares records. With
