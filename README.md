@@ -189,12 +189,15 @@ found by a run or by reasoning.
   checker counts messages only and not the records of fills (a short run
   of those six tests after the last full run). The refill is therefore not
   yet shown correct at the top level.
-- `rescan_abort_fills`, `rescan_abort_fills_hot` and `rescan_random`
-  seed 3 have not been run on a build that has their present code, and are
-  listed known until they are. Nor has `rescan_random` with the markers now
-  in its traffic. The other refill tests added with the last model change
-  pass on this RTL (one run each of the testbench binary, outside
-  `make test`).
+- `rescan_abort_fills` and `rescan_abort_fills_hot` have not been run on a
+  build that has their present code, and are listed known until they are.
+  The other refill tests added with the last model change pass on this RTL
+  (one run each of the testbench binary, outside `make test`).
+- `rescan_random` seeds 1 and 3, with channel gaps and shared channels
+  (before the markers now in its traffic were added), compare every record
+  without a mismatch but end with no FILL record and RESCAN_COUNT
+  unchanged, so the run never refills. Not diagnosed, and not run with the
+  markers.
 - The two-block migration bench (dv/unit/migr pair run) stops on
   ob_ingress_chk a_wrap_wait_only, which does not allow for the check stage
   held by a full replay queue, so it no longer compares records. With
