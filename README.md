@@ -196,8 +196,10 @@ found by a run or by reasoning.
 - `rescan_random` seeds 1 and 3, with channel gaps and shared channels
   (before the markers now in its traffic were added), compare every record
   without a mismatch but end with no FILL record and RESCAN_COUNT
-  unchanged, so the run never refills. Not diagnosed, and not run with the
-  markers.
+  unchanged, so the run never refills. Seed 1 saw 15 push-outs and 917
+  beyond adds in 47,881 messages, which suggests that its CLEARs and
+  snapshots empty the deep books before the delete bursts find a side with
+  beyond orders. Not diagnosed further, and not run with the markers.
 - The two-block migration bench (dv/unit/migr pair run) stops on
   ob_ingress_chk a_wrap_wait_only, which does not allow for the check stage
   held by a full replay queue, so it no longer compares records. With
