@@ -239,6 +239,17 @@ found by a run or by reasoning.
   which the specification does not require. It now tops the side up first,
   also not yet run. `rescan_fill_race` has not finished a run on this RTL.
   The other rescan tests and `modify_cross` and `modify_cross_hot` pass.
+- `rescan_abort_fills` and `rescan_abort_fills_hot` have not been run on a
+  build that has their present code, and are listed known until they are.
+  The other refill tests added with the last model change pass on this RTL
+  (one run each of the testbench binary, outside `make test`).
+- `rescan_random` seeds 1 and 3, with channel gaps and shared channels
+  (before the markers now in its traffic were added), compare every record
+  without a mismatch but end with no FILL record and RESCAN_COUNT
+  unchanged, so the run never refills. Seed 1 saw 15 push-outs and 917
+  beyond adds in 47,881 messages, which suggests that its CLEARs and
+  snapshots empty the deep books before the delete bursts find a side with
+  beyond orders, as above. Not run with the markers or the changed share.
 - The two-block migration bench (dv/unit/migr pair run) stops on
   ob_ingress_chk a_wrap_wait_only, which does not allow for the check stage
   held by a full replay queue, so it no longer compares records. With
@@ -323,10 +334,13 @@ found by a run or by reasoning.
   rules cannot be shown because the testbench's register master never holds
   a ready low or overlaps requests. The order-table checker is bound at the
   top level, and has been run there in the full-size tests of `make test`.
-- The reference model takes a fill's stale bit at the fill's position, so
-  a gap of another instrument between that position and the fill is not
-  modelled (`rescan_random` has no gaps), and it accepts a FILL's epoch if
-  it was in force anywhere from that position to the present.
+- A fill that has waited 64 cycles issues ahead of the oldest queued
+  message and takes the epoch in force at the check stage then, as the
+  microarchitecture notes describe it. When a message of its own instrument
+  was checked before an EPOCH that has since been checked, the FILL record
+  would carry a newer epoch than the record behind it, which the
+  specification does not allow. Found by reading the notes, not reached by
+  a test.
 - A key found both in a bucket and in the CAM is reported in FAULT and the
   interrupt, but it marks no side faulted, on either path.
 - The row and side-state RAMs are read ahead of their use, so a macro must
