@@ -77,8 +77,12 @@ test-top: | $(BUILD)
 mutants: | $(BUILD)
 	dv/mutants/run_mutants.sh $(BUILD)/mutants
 
+# Four at a time beside the other CI targets, because a cold-bench build
+# takes about 2 GB and the top-level build runs at the same time.
+MUTANT_JOBS ?= 4
+
 mutants-unit: | $(BUILD)
-	dv/mutants/run_mutants.sh --benches $(BUILD)/mutants-unit
+	MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run_mutants.sh --benches $(BUILD)/mutants-unit
 
 # MIGRATION TARGET (outside CI)
 # Target (c) at full length, 1,000 migrations in each mix. The run fails on its own log, so a
