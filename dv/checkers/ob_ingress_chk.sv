@@ -235,7 +235,12 @@ module ob_ingress_chk #(
 
   // INCARNATION WRAP
   // A CLEAR or SNAP_BEGIN leaves C1 only when its new incarnation is not the
-  // oldest one that may still have slots, and only it waits for that.
+  // oldest one that may still have slots. A message in C1 waits only for
+  // that, or behind C2 while C2 is refused by the queue it needs (the issue
+  // queue, or the replay queue for a parked operation), whose ready
+  // ob_hzd_chk checks against the queue counts. The wrap test is ignored
+  // while C1 is empty, because it is formed from the held view of the last
+  // message and a walk retirement can match it then.
   a_wrap_leave :
   assert property (@(posedge clk) disable iff (checks_off)
       c1_leave && c1_take_clear |-> c1_op_inc != st_base)
@@ -243,8 +248,9 @@ module ob_ingress_chk #(
 
   a_wrap_wait_only :
   assert property (@(posedge clk) disable iff (checks_off)
-      c1_wrap_wait |-> c1_valid && c1_take_clear && c1_op_inc == st_base)
-  else $error("ob_ingress_chk a_wrap_wait_only: C1 held without a wrap");
+      c1_valid && !c1_leave |->
+      (c1_wrap_wait && c1_take_clear && c1_op_inc == st_base) || (chk_valid && !chk_ready))
+  else $error("ob_ingress_chk a_wrap_wait_only: C1 held without a wrap or a held C2");
 
   a_advance_on_clear :
   assert property (@(posedge clk) disable iff (checks_off)

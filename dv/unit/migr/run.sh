@@ -36,28 +36,21 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -j 2 -O1 --top-module tb_migr_pair +define+OB_CFG_FORMAL -I"$root/rtl" \
   -Mdir "$dir/obj" -o tb_migr_pair -f "$root/rtl/ob.f" -f "$root/dv/checkers/checkers.f" \
   "$root/dv/unit/migr/tb_migr_pair.sv" > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build PAIR"; exit 1; }
-for seed in $seeds; do
-  log="$dir/seed$seed.log"
-  if (cd "$root" && "$dir/obj/tb_migr_pair" +seed="$seed" +enable_pct=0) > "$log" 2>&1 &&
+# Every seed runs with markers that also disable and enable instruments, and
+# the first seed once more with hot-request changes only.
+pair_runs=""
+for seed in $seeds; do pair_runs="$pair_runs $seed:8"; done
+pair_runs="$pair_runs $(echo $seeds | cut -d' ' -f1):0"
+for run in $pair_runs; do
+  seed=${run%:*}
+  pct=${run#*:}
+  log="$dir/seed$seed.enable$pct.log"
+  if (cd "$root" && "$dir/obj/tb_migr_pair" +seed="$seed" +enable_pct="$pct") > "$log" 2>&1 &&
      grep -q "^PASS tb_migr_pair" "$log"; then
-    echo "PASS PAIR seed $seed: $(grep '^PASS tb_migr_pair' "$log")"
-  elif grep -q "a_wrap_wait_only" "$log" && [ "$(grep -c 'Assertion failed' "$log")" -eq 1 ]; then
-    # Listed known: the wrap-wait check of the ingress checker does not allow
-    # for the check stage held by a full replay queue.
-    echo "KNOWN FAIL PAIR seed $seed: $(grep -m1 'Assertion failed' "$log" | cut -c1-160)"
+    echo "PASS PAIR seed $seed enable changes $pct%: $(grep '^PASS tb_migr_pair' "$log")"
   else
     tail -30 "$log"
-    echo "FAIL PAIR seed $seed"
+    echo "FAIL PAIR seed $seed enable changes $pct%"
     exit 1
   fi
 done
-
-# Known failure: with markers that also disable and enable instruments, the
-# migrating block rejects messages as DISABLED that the other block takes.
-log="$dir/enable.log"
-if (cd "$root" && "$dir/obj/tb_migr_pair" +seed=1 +enable_pct=8) > "$log" 2>&1 &&
-   grep -q "^PASS tb_migr_pair" "$log"; then
-  echo "PASS PAIR with enable changes (listed known, now passes)"
-else
-  echo "KNOWN FAIL PAIR with enable changes: $(grep -m1 '^ERROR' "$log")"
-fi

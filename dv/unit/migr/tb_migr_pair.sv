@@ -187,6 +187,7 @@ module tb_migr_pair;
   logic [`OB_BREC_W-1:0] bbo_seen[Blocks][Insts+1][$];
   int depth_matched = 0;
   int bbo_matched = 0;
+  int disabled_seen = 0;  // DISABLED rejects of the migrating block
   int bp_pct = 10;
 
   function automatic int slot_of(int inst);
@@ -196,6 +197,10 @@ module tb_migr_pair;
   always @(posedge clk) begin
     for (int b = 0; b < Blocks; b++) begin
       // An EPOCH belongs to no instrument, so its records keep a slot of their own.
+      if (b == 0 && depth_valid[b] && depth_ready[b] &&
+          depth_data[b][`OB_DREC_KIND] == `OB_KIND_REJECT &&
+          depth_data[b][`OB_DREC_REASON] == `OB_R_DISABLED)
+        disabled_seen++;
       if (depth_valid[b] && depth_ready[b])
         depth_seen[b][(depth_data[b][`OB_DREC_TYPE] == `OB_T_EPOCH) ? Insts :
                       slot_of(int'(depth_data[b][`OB_DREC_INST]))].push_back(depth_data[b]);
@@ -294,6 +299,17 @@ module tb_migr_pair;
     end
   endtask
 
+  // A commit that meets a marker at the directory may take effect at that
+  // marker or the next, and the two blocks reach a marker at different times.
+  // The edits of a round therefore wait until both blocks have taken the
+  // previous marker, so that they become active at the same one on both.
+  task automatic wait_marker(int epoch);
+    bit [31:0] value;
+    for (int b = 0; b < Blocks; b++) begin
+      do csr_read(b, `OB_A_EPOCH, value); while (value[15:0] != 16'(epoch));
+    end
+  endtask
+
   initial begin
     int seed = 1;
     int rounds = 300;
@@ -340,6 +356,7 @@ module tb_migr_pair;
 
       // Directory edits on both blocks while the messages flow, then the
       // marker that makes them active
+      wait_marker(round);
       for (int i = 0; i < Insts; i++) begin
         bit new_hot;
         bit new_enable;
@@ -378,14 +395,16 @@ module tb_migr_pair;
     csr_read(0, `OB_A_MIGR_WORST, value);
     $display("NOTE tb_migr_pair: MIGR_WORST %0d cycles, %0d stall cycles", value[15:0],
              value[31:16]);
+    if (enable_pct != 0 && disabled_seen == 0) fail("no message was rejected as DISABLED");
     csr_read(1, `OB_A_MIGR_COUNT, value);
     if (value != 0) fail($sformatf("block without hot requests migrated %0d times", value));
     if (errors != 0) begin
       $display("FAIL tb_migr_pair: %0d errors", errors);
       $fatal(1);
     end
-    $display("PASS tb_migr_pair: %0d markers, %0d m_depth and %0d m_bbo records equal on both",
-             markers, depth_matched, bbo_matched);
+    $display(
+        "PASS tb_migr_pair: %0d markers, %0d m_depth and %0d m_bbo records equal on both, %0d DISABLED rejects",
+        markers, depth_matched, bbo_matched, disabled_seen);
     $finish;
   end
 

@@ -189,11 +189,6 @@ found by a run or by reasoning.
   checker counts messages only and not the records of fills (a short run
   of those six tests after the last full run). The refill is therefore not
   yet shown correct at the top level.
-- The two-block migration bench (dv/unit/migr pair run) stops on
-  ob_ingress_chk a_wrap_wait_only, which does not allow for the check stage
-  held by a full replay queue, so it no longer compares records. With
-  markers that also enable or disable instruments, the two blocks give
-  different records (not diagnosed).
 - Target (c) at full length (`make test-migr`) has not been run.
 - If every message goes to the migrating instrument, the replay queue never
   empties and the migration ends only when the input leaves a gap. A FIFO
