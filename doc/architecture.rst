@@ -1163,10 +1163,17 @@ high. Parking ends with it, so the next operation of the instrument leaves
 C2 onto the new path through the binding table. Waiting for the copy's
 write keeps a second migration of the same instrument behind it.
 
-Each migration counts the cycles with ``park_stall``. Its length is counted
-from the first cycle in which the hot list differed from the binding after
-a time when the two agreed, so a migration that waits behind others counts
-its wait. An APPLY moves the same way, with the FIFO head held by
+Each migration counts the cycles with ``park_stall``. For its length,
+ob_migr keeps an age for every engine (its unbind) and every hot slot (its
+bind). An age is 1 in the cycle after a change of the list or
+``hot_apply``, goes on counting while its move is owed and is cleared
+otherwise. A move stays owed while a migration of the same instrument in the
+other direction runs. A change that puts a listed instrument in another slot
+carries its age across from the old slot, which takes an 8-by-8 compare of
+the new list with the registered one. A migration loads the age of its move
+when it starts and counts on to its marked point, so it includes its wait
+behind the other migrations of its marker and nothing before that marker.
+An APPLY moves the same way, with the FIFO head held by
 ``bind_busy``, so its migrations see no new messages and each takes about
 ten cycles. Book reset clears the table, the state and the parked
 operations.

@@ -71,7 +71,9 @@ module ob_migr (
   reg [ENGINE_W-1:0] copy_engine_reg;
   reg [INST_W-1:0] copy_inst_reg;
   reg [WRITTEN_W-1:0] written_reg;
-  reg [COUNT_W-1:0] age_reg;
+  reg [COUNT_W-1:0] unbind_age_reg[0:ENGINES-1];  // per engine, cycles its unbind is owed
+  reg [COUNT_W-1:0] bind_age_reg[0:ENGINES-1];  // per hot slot, cycles its bind is owed
+  reg [COUNT_W-1:0] migr_age_reg;
   reg [COUNT_W-1:0] stall_reg;
 
   integer engine;
@@ -277,21 +279,110 @@ module ob_migr (
     end
   end
 
+  // OWED MOVES
+  // An unbind is owed while its engine serves, or is being given, an
+  // instrument off the hot list. A bind is owed while a listed instrument has
+  // no engine or is being moved off one.
+  wire migrating = (state_reg != ST_IDLE);
+  reg [ENGINES-1:0] copy_match;  // hot slot holds the migrating instrument
+  reg [ENGINES-1:0] unbind_owed;
+  reg [ENGINES-1:0] bind_owed;
+
+  always @* begin
+    for (slot = 0; slot < ENGINES; slot = slot + 1) begin
+      copy_match[slot] = hot_valid_reg[slot] && (hot_inst_reg[slot] == copy_inst_reg);
+    end
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin
+      unbind_owed[engine] = (bind_valid_reg[engine] && !listed[engine]) ||
+          (migrating && copy_bind_reg && (copy_engine_reg == engine[ENGINE_W-1:0]) &&
+           (copy_match == {ENGINES{1'b0}}));
+    end
+    for (slot = 0; slot < ENGINES; slot = slot + 1) begin
+      bind_owed[slot] = (hot_valid_reg[slot] && !has_engine[slot]) ||
+          (migrating && !copy_bind_reg && copy_match[slot]);
+    end
+  end
+
+  // OWED AGES
+  // An age counts the cycles since the list change that made its move owed,
+  // and it is 1 in the cycle after a change, before the move is known. A
+  // listed instrument that a change puts in another slot keeps its age.
+  reg [COUNT_W-1:0] unbind_age_up[0:ENGINES-1];
+  reg [COUNT_W-1:0] bind_age_up[0:ENGINES-1];
+  reg [COUNT_W-1:0] bind_age_moved[0:ENGINES-1];
+
+  always @* begin
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin
+      unbind_age_up[engine] = (unbind_age_reg[engine] == COUNT_MAX) ? COUNT_MAX :
+          unbind_age_reg[engine] + COUNT_ONE;
+    end
+    for (slot = 0; slot < ENGINES; slot = slot + 1) begin
+      bind_age_up[slot] = (bind_age_reg[slot] == COUNT_MAX) ? COUNT_MAX :
+          bind_age_reg[slot] + COUNT_ONE;
+    end
+    for (slot = 0; slot < ENGINES; slot = slot + 1) begin
+      bind_age_moved[slot] = {COUNT_W{1'b0}};
+      for (other = 0; other < ENGINES; other = other + 1) begin
+        if (hot_valid[slot] && bind_owed[other] &&
+            (hot_inst[slot*INST_W+:INST_W] == hot_inst_reg[other])) begin
+          bind_age_moved[slot] = bind_age_moved[slot] | bind_age_up[other];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin
+      if (book_rst) begin
+        unbind_age_reg[engine] <= {COUNT_W{1'b0}};
+      end else if (unbind_owed[engine]) begin
+        unbind_age_reg[engine] <= unbind_age_up[engine];
+      end else begin
+        unbind_age_reg[engine] <= hot_change ? COUNT_ONE : {COUNT_W{1'b0}};
+      end
+    end
+    for (slot = 0; slot < ENGINES; slot = slot + 1) begin
+      if (book_rst) begin
+        bind_age_reg[slot] <= {COUNT_W{1'b0}};
+      end else if (hot_change) begin
+        bind_age_reg[slot] <= (bind_age_moved[slot] != {COUNT_W{1'b0}}) ? bind_age_moved[slot] :
+            COUNT_ONE;
+      end else if (bind_owed[slot]) begin
+        bind_age_reg[slot] <= bind_age_up[slot];
+      end else begin
+        bind_age_reg[slot] <= {COUNT_W{1'b0}};
+      end
+    end
+  end
+
   // MIGRATION FIGURES
-  // The age runs from the first list change that the binding does not yet
-  // follow, so a migration that waits behind others counts its wait.
-  wire age_run = hot_change || (settle_reg != {SETTLE_W{1'b0}}) || work ||
-      (state_reg != ST_IDLE);
+  // A migration takes the age of its move at the start, so the wait behind
+  // earlier migrations of the same marker is counted and older markers are
+  // not.
+  reg [COUNT_W-1:0] bind_first_age;
+
+  always @* begin
+    bind_first_age = {COUNT_W{1'b0}};
+    for (slot = 0; slot < ENGINES; slot = slot + 1) begin
+      if (bind_first[slot]) begin
+        bind_first_age = bind_first_age | bind_age_up[slot];
+      end
+    end
+  end
+
+  wire age_run = hot_change || (settle_reg != {SETTLE_W{1'b0}}) || work || migrating;
 
   always @(posedge clk) begin
     if (book_rst) begin
-      age_reg   <= {COUNT_W{1'b0}};
+      migr_age_reg <= {COUNT_W{1'b0}};
       stall_reg <= {COUNT_W{1'b0}};
     end else begin
-      if (!age_run) begin
-        age_reg <= {COUNT_W{1'b0}};
-      end else if (age_reg != COUNT_MAX) begin
-        age_reg <= age_reg + COUNT_ONE;
+      if (start_unbind) begin
+        migr_age_reg <= unbind_age_up[unbind_engine];
+      end else if (start_bind) begin
+        migr_age_reg <= bind_first_age;
+      end else if (migrating && (migr_age_reg != COUNT_MAX)) begin
+        migr_age_reg <= migr_age_reg + COUNT_ONE;
       end
       if (start) begin
         stall_reg <= {COUNT_W{1'b0}};
@@ -321,21 +412,20 @@ module ob_migr (
     end
   endgenerate
 
-  wire parking = (state_reg != ST_IDLE);
 
   assign bind_valid = bind_valid_reg;
   assign bind_busy = apply_busy_reg || hot_apply;
   assign copy_req_valid = (state_reg == ST_DRAIN);
   assign copy_req_op = copy_op;
-  assign park_valid = parking;
+  assign park_valid = migrating;
   assign park_inst = copy_inst_reg;
   assign park_path = copy_bind_reg ? copy_op[`OB_OP_PATH] : `OB_PATH_COLD;
   assign park_release = (state_reg == ST_REPLAY);
-  assign migr_busy = parking;
+  assign migr_busy = migrating;
   assign migr_inst = {{(16 - INST_W) {1'b0}}, copy_inst_reg};
   assign migr_pending = age_run;
   assign migr_done = mark_point;
-  assign migr_length = (age_reg == COUNT_MAX) ? COUNT_MAX : age_reg + COUNT_ONE;
+  assign migr_length = (migr_age_reg == COUNT_MAX) ? COUNT_MAX : migr_age_reg + COUNT_ONE;
   assign migr_stall = stall_reg;
 
 endmodule

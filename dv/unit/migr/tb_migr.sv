@@ -156,6 +156,14 @@ module tb_migr;
   bit copy_valid_q = 0;
   bit done_q = 0;
 
+  // Owed moves, each with the cycle of the list change that made it owed: a
+  // bind by instrument, an unbind by engine
+  longint unsigned bind_since[int];
+  longint unsigned unbind_since[int];
+  longint unsigned last_change;
+  longint unsigned migr_since;
+  int migr_engine;
+
   int migrations = 0;
   int unbinds = 0;
   int binds = 0;
@@ -164,6 +172,7 @@ module tb_migr;
   int chained = 0;
   int most_stall = 0;
   int longest = 0;
+  int measured_short = 0;  // migrations shorter than the span from the first unfollowed change
 
   // The hot list ob_migr decides on is that of the cycle before a copy is
   // first offered.
@@ -186,6 +195,27 @@ module tb_migr;
     for (int k = 0; k < Engines; k++)
     if (list_valid[k] && !served(int'(list_inst[k*InstW+:InstW]))) return 0;
     return 1;
+  endfunction
+
+  // A bind is owed while a listed instrument has no engine or is being moved
+  // off one, an unbind while an engine serves or is being given an
+  // instrument off the list.
+  function automatic void follow_owed();
+    longint unsigned keep_bind[int];
+    longint unsigned keep_unbind[int];
+    for (int k = 0; k < Engines; k++) begin
+      int inst = int'(list_inst[k*InstW+:InstW]);
+      if (!list_valid[k]) continue;
+      if (!served(inst) || (in_migr && !copy_was_bind && migr_of == inst))
+        keep_bind[inst] = bind_since.exists(inst) ? bind_since[inst] : last_change;
+    end
+    for (int e = 0; e < Engines; e++) begin
+      if ((model_valid[e] && !listed(model_inst[e])) ||
+          (in_migr && copy_was_bind && migr_engine == e && !listed(migr_of)))
+        keep_unbind[e] = unbind_since.exists(e) ? unbind_since[e] : last_change;
+    end
+    bind_since   = keep_bind;
+    unbind_since = keep_unbind;
   endfunction
 
   function automatic void check_table();
@@ -219,10 +249,14 @@ module tb_migr;
       if (typ != int'(`OB_COPY_UNBIND) || engine != stray || inst != model_inst[stray])
         fail($sformatf("migration of %0d on engine %0d, expected the unbind of engine %0d", inst,
                        engine, stray));
+      if (unbind_since.exists(stray)) migr_since = unbind_since[stray];
+      else fail($sformatf("unbind of engine %0d started with no unbind owed", stray));
     end else if (lowest >= 0) begin
       if (typ != int'(`OB_COPY_BIND) || inst != lowest || engine != free_engine)
         fail($sformatf("migration of %0d on engine %0d, expected the bind of %0d to engine %0d",
                        inst, engine, lowest, free_engine));
+      if (bind_since.exists(lowest)) migr_since = bind_since[lowest];
+      else fail($sformatf("bind of %0d started with no bind owed", lowest));
     end else begin
       fail($sformatf("migration of %0d with the binding already following the list", inst));
     end
@@ -232,6 +266,7 @@ module tb_migr;
     in_migr = 1;
     copy_taken = 0;
     migr_of = inst;
+    migr_engine = engine;
     copy_was_bind = (typ == int'(`OB_COPY_BIND));
     start_cycle = cycles;
     stalls = 0;
@@ -254,16 +289,20 @@ module tb_migr;
     fire_cycle = cycles;
   endfunction
 
+  // The length runs from the cycle after the change that made the move owed
+  // to the marked point, both counted.
   function automatic void take_done();
-    int length = int'(cycles - change_cycle) + 1;
+    longint unsigned length = cycles - migr_since + 1;
+    if (length > 65535) length = 65535;
     if (!in_migr || !copy_taken) fail("marked point without a switch");
     if (cycles - fire_cycle < CopyWritten) fail("marked point before the copy was written");
     if (replay_count != 0 || park_push) fail("marked point with parked operations left");
     if (int'(migr_stall) != stalls)
       fail($sformatf("migration stalled %0d cycles, reported %0d", stalls, migr_stall));
-    if (!change_open || int'(migr_length) > length || migr_length < 16'(cycles - start_cycle))
-      fail($sformatf("migration length %0d outside %0d to %0d", migr_length, cycles - start_cycle,
-                     length));
+    if (longint'(migr_length) != length)
+      fail($sformatf("migration of %0d reported %0d cycles, owed for %0d (started %0d after)",
+                     migr_of, migr_length, length, start_cycle - migr_since));
+    if (cycles - change_cycle + 1 > length) measured_short++;
     if (stalls > most_stall) most_stall = stalls;
     if (int'(migr_length) > longest) longest = int'(migr_length);
     in_migr = 0;
@@ -280,11 +319,14 @@ module tb_migr;
       change_open = 0;
       apply_open = 0;
       copy_valid_q = 0;
+      bind_since.delete();
+      unbind_since.delete();
     end else begin
       check_table();
       if (hot_valid != hot_valid_q || hot_inst != hot_inst_q || hot_apply) begin
         if (!change_open) change_cycle = cycles;
         change_open = 1;
+        last_change = cycles;
       end
       if (hot_apply) begin
         apply_open  = 1;
@@ -314,6 +356,7 @@ module tb_migr;
       list_valid = hot_valid;
       list_inst  = hot_inst;
       if (copy_req_valid && copy_req_ready) take_copy();
+      follow_owed();
       if (!park_valid && (in_migr || copy_req_valid)) fail("parking ended before the marked point");
       if (!apply_open && bind_busy && !hot_apply) fail("bind_busy high with no APPLY");
       if ((in_migr || !follows()) && !migr_pending) fail("migr_pending low with work owed");
@@ -421,16 +464,17 @@ module tb_migr;
     end
     repeat (4) @(negedge clk);
 
-    if (binds == 0 || unbinds == 0 || chained == 0 || most_stall == 0)
-      fail($sformatf("only %0d binds, %0d unbinds, %0d chained starts, %0d stalls", binds, unbinds,
-                     chained, most_stall));
+    if (binds == 0 || unbinds == 0 || chained == 0 || most_stall == 0 || measured_short == 0)
+      fail($sformatf(
+           "only %0d binds, %0d unbinds, %0d chained starts, %0d stalls, %0d owed after a later change",
+           binds, unbinds, chained, most_stall, measured_short));
     if (errors != 0) begin
       $display("FAIL tb_migr: %0d errors", errors);
       $fatal(1);
     end
     $display(
-        "PASS tb_migr: %0d migrations (%0d unbinds, %0d binds, %0d chained), %0d applies, %0d resets, longest %0d cycles, most stall %0d",
-        migrations, unbinds, binds, chained, applies, resets, longest, most_stall);
+        "PASS tb_migr: %0d migrations (%0d unbinds, %0d binds, %0d chained, %0d owed from a later change than the first unfollowed one), %0d applies, %0d resets, longest %0d cycles, most stall %0d",
+        migrations, unbinds, binds, chained, measured_short, applies, resets, longest, most_stall);
     $finish;
   end
 
