@@ -91,7 +91,9 @@ bind ob_top ob_level_chk u_level_chk (
     .res_none   (u_cold.res_none),
     .res_depth  (u_cold.res_depth),
     .fault_valid(u_cold.fault_valid),
-    .fault_inst (u_cold.fault_inst)
+    .fault_inst (u_cold.fault_inst),
+    .hfault_valid(u_hot.fault_valid),
+    .hfault_inst (u_hot.fault_inst)
 );
 
 // BOOK PATH

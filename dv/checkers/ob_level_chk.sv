@@ -17,7 +17,10 @@ module ob_level_chk (
     input logic                  res_none,
     input logic [`OB_DREC_W-1:0] res_depth,
     input logic                  fault_valid,
-    input logic [          15:0] fault_inst
+    input logic [          15:0] fault_inst,
+    // faults of the engines, two cycles after their operation's book stage
+    input logic                  hfault_valid,
+    input logic [          15:0] hfault_inst
 );
 
   localparam int KeyW = 16 + 1 + 32;  // instrument, side, price
@@ -195,6 +198,13 @@ module ob_level_chk (
       level_count.delete();
       faulted.delete();
     end else begin
+      // FAULTS OF THE ENGINES
+      // A faulted side keeps its fault through an unbind, so its levels are
+      // no longer compared once it is back on the cold path. The fault is
+      // taken ahead of this cycle's book-stage operations, because a CLEAR
+      // of the instrument two cycles behind the faulting one meets it here.
+      if (hfault_valid) faulted[hfault_inst] = 1'b1;
+
       // RESULTS OF THE COLD PATH
       if (res_valid || res_none) begin
         kind = res_depth[`OB_DREC_KIND];
