@@ -247,12 +247,14 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ``make model`` (``COPY_HOLD`` false gives the counterexample)
    * - R28
      - A CLEAR, a SNAP_BEGIN or a DISABLED reject of an instrument arrives
-       while it migrates, or its side is faulted, or a marker moves it back
-       before its migration ends, or the book is reset.
+       while it migrates, or its side is faulted or has a refill open, or a
+       marker moves it back before its migration ends, or the book is
+       reset.
      - serious
      - Parked operations keep their place and their incarnation, rejects
        travel as bubbles, the side state is copied whole, migrations never
        overlap, and book reset drops every migration.
      - ``migr_clear``, ``migr_snapshot``, ``migr_rebind``,
        ``migr_over_engines``, ``migr_deep_book``, ``migr_busy_inst``,
-       ``rand_reset``
+       ``migr_fault_side``, ``migr_rescan``, ``migr_book_reset``,
+       ``rand_reset``, ob_migr pair bench (enable changes at markers)

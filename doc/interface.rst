@@ -503,6 +503,14 @@ active hot requests as they stand when the previous one ends:
 * when there is none, a bind of the lowest instrument that has an active
   hot request and no engine, to the lowest free engine.
 
+Each such move is owed from the marker or APPLY after which the binding and
+the active hot requests first differ on it, until its migration ends. A
+move whose difference goes away before its migration starts is no longer
+owed, and a later marker that brings it back makes it owed again from that
+marker. A bind of i is also owed while i is being unbound, and an unbind of
+i while i is being bound, when a later marker has changed the request of i
+during that migration.
+
 A migration of instrument i runs as follows:
 
 1. It starts at most four cycles after the marker or APPLY, or in the cycle
@@ -526,10 +534,10 @@ its marked point. These are not bound by the latency limits of the
 Latency and rate section.
 
 At the rated input with the outputs ready and the input FIFO empty at the
-marker, while the migrating instrument takes at most 60% of the messages:
+marker, while the migrating instrument takes at most 90% of the messages:
 
-* every migration ends within 4,096 cycles of the marker or APPLY that
-  caused it (MIGR_WORST bits 15:0 give the longest);
+* every migration ends within 4,096 cycles of the marker or APPLY from
+  which its move is owed (MIGR_WORST bits 15:0 give the longest);
 * the check stage is held for at most 32 cycles per migration, and only
   while the replay queue is full (MIGR_WORST bits 31:16);
 * every message reaches the output queues within 40 cycles of leaving the
@@ -538,6 +546,16 @@ marker, while the migrating instrument takes at most 60% of the messages:
 A message that is never held back follows the latency limits as usual.
 MIGR_STATUS.BUSY is 1 while the binding differs from the active hot
 requests or a migration runs, and MIGR_COUNT counts the marked points.
+
+An instrument that takes every message is outside these bounds. One
+instrument takes at most one operation every two cycles, which is the rated
+input, so its replays leave the queue no faster than its new messages join
+it. Its migration then ends only after the input has had enough gaps, or
+messages of other instruments, to empty the queue. Every frame that a replay
+misses leaves the queue one entry fuller, so the queue can fill and hold the
+check stage for longer than 32 cycles. With a share s of the
+messages the queue empties at (1 - s)/2 entries per cycle, and 90% leaves a
+wide margin on both bounds.
 
 The special cases have these outcomes:
 
@@ -553,10 +571,15 @@ The special cases have these outcomes:
   held back and replayed like the others, so their REJECT records stay in
   order.
 * A side of i marked faulted keeps its fault and its stale records on the
-  new path, because the side state travels with the copy.
+  new path, because the side state travels with the copy. It raises no new
+  FAULT or interrupt by moving.
+* A side of i with a refill open keeps it. The scan goes on across the
+  copy, the boundary price P travels with the side state, and the fills
+  issue after the marked point on the new path (Refill above).
 * A marker that changes the hot request of i again during its migration
   does not stop it. When it ends, the binding is compared with the
-  requests again, and i migrates back as a migration of its own.
+  requests again, and i migrates back as a migration of its own, whose
+  length counts from that marker.
 * EPOCH and out-of-range messages belong to no instrument and are never
   held back.
 * Book reset drops every migration and every held message. Every
@@ -981,10 +1004,10 @@ access gets an OKAY response.
      - MIGR_WORST
      - RO, write clears
      - 0
-     - bits 15:0 longest migration in cycles, counted from the cycle after
-       the earliest marker or APPLY that the binding had not yet followed
-       when it ended, to its marked point, bits 31:16 most cycles in which
-       one migration held the check stage, each saturating at 65,535
+     - bits 15:0 longest migration in cycles, from the cycle after the
+       marker or APPLY from which its move is owed (Migration above) to its
+       marked point, both counted, bits 31:16 most cycles in which one
+       migration held the check stage, each saturating at 65,535
    * - 0x0F0
      - RESCAN_STATUS
      - RO

@@ -2213,9 +2213,10 @@ task automatic t_dir_busy_error();
   start_gen(2000);
 endtask
 
-`include "tests_migr.svh"
 // Rebuild rescan and overflow CAM tests
 `include "tests_rescan.svh"
+// Migration tests, some of which use the rescan helpers
+`include "tests_migr.svh"
 
 // A name ending in _hot runs its test with the instruments it names bound to engines
 task automatic run_test(string name);
@@ -2302,6 +2303,10 @@ task automatic run_test(string name);
     "migr_rebind": t_migr_rebind();
     "migr_park_at_copy": t_migr_offset(0);
     "migr_unbind_replay": t_migr_offset(1);
+    "migr_worst": t_migr_worst();
+    "migr_fault_side": t_migr_fault_side();
+    "migr_rescan": t_migr_rescan();
+    "migr_book_reset": t_migr_book_reset();
     // Rebuild rescan and target (d)
     "rescan_basic": t_rescan_basic();
     "rescan_changes": t_rescan_changes();

@@ -4,9 +4,11 @@ localparam int MIGR_STALL_LIMIT = 32;  // check-stage stall cycles of one migrat
 // The marker reaches the check stage a few cycles after its handshake, and a status read takes
 // a few more, so a BUSY bit is judged late only past this margin.
 localparam int MIGR_SLACK = 64;
+// Largest share of the messages, in percent, on a migrating instrument for which the limits hold
+localparam int MIGR_SHARE_PCT = 90;
 
 // The limits hold at the rated input with the FIFO empty at the marker while the migrating
-// instrument takes at most 60% of the messages. Tests outside those conditions clear this and
+// instrument takes at most MIGR_SHARE_PCT of the messages. Tests outside those conditions clear this and
 // still check the outcome, the count and the binding.
 bit migr_limits = 1;
 bit [31:0] migr_count_seen = 0;
@@ -491,12 +493,14 @@ task automatic t_migr_quiet();
   migr_report("migr_quiet");
 endtask
 
-// One instrument takes every message at the rated input while it moves back and forth, then 60%
-// of them. Its replays can drain only while its own messages leave room, so with every message
-// on it the specification bounds neither the duration nor the stall. That half stops its
-// messages 200 messages after each marker and checks the outcome, the count and the binding,
-// and the second half checks the limits as well.
+// One instrument takes every message at the rated input while it moves back and forth, then
+// MIGR_SHARE_PCT of them. Its replays can drain only while its own messages leave room, so with
+// every message on it the specification bounds neither the duration nor the stall. That half
+// checks that the migration stays open while the instrument takes every message, then stops its
+// messages 200 messages after each marker and checks the outcome, the count and the binding.
+// The second half checks the limits as well.
 task automatic t_migr_busy_inst();
+  bit [31:0] open_count;
   int x = 6;
   int others[$] = '{0, 1, 2, 3, 4, 5, 7, 8};
   hot_list = '{0, 1};
@@ -524,6 +528,9 @@ task automatic t_migr_busy_inst();
     migr_marker();
     wait_epochs();
     wait_taken(200);
+    csr_read(`OB_A_MIGR_COUNT, open_count);
+    if (open_count != migr_count_seen)
+      error($sformatf("round %0d: migration ended while its instrument took every message", round));
     stim.insts = others;
     migr_settle(1, 1, $sformatf("migr_busy_inst every message, round %0d", round), moved);
   end
@@ -531,9 +538,9 @@ task automatic t_migr_busy_inst();
   migr_limits = 1;
   stim.insts = others;
   stim.hot_inst = x;
-  stim.hot_pct = 60;
-  for (int round = 0; round < 6; round++) begin
-    migr_toggle(x, $sformatf("migr_busy_inst 60%%, round %0d", round));
+  stim.hot_pct = MIGR_SHARE_PCT;
+  for (int round = 0; round < 8; round++) begin
+    migr_toggle(x, $sformatf("migr_busy_inst %0d%%, round %0d", MIGR_SHARE_PCT, round));
     wait_taken(100 + $urandom() % 300);
   end
   watch_tready = 0;
@@ -860,4 +867,271 @@ task automatic t_migr_offset(bit unbind);
            offsets.num());
   if (offsets.num() < 40)
     error($sformatf("sweep reached %0d distinct offsets, expected at least 40", offsets.num()));
+endtask
+
+// MIGR_WORST against the times seen at the ports. A first marker binds x while x takes every
+// message, so its migration stays open, and a second marker, 1,500 cycles later, binds y. The
+// messages then go to y only, so x ends and y migrates while taking every message. MIGR_WORST
+// is cleared between the two marked points, so it then holds the length of y, which must run
+// from the second marker and not from the first.
+task automatic t_migr_worst();
+  int x = 5;
+  int y = 6;
+  longint first_hs;
+  longint second_hs;
+  longint switched;
+  longint ended;
+  longint seen_hs;
+  bit [31:0] v;
+  bit [31:0] count0;
+  int guard;
+  int moved;
+  hot_list = '{0};
+  bringup(16);
+  migr_start();
+  count0 = migr_count_seen;
+  rd_on = 1;
+  drv_period = 2;
+  stim.insts = '{x};
+  stim.live_target = 30;
+  start_gen(64'd1 << 40);
+  wait_taken(1000);
+  migr_limits = 0;
+
+  // x binds while it takes every message, which keeps its replay queue from draining
+  migr_request(x, 1);
+  seen_hs = epoch_hs;
+  migr_marker();
+  guard = 0;
+  while (epoch_hs == seen_hs && guard++ < 100000) @(posedge clk);
+  first_hs = epoch_hs;
+  wait_cycles(1500);
+  csr_read(`OB_A_MIGR_COUNT, v);
+  if (v != count0)
+    error($sformatf("migration of inst %0d ended while it took every message", x));
+
+  // y is requested by a second marker while x still migrates
+  migr_request(y, 1);
+  seen_hs = epoch_hs;
+  migr_marker();
+  guard = 0;
+  while (epoch_hs == seen_hs && guard++ < 100000) @(posedge clk);
+  second_hs = epoch_hs;
+  wait_cycles(500);
+  stim.insts = '{y};
+
+  // x ends once its messages stop, then MIGR_WORST is cleared while y migrates
+  guard = 0;
+  do begin
+    csr_read(`OB_A_MIGR_COUNT, v);
+    if (++guard > 20000) begin
+      error("migration of x never ended after its messages stopped");
+      break;
+    end
+  end while (v == count0);
+  if (v != count0 + 1) error($sformatf("MIGR_COUNT rose by %0d, expected 1", v - count0));
+  csr_write(`OB_A_MIGR_WORST, 0);
+  csr_read(`OB_A_MIGR_WORST, v);
+  if (v != 0) error($sformatf("MIGR_WORST read 0x%08x after it was cleared", v));
+  wait_cycles(1000);
+  stim.insts = '{1, 2, 3, 4, 7, 8};
+  switched = cyc;
+
+  // y ends once its messages stop
+  guard = 0;
+  do begin
+    csr_read(`OB_A_MIGR_STATUS, v);
+    if (++guard > 20000) begin
+      error("MIGR_STATUS.BUSY never fell");
+      break;
+    end
+  end while (v[0]);
+  ended = cyc;
+  csr_read(`OB_A_MIGR_WORST, v);
+  $display(
+      "NOTE migr_worst: markers %0d cycles apart, MIGR_WORST %0d cycles, y owed from %0d to between %0d and %0d",
+      second_hs - first_hs, v[15:0], second_hs, switched, ended);
+  if (longint'(v[15:0]) < switched - second_hs - MIGR_SLACK)
+    error($sformatf("MIGR_WORST %0d cycles, y migrated at least %0d", v[15:0],
+                    switched - second_hs - MIGR_SLACK));
+  if (longint'(v[15:0]) > ended - second_hs + MIGR_SLACK)
+    error($sformatf("MIGR_WORST %0d cycles, more than the %0d from the marker of y to its end",
+                    v[15:0], ended - second_hs));
+  migr_settle(2, 2, "migr_worst", moved);
+  gen_left = 0;
+  migr_report("migr_worst");
+endtask
+
+// A side marked faulted moves both ways under traffic. Its records must stay stale on the new
+// path until a CLEAR, and FAULT and the interrupt must name the first fault only.
+task automatic t_migr_fault_side();
+  int x = 3;
+  int y = 9;
+  hot_list = '{1};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  csr_write(`OB_A_IRQ_ENABLE, 1);
+  drv_period = 2;
+  stim.insts = '{0, 1, 2, 4, 5, 6, 7, 8};
+  start_gen(64'd1 << 40);
+  for (int round = 0; round < 6; round++) begin
+    int inst = (round < 4) ? x : y;
+    bit [31:0] mid = stim.mid_price(inst);
+    bit [31:0] tick = model.active[inst].tick;
+    bit [63:0] base = 64'h5100_0000 + (64'(round) << 8);
+    int from;
+    int moved;
+    int leave[$];
+    int enter[$];
+
+    // A book with one side pinned by a quantity overflow, on the path it has now
+    if (round % 2 == 0) begin
+      for (int k = 0; k < 12; k++)
+      send_add(inst, k[0], base + 64'(k), k[0] ? mid + tick * (1 + k) : mid - tick * k,
+               32'(3 + k));
+      send_add(inst, round[1], base + 20, mid + (round[1] ? tick : 0), 32'hFFFF_FFFF);
+      send_add(inst, round[1], base + 21, mid + (round[1] ? tick : 0), 32'hFFFF_FFFF);
+      wait_injected();
+    end
+
+    // The move, with messages of the faulted side around the marker
+    if (migr_hot_request(inst)) leave.push_back(inst);
+    else enter.push_back(inst);
+    foreach (leave[k]) migr_request(leave[k], 0);
+    foreach (enter[k]) migr_request(enter[k], 1);
+    from = stim.inj_data.size();
+    migr_marker();
+    send_msg(`OB_T_EXECUTE, inst, 0, base + 20, 0, 5);
+    send_add(inst, round[1], base + 30, mid + (round[1] ? tick : 0), 9);
+    send_add(inst, !round[1], base + 31, round[1] ? mid - 3 * tick : mid + 3 * tick, 4);
+    send_msg(`OB_T_CANCEL, inst, 0, base + 30, 0, 2);
+    filler_from(from);
+    migr_settle(1, 1, $sformatf("migr_fault_side round %0d", round), moved);
+    check_status();
+    if (!model.fault_valid || irq !== 1) error("fault not shown in FAULT and the interrupt");
+
+    // After the return trip the book is cleared, which ends the fault of its sides
+    if (round % 2 == 1) begin
+      send_msg(`OB_T_CLEAR, inst, 0, 0, 0, 0);
+      send_add(inst, 0, base + 40, mid - tick, 6);
+      wait_injected();
+      if (round == 1) begin
+        csr_write(`OB_A_IRQ_STATUS, 1);
+        check_status();
+      end
+    end
+    wait_taken(200);
+  end
+  csr_write(`OB_A_IRQ_ENABLE, 0);
+  gen_left = 0;
+  migr_report("migr_fault_side");
+endtask
+
+// A side with a refill open moves both ways: its scan goes on across the copy, and its fills
+// come after the marked point on the new path
+task automatic t_migr_rescan();
+  int x = 3;
+  hot_list = '{1};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  for (int round = 0; round < 2; round++) begin
+    bit [31:0] done;
+    bit [31:0] aborted;
+    int fills;
+    int moved;
+    int leave[$];
+    int enter[$];
+    deep_side(x, round, 130);
+    wait_sent();
+    drain();
+    rescan_counts(done, aborted);
+    fills = fills_of(x, round);
+    delete_best(x, round, 40);
+    wait_sent();
+    expect_scan_pending($sformatf("migr_rescan round %0d", round));
+    stim.insts = '{0, 2, 4, 5};
+    start_gen(64'd1 << 40);
+    if (migr_hot_request(x)) leave.push_back(x);
+    else enter.push_back(x);
+    foreach (leave[k]) migr_request(leave[k], 0);
+    foreach (enter[k]) migr_request(enter[k], 1);
+    migr_marker();
+    send_add(x, round[0], 64'(rescan_id++), rescan_price(x, round, 30), 5);
+    send_msg(`OB_T_DELETE, x, 0, 64'(rescan_id - 1), 0, 0);
+    migr_settle(1, 1, $sformatf("migr_rescan round %0d", round), moved);
+    gen_left = 0;
+    wait_sent();
+    expect_refill(x, round, fills, done, $sformatf("migr_rescan round %0d", round));
+  end
+  migr_report("migr_rescan");
+endtask
+
+// Book reset while migrations run under traffic, at several points of a migration: every
+// migration and held message is dropped, every engine reads unbound and the migration registers
+// read 0, and after bring-up the binding follows the requests again
+task automatic t_migr_book_reset();
+  int first[$] = '{0, 1, 2, 3};
+  for (int round = 0; round < 4; round++) begin
+    bit [31:0] v;
+    int guard = 0;
+    int moved;
+    int leave[$];
+    int enter[$];
+    hot_list = first;
+    bringup(32);
+    migr_start();
+    rd_on = 1;
+    drv_period = 2;
+    start_gen(64'd1 << 40);
+    wait_taken(1500);
+
+    // Four unbinds and four binds, reset after a swept delay once the first has started
+    leave = first;
+    enter = '{8, 9, 10, 11};
+    foreach (leave[k]) migr_request(leave[k], 0);
+    foreach (enter[k]) migr_request(enter[k], 1);
+    migr_marker();
+    do begin
+      csr_read(`OB_A_MIGR_STATUS, v);
+      if (++guard > 20000) begin
+        error("MIGR_STATUS.BUSY never rose after the marker");
+        break;
+      end
+    end while (!v[0]);
+    wait_cycles(7 * round);
+    csr_read(`OB_A_MIGR_COUNT, v);
+    $display("NOTE migr_book_reset round %0d: book reset after %0d marked points", round,
+             v - migr_count_seen);
+    pause_feed();
+    book_reset({$urandom(), $urandom(), $urandom(), $urandom()});
+    gen_left = 0;
+    for (int e = 0; e < ENGINES; e++) csr_check(12'(`OB_A_BIND_BASE + 4 * e));
+    csr_read(`OB_A_MIGR_STATUS, v);
+    if (v != 0) error($sformatf("MIGR_STATUS 0x%08x after book reset", v));
+    csr_read(`OB_A_MIGR_COUNT, v);
+    if (v != 0) error($sformatf("MIGR_COUNT %0d after book reset", v));
+    csr_read(`OB_A_MIGR_WORST, v);
+    if (v != 0) error($sformatf("MIGR_WORST 0x%08x after book reset", v));
+    drv_pause = 0;
+
+    // The binding follows the requests again after bring-up
+    hot_list = '{4, 5};
+    bringup(32);
+    migr_start();
+    start_gen(64'd1 << 40);
+    wait_taken(500);
+    migr_move('{4}, '{12, 13}, $sformatf("migr_book_reset round %0d, after the reset", round));
+    gen_left = 0;
+    wait_sent();
+    drain();
+    if (round < 3) begin
+      pause_feed();
+      book_reset({$urandom(), $urandom(), $urandom(), $urandom()});
+      drv_pause = 0;
+    end
+  end
+  migr_report("migr_book_reset");
 endtask
