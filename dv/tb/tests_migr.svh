@@ -962,6 +962,14 @@ task automatic t_migr_worst();
   migr_report("migr_worst");
 endtask
 
+// FAULT and the interrupt, which the background traffic never changes, so they can be read
+// while it runs (the sequence registers cannot)
+task automatic fault_status();
+  csr_check(`OB_A_FAULT);
+  csr_check(`OB_A_IRQ_STATUS);
+  if (!model.fault_valid || irq !== 1) error("fault not shown in FAULT and the interrupt");
+endtask
+
 // A side marked faulted moves both ways under traffic. Its records must stay stale on the new
 // path until a CLEAR, and FAULT and the interrupt must name the first fault only.
 task automatic t_migr_fault_side();
@@ -1008,8 +1016,7 @@ task automatic t_migr_fault_side();
     send_msg(`OB_T_CANCEL, inst, 0, base + 30, 0, 2);
     filler_from(from);
     migr_settle(1, 1, $sformatf("migr_fault_side round %0d", round), moved);
-    check_status();
-    if (!model.fault_valid || irq !== 1) error("fault not shown in FAULT and the interrupt");
+    fault_status();
 
     // After the return trip the book is cleared, which ends the fault of its sides
     if (round % 2 == 1) begin
@@ -1018,7 +1025,8 @@ task automatic t_migr_fault_side();
       wait_injected();
       if (round == 1) begin
         csr_write(`OB_A_IRQ_STATUS, 1);
-        check_status();
+        csr_check(`OB_A_FAULT);
+        csr_check(`OB_A_IRQ_STATUS);
       end
     end
     wait_taken(200);

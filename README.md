@@ -194,14 +194,18 @@ found by a run or by reasoning.
   of those six tests after the last full run). The refill is therefore not
   yet shown correct at the top level.
 - Target (c) at full length (`make test-migr`) has not been run.
-- If every message goes to the migrating instrument, the replay queue never
-  empties and the migration ends only when the input leaves a gap. A FIFO
-  backlog of the migrating instrument can hold the check stage for more
-  than 32 cycles. The specification gives the bounds for at most 60% of the
-  messages on that instrument. The 16-entry stall bound is argued, not
-  model-checked.
-- MIGR_WORST bits 15:0 count from the earliest marker the binding had not
-  yet followed, so they can over-count.
+- `migr_fault_side` is listed known. Its only run stopped on eight
+  SEQ_LAST reads that it made while traffic ran, which race the feed, with
+  every record and the FAULT and interrupt state matching the reference
+  model. It now reads FAULT and IRQ_STATUS only, and has not been run since.
+- An instrument that takes every message is a limit that the
+  specification states: its replay queue cannot empty while the input has
+  no gap, so its migration ends only at gaps (`migr_busy_inst`, first
+  half, and `migr_worst`). A FIFO backlog of the migrating instrument can
+  hold the check stage for more than 32 cycles. The specification gives the
+  bounds for at most 90% of the messages on that instrument, argued from
+  the drain rate and run by `migr_busy_inst` at 90%. The 16-entry stall
+  bound is argued, not model-checked.
 - The hot-engine bench's layout seed 1 is listed known: its stream never
   pins a count or a beyond counter at zero, so a required check class does
   not run.
