@@ -553,9 +553,9 @@ input, so its replays leave the queue no faster than its new messages join
 it. Its migration then ends only after the input has had enough gaps, or
 messages of other instruments, to empty the queue. Every frame that a replay
 misses leaves the queue one entry fuller, so the queue can fill and hold the
-check stage for longer than 32 cycles. With a share s of the
-messages the queue empties at (1 - s)/2 entries per cycle, and 90% leaves a
-wide margin on both bounds.
+check stage for longer than 32 cycles. With a share s of the messages the
+queue empties at (1 - s)/2 entries per cycle, so at 90% even a full queue
+empties in about 320 cycles.
 
 The special cases have these outcomes:
 
