@@ -194,10 +194,6 @@ found by a run or by reasoning.
   of those six tests after the last full run). The refill is therefore not
   yet shown correct at the top level.
 - Target (c) at full length (`make test-migr`) has not been run.
-- `migr_fault_side` is listed known. Its only run stopped on eight
-  SEQ_LAST reads that it made while traffic ran, which race the feed, with
-  every record and the FAULT and interrupt state matching the reference
-  model. It now reads FAULT and IRQ_STATUS only, and has not been run since.
 - An instrument that takes every message is a limit that the
   specification states: its replay queue cannot empty while the input has
   no gap, so its migration ends only at gaps (`migr_busy_inst`, first
