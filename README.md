@@ -150,8 +150,8 @@ arrays stay in flops.
 | worst setup slack of the refill array alone (ob_rescan_array) with its prefix OR, layout configuration, as above, mapped with the area script | 0 ps or more | +231.8 ps to the array registers (sub key to the quantity registers), +56.4 ps to the `fault` output that only the checker reads, 72,918 cells | `make synth-unit UNIT=ob_rescan_array CFG=pnr AREA=1` |
 | the same with the speed script of the layout configuration, and ob_rescan at full size | 0 ps or more | not measured, the speed-script run was stopped after ABC had spent over 40 minutes of CPU time on the refill array, and the full-size run was not started | `make synth-unit UNIT=ob_rescan CFG=pnr`, `CFG=full` |
 | lap of a scan with the input quiet, last message of the trigger to the first and the last of 40 FILL records | at most 2,239,376 cycles | 41,054 and 41,288 cycles | `make test` (`rescan_full_side`) |
-| lap of a scan at the `rate_hot_latency` traffic, BUSY rising to the last fill | at most (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles | not run | `make test` (`rate_rescan_latency`) |
-| hot and cold path latency at the `rate_hot_latency` traffic with refills open | at most 14 and 24 cycles | not run | `make test` (`rate_rescan_latency`) |
+| lap of a scan at the `rate_hot_latency` traffic, BUSY rising to BUSY falling, 5 scans | at most (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles | mean 62,558, worst 63,881 cycles, `s_msg_tready` low in 0 cycles | `make test` (`rate_rescan_latency`) |
+| hot and cold path latency at the `rate_hot_latency` traffic with refills open, 211 fills | at most 14 and 24 cycles | hot mean 13.53, 99th percentile 14, worst 16 (missed); cold mean 14.47, 99th percentile 16, worst 17 | `make test` (`rate_rescan_latency`) |
 | purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
 | target (c) at CI length: 201 migrations at 77 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 85 cycles, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
@@ -227,33 +227,19 @@ Each line is a test listed as known in `dv/tb/tests.txt` or in a unit
 bench's script, a missed target, a feature not yet built, or a weakness
 found by a run or by reasoning.
 
-- `rebind` is listed known. It stopped on ob_level_chk a_level_value
-  (instrument 1, level 500500 at a quantity of 4,294,967,236 against a live
-  sum of 2 x (2^32 - 1)), because the level checker took faults only from
-  the cold path and so compared the side that had overflowed on an engine
-  once it was back on the cold path. The checker now takes engine faults as
-  well, but rebind has not been run with that checker. With every assertion
-  turned off (`+verilator+noassert`) it passes against the reference model.
-- `rescan_random` (seeds 1 and 2) never opened a scan: its CLEARs and
-  snapshots, about one message in 44, wiped the deep books before the first
-  delete burst, so it ended with no FILL record. Its traffic now keeps them
-  near one in 430 and deepens sides left without beyond orders, but it has
-  not been run since. `rescan_modify64` asked in its second round for a
-  refill of a side that the first refill had left without beyond orders,
-  which the specification does not require. It now tops the side up first,
-  also not yet run. `rescan_fill_race` has not finished a run on this RTL.
-  The other rescan tests and `modify_cross` and `modify_cross_hot` pass.
-- `rescan_abort_fills` and `rescan_abort_fills_hot` have not been run on a
-  build that has their present code, and are listed known until they are.
-  The other refill tests added with the last model change pass on this RTL
-  (one run each of the testbench binary, outside `make test`).
-- `rescan_random` seeds 1 and 3, with channel gaps and shared channels
-  (before the markers now in its traffic were added), compare every record
-  without a mismatch but end with no FILL record and RESCAN_COUNT
-  unchanged, so the run never refills. Seed 1 saw 15 push-outs and 917
-  beyond adds in 47,881 messages, which suggests that its CLEARs and
-  snapshots empty the deep books before the delete bursts find a side with
-  beyond orders, as above. Not run with the markers or the changed share.
+- `rescan_random` (seeds 1, 2 and 3) compares every record without a
+  mismatch but never fills: every scan it opens ends by an abort (26 in
+  seed 1 and 39 in seed 2), so the long random refill run the test plan
+  asks for does not yet exist. At the full rate a lap takes about 62,000
+  cycles (below), which spans about twenty rounds of its traffic, and its
+  adds, push-outs and deletes can end a refill within that time. Not
+  diagnosed further.
+- `rescan_fill_race` never lands its first race variant (a change to a
+  filled level while later fills are pending) between the FILL records, so
+  it stops with that error and no mismatch. The case is a state of the
+  rescan model and is run by the rescan unit bench (`fill_race`).
+- `rescan_abort_fills` and `rescan_abort_fills_hot` have not finished a run
+  on this RTL.
 - Target (c) at full length (`make test-migr`, run as its binary with
   `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
   change to the MIGR_WORST count, which moves no operation. It has not been
@@ -269,14 +255,15 @@ found by a run or by reasoning.
 - The hot-engine bench's layout seed 1 is listed known: its stream never
   pins a count or a beyond counter at zero, so a required check class does
   not run.
-- A fill that has waited 64 cycles goes ahead of the FIFO head and can move
-  a message of its instrument back two cycles, and a fill in a free slot can
-  hold the next message of its instrument one cycle, which can take a hot
-  message past 14 cycles. `rate_rescan_latency` measures this and the lap
-  of a scan at full rate, but it has not been run yet. With the input quiet
-  a lap took about 41,000 cycles, which the specification gives for the
-  full rate. Refill entries pin at the field limits without an integrity
-  fault.
+- Target (b) is missed on the hot path while refills run: in
+  `rate_rescan_latency` (the `rate_hot_latency` traffic with refills kept
+  open, listed known) a hot message reached `m_bbo` after 16 cycles against
+  the limit of 14. A fill that has waited 64 cycles goes ahead of the FIFO
+  head and can move a message of its instrument back two cycles, and a fill
+  in a free slot can hold the next message of its instrument one cycle.
+  Keeping fills out of the slot ahead of a message of their own instrument
+  needs ob_hzd to look one cycle further back, at what C2 is about to send.
+  Refill entries pin at the field limits without an integrity fault.
 - The eighth CLEAR of one instrument within about ceil(n/16)+1 walk laps,
   with n instruments pending, holds the input. `clear_older_ops` had
   `s_msg_tready` low 163,770 cycles (longest 32,776). An ADD of another
