@@ -238,8 +238,14 @@ found by a run or by reasoning.
   filled level while later fills are pending) between the FILL records, so
   it stops with that error and no mismatch. The case is a state of the
   rescan model and is run by the rescan unit bench (`fill_race`).
-- `rescan_abort_fills` and `rescan_abort_fills_hot` have not finished a run
-  on this RTL.
+- `rescan_abort_fills` and `rescan_abort_fills_hot` stop at their first
+  trial: a refill whose side lost its last beyond order once the scan had
+  reached its fills, before any FILL record, moved RESCAN_COUNT by one and
+  RESCAN_ABORT by none, where the test expects an abort. The register
+  section's words (scans that reached their fills, requests that ended
+  before their fills) do not settle which count such a scan belongs to, so
+  the specification must be made exact and then the RTL or the test
+  follows it. The records themselves matched the model.
 - Target (c) at full length (`make test-migr`, run as its binary with
   `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
   change to the MIGR_WORST count, which moves no operation. It has not been
