@@ -346,16 +346,15 @@ found by a run or by reasoning.
   wrappers is read only by `make elab`.
 - With hot and cold records meeting at the publisher, a hot record waits
   one cycle behind a cold record already held in the one-entry skid.
-- `.ci/run` aims at 10 minutes and has not been timed since the engine
-  became a library. Before that it took about 40 minutes on 8 cores, most
-  of it in the top-level build. By Verilator's own report in the build log
-  of `make test-top`, verilation now takes 230 s of CPU time (90 s for the
-  engine library, 140 s for the rest) against 792 s for the flat build, and
-  writes 85 MB of C++ against 137 MB. Timed with `/usr/bin/time` at `-j 2`
-  on two cores of a loaded machine, the whole build took 46 minutes of wall
-  time and 2,601 s of CPU time, with at most 2.3 GB in one process, and most
-  of that is the C++ compile at `-Os`. The flat build was not timed under
-  the same conditions.
+- `.ci/run` aims at 10 minutes and took 4,277 s (71 minutes) on 8 cores
+  on a clean clone with an empty HOME, while other simulations ran on the
+  machine. The critical path is the top-level build, and in it the C++
+  compile at `-Os` of its largest file (about 11 MB), which runs alone on
+  one core for about half an hour. Before the engine became a library the
+  run took about 32 to 40 minutes on a quieter machine. By Verilator's own
+  report in the build log of `make test-top`, verilation now takes 230 s
+  of CPU time (90 s for the engine library, 140 s for the rest) against
+  792 s for the flat build, and writes 85 MB of C++ against 137 MB.
 - The engine library costs simulation time, because every engine exchanges
   its ports, rows included, with the rest through DPI calls. Run side by
   side, `rate_hot` took 393 s of CPU time against 327 s flat, `smoke` 11.4 s
@@ -369,9 +368,8 @@ found by a run or by reasoning.
   add far more than 10 minutes. They run in `make mutants`, which has been
   run on two of them (m03 and m05, both killed) and not on the other eight. ob_top draws no mutant, because it holds
   only three statement lines beside its port connections.
-- `make mutants-unit` took 3,508 s on two cores of this shared machine
-  while other builds ran, with one mutant per core. What it adds to the
-  wall time of `make ci` on eight cores has not been measured.
+- `make mutants-unit` took 1,338 s within that `.ci/run`, four mutants at
+  a time beside the other targets.
 - Mutant m08 (ob_hzd, the reset value of the copy-owner bits) is waived.
   After `book_rst` those bits can only hold a copy request back for seven
   cycles, and no copy can be requested that soon, because a copy follows a
