@@ -366,14 +366,16 @@ found by a run or by reasoning.
   layout configuration, and one such build with a `smoke` run took 764 s on
   two cores of this shared machine, so the ten with their baseline would
   add far more than 10 minutes. They run in `make mutants`, which has been
-  run on two of them (m03 and m05, both killed) and not on the other eight. ob_top draws no mutant, because it holds
+  run on nine of them: m01, m02, m03, m04, m05, m06, m07 and m09 were
+  killed and m08 survived (below). m30 has not finished a run. ob_top draws no mutant, because it holds
   only three statement lines beside its port connections.
 - `make mutants-unit` took 1,338 s within that `.ci/run`, four mutants at
   a time beside the other targets.
 - Mutant m08 (ob_hzd, the reset value of the copy-owner bits) is waived.
   After `book_rst` those bits can only hold a copy request back for seven
   cycles, and no copy can be requested that soon, because a copy follows a
-  directory commit and an epoch marker. It has not been run.
+  directory commit and an epoch marker. It survived its run in
+  `book_reset`, as the waiver expects.
 - Mutant m11 (ob_cam, the value of the read image before its loop) is
   proved equivalent by eqy in the layout configuration (16 CAM entries)
   and not at full size, where a trial was stopped unfinished after 8
