@@ -13,7 +13,7 @@ if [ -z "$extra" ] && [ -f dv/checkers/checkers.f ]; then extra=dv/checkers/chec
 extra_args=()
 if [ -n "$extra" ] && [ "$extra" != none ]; then extra_args=(-f "$extra"); fi
 
-jobs="$(nproc)"
+jobs="${BUILD_JOBS:-$(nproc)}"
 limit="${TEST_TIMEOUT:-3600}"
 common=(--timing --assert -Wno-fatal --timescale 1ns/1ps --x-assign unique --x-initial unique -O2)
 lists=(-f rtl/ob.f "${extra_args[@]}" -f dv/tb/tb.f)

@@ -4,7 +4,7 @@ build=${1:?usage: run.sh BUILD_DIR [SEED...]}
 shift
 seeds=${*:-1 2}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-jobs=$(nproc)
+jobs=${BUILD_JOBS:-$(nproc)}
 
 for config in ${UNIT_CONFIGS:-FORMAL PNR}; do
   dir="$build/$config"

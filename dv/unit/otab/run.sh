@@ -3,7 +3,7 @@
 set -eu
 build=${1:?usage: run.sh BUILD_DIR}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-jobs=$(nproc)
+jobs=${BUILD_JOBS:-$(nproc)}
 mkdir -p "$build"
 
 # UNIT_CONFIGS, if set, builds and runs only the configurations it names.
