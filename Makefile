@@ -16,7 +16,14 @@ slang_define_formal := -DOB_CFG_FORMAL
 
 RTL_FILES := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ob.f)
 
-.PHONY: all ci lint elab test test-unit test-top test-migr mutants mutants-unit synth synth-pnr synth-hot synth-unit model clean
+# One compiler cache per build folder, for every Verilator build below it.
+# The mutant builds differ from their baseline in one source line, so most
+# of their C++ is found in the cache.
+export OBJCACHE := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+.PHONY: all ci regress lint elab test test-unit test-top test-migr mutants mutants-unit synth synth-pnr synth-hot synth-unit model clean
 
 all: ci
 
@@ -65,10 +72,16 @@ synth-unit: | $(BUILD)
 test: test-unit test-top
 
 test-unit: | $(BUILD)
-	dv/unit/run_units.sh $(BUILD)/unit
+	UNIT_TIER=ci dv/unit/run_units.sh $(BUILD)/unit
 
+# CI runs the ci tier of dv/tb/tests.txt. make regress runs every line,
+# the further seeds and long twins of the regress tier included.
 test-top: | $(BUILD)
-	dv/tb/run_tests.sh $(BUILD)/top dv/checkers/checkers.f
+	TEST_TIER=ci dv/tb/run_tests.sh $(BUILD)/top dv/checkers/checkers.f
+
+regress: | $(BUILD)
+	dv/unit/run_units.sh $(BUILD)/regress-unit
+	dv/tb/run_tests.sh $(BUILD)/regress dv/checkers/checkers.f
 
 # MUTANTS
 # Every line of the mutant table is applied to its own copy of rtl/ and dv/

@@ -28,6 +28,42 @@ build_failed() {
   exit 1
 }
 
+# C++ OPTIMIZATION
+# The design, the checkers and the monitors compile at BUILD_OPT. Every test
+# task is inlined into the coroutines of the test process, which come to about
+# 11 MB of C++ in one or two files. Those files compile at -O0, because at -Os
+# one of them took half an hour alone and they only run between clock edges.
+opt="${BUILD_OPT:--O1}"
+cache=()
+if command -v ccache >/dev/null 2>&1; then
+  cache=(OBJCACHE=ccache)
+  export CCACHE_DIR="${CCACHE_DIR:-$build/ccache}"
+  export CCACHE_SLOPPINESS="${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}"
+fi
+
+# Writes the optimization makefile of one Verilator output folder
+opt_makefile() {
+  local dir="$1" prefix="$2" f tasks design
+  echo "OPT_FAST = $opt" >"$dir/opt.mk"
+  for f in "$dir/${prefix}___024root__"[0-9]*.cpp; do
+    case "$f" in *__Slow.cpp) continue ;; esac
+    [ -f "$f" ] || continue
+    tasks=$(grep -c '__Vtask_' "$f")
+    design=$(grep -c '__DOT__dut__DOT__' "$f")
+    if [ "$tasks" -gt "$design" ]; then
+      # These take the precompiled header of the cold files, which is built
+      # without optimization, because a header built at another level is refused.
+      local o
+      o="$(basename "${f%.cpp}").o"
+      {
+        echo "$o: OPT_FAST = \$(OPT_SLOW)"
+        echo "$o: VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)"
+        echo "$o: ${prefix}__pch.h.slow.gch"
+      } >>"$dir/opt.mk"
+    fi
+  done
+}
+
 # HOT ENGINE LIBRARY
 # The engine is verilated once, as a library with its bound checker inside,
 # and every engine of the design is an instance of its wrapper. This is the
@@ -41,7 +77,8 @@ if ! verilator --cc --lib-create "$engine" --prefix "V$engine" --top-module "$en
     "${common[@]}" -Mdir "$lib" -f rtl/ob.f "${extra_args[@]}" >"$build/build_engine.log" 2>&1; then
   build_failed "$build/build_engine.log"
 fi
-make -C "$lib" -f "V$engine.mk" -j "$jobs" VM_PREFIX="V$engine" >>"$build/build_engine.log" 2>&1 &
+make -C "$lib" -f "V$engine.mk" -j "$jobs" VM_PREFIX="V$engine" OPT_FAST="$opt" "${cache[@]}" \
+  >>"$build/build_engine.log" 2>&1 &
 lib_pid=$!
 
 # TESTBENCH
@@ -65,16 +102,29 @@ verilator --cc --exe --main -j "$jobs" --top-module tb_top "${common[@]}" -Mdir 
   -o Vtb_top "${top_lists[@]}" "$lib/lib$engine.a" >"$build/build.log" 2>&1 || top_ok=0
 wait "$lib_pid" || build_failed "$build/build_engine.log"
 [ "$top_ok" = 1 ] || build_failed "$build/build.log"
-make -C "$obj" -f Vtb_top.mk -j "$jobs" >>"$build/build.log" 2>&1 || build_failed "$build/build.log"
+opt_makefile "$obj" Vtb_top
+make -C "$obj" -f Vtb_top.mk -f opt.mk -j "$jobs" "${cache[@]}" >>"$build/build.log" 2>&1 ||
+  build_failed "$build/build.log"
+sed -n 's/: OPT_FAST = .*//p' "$obj/opt.mk" | sed 's/^/BUILD without optimization: /'
+if [ -n "${cache[*]}" ]; then ccache -s 2>/dev/null | grep -E '^(Hits|Misses|Cacheable calls)' | sed 's/^/BUILD ccache /'; fi
 
 # SELECTION, in file order
+# Named tests run whatever their tier. Otherwise TEST_TIER=ci keeps the ci
+# tier, and no TEST_TIER keeps every line.
+tier_want="${TEST_TIER:-}"
 names=(); seeds=(); plus=(); knowns=()
-while read -r name seed plusargs known _; do
+while read -r name seed plusargs known tier _; do
   [ -z "${name:-}" ] && continue
   case "$name" in \#*) continue ;; esac
+  case "${tier:-}" in
+    ci | regress) ;;
+    *) echo "dv/tb/tests.txt: $name $seed has no tier (ci or regress)"; exit 1 ;;
+  esac
   if [ "${#only[@]}" -gt 0 ]; then
     hit=0; for t in "${only[@]}"; do [ "$t" = "$name" ] && hit=1; done
     [ "$hit" = 1 ] || continue
+  elif [ -n "$tier_want" ] && [ "$tier" != "$tier_want" ]; then
+    continue
   fi
   names+=("$name"); seeds+=("$seed"); plus+=("$plusargs"); knowns+=("$known")
 done <dv/tb/tests.txt
@@ -90,7 +140,12 @@ run_one() {
   timeout "$limit" "$build/obj/Vtb_top" +TEST="${names[$k]}" +SEED="${seeds[$k]}" \
     +verilator+rand+reset+2 +verilator+seed+"${seeds[$k]}" "${extra_plus[@]}" "${args[@]}" >"$log" 2>&1
   rc=$?
-  echo "$rc $(( $(date +%s) - start ))" >"$log.rc"
+  echo "$rc $(( $(date +%s) - start )) $(child_cpu)" >"$log.rc"
+}
+
+# CPU seconds (user and system) of the children of this shell so far
+child_cpu() {
+  times | sed -n 2p | awk '{ split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }'
 }
 
 for k in "${!names[@]}"; do
@@ -106,8 +161,8 @@ failed=()
 for k in "${!names[@]}"; do
   name="${names[$k]}"; seed="${seeds[$k]}"
   log="$build/$name.$seed.log"
-  rc=255; secs=0
-  [ -f "$log.rc" ] && read -r rc secs <"$log.rc"
+  rc=255; secs=0; cpu=0
+  [ -f "$log.rc" ] && read -r rc secs cpu <"$log.rc"
   if [ "$rc" -eq 0 ] && grep -q "^TEST PASS" "$log"; then result=PASS; else result=FAIL; fi
   if [ "${knowns[$k]}" = known ]; then
     if [ "$result" = PASS ]; then known_pass=$((known_pass + 1)); result="PASS (listed known)"
@@ -116,7 +171,7 @@ for k in "${!names[@]}"; do
   else fail=$((fail + 1)); failed+=("$name"); fi
   if [ "$rc" -eq 124 ]; then line="timed out after ${limit}s"
   else line="$(grep -m1 -E "^TEST (PASS|FAIL)" "$log" 2>/dev/null || echo "no result line, exit $rc")"; fi
-  printf '%-20s %-6s %-22s %5ss  %s\n' "$name" "$seed" "$result" "$secs" "$line"
+  printf '%-22s %-5s %-20s %5ss %5ss cpu  %s\n' "$name" "$seed" "$result" "$secs" "${cpu:-0}" "$line"
 done
 
 echo "SUMMARY pass $pass fail $fail known-fail $known_fail known-pass $known_pass"

@@ -4,6 +4,11 @@ build=${1:?usage: run.sh BUILD_DIR [SEED...]}
 shift
 seeds=${*:-1 2 3}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+# Sources are named relative to the root, so that two copies of the tree give the same
+# C++ and the compiler cache serves both.
+cd "$root"
 jobs=${BUILD_JOBS:-$(nproc)}
 
 for config in ${UNIT_CONFIGS:-FORMAL PNR}; do
@@ -11,9 +16,9 @@ for config in ${UNIT_CONFIGS:-FORMAL PNR}; do
   mkdir -p "$dir"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -j "$jobs" -O2 --top-module tb_cold \
-    +define+OB_CFG_$config -I"$root/rtl" -y "$root/rtl" \
+    +define+OB_CFG_$config -Irtl -y rtl \
     -Mdir "$dir/obj" -o tb_cold \
-    "$root/rtl/ob_cold.v" "$root/dv/checkers/ob_cold_chk.sv" "$root/dv/unit/cold/tb_cold.sv" \
+    "rtl/ob_cold.v" "dv/checkers/ob_cold_chk.sv" "dv/unit/cold/tb_cold.sv" \
     > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
   for seed in $seeds; do
     log="$dir/seed$seed.log"

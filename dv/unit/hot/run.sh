@@ -4,6 +4,11 @@ build=${1:?usage: run.sh BUILD_DIR [SEED...]}
 shift
 seeds=${*:-1 2}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+# Sources are named relative to the root, so that two copies of the tree give the same
+# C++ and the compiler cache serves both.
+cd "$root"
 jobs=${BUILD_JOBS:-$(nproc)}
 
 for config in ${UNIT_CONFIGS:-FORMAL PNR}; do
@@ -14,10 +19,10 @@ for config in ${UNIT_CONFIGS:-FORMAL PNR}; do
     *) define=+define+OB_CFG_$config ;;
   esac
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -j "$jobs" -O1 --top-module tb_hot $define -I"$root/rtl" -y "$root/rtl" \
+    -j "$jobs" -O1 --top-module tb_hot $define -Irtl -y rtl \
     -Mdir "$dir/obj" -o tb_hot \
-    "$root/rtl/ob_hot.v" "$root/dv/checkers/ob_hot_chk.sv" "$root/dv/checkers/ob_hot_binds.sv" \
-    "$root/dv/unit/hot/tb_hot.sv" \
+    "rtl/ob_hot.v" "dv/checkers/ob_hot_chk.sv" "dv/checkers/ob_hot_binds.sv" \
+    "dv/unit/hot/tb_hot.sv" \
     > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
   for seed in $seeds; do
     log="$dir/seed$seed.log"

@@ -4,6 +4,11 @@ build=${1:?usage: run.sh BUILD_DIR [SEED...]}
 shift
 seeds=${*:-1 2 3}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+# Sources are named relative to the root, so that two copies of the tree give the same
+# C++ and the compiler cache serves both.
+cd "$root"
 jobs=${BUILD_JOBS:-$(nproc)}
 
 for config in ${UNIT_CONFIGS:-FULL PNR FORMAL}; do
@@ -12,10 +17,10 @@ for config in ${UNIT_CONFIGS:-FULL PNR FORMAL}; do
   define=""
   [ "$config" = FULL ] || define="+define+OB_CFG_$config"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -j 2 -O2 --top-module tb_migr $define -I"$root/rtl" \
+    -j 2 -O2 --top-module tb_migr $define -Irtl \
     -Mdir "$dir/obj" -o tb_migr \
-    "$root/rtl/ob_daisy.v" "$root/rtl/ob_migr.v" "$root/dv/checkers/ob_migr_chk.sv" \
-    "$root/dv/unit/migr/tb_migr.sv" > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
+    "rtl/ob_daisy.v" "rtl/ob_migr.v" "dv/checkers/ob_migr_chk.sv" \
+    "dv/unit/migr/tb_migr.sv" > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
   for seed in $seeds; do
     log="$dir/seed$seed.log"
     if "$dir/obj/tb_migr" +seed="$seed" +migr_unit_bench > "$log" 2>&1 && grep -q "^PASS tb_migr" "$log"; then
@@ -34,9 +39,9 @@ case " ${UNIT_CONFIGS:-PAIR} " in *" PAIR "*) ;; *) exit 0 ;; esac
 dir="$build/PAIR"
 mkdir -p "$dir"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -j 2 -O1 --top-module tb_migr_pair +define+OB_CFG_FORMAL -I"$root/rtl" \
-  -Mdir "$dir/obj" -o tb_migr_pair -f "$root/rtl/ob.f" -f "$root/dv/checkers/checkers.f" \
-  "$root/dv/unit/migr/tb_migr_pair.sv" > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build PAIR"; exit 1; }
+  -j 2 -O1 --top-module tb_migr_pair +define+OB_CFG_FORMAL -Irtl \
+  -Mdir "$dir/obj" -o tb_migr_pair -f "rtl/ob.f" -f "dv/checkers/checkers.f" \
+  "dv/unit/migr/tb_migr_pair.sv" > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build PAIR"; exit 1; }
 # Every seed runs with markers that also disable and enable instruments, and
 # the first seed once more with hot-request changes only.
 pair_runs=""

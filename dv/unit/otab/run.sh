@@ -3,8 +3,12 @@
 set -eu
 build=${1:?usage: run.sh BUILD_DIR}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-jobs=${BUILD_JOBS:-$(nproc)}
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
+# Sources are named relative to the root, so that two copies of the tree give the same
+# C++ and the compiler cache serves both.
+cd "$root"
+jobs=${BUILD_JOBS:-$(nproc)}
 
 # UNIT_CONFIGS, if set, builds and runs only the configurations it names.
 wanted() {
@@ -15,12 +19,12 @@ compile() {
   cfg=$1
   wanted "$cfg" || return 0
   verilator --binary --assert --timing -Wno-fatal -j "$jobs" \
-    +define+OB_CFG_"$cfg" -I"$root/rtl" \
+    +define+OB_CFG_"$cfg" -Irtl \
     --top-module tb_otab -Mdir "$build/$cfg" -o tb_otab \
-    "$root/rtl/ob_ram_1rw.v" "$root/rtl/ob_daisy.v" "$root/rtl/ob_cam.v" \
-    "$root/rtl/ob_otab.v" "$root/rtl/ob_rebuild.v" "$root/dv/checkers/ob_otab_chk.sv" \
-    "$root/dv/checkers/ob_otab_bind.sv" "$root/dv/checkers/ob_rebuild_chk.sv" \
-    "$root/dv/unit/otab/tb_otab.sv" >"$build/$cfg.build.log" 2>&1 ||
+    "rtl/ob_ram_1rw.v" "rtl/ob_daisy.v" "rtl/ob_cam.v" \
+    "rtl/ob_otab.v" "rtl/ob_rebuild.v" "dv/checkers/ob_otab_chk.sv" \
+    "dv/checkers/ob_otab_bind.sv" "dv/checkers/ob_rebuild_chk.sv" \
+    "dv/unit/otab/tb_otab.sv" >"$build/$cfg.build.log" 2>&1 ||
     { cat "$build/$cfg.build.log"; echo "FAIL build $cfg"; exit 1; }
 }
 
@@ -43,8 +47,11 @@ compile FORMAL
 compile PNR
 run FORMAL +mode=directed +seed=1
 run FORMAL +mode=random +seed=1 +ops=40000
-run FORMAL +mode=random +seed=2 +ops=40000
-run FORMAL +mode=random +seed=3 +ops=40000
+# Further seeds of the random run outside the ci tier
+if [ "${UNIT_TIER:-}" != ci ]; then
+  run FORMAL +mode=random +seed=2 +ops=40000
+  run FORMAL +mode=random +seed=3 +ops=40000
+fi
 run PNR +mode=directed +seed=1
 run PNR +mode=random +seed=7 +ops=150000
 exit $status

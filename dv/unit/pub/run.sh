@@ -4,6 +4,11 @@ build=${1:?usage: run.sh BUILD_DIR [SEED...]}
 shift
 seeds=${*:-1 2 3}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+# Sources are named relative to the root, so that two copies of the tree give the same
+# C++ and the compiler cache serves both.
+cd "$root"
 jobs=${BUILD_JOBS:-$(nproc)}
 
 for config in ${UNIT_CONFIGS:-FULL PNR}; do
@@ -12,11 +17,11 @@ for config in ${UNIT_CONFIGS:-FULL PNR}; do
   define=""
   [ "$config" = FULL ] || define="+define+OB_CFG_$config"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -j "$jobs" -O2 --top-module tb_pub $define -I"$root/rtl" \
+    -j "$jobs" -O2 --top-module tb_pub $define -Irtl \
     -Mdir "$dir/obj" -o tb_pub \
-    "$root/rtl/ob_ram_1r1w.v" "$root/rtl/ob_outq.v" "$root/rtl/ob_pub.v" \
-    "$root/dv/checkers/ob_outq_chk.sv" "$root/dv/checkers/ob_pub_chk.sv" \
-    "$root/dv/unit/pub/tb_pub.sv" > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
+    "rtl/ob_ram_1r1w.v" "rtl/ob_outq.v" "rtl/ob_pub.v" \
+    "dv/checkers/ob_outq_chk.sv" "dv/checkers/ob_pub_chk.sv" \
+    "dv/unit/pub/tb_pub.sv" > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
   for seed in $seeds; do
     log="$dir/seed$seed.log"
     if "$dir/obj/tb_pub" +seed="$seed" > "$log" 2>&1 && grep -q "^PASS tb_pub" "$log"; then

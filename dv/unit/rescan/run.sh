@@ -4,14 +4,18 @@ set -eu
 build=${1:?usage: run.sh BUILD_DIR}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
+# Sources are named relative to the root, so that two copies of the tree give the same
+# C++ and the compiler cache serves both.
+cd "$root"
 
 verilator --binary --assert --timing -Wno-fatal -j 2 -O2 \
-  +define+OB_CFG_FORMAL -I"$root/rtl" \
+  +define+OB_CFG_FORMAL -Irtl \
   --top-module tb_rescan -Mdir "$build/FORMAL" -o tb_rescan \
-  "$root/rtl/ob_ram_1rw.v" "$root/rtl/ob_daisy.v" "$root/rtl/ob_rescan_array.v" \
-  "$root/rtl/ob_rescan_collect.v" "$root/rtl/ob_rescan_queue.v" "$root/rtl/ob_rescan.v" \
-  "$root/dv/checkers/ob_refill_chk.sv" "$root/dv/checkers/ob_rescan_chk.sv" \
-  "$root/dv/unit/rescan/tb_rescan.sv" >"$build/build.log" 2>&1 ||
+  "rtl/ob_ram_1rw.v" "rtl/ob_daisy.v" "rtl/ob_rescan_array.v" \
+  "rtl/ob_rescan_collect.v" "rtl/ob_rescan_queue.v" "rtl/ob_rescan.v" \
+  "dv/checkers/ob_refill_chk.sv" "dv/checkers/ob_rescan_chk.sv" \
+  "dv/unit/rescan/tb_rescan.sv" >"$build/build.log" 2>&1 ||
   { tail -40 "$build/build.log"; echo "FAIL build"; exit 1; }
 
 status=0
@@ -32,6 +36,9 @@ for test in basic inc_after_clear hot fill_race empty_p delete_collected modify_
   run +test=$test +seed=1
 done
 run +test=random +seed=1 +ops=20000
-run +test=random +seed=2 +ops=20000
-run +test=random +seed=3 +ops=20000
+# Further seeds of the random run outside the ci tier
+if [ "${UNIT_TIER:-}" != ci ]; then
+  run +test=random +seed=2 +ops=20000
+  run +test=random +seed=3 +ops=20000
+fi
 exit $status

@@ -5,12 +5,16 @@ build=${1:?usage: run.sh BUILD_DIR}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
+# Sources are named relative to the root, so that two copies of the tree give the same
+# C++ and the compiler cache serves both.
+cd "$root"
 
 compile() {
   out=$1
   shift
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 -CFLAGS -O1 \
-    -Mdir "$out" -I"$root/rtl" "$@" > "$out.build.log" 2>&1 ||
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "${BUILD_JOBS:-$(nproc)}" -CFLAGS -O1 \
+    -Mdir "$out" -Irtl "$@" > "$out.build.log" 2>&1 ||
     { tail -40 "$out.build.log"; echo "$(basename "$out"): build failed"; exit 1; }
 }
 
@@ -23,7 +27,7 @@ run() {
 }
 
 # RANKER
-compile "$build/rank" --top-module tb_rank -o tb_rank "$root/rtl/ob_rank.v" "$here/tb_rank.sv"
+compile "$build/rank" --top-module tb_rank -o tb_rank "rtl/ob_rank.v" "dv/unit/side/tb_rank.sv"
 run "$build/rank" tb_rank
 
 # SIDE DATAPATH
@@ -33,8 +37,8 @@ for config in ${UNIT_CONFIGS:-formal full}; do
     full) defines= ;;
   esac
   compile "$build/$config" --top-module tb_side -o tb_side $defines \
-    "$root/rtl/ob_rank.v" "$root/rtl/ob_side_acc.v" "$root/rtl/ob_side_decide.v" \
-    "$root/rtl/ob_side_update.v" "$root/rtl/ob_side_lane.v" "$root/rtl/ob_side.v" \
-    "$root/dv/checkers/ob_book_chk.sv" "$here/tb_side.sv"
+    "rtl/ob_rank.v" "rtl/ob_side_acc.v" "rtl/ob_side_decide.v" \
+    "rtl/ob_side_update.v" "rtl/ob_side_lane.v" "rtl/ob_side.v" \
+    "dv/checkers/ob_book_chk.sv" "dv/unit/side/tb_side.sv"
   run "$build/$config" tb_side
 done
