@@ -23,14 +23,14 @@ export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-.PHONY: all ci regress lint elab test test-unit test-top test-migr mutants mutants-unit synth synth-pnr synth-hot synth-unit model clean
+.PHONY: all ci unit-mutants regress lint elab test test-unit test-top test-migr mutants mutants-unit synth synth-pnr synth-hot synth-unit model clean
 
 all: ci
 
 # The checks are independent, so they run side by side with their output
 # kept together per target.
 ci:
-	$(MAKE) -j 6 --output-sync=target lint-full lint-pnr lint-formal elab test-unit test-top mutants-unit
+	$(MAKE) -j 6 --output-sync=target lint-full lint-pnr lint-formal elab test-top unit-mutants
 
 # LINT
 lint: $(addprefix lint-,$(CONFIGS))
@@ -96,6 +96,13 @@ MUTANT_JOBS ?= 4
 
 mutants-unit: | $(BUILD)
 	MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run_mutants.sh --benches $(BUILD)/mutants-unit
+
+# In CI the bench mutants follow the unit benches, whose ci tier has then
+# passed every bench test of the mutant table on the unchanged tree, so the
+# mutant run skips those baselines.
+unit-mutants: test-unit
+	MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run_mutants.sh --benches --bench-baselines-passed \
+	  $(BUILD)/mutants-unit
 
 # MIGRATION TARGET (outside CI)
 # Target (c) at full length, 1,000 migrations in each mix. The run fails on its own log, so a

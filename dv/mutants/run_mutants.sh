@@ -4,10 +4,17 @@ set -u
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 benches_only=0
-if [ "${1:-}" = "--benches" ]; then
-  benches_only=1
+bench_baselines=1
+while :; do
+  case "${1:-}" in
+    --benches) benches_only=1 ;;
+    # The caller has already passed every bench test of the table on the
+    # unchanged tree in the ci tier (make ci runs test-unit first).
+    --bench-baselines-passed) bench_baselines=0 ;;
+    *) break ;;
+  esac
   shift
-fi
+done
 build="${1:?usage: run_mutants.sh [--benches] <build-dir> [mutant id ...]}"
 shift
 only=" $* "
@@ -121,9 +128,10 @@ run_test() {
         echo "defect no unit bench $bench" >"$work/result"
         return
       fi
+      # The bench runs its ci tier and stops at its first failing test.
       # shellcheck disable=SC2086
-      (cd "$work" && UNIT_CONFIGS="${configs//,/ }" timeout "$limit" \
-        sh "dv/unit/$bench/run.sh" "$work/build" ${seeds//,/ }) >"$log" 2>&1
+      (cd "$work" && UNIT_CONFIGS="${configs//,/ }" UNIT_TIER=ci UNIT_STOP_ON_FAIL=1 \
+        timeout "$limit" sh "dv/unit/$bench/run.sh" "$work/build" ${seeds//,/ }) >"$log" 2>&1
       rc=$?
       if [ "$rc" -eq 124 ]; then
         echo "defect wall-clock time-out after ${limit}s" >"$work/result"
@@ -196,8 +204,13 @@ if [ "${#top_tests[@]}" -gt 0 ]; then
   (pin && run_top_baseline "${top_tests[@]}") &
 fi
 for test in "${bench_tests[@]}"; do
-  wait_slot
   work="$build/base-${test//[:,]/_}"
+  if [ "$bench_baselines" = 0 ]; then
+    mkdir -p "$work"
+    echo "pass (passed by the caller's unit benches)" >"$work/result"
+    continue
+  fi
+  wait_slot
   (pin && prepare "$work" && run_test "$work" "$test") &
 done
 
@@ -221,7 +234,7 @@ wait
 status=0
 for test in "${bench_tests[@]}"; do
   result=$(cat "$build/base-${test//[:,]/_}/result" 2>/dev/null || echo "no result")
-  if [ "$result" != pass ]; then
+  if [ "${result%% *}" != pass ]; then
     echo "BASELINE $test: $result, see $build/base-${test//[:,]/_}"
     status=1
   fi

@@ -41,9 +41,12 @@ if command -v ccache >/dev/null 2>&1; then
   export CCACHE_SLOPPINESS="${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}"
 fi
 
-# Writes the optimization makefile of one Verilator output folder
+# Writes the optimization makefile of one Verilator output folder. Objects
+# and precompiled headers of another optimization are removed, because make
+# does not see a change of flags.
 opt_makefile() {
   local dir="$1" prefix="$2" f tasks design
+  [ -f "$dir/opt.mk" ] && mv "$dir/opt.mk" "$dir/opt.mk.old"
   echo "OPT_FAST = $opt" >"$dir/opt.mk"
   for f in "$dir/${prefix}___024root__"[0-9]*.cpp; do
     case "$f" in *__Slow.cpp) continue ;; esac
@@ -62,6 +65,10 @@ opt_makefile() {
       } >>"$dir/opt.mk"
     fi
   done
+  if [ -f "$dir/opt.mk.old" ] && ! cmp -s "$dir/opt.mk" "$dir/opt.mk.old"; then
+    rm -f "$dir"/*.o "$dir"/*.gch
+  fi
+  rm -f "$dir/opt.mk.old"
 }
 
 # HOT ENGINE LIBRARY
@@ -77,6 +84,8 @@ if ! verilator --cc --lib-create "$engine" --prefix "V$engine" --top-module "$en
     "${common[@]}" -Mdir "$lib" -f rtl/ob.f "${extra_args[@]}" >"$build/build_engine.log" 2>&1; then
   build_failed "$build/build_engine.log"
 fi
+if [ "$(cat "$lib/opt.stamp" 2>/dev/null)" != "$opt" ]; then rm -f "$lib"/*.o "$lib"/*.gch "$lib"/*.a; fi
+echo "$opt" >"$lib/opt.stamp"
 make -C "$lib" -f "V$engine.mk" -j "$jobs" VM_PREFIX="V$engine" OPT_FAST="$opt" "${cache[@]}" \
   >>"$build/build_engine.log" 2>&1 &
 lib_pid=$!
@@ -140,12 +149,13 @@ run_one() {
   timeout "$limit" "$build/obj/Vtb_top" +TEST="${names[$k]}" +SEED="${seeds[$k]}" \
     +verilator+rand+reset+2 +verilator+seed+"${seeds[$k]}" "${extra_plus[@]}" "${args[@]}" >"$log" 2>&1
   rc=$?
-  echo "$rc $(( $(date +%s) - start )) $(child_cpu)" >"$log.rc"
+  times >"$log.times"
+  echo "$rc $(( $(date +%s) - start )) $(cpu_seconds "$log.times")" >"$log.rc"
 }
 
-# CPU seconds (user and system) of the children of this shell so far
-child_cpu() {
-  times | sed -n 2p | awk '{ split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }'
+# CPU seconds (user and system) of the children in the output of times
+cpu_seconds() {
+  sed -n 2p "$1" | awk '{ split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }'
 }
 
 for k in "${!names[@]}"; do

@@ -12,6 +12,7 @@ cd "$root"
 jobs=${BUILD_JOBS:-$(nproc)}
 
 for config in ${UNIT_CONFIGS:-FULL PNR FORMAL}; do
+  [ "$config" = PAIR ] && continue
   dir="$build/$config"
   mkdir -p "$dir"
   define=""

@@ -39,6 +39,8 @@ run() {
     echo "FAIL $cfg $* (log $log)"
     tail -20 "$log"
     status=1
+    # A mutant run stops at its first failing test
+    if [ -n "${UNIT_STOP_ON_FAIL:-}" ]; then exit 1; fi
   fi
 }
 
