@@ -43,9 +43,11 @@ module ob_rescan_array (
   integer entry;
 
   // WINDOW
-  // A key at or below the cutoff is outside the array for good.
-  wire sub_live = sub_valid && !pop && !(cut_valid_reg && (sub_key <= cut_key_reg));
-  wire add_live = add_valid && !pop && !(cut_valid_reg && (add_key <= cut_key_reg));
+  // A key at or below the cutoff is outside the array for good. The pop of a
+  // fill is left out of the update valids and only picks the shifted array at
+  // the registers, because it comes late from the report bus.
+  wire sub_live = sub_valid && !(cut_valid_reg && (sub_key <= cut_key_reg));
+  wire add_live = add_valid && !(cut_valid_reg && (add_key <= cut_key_reg));
   wire same_key = sub_live && add_live && (sub_key == add_key);
 
   // COMPARE
@@ -112,8 +114,8 @@ module ob_rescan_array (
   // REMOVE AND INSERT
   wire same_remove = same_key && sub_hit && !add_cnt && sub_cnt_spent;
   wire sub_remove = sub_hit && !same_key && sub_cnt_spent;
-  wire remove = pop ? valid_reg[0] : (sub_remove || same_remove);
-  wire [N-1:0] remove_match = pop ? {{(N - 1) {1'b0}}, 1'b1} : same_key ? add_match : sub_match;
+  wire remove = sub_remove || same_remove;
+  wire [N-1:0] remove_match = same_key ? add_match : sub_match;
 
   wire full = valid_reg[N-1];
   wire add_new = add_live && !add_hit && !same_key && add_cnt;
@@ -131,10 +133,10 @@ module ob_rescan_array (
   // the array as it stands. The marks from d onward are a prefix OR formed
   // in doubling steps, because a ripple over 64 entries put about thirty
   // gates between the compares and the shift selects.
-  reg [N-1:0] at_or_past_d;
-  reg [N-1:0] at_i;
-  reg         remove_ahead;  // the removed entry is ahead of the insert point
-  integer     span;
+  reg     [N-1:0] at_or_past_d;
+  reg     [N-1:0] at_i;
+  reg             remove_ahead;  // the removed entry is ahead of the insert point
+  integer         span;
   always @* begin
     at_or_past_d = remove_match;
     for (span = 1; span < N; span = span * 2) begin
@@ -227,9 +229,34 @@ module ob_rescan_array (
     end
   end
 
+  // POP
+  // A fill takes the head and every entry moves up by one.
+  reg [31:0] pop_key[0:N-1];
+  reg [31:0] pop_qty[0:N-1];
+  reg [15:0] pop_cnt[0:N-1];
+  reg [N-1:0] pop_valid;
+
+  always @* begin
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      if (entry + 1 < N) begin
+        pop_key[entry]   = key_reg[(entry+1)%N];
+        pop_qty[entry]   = qty_reg[(entry+1)%N];
+        pop_cnt[entry]   = cnt_reg[(entry+1)%N];
+        pop_valid[entry] = valid_reg[(entry+1)%N];
+      end else begin
+        pop_key[entry]   = 32'd0;
+        pop_qty[entry]   = 32'd0;
+        pop_cnt[entry]   = 16'd0;
+        pop_valid[entry] = 1'b0;
+      end
+    end
+  end
+
   // COUNT AND CUTOFF
-  wire [COUNT_W-1:0] count_next = count_reg - {{(COUNT_W - 1) {1'b0}}, remove} +
+  wire [COUNT_W-1:0] count_update = count_reg - {{(COUNT_W - 1) {1'b0}}, remove} +
       {{(COUNT_W - 1) {1'b0}}, insert && room};
+  wire [COUNT_W-1:0] count_pop = count_reg - {{(COUNT_W - 1) {1'b0}}, valid_reg[0]};
+  wire [COUNT_W-1:0] count_next = pop ? count_pop : count_update;
 
   always @(posedge clk) begin
     if (book_rst || clear) begin
@@ -238,9 +265,9 @@ module ob_rescan_array (
       cut_valid_reg <= 1'b0;
       cut_key_reg   <= 32'd0;
     end else begin
-      valid_reg <= next_valid;
+      valid_reg <= pop ? pop_valid : next_valid;
       count_reg <= count_next;
-      if (drop) begin
+      if (drop && !pop) begin
         cut_valid_reg <= 1'b1;
         cut_key_reg   <= add_worst ? add_key : key_reg[N-1];
       end
@@ -249,9 +276,9 @@ module ob_rescan_array (
 
   always @(posedge clk) begin
     for (entry = 0; entry < N; entry = entry + 1) begin
-      key_reg[entry] <= next_key[entry];
-      qty_reg[entry] <= next_qty[entry];
-      cnt_reg[entry] <= next_cnt[entry];
+      key_reg[entry] <= pop ? pop_key[entry] : next_key[entry];
+      qty_reg[entry] <= pop ? pop_qty[entry] : next_qty[entry];
+      cnt_reg[entry] <= pop ? pop_cnt[entry] : next_cnt[entry];
     end
   end
 
@@ -266,7 +293,7 @@ module ob_rescan_array (
 
   // A sub that finds no entry inside the window, or takes more than the
   // entry holds, means the array has lost an order.
-  assign fault = (sub_live && !sub_hit) || (sub_hit && sub_short) || (add_hit && add_over) ||
-      (add_live && !add_hit && !same_key && !add_cnt);
+  assign fault = !pop && ((sub_live && !sub_hit) || (sub_hit && sub_short) ||
+      (add_hit && add_over) || (add_live && !add_hit && !same_key && !add_cnt));
 
 endmodule

@@ -95,21 +95,12 @@ module ob_rescan_collect (
   wire visit_any = (visit_count_reg != 2'd0);
   wire [WAYS-1:0] head_mask = visit_mask_reg[visit_head_reg];
 
-  wire [WAYS-1:0] slot_grant;
-  wire [WAY_W-1:0] slot_index;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire slot_any;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ob_daisy #(
-      .WIDTH  (WAYS),
-      .INDEX_W(WAY_W)
-  ) u_slot (
-      .req  (head_mask),
-      .grant(slot_grant),
-      .index(slot_index),
-      .any  (slot_any)
-  );
+  // The first slot of the head visit is picked one cycle ahead, from the
+  // mask the head will hold, so no pick lies ahead of the array's compares.
+  reg [WAYS-1:0] slot_grant_reg;
+  reg [WAY_W-1:0] slot_index_reg;
+  wire [WAYS-1:0] slot_grant = slot_grant_reg;
+  wire [WAY_W-1:0] slot_index = slot_index_reg;
 
   // CHANGE QUEUE
   reg change_sv_reg[0:CHANGES-1];
@@ -129,13 +120,17 @@ module ob_rescan_collect (
   wire change_ready = change_any && (change_stamp_reg[0] == visit_out_reg);
 
   // ARBITRATION
-  wire take_change = !pop && change_ready;
-  wire take_slot = !pop && !change_ready && visit_any;
-  wire slot_last = ((head_mask & ~slot_grant) == {WAYS{1'b0}});
-  wire visit_pop = take_slot && slot_last;
+  // The update is chosen without the pop of a fill, which the array puts
+  // ahead of it, so the pop reaches only the registers of the choice.
+  wire take_slot = !change_ready && visit_any;
+  wire change_used = !pop && change_ready;
+  wire slot_used = !pop && take_slot;
+  wire [WAYS-1:0] rest_mask = head_mask & ~slot_grant;  // slots left after this one
+  wire slot_last = (rest_mask == {WAYS{1'b0}});
+  wire visit_pop = slot_used && slot_last;
 
-  wire array_sub_valid = take_change && change_sv_reg[0];
-  wire array_add_valid = (take_change && change_av_reg[0]) || take_slot;
+  wire array_sub_valid = change_ready && change_sv_reg[0];
+  wire array_add_valid = (change_ready && change_av_reg[0]) || take_slot;
   wire [31:0] array_add_key = take_slot ? visit_key_reg[visit_head_reg][slot_index] :
       change_ak_reg[0];
   wire [31:0] array_add_qty = take_slot ? visit_qty_reg[visit_head_reg][slot_index] :
@@ -175,7 +170,7 @@ module ob_rescan_collect (
   );
 
   // A MODIFY to a new price worse than P that leaves the array empty
-  assign emptied = take_change && change_sv_reg[0] && change_av_reg[0] &&
+  assign emptied = change_used && change_sv_reg[0] && change_av_reg[0] &&
       (change_sk_reg[0] != change_ak_reg[0]) && sub_empties;
 
   // VISIT BUFFER UPDATE
@@ -207,13 +202,89 @@ module ob_rescan_collect (
         visit_qty_reg[visit_tail][way] <= match_qty[way];
       end
     end
-    if (take_slot && !slot_last) begin
-      visit_mask_reg[visit_head_reg] <= head_mask & ~slot_grant;
+    if (slot_used && !slot_last) begin
+      visit_mask_reg[visit_head_reg] <= rest_mask;
+    end
+  end
+
+  // SLOT PICK
+  // Each mask the head can hold next has its own pick, and the pop only
+  // selects among them. A visit that pops hands the head to the other entry,
+  // or to the visit written this cycle when the other entry is free.
+  wire [WAYS-1:0] other_mask = visit_mask_reg[!visit_head_reg];
+  wire [WAYS-1:0] rest_grant;
+  wire [WAY_W-1:0] rest_index;
+  wire [WAYS-1:0] other_grant;
+  wire [WAY_W-1:0] other_index;
+  wire [WAYS-1:0] match_grant;
+  wire [WAY_W-1:0] match_index;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rest_any;
+  wire other_any;
+  wire match_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ob_daisy #(
+      .WIDTH  (WAYS),
+      .INDEX_W(WAY_W)
+  ) u_rest_pick (
+      .req  (rest_mask),
+      .grant(rest_grant),
+      .index(rest_index),
+      .any  (rest_any)
+  );
+
+  ob_daisy #(
+      .WIDTH  (WAYS),
+      .INDEX_W(WAY_W)
+  ) u_other_pick (
+      .req  (other_mask),
+      .grant(other_grant),
+      .index(other_index),
+      .any  (other_any)
+  );
+
+  ob_daisy #(
+      .WIDTH  (WAYS),
+      .INDEX_W(WAY_W)
+  ) u_match_pick (
+      .req  (match),
+      .grant(match_grant),
+      .index(match_index),
+      .any  (match_any)
+  );
+
+  reg [ WAYS-1:0] slot_grant_next;
+  reg [WAY_W-1:0] slot_index_next;
+
+  always @* begin
+    if (visit_pop && (visit_count_reg == 2'd2)) begin
+      slot_grant_next = other_grant;
+      slot_index_next = other_index;
+    end else if (visit_pop || !visit_any) begin
+      slot_grant_next = match_grant;
+      slot_index_next = match_index;
+    end else if (slot_used) begin
+      slot_grant_next = rest_grant;
+      slot_index_next = rest_index;
+    end else begin
+      slot_grant_next = slot_grant_reg;
+      slot_index_next = slot_index_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst || clear) begin
+      slot_grant_reg <= {WAYS{1'b0}};
+      slot_index_reg <= {WAY_W{1'b0}};
+    end else begin
+      slot_grant_reg <= slot_grant_next;
+      slot_index_reg <= slot_index_next;
     end
   end
 
   // CHANGE QUEUE UPDATE
-  wire [CHANGE_W-1:0] change_left = change_count_reg - {{(CHANGE_W - 1) {1'b0}}, take_change};
+  wire [CHANGE_W-1:0] change_left = change_count_reg - {{(CHANGE_W - 1) {1'b0}}, change_used};
   integer entry;
 
   always @(posedge clk) begin
@@ -228,7 +299,7 @@ module ob_rescan_collect (
         change_aq_reg[entry]    <= change_add_qty;
         change_ac_reg[entry]    <= change_add_cnt;
         change_stamp_reg[entry] <= visit_in_reg + {{(STAMP_W - 1) {1'b0}}, visit_push};
-      end else if (take_change && (entry + 1 < CHANGES)) begin
+      end else if (change_used && (entry + 1 < CHANGES)) begin
         change_sv_reg[entry]    <= change_sv_reg[(entry+1)%CHANGES];
         change_sk_reg[entry]    <= change_sk_reg[(entry+1)%CHANGES];
         change_sq_reg[entry]    <= change_sq_reg[(entry+1)%CHANGES];
