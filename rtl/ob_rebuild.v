@@ -105,11 +105,25 @@ module ob_rebuild (
 
   wire commit_in_table = |entry_commit;
 
+  // ALLOCATION STAGE
+  // The search registers its instrument and free entry, and the entry is
+  // written one cycle later, so the search and the read of the live
+  // incarnation lie in different cycles. The staged pick stays pending until
+  // the write and is kept out of the search meanwhile.
+  reg stage_valid_reg;
+  reg [INST_W-1:0] stage_inst_reg;
+  reg [ENTRIES-1:0] stage_entry_reg;
+  reg [PTR_W-1:0] stage_ptr_reg;
+  reg [CHUNK-1:0] stage_grant_reg;  // pending bit of the staged instrument
+
   // PENDING SEARCH
-  wire [CHUNK-1:0] chunk_pend = pend_reg[ptr_reg*CHUNK+:CHUNK];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The allocation uses the index of the pending bit and the grant of the entry.
+  wire stage_in_chunk = stage_valid_reg && (stage_ptr_reg == ptr_reg);
+  wire [CHUNK-1:0] chunk_pend = pend_reg[ptr_reg*CHUNK+:CHUNK] &
+      ~(stage_grant_reg & {CHUNK{stage_in_chunk}});
+  wire [ENTRIES-1:0] entry_free = ~valid_reg & ~(stage_entry_reg &{ENTRIES{stage_valid_reg}});
   wire [CHUNK-1:0] chunk_grant;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The allocation uses the grant of the entry.
   wire [`OB_PURGE_W-1:0] free_index;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CHUNK_W-1:0] chunk_index;
@@ -131,7 +145,7 @@ module ob_rebuild (
       .WIDTH  (ENTRIES),
       .INDEX_W(`OB_PURGE_W)
   ) u_free (
-      .req  (~valid_reg),
+      .req  (entry_free),
       .grant(free_grant),
       .index(free_index),
       .any  (free_any)
@@ -139,11 +153,29 @@ module ob_rebuild (
 
   /* verilator lint_off UNUSEDSIGNAL */
   // In the formal configuration one chunk holds every instrument.
-  wire [PTR_W+CHUNK_W-1:0] alloc_wide = {ptr_reg, chunk_index};
+  wire [PTR_W+CHUNK_W-1:0] pick_wide = {ptr_reg, chunk_index};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [INST_W-1:0] alloc_inst = alloc_wide[INST_W-1:0];
-  wire alloc_go = chunk_any && free_any;
-  wire [ENTRIES-1:0] alloc = free_grant & {ENTRIES{alloc_go}};
+  wire pick_go = chunk_any && free_any;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      stage_valid_reg <= 1'b0;
+      stage_inst_reg  <= {INST_W{1'b0}};
+      stage_entry_reg <= {ENTRIES{1'b0}};
+      stage_ptr_reg   <= {PTR_W{1'b0}};
+      stage_grant_reg <= {CHUNK{1'b0}};
+    end else begin
+      stage_valid_reg <= pick_go;
+      stage_inst_reg  <= pick_wide[INST_W-1:0];
+      stage_entry_reg <= free_grant;
+      stage_ptr_reg   <= ptr_reg;
+      stage_grant_reg <= chunk_grant;
+    end
+  end
+
+  wire [INST_W-1:0] alloc_inst = stage_inst_reg;
+  wire alloc_go = stage_valid_reg;
+  wire [ENTRIES-1:0] alloc = stage_entry_reg & {ENTRIES{alloc_go}};
 
   // A commit of the instrument in the allocation cycle is covered by the new
   // entry, so the entry starts from the incarnation after it.
@@ -234,7 +266,7 @@ module ob_rebuild (
   always @(posedge clk) begin
     if (book_rst) begin
       ptr_reg <= {PTR_W{1'b0}};
-    end else if (!chunk_any || alloc_go) begin
+    end else if (!chunk_any || pick_go) begin
       ptr_reg <= (ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : ptr_reg + PTR_ONE;
     end
   end
