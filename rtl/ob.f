@@ -14,6 +14,7 @@ rtl/ob_ingress.v
 rtl/ob_tick_calc.v
 rtl/ob_idir.v
 rtl/ob_hzd.v
+rtl/ob_cam_bank.v
 rtl/ob_cam.v
 rtl/ob_otab.v
 rtl/ob_rebuild.v

@@ -17,7 +17,7 @@ compile() {
   verilator --binary --assert --timing -Wno-fatal -j "$jobs" \
     +define+OB_CFG_"$cfg" -I"$root/rtl" \
     --top-module tb_otab -Mdir "$build/$cfg" -o tb_otab \
-    "$root/rtl/ob_ram_1rw.v" "$root/rtl/ob_daisy.v" "$root/rtl/ob_cam.v" \
+    "$root/rtl/ob_ram_1rw.v" "$root/rtl/ob_daisy.v" "$root/rtl/ob_cam_bank.v" "$root/rtl/ob_cam.v" \
     "$root/rtl/ob_otab.v" "$root/rtl/ob_rebuild.v" "$root/dv/checkers/ob_otab_chk.sv" \
     "$root/dv/checkers/ob_otab_bind.sv" "$root/dv/checkers/ob_rebuild_chk.sv" \
     "$root/dv/unit/otab/tb_otab.sv" >"$build/$cfg.build.log" 2>&1 ||
