@@ -131,7 +131,9 @@ are an even number of cycles apart. A later operation on the same bucket
 therefore reaches T1 at the earliest when the earlier one is in T3 with the
 bucket image it writes, and ob_otab forwards that whole image. Every older
 operation of the bank wrote before the read in T0. The CAM is flops and is
-written in T3. The T1 lookup and the free-entry search both see the state
+written in T3. It is built from banks of one read row (``OB_WAYS`` entries)
+each, with the lookup, the free search and the row image formed per bank
+and reduced across the banks by balanced trees. The T1 lookup and the free-entry search both see the state
 after the write of the operation in T3.
 
 The book rows are two phase banks per side, split by ``instrument[0]``.
@@ -799,9 +801,13 @@ is one 11-bit match and one bit of an 8-bit mask.
 
 A commit of an instrument that has an entry increments ``newer``. Any other
 commit sets ``pend``. Each cycle ob_rebuild looks at one chunk of 64
-``pend`` bits and moves the first one it finds into a free entry, taking
-``cover`` from ``live`` after any commit of that cycle. The search moves to
-the next chunk after every allocation and whenever the chunk is empty, so
+``pend`` bits and registers the first one it finds with the first free
+entry. The entry is written in the next cycle, taking ``cover`` from
+``live`` after any commit of that cycle, and the ``pend`` bit is cleared
+with the write. The search and the read of ``live`` are therefore in
+different cycles. Meanwhile the staged instrument and entry are left out
+of the search, so one allocation can still be made every cycle. The search
+moves to the next chunk after every pick and whenever the chunk is empty, so
 the chunks take turns. A CLEAR therefore
 never waits for a table entry. The dead ways of an instrument that is still
 pending count as taken for other instruments until it gets an entry, and
@@ -1264,7 +1270,17 @@ quantities, and changes enter a queue of 20 entries. Each cycle the array
 takes one update: the fill at its B0 first, then the oldest change, if every
 visit queued ahead of it has drained, then the next matched slot of the
 head visit. A change therefore never acts on an order whose slot is still
-waiting in the buffer. A visit is taken from the walk only while the buffer
+waiting in the buffer.
+
+Two cuts keep the array's update chain short. The next slot of the head
+visit is picked one cycle ahead, from the mask the head will hold, so the
+array reads its add key through a registered index. The fill is left out of
+the choice, because it is known only late in B0 from the report buses. The
+collect queue offers the change or the slot in every cycle, the array forms
+its update without the fill, and a fill selects the array moved up by one
+entry at the array's registers instead. The offered update then stays in
+the queue for the next cycle, so every update meets the array in the same
+cycle as when the fill took part in the choice. A visit is taken from the walk only while the buffer
 and the visits in flight leave it an entry and no change waits, which bounds
 the change queue by the slots of two visits.
 
