@@ -96,11 +96,12 @@ module ob_rescan_collect (
   wire [WAYS-1:0] head_mask = visit_mask_reg[visit_head_reg];
 
   // The first slot of the head visit is picked one cycle ahead, from the
-  // mask the head will hold, so no pick lies ahead of the array's compares.
+  // mask the head will hold, and its key and quantity are registered, so
+  // neither the pick nor the slot mux lies ahead of the array's compares.
   reg [WAYS-1:0] slot_grant_reg;
-  reg [WAY_W-1:0] slot_index_reg;
+  reg [31:0] slot_key_reg;
+  reg [31:0] slot_qty_reg;
   wire [WAYS-1:0] slot_grant = slot_grant_reg;
-  wire [WAY_W-1:0] slot_index = slot_index_reg;
 
   // CHANGE QUEUE
   reg change_sv_reg[0:CHANGES-1];
@@ -131,10 +132,8 @@ module ob_rescan_collect (
 
   wire array_sub_valid = change_ready && change_sv_reg[0];
   wire array_add_valid = (change_ready && change_av_reg[0]) || take_slot;
-  wire [31:0] array_add_key = take_slot ? visit_key_reg[visit_head_reg][slot_index] :
-      change_ak_reg[0];
-  wire [31:0] array_add_qty = take_slot ? visit_qty_reg[visit_head_reg][slot_index] :
-      change_aq_reg[0];
+  wire [31:0] array_add_key = take_slot ? slot_key_reg : change_ak_reg[0];
+  wire [31:0] array_add_qty = take_slot ? slot_qty_reg : change_aq_reg[0];
   wire array_add_cnt = take_slot || change_ac_reg[0];
   wire array_fault;
   wire sub_empties;
@@ -254,32 +253,39 @@ module ob_rescan_collect (
       .any  (match_any)
   );
 
-  reg [ WAYS-1:0] slot_grant_next;
-  reg [WAY_W-1:0] slot_index_next;
+  reg [WAYS-1:0] slot_grant_next;
+  reg [31:0] slot_key_next;
+  reg [31:0] slot_qty_next;
 
   always @* begin
     if (visit_pop && (visit_count_reg == 2'd2)) begin
       slot_grant_next = other_grant;
-      slot_index_next = other_index;
+      slot_key_next   = visit_key_reg[!visit_head_reg][other_index];
+      slot_qty_next   = visit_qty_reg[!visit_head_reg][other_index];
     end else if (visit_pop || !visit_any) begin
       slot_grant_next = match_grant;
-      slot_index_next = match_index;
+      slot_key_next   = match_key[match_index];
+      slot_qty_next   = match_qty[match_index];
     end else if (slot_used) begin
       slot_grant_next = rest_grant;
-      slot_index_next = rest_index;
+      slot_key_next   = visit_key_reg[visit_head_reg][rest_index];
+      slot_qty_next   = visit_qty_reg[visit_head_reg][rest_index];
     end else begin
       slot_grant_next = slot_grant_reg;
-      slot_index_next = slot_index_reg;
+      slot_key_next   = slot_key_reg;
+      slot_qty_next   = slot_qty_reg;
     end
   end
 
   always @(posedge clk) begin
     if (book_rst || clear) begin
       slot_grant_reg <= {WAYS{1'b0}};
-      slot_index_reg <= {WAY_W{1'b0}};
+      slot_key_reg   <= 32'd0;
+      slot_qty_reg   <= 32'd0;
     end else begin
       slot_grant_reg <= slot_grant_next;
-      slot_index_reg <= slot_index_next;
+      slot_key_reg   <= slot_key_next;
+      slot_qty_reg   <= slot_qty_next;
     end
   end
 
