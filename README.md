@@ -140,14 +140,14 @@ arrays stay in flops.
 | worst setup slack, layout configuration, slow corner, before placement | 0 ps or more | -160.9 ps (TNS -157,529 ps), from the tick product of C2 through the issue pick to the walk cursor | `make synth-pnr` |
 | worst setup slack of the engines within the layout configuration | 0 ps or more | +155.3 ps (`insert_reg` of the ask lane to `res_bbo_valid`) | `make synth-pnr` |
 | worst setup slack of the cold side datapath within the layout configuration | 0 ps or more | +378.4 ps | `make synth-pnr` |
-| standard cells and slack, full configuration | | not measured, ABC ran 23 minutes on the 256-entry CAM alone without finishing | `make synth-unit UNIT=ob_cam CFG=full AREA=0` |
+| standard cells and slack, full configuration | | not measured, `make synth` has not been run. On the RTL before the banked CAM, ABC ran 23 minutes on the 256-entry CAM alone with the speed script without finishing | `make synth`, `make synth-unit UNIT=ob_cam CFG=full AREA=0` |
+| standard cells and worst setup slack of ob_cam alone, full configuration, slow corner, before placement, mapped with the area script, on the banked CAM | 0 ps or more | 473,358 cells, no macros (55,529 um2), +80.4 ps from `wr_index` to `hit_slot` (29 levels), +511.1 ps between registers (valid bits to the occupancy count) | `make synth-unit UNIT=ob_cam CFG=full` |
 | worst setup slack of ob_check alone, layout configuration, slow corner, before placement | 0 ps or more | +173.5 ps (directory entry to the C2 partial-product registers), +246.5 ps from the C2 tick product to the reject field of `chk_op`, 6,913 cells | `make synth-unit UNIT=ob_check CFG=pnr` |
 | worst setup slack of ob_hzd alone, layout configuration, as above | 0 ps or more | +426.0 ps (instrument bits of `chk_op` to `walk_req_ready`), 39,795 cells | `make synth-unit UNIT=ob_hzd CFG=pnr` |
 | worst setup slack of ob_migr alone, layout configuration, as above | 0 ps or more | +885.6 ps (`hot_inst` to `migr_pending`), 768 cells | `make synth-unit UNIT=ob_migr CFG=pnr` |
-| worst setup slack of ob_rebuild alone, full configuration, as above | 0 ps or more | +81.3 ps (pending-search pointer through the chunk select, the first-free chain and the live-incarnation read to the purge masks, 46 levels), 109,000 cells | `make synth-unit UNIT=ob_rebuild CFG=full` |
-| worst setup slack of ob_rebuild alone, layout configuration, as above | 0 ps or more | +397.7 ps (the same allocation path, 31 levels), 14,870 cells | `make synth-unit UNIT=ob_rebuild CFG=pnr` |
-| worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script | 0 ps or more | -826.0 ps from the report bus inputs and -621.5 ps from registers (TNS -3,869,572 ps), every failing endpoint in the refill array, 107,036 cells and 2 macros, measured before the prefix OR of the array (known issues) | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
-| worst setup slack of the refill array alone (ob_rescan_array) with its prefix OR, layout configuration, as above, mapped with the area script | 0 ps or more | +231.8 ps to the array registers (sub key to the quantity registers), +56.4 ps to the `fault` output that only the checker reads, 72,918 cells | `make synth-unit UNIT=ob_rescan_array CFG=pnr AREA=1` |
+| worst setup slack of ob_rebuild alone, full configuration, as above, on the RTL before the staged allocation | 0 ps or more | +81.3 ps (pending-search pointer through the chunk select, the first-free chain and the live-incarnation read to the purge masks, 46 levels), 109,000 cells | `make synth-unit UNIT=ob_rebuild CFG=full` |
+| worst setup slack of ob_rebuild alone, layout configuration, as above, on the RTL before the staged allocation | 0 ps or more | +397.7 ps (the same allocation path, 31 levels), 14,870 cells | `make synth-unit UNIT=ob_rebuild CFG=pnr` |
+| worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script, on the RTL with the collect queue's registered slot pick and the pop at the array registers, before the slot's key and quantity were registered | 0 ps or more | -95.9 ps (TNS -255,768 ps), every failing endpoint in the refill array, from a register of the collect queue through seven buffers, the add-key mux, the key compare, the quantity mux and adder and the shift (42 levels), 131,264 cells and 2 macros | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
 | the same with the speed script of the layout configuration, and ob_rescan at full size | 0 ps or more | not measured, the speed-script run was stopped after ABC had spent over 40 minutes of CPU time on the refill array, and the full-size run was not started | `make synth-unit UNIT=ob_rescan CFG=pnr`, `CFG=full` |
 | lap of a scan with the input quiet, last message of the trigger to the first and the last of 40 FILL records | at most 2,239,376 cycles | 41,054 and 41,288 cycles | `make test` (`rescan_full_side`) |
 | lap of a scan at the `rate_hot_latency` traffic, BUSY rising to BUSY falling, 5 scans | at most (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles | mean 62,558, worst 63,881 cycles, `s_msg_tready` low in 0 cycles | `make test` (`rate_rescan_latency`) |
@@ -207,12 +207,11 @@ cells for ob_rebuild with the purge table it replaced.
 
 | module | configuration | cells | macros |
 |---|---|---|---|
-| ob_rebuild | full | 109,000 | 0 |
-| ob_rebuild | pnr | 14,870 | 0 |
-| ob_rescan (area script) | pnr | 107,036 | 2 |
-| of which the refill array, before its prefix OR | pnr | 63,222 | 0 |
-| the refill array alone, with its prefix OR (area script) | pnr | 72,918 | 0 |
-| of which ob_rescan_collect without the array | pnr | 25,759 | 0 |
+| ob_rebuild, before the staged allocation | full | 109,000 | 0 |
+| ob_rebuild, before the staged allocation | pnr | 14,870 | 0 |
+| ob_rescan (area script), with the registered slot pick but not yet its key | pnr | 131,264 | 2 |
+| of which the refill array | pnr | 86,047 | 0 |
+| of which ob_rescan_collect without the array | pnr | 27,063 | 0 |
 | of which ob_rescan_queue | pnr | 6,041 | 2 |
 | ob_hzd | pnr | 39,795 | 0 |
 | ob_check | pnr | 6,913 | 0 |
@@ -277,33 +276,38 @@ found by a run or by reasoning.
   pending as taken, while the reference model treats them as free. No test
   reaches that case.
 - ob_rescan failed timing alone in the layout configuration by -826.0 ps
-  (-621.5 ps from registers) with the area script, measured before the
-  prefix OR below (`make synth-unit UNIT=ob_rescan CFG=pnr AREA=1`), so the
-  refill array does not yet meet 533 MHz. The path runs from the visit
-  buffer of ob_rescan_collect through its slot pick and add-key mux, the
-  refill array's key compare, its 64-way quantity mux and adder, and the
-  shift into the array, and from the report bus through the pop of a fill
-  into the same chain. The array now applies a sub and an add at one key in
-  one adder, which this figure includes. A second path of the array runs
-  from the sub key through the marks of the entries behind a removed one,
-  which were a ripple through all 64 entries, about thirty gates deep. Those
-  marks are now a prefix OR of six levels, and the array alone then meets
-  timing by +231.8 ps with its inputs at the SDC port delay (`make
-  synth-unit UNIT=ob_rescan_array CFG=pnr AREA=1`), but its inputs arrive
-  later than that inside ob_rescan. The rest needs ob_rescan_collect to
-  register the next slot one cycle ahead and to keep the pop of a fill out
-  of the array's update valids, or the array to take its update one cycle
-  after it is chosen, with no update chosen in the cycle before a fill's
-  book stage. The speed-script run of ob_rescan was stopped after ABC had
-  spent over 40 minutes of CPU time on the array, and the full-size run was
-  not started.
-- ob_rebuild at full size meets timing by only +81.3 ps before placement,
-  on the allocation path from the pending-search pointer through the chunk
-  select, the first-free chain and the live-incarnation read to the purge
-  masks (46 levels), so wires after placement will likely take the margin.
-  Registering the chosen instrument and free entry and writing the entry in
-  the next cycle would take the search off that path, at the cost of one
-  cycle per allocation.
+  (-621.5 ps from registers) with the area script (`make synth-unit
+  UNIT=ob_rescan CFG=pnr AREA=1`), on the RTL before the prefix OR of the
+  refill array and before the two cuts below. Every failing endpoint was in
+  the refill array. The path ran from the visit buffer of ob_rescan_collect
+  through its slot pick and add-key mux, the array's key compare, its
+  64-way quantity mux and adder, and the shift into the array, and from the
+  report bus through the pop of a fill into the same chain. The marks of the
+  entries behind a removed one are now a prefix OR of six levels. The
+  collect queue now registers the pick of the head visit's next slot from
+  the mask the head will hold, with that slot's key and quantity, and the
+  pop of a fill no longer enters the update valids or the add-key mux but
+  selects the array moved up by one at the array's registers. Every update
+  meets the array in the same cycle as before, so the rescan protocol is
+  unchanged and its model was not run again. The rescan unit bench gives
+  the same counts in every test and seed before and after these cuts. With
+  the pick registered but the slot mux still ahead of the array, ob_rescan
+  missed by -95.9 ps (TNS -255,768 ps, 131,264 cells and 2 macros, area
+  script, `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1`), from the
+  register of the collect queue through a chain of seven buffers and the
+  add-key mux (650 ps), then the key compare, the quantity mux and adder and
+  the shift, 42 levels. The key and quantity are now registered as well,
+  and ob_rescan has not been synthesized again since, so the final RTL's
+  margin is not measured.
+- ob_rebuild at full size met timing by only +81.3 ps before placement
+  (`make synth-unit UNIT=ob_rebuild CFG=full`, on the RTL before the change
+  below), on the allocation path from the pending-search pointer through
+  the chunk select, the first-free chain and the live-incarnation read to
+  the purge masks (46 levels). The search now registers the instrument and
+  the free entry it found, and the entry is written in the next cycle, so
+  an allocation takes one cycle more and can still be made every cycle.
+  ob_rebuild has not been synthesized again since, so its new margin is not
+  measured.
 - The layout configuration (`make synth-pnr`) was last synthesized before
   this release and failed by -160.9 ps from the C2 tick product through the
   issue pick to the walk cursor. The tick reject has since been kept out of
@@ -315,7 +319,18 @@ found by a run or by reasoning.
   the check stage) have not been timed together. The engines meet timing
   in place by +155.3 ps before placement only.
 - The full-size synthesis (`make synth`) has not been measured. ABC ran 23
-  minutes on the 256-entry CAM alone without finishing.
+  minutes on the 256-entry CAM alone with the speed script without
+  finishing (`make synth-unit UNIT=ob_cam CFG=full AREA=0`), on the RTL
+  before ob_cam was built from banks of one read row (ob_cam_bank), which
+  gives synthesis one bank module of 16 entries and the reductions across
+  the 16 banks. The banked CAM now finishes alone at full size with the
+  area script (`make synth-unit UNIT=ob_cam CFG=full`, 19 minutes 44
+  seconds of wall time for Yosys on the shared machine, 620 s of CPU time,
+  1.2 GB peak) and meets timing by +80.4 ps with the SDC's port delays on
+  both ends, from `wr_index` through the write forwarding of the lookup to
+  `hit_slot` (29 levels). That is below the 150 ps that layout is likely to
+  take, but it is an input-to-output path of the unit run, timed in place
+  only by a run of the whole block. The whole full size has not been run.
 - `make pnr` does not exist. The layout configuration is about 877,600
   cells, far past the 40,000 cells that one layout run can take.
 - Of the status registers and counters the plan names, the reject counters,
@@ -377,7 +392,8 @@ found by a run or by reasoning.
   directory commit and an epoch marker. It survived its run in
   `book_reset`, as the waiver expects.
 - Mutant m11 (ob_cam, the value of the read image before its loop) is
-  proved equivalent by eqy in the layout configuration (16 CAM entries)
+  proved equivalent by eqy in the layout configuration (16 CAM entries),
+  also on the banked CAM (`dv/mutants/run_mutants.sh --benches` with m11),
   and not at full size, where a trial was stopped unfinished after 8
   minutes.
 - Coverage and SymbiYosys proofs are not yet in the project.
