@@ -1273,8 +1273,9 @@ head visit. A change therefore never acts on an order whose slot is still
 waiting in the buffer.
 
 Two cuts keep the array's update chain short. The next slot of the head
-visit is picked one cycle ahead, from the mask the head will hold, so the
-array reads its add key through a registered index. The fill is left out of
+visit is picked one cycle ahead, from the mask the head will hold, and its
+key and quantity are registered with the pick, so the array reads its add
+key from a register. The fill is left out of
 the choice, because it is known only late in B0 from the report buses. The
 collect queue offers the change or the slot in every cycle, the array forms
 its update without the fill, and a fill selects the array moved up by one
