@@ -16,6 +16,7 @@ dv/checkers/ob_retire_chk.sv
 dv/checkers/ob_hot_chk.sv
 dv/checkers/ob_csr_chk.sv
 dv/checkers/ob_refill_chk.sv
+dv/checkers/ob_collect_chk.sv
 dv/checkers/ob_rescan_chk.sv
 dv/checkers/ob_binds.sv
 dv/checkers/ob_hot_binds.sv

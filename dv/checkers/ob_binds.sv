@@ -128,3 +128,4 @@ bind ob_cold ob_cold_chk u_cold_chk (.*);
 // RESCAN
 bind ob_rescan ob_rescan_chk u_rescan_chk (.*);
 bind ob_rescan_array ob_refill_chk u_refill_chk (.*);
+bind ob_rescan_collect ob_collect_chk u_collect_chk (.*);

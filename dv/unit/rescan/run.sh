@@ -10,7 +10,8 @@ verilator --binary --assert --timing -Wno-fatal -j 2 -O2 \
   --top-module tb_rescan -Mdir "$build/FORMAL" -o tb_rescan \
   "$root/rtl/ob_ram_1rw.v" "$root/rtl/ob_daisy.v" "$root/rtl/ob_rescan_array.v" \
   "$root/rtl/ob_rescan_collect.v" "$root/rtl/ob_rescan_queue.v" "$root/rtl/ob_rescan.v" \
-  "$root/dv/checkers/ob_refill_chk.sv" "$root/dv/checkers/ob_rescan_chk.sv" \
+  "$root/dv/checkers/ob_refill_chk.sv" "$root/dv/checkers/ob_collect_chk.sv" \
+  "$root/dv/checkers/ob_rescan_chk.sv" \
   "$root/dv/unit/rescan/tb_rescan.sv" >"$build/build.log" 2>&1 ||
   { tail -40 "$build/build.log"; echo "FAIL build"; exit 1; }
 

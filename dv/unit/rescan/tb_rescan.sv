@@ -65,6 +65,7 @@ module tb_rescan;
 
   bind ob_rescan ob_rescan_chk u_rescan_chk (.*);
   bind ob_rescan_array ob_refill_chk u_refill_chk (.*);
+  bind ob_rescan_collect ob_collect_chk u_collect_chk (.*);
 
   // RANDOM SOURCE
   logic [63:0] rng = 64'h2545_F491_4F6C_DD1D;
