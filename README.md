@@ -293,7 +293,7 @@ found by a run or by reasoning.
   the same counts in every test and seed before and after these cuts. With
   the pick registered but the slot mux still ahead of the array, ob_rescan
   missed by -95.9 ps (TNS -255,768 ps, 131,264 cells and 2 macros, area
-  script, `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1`), from the
+  script, `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1`), from a
   register of the collect queue through a chain of seven buffers and the
   add-key mux (650 ps), then the key compare, the quantity mux and adder and
   the shift, 42 levels. The key and quantity are now registered as well,
