@@ -296,6 +296,7 @@ module tb_top;
       int key = (r[`OB_DREC_TYPE] == `OB_T_EPOCH) ? KEY_EPOCH : int'(r[`OB_DREC_INST]);
       ob_inst_track t = get_track(key);
       depth_taken++;
+      count_taken(r);
       if (key == KEY_EPOCH) epoch_out = cyc;
       if (key == watch_inst) begin
         bit fill = r[`OB_DREC_KIND] == `OB_KIND_FILL;
@@ -763,89 +764,7 @@ module tb_top;
     end
   end
 
-  // CSR MASTER
-  // One process drives the AXI4-Lite port, and test tasks queue requests to it.
-  initial begin : csr_master
-    csr_req_t req;
-    int skew;
-    bit aw_done;
-    bit w_done;
-    int guard;
-    forever begin
-      @(posedge clk);
-      if (ctl == null || ctl.queue.size() == 0) continue;
-      req   = ctl.queue.pop_front();
-      guard = 0;
-      if (req.write) begin
-        skew = int'($urandom() % 3);
-        aw_done = 0;
-        w_done = 0;
-        s_csr_awvalid <= 1;
-        s_csr_awaddr  <= req.addr;
-        if (skew == 0) begin
-          s_csr_wvalid <= 1;
-          s_csr_wdata  <= req.data;
-          s_csr_wstrb  <= req.strb;
-        end
-        s_csr_bready <= ($urandom() % 2);
-        while (!(aw_done && w_done) && guard <= 2000) begin
-          @(posedge clk);
-          guard++;
-          if (s_csr_awvalid && s_csr_awready) begin
-            aw_done = 1;
-            s_csr_awvalid <= 0;
-          end
-          if (s_csr_wvalid && s_csr_wready) begin
-            w_done = 1;
-            s_csr_wvalid <= 0;
-          end else if (!s_csr_wvalid && guard >= skew && !w_done) begin
-            s_csr_wvalid <= 1;
-            s_csr_wdata  <= req.data;
-            s_csr_wstrb  <= req.strb;
-          end
-          if (s_csr_bvalid && !(aw_done && w_done)) error("bvalid before the write was accepted");
-        end
-        if (guard > 2000) error($sformatf("CSR write 0x%03x not accepted", req.addr));
-        else if (req.addr == `OB_A_CONTROL && req.strb == 4'hf && req.data[1] != book_rst_held)
-        begin
-          book_rst_held = req.data[1];
-          init_seen = 0;
-          rd_edge = cyc;
-        end
-        s_csr_bready <= 1;
-        guard = 0;
-        do begin
-          @(posedge clk);
-          guard++;
-        end while (!(s_csr_bvalid && s_csr_bready) && guard <= 2000);
-        s_csr_bready <= 0;
-        if (guard > 2000) error($sformatf("CSR write 0x%03x got no response", req.addr));
-        else if (s_csr_bresp != 2'b00)
-          error($sformatf("CSR write 0x%03x bresp %0d", req.addr, s_csr_bresp));
-        model.csr_write(req.addr, req.data, req.strb);
-        ctl.result = 0;
-      end else begin
-        s_csr_arvalid <= 1;
-        s_csr_araddr  <= req.addr;
-        s_csr_rready  <= 1;
-        do begin
-          @(posedge clk);
-          guard++;
-        end while (!s_csr_arready && guard <= 2000);
-        s_csr_arvalid <= 0;
-        while (!s_csr_rvalid && guard <= 4000) begin
-          @(posedge clk);
-          guard++;
-        end
-        ctl.result = s_csr_rdata;
-        s_csr_rready <= 0;
-        if (guard > 2000) error($sformatf("CSR read 0x%03x got no answer", req.addr));
-        else if (s_csr_rresp != 2'b00)
-          error($sformatf("CSR read 0x%03x rresp %0d", req.addr, s_csr_rresp));
-      end
-      ctl.done++;
-    end
-  end
+  `include "tb_csr_master.svh"
 
   task automatic csr_write(input bit [11:0] addr, input bit [31:0] data,
                            input bit [3:0] strb = 4'hf);
@@ -1159,6 +1078,7 @@ module tb_top;
     check_books();
     read_sweep();
     report_latency();
+    report_bus();
     $display(
         "STATS msgs %0d accepted %0d rejected %0d depth %0d bbo %0d reads %0d pushouts %0d beyond %0d cam_high %0d stall %0d fills %0d",
         msgs_taken, model.accepted, model.rejected, depth_taken, bbo_taken, rd_checked,
