@@ -14,6 +14,24 @@ package ob_tb_pkg;
   localparam int ENGINES = `OB_ENGINES;
   localparam int KEY_EPOCH = -1;
 
+  // Registers of the counters (Registers section of the interface specification)
+  localparam bit [11:0] A_FAULT_COUNT = 12'h06C;
+  localparam bit [11:0] A_STALE_COUNT = 12'h074;
+  localparam bit [11:0] A_COUNT_CLEAR = 12'h078;
+  localparam bit [11:0] A_COUNT_HIGH = 12'h07C;
+  localparam bit [11:0] A_ORDER_COUNT = 12'h0AC;
+  localparam bit [11:0] A_ACC_BASE = 12'h140;  // ACC_COUNT t at A_ACC_BASE + 4(t-1)
+  localparam bit [11:0] A_GAP_BASE = 12'h180;
+  localparam int ORDER_LIMIT = 262400;
+  localparam int STALE_LAG = 66;  // cycles STALE_COUNT may lag a change of a stale flag
+
+  // FAULT.CAUSE, bits 20:16 of FAULT
+  localparam bit [4:0] CAUSE_LEVEL_OVER = 5'b00001;
+  localparam bit [4:0] CAUSE_LEVEL_UNDER = 5'b00010;
+  localparam bit [4:0] CAUSE_BEYOND_OVER = 5'b00100;
+  localparam bit [4:0] CAUSE_BEYOND_UNDER = 5'b01000;
+  localparam bit [4:0] CAUSE_DUP_KEY = 5'b10000;
+
   localparam longint QTY_MAX = 64'h0000_0000_FFFF_FFFF;
   localparam longint COUNT_MAX = 65535;
   localparam longint BCNT_MAX = (64'd1 << `OB_BCNT_W) - 1;
@@ -414,8 +432,23 @@ package ob_tb_pkg;
     bit [31:0] rej_count[REASONS+1];
     bit fault_valid;
     bit [15:0] fault_inst;
+    bit [4:0] fault_cause;
+    longint fault_pos;  // stream position of the captured operation
     bit irq_status;
     longint faults;
+
+    // Counters of the register file. Each total_ array counts the same events from the start of
+    // the run and is never cleared, so that a test can bound a counter read under traffic.
+    bit [47:0] acc_count[11];
+    bit [31:0] gap_count[CHANNELS];
+    bit [31:0] fault_count;
+    bit [15:0] count_high;
+    longint total_rej[REASONS+1];
+    longint total_acc[11];
+    longint total_gap[CHANNELS];
+    longint total_fault;
+    longint fills_at_clear;  // fills seen when FAULT_COUNT was last cleared
+    bit check_cause;  // compare FAULT.CAUSE, set by the tests of the interrupt
 
     // Stream position and live stale history for the read port
     longint pos;
@@ -500,13 +533,39 @@ package ob_tb_pkg;
       for (int r = 0; r <= REASONS; r++) rej_count[r] = '0;
       fault_valid = 0;
       fault_inst  = '0;
+      fault_cause = '0;
+      fault_pos   = -1;
       irq_status  = 0;
+      clear_counts(4'hF);
+      count_high  = '0;
       reset_pos   = pos;
       ep_hist.delete();
       ep_hist.push_back('{pos: pos, epoch: 16'h0});
     endfunction
 
     // CSR MODEL
+    function void clear_counts(bit [3:0] groups);
+      if (groups[0]) for (int r = 0; r <= REASONS; r++) rej_count[r] = '0;
+      if (groups[1]) for (int t = 0; t <= 10; t++) acc_count[t] = '0;
+      if (groups[2]) for (int c = 0; c < CHANNELS; c++) gap_count[c] = '0;
+      if (groups[3]) begin
+        fault_count = '0;
+        fills_at_clear = fills;
+      end
+    endfunction
+
+    function int stale_count();
+      int n = 0;
+      for (int i = 0; i < INSTS; i++) n += int'(stale[i]);
+      return n;
+    endfunction
+
+    // A read of ACC_COUNT t copies the high bits of the same counter into COUNT_HIGH
+    function void note_read(bit [11:0] addr);
+      if (addr >= A_ACC_BASE && addr < A_ACC_BASE + 4 * 10 && addr[1:0] == 0)
+        count_high = acc_count[((addr-A_ACC_BASE)>>2)+1][47:32];
+    endfunction
+
     function int hot_count_except(int index);
       int n = 0;
       for (int i = 0; i < INSTS; i++) begin
@@ -624,7 +683,10 @@ package ob_tb_pkg;
           irq_status  = 0;
           fault_valid = 0;
           fault_inst  = '0;
+          fault_cause = '0;
+          fault_pos   = -1;
         end
+        A_COUNT_CLEAR: clear_counts(data[3:0]);
         `OB_A_IRQ_ENABLE: irq_enable = data[0];
         default: ;
       endcase
@@ -666,7 +728,21 @@ package ob_tb_pkg;
           known = 0;
           return 0;
         end
-        `OB_A_FAULT: return {fault_valid, 15'h0, fault_inst};
+        `OB_A_FAULT: return {fault_valid, 10'h0, fault_cause, fault_inst};
+        A_FAULT_COUNT: begin
+          known = (fills == fills_at_clear);
+          return fault_count;
+        end
+        A_STALE_COUNT: return stale_count();
+        A_COUNT_CLEAR: begin
+          known = 0;
+          return 0;
+        end
+        A_COUNT_HIGH: return {16'h0, count_high};
+        A_ORDER_COUNT: begin
+          known = 0;
+          return orders.size();
+        end
         `OB_A_IRQ_STATUS: return {31'h0, irq_status};
         `OB_A_IRQ_ENABLE: return {31'h0, irq_enable};
         `OB_A_SEQ_SYNC: begin
@@ -679,6 +755,10 @@ package ob_tb_pkg;
             return rej_count[((addr-`OB_A_REJ_BASE)>>2)+1];
           if (addr >= `OB_A_SEQ_BASE && addr < `OB_A_SEQ_BASE + 4 * CHANNELS && addr[1:0] == 0)
             return last_seq[(addr-`OB_A_SEQ_BASE)>>2];
+          if (addr >= A_ACC_BASE && addr < A_ACC_BASE + 4 * 10 && addr[1:0] == 0)
+            return acc_count[((addr-A_ACC_BASE)>>2)+1][31:0];
+          if (addr >= A_GAP_BASE && addr < A_GAP_BASE + 4 * CHANNELS && addr[1:0] == 0)
+            return gap_count[(addr-A_GAP_BASE)>>2];
           if (addr >= `OB_A_BIND_BASE && addr < `OB_A_BIND_BASE + 4 * ENGINES && addr[1:0] == 0) begin
             int e = int'((addr - `OB_A_BIND_BASE) >> 2);
             return bind_v[e] ? {1'b1, 15'h0, bind_i[e]} : 32'h0;
@@ -690,6 +770,7 @@ package ob_tb_pkg;
 
     // Bits of a known value that the specification fixes; an unbound engine names no instrument
     function bit [31:0] csr_mask(bit [11:0] addr);
+      if (addr == `OB_A_FAULT && !check_cause) return 32'hFFE0_FFFF;
       if (addr >= `OB_A_BIND_BASE && addr < `OB_A_BIND_BASE + 4 * ENGINES && addr[1:0] == 0) begin
         int e = int'((addr - `OB_A_BIND_BASE) >> 2);
         return bind_v[e] ? 32'hFFFF_FFFF : 32'hFFFF_0000;
@@ -789,15 +870,17 @@ package ob_tb_pkg;
     endfunction
 
     // BOOK ARITHMETIC
-    function void raise_fault(int inst, ob_book_side s);
+    function void raise_fault(int inst, ob_book_side s, bit [4:0] cause = '0);
       s.fault = 1;
       if (replaying) return;
       faults++;
       if (!fault_valid) begin
         fault_valid = 1;
         fault_inst  = inst[15:0];
+        fault_cause = cause;
+        fault_pos   = pos;
         irq_status  = 1;
-      end
+      end else if (fault_pos == pos) fault_cause |= cause;
     endfunction
 
     // Takes an order's quantity (and the order itself when remove is set) from its level
@@ -817,7 +900,7 @@ package ob_tb_pkg;
         s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), -dq, BQTY_MAX, f));
         if (remove) s.bcnt = `OB_BCNT_W'(sat(longint'(s.bcnt), -1, BCNT_MAX, f));
       end
-      if (f) raise_fault(inst, s);
+      if (f) raise_fault(inst, s, (index >= 0 || deleted) ? CAUSE_LEVEL_UNDER : CAUSE_BEYOND_UNDER);
     endfunction
 
     // A new price goes to a kept level at or better than P while the side has beyond orders,
@@ -833,11 +916,13 @@ package ob_tb_pkg;
                            output bit inserted);
       bit f = 0;
       int n = s.lv.size();
+      bit [4:0] cause = CAUSE_BEYOND_OVER;
       index = s.find(price);
       inserted = 0;
       if (index >= 0) begin
         s.lv[index].qty   = 32'(sat(longint'(s.lv[index].qty), q, QTY_MAX, f));
         s.lv[index].count = 16'(sat(longint'(s.lv[index].count), 1, COUNT_MAX, f));
+        cause = CAUSE_LEVEL_OVER;
       end else if (place_kept(s, price)) begin
         level_t nl;
         int at = 0;
@@ -860,7 +945,7 @@ package ob_tb_pkg;
         s.bcnt = `OB_BCNT_W'(sat(longint'(s.bcnt), 1, BCNT_MAX, f));
         s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), q, BQTY_MAX, f));
       end
-      if (f) raise_fault(inst, s);
+      if (f) raise_fault(inst, s, cause);
     endfunction
 
     // Quantity change in place (MODIFY at the same price): the old quantity
@@ -868,15 +953,17 @@ package ob_tb_pkg;
     function void book_adjust(int inst, ob_book_side s, bit [31:0] price, longint old_qty,
                               longint new_qty, output int index);
       bit f = 0;
+      bit g = 0;
       index = s.find(price);
       if (index >= 0) begin
         s.lv[index].qty = 32'(sat(longint'(s.lv[index].qty), -old_qty, QTY_MAX, f));
-        s.lv[index].qty = 32'(sat(longint'(s.lv[index].qty), new_qty, QTY_MAX, f));
+        s.lv[index].qty = 32'(sat(longint'(s.lv[index].qty), new_qty, QTY_MAX, g));
       end else begin
         s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), -old_qty, BQTY_MAX, f));
-        s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), new_qty, BQTY_MAX, f));
+        s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), new_qty, BQTY_MAX, g));
       end
-      if (f) raise_fault(inst, s);
+      if (f) raise_fault(inst, s, (index >= 0) ? CAUSE_LEVEL_UNDER : CAUSE_BEYOND_UNDER);
+      if (g) raise_fault(inst, s, (index >= 0) ? CAUSE_LEVEL_OVER : CAUSE_BEYOND_OVER);
     endfunction
 
     // BBO STATE
@@ -982,7 +1069,11 @@ package ob_tb_pkg;
           apply_pending();
           apply_binding();
         end
-        if (gap) mark_gap(ci);
+        if (gap) begin
+          mark_gap(ci);
+          gap_count[ci]++;
+          total_gap[ci]++;
+        end
         if (typ != `OB_T_EPOCH) begin
           if (inst >= inst_count) rej = `OB_R_BAD_INST;
           else if (!active[inst].en) rej = `OB_R_DISABLED;
@@ -1001,6 +1092,7 @@ package ob_tb_pkg;
         res.drec[`OB_DREC_KIND]   = `OB_KIND_REJECT;
         res.drec[`OB_DREC_REASON] = rej;
         rej_count[rej]++;
+        total_rej[rej]++;
         rejected++;
         if (typ != `OB_T_EPOCH && inst < INSTS) begin
           op.head = res.drec;
@@ -1009,6 +1101,8 @@ package ob_tb_pkg;
         return res;
       end
       accepted++;
+      acc_count[typ]++;
+      total_acc[typ]++;
 
       if (typ == `OB_T_EPOCH) begin
         epoch = d[`OB_MSG_EPOCH];
@@ -1050,8 +1144,13 @@ package ob_tb_pkg;
       op.live = live_stale(inst);
       begin
         brec_t lb = last_bbo[inst];
+        longint faults_before = faults;
         exec(int'(inst), book[inst], lb, op, res);
         last_bbo[inst] = lb;
+        if (faults != faults_before) begin
+          fault_count++;
+          total_fault++;
+        end
       end
       pend_ops[inst].push_back(op);
       return res;

@@ -2217,6 +2217,8 @@ endtask
 `include "tests_rescan.svh"
 // Migration tests, some of which use the rescan helpers
 `include "tests_migr.svh"
+// Counters, the integrity-fault interrupt, the register bus and the register header
+`include "tests_counters.svh"
 
 // The traffic of rate_hot_latency with refills kept open on deep books of the engine's
 // instrument and of cold instruments. The latency limits and the input rate must hold. The deep
@@ -2338,7 +2340,10 @@ task automatic run_test(string name);
       "rescan_abort_full",
       "rescan_empty_p",
       "rescan_cam",
-      "rescan_abort_fills"
+      "rescan_abort_fills",
+      "counters",
+      "fault_irq",
+      "fault_irq_count"
   };
   if (name == "latency_hot") name = "latency_cold_hot";
   if (name.len() > 4 && name.substr(name.len() - 4, name.len() - 1) == "_hot") begin
@@ -2425,6 +2430,12 @@ task automatic run_test(string name);
     "rescan_abort_fills": t_rescan_abort_fills();
     "cam_theorem": t_cam_theorem();
     "cam_theorem_zero": t_cam_theorem_zero();
+    // Counters, interrupt, register bus and header
+    "counters": t_counters();
+    "fault_irq": t_fault_irq();
+    "fault_irq_count": t_fault_irq_count();
+    "csr_bus": t_csr_bus();
+    "regs_header": t_regs_header();
     default: begin
       $display("TEST FAIL %s: no such test", name);
       $fatal(1, "no such test");

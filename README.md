@@ -329,6 +329,38 @@ found by a run or by reasoning.
   rules cannot be shown because the testbench's register master never holds
   a ready low or overlaps requests. The order-table checker is bound at the
   top level, and has been run there in the full-size tests of `make test`.
+- The register master of the testbench now draws the order of AW and W, the
+  gap between them, BREADY and RREADY holds, and a read or write beside each
+  request from its own generator seeded by `+SEED`. The five hold rules of
+  the register bus have planted faults (x1 to x5 in the planted-fault
+  table). x1 to x3 break the master's own rules. x4 and x5 force the
+  response at the ports of ob_top to change while it waits for its ready,
+  because no line of ob_csr was read to plant them there.
+- The specification does not say how a read and a write that overlap are
+  ordered, or what the slave does with W before AW. The testbench checks
+  only what the AXI4-Lite handshake fixes: a read whose data is presented
+  before both halves of a write are taken returns the old value, a read
+  whose address is taken after the write response returns the new one, and
+  any read between returns one of the two. No write response comes before
+  both halves are taken (`a_csr_b_owed`).
+- `counters`, `fault_irq`, `fault_irq_count`, their `_hot` runs and
+  `regs_header` are listed known: this RTL has no ACC_COUNT, GAP_COUNT,
+  FAULT_COUNT, STALE_COUNT, ORDER_COUNT, COUNT_CLEAR, COUNT_HIGH or
+  FAULT.CAUSE, and `sw/ob_regs.h` names none of them.
+- No test carries an ACC_COUNT into bits 47:32, which takes 2^32 messages of
+  one type, so the COUNT_HIGH snapshot is only seen holding zero. A
+  COUNT_CLEAR under traffic is checked against bounds a few cycles wide
+  (records taken before the write against messages taken after it), not
+  cycle by cycle. A fault in the cycle of the clearing write of IRQ_STATUS
+  is not reached by any test.
+- BEYOND_OVER and DUP_KEY cannot be raised from `s_msg`: the order table
+  holds far fewer than the 2^19 beyond orders the counters allow, and a key
+  live in a way and in the CAM needs a corrupted table. The reference model
+  counts no fault of a fill, so FAULT_COUNT is not predicted once a fill
+  has been taken since its clear, and the counter tests keep every side
+  within its kept levels.
+- The register tests run only on the full configuration. Headers of other
+  configurations are not checked.
 - A fill that has waited 64 cycles issues ahead of the oldest queued
   message and takes the epoch in force at the check stage then, as the
   microarchitecture notes describe it. When a message of its own instrument
