@@ -1,13 +1,8 @@
 // CSR MASTER
-// One process serves the requests of the tests in order. The channel timing of every request
-// is drawn from a generator of its own, seeded by +SEED, so that the feed and the risk gate draw
-// the same values as without it:
-// - AW and W together, AW first or W first, the second one up to four cycles later;
-// - BREADY and RREADY high ahead of the response, or held low for up to five cycles after it;
-// - a read of a register beside a write, or a write of a staging register with its own value
-//   beside a read, started up to three cycles before or six cycles after the request.
-// A request is done for its test as soon as its response is valid, and the response is taken
-// later, so the next request can meet a slave that still holds one.
+// Channel timing is drawn from a generator of the master's own, seeded by +SEED, so that the
+// feed and the risk gate draw the same values with or without it. A request is done for its
+// test once its response is valid, and the response is taken later, so the next request can
+// meet a slave that still holds one.
 localparam int BUS_GUARD = 2000;
 localparam int BUS_W_TOGETHER = 0;
 localparam int BUS_AW_FIRST = 1;
