@@ -11,6 +11,8 @@ localparam int BUS_W_FIRST = 2;
 longint unsigned bus_rng = 0;
 bit bus_w_lock = 0;
 bit bus_r_lock = 0;
+bit bus_side_read_busy = 0;
+bit bus_side_write_busy = 0;
 bit bus_w_taking = 0;  // between the first valid of a write and the taking of both halves
 bit bus_b_owed = 0;
 bit bus_r_owed = 0;
@@ -67,21 +69,20 @@ function automatic bit bus_quiet(bit [11:0] addr);
 endfunction
 
 function automatic bit [11:0] bus_quiet_pick();
-  bit [11:0] list[12] = '{
-      `OB_A_ID,
-      `OB_A_CONTROL,
-      `OB_A_INST_COUNT,
-      `OB_A_HASH_KEY0,
-      `OB_A_HASH_KEY1,
-      `OB_A_HASH_KEY2,
-      `OB_A_HASH_KEY3,
-      `OB_A_DIR_INDEX,
-      `OB_A_DIR_CTRL,
-      `OB_A_DIR_BAND_LO,
-      `OB_A_DIR_BAND_HI,
-      `OB_A_DIR_TICK
-  };
-  return list[bus_draw(12)];
+  case (bus_draw(12))
+    0: return `OB_A_ID;
+    1: return `OB_A_CONTROL;
+    2: return `OB_A_INST_COUNT;
+    3: return `OB_A_HASH_KEY0;
+    4: return `OB_A_HASH_KEY1;
+    5: return `OB_A_HASH_KEY2;
+    6: return `OB_A_HASH_KEY3;
+    7: return `OB_A_DIR_INDEX;
+    8: return `OB_A_DIR_CTRL;
+    9: return `OB_A_DIR_BAND_LO;
+    10: return `OB_A_DIR_BAND_HI;
+    default: return `OB_A_DIR_TICK;
+  endcase
 endfunction
 
 function automatic bit [31:0] bus_model_value(bit [11:0] addr);
@@ -215,13 +216,13 @@ task automatic bus_write(input bit [11:0] addr, input bit [31:0] data, input bit
 endtask
 
 // READ
+// The caller holds bus_r_lock. Verilator keeps one frame for a task with a fork in it, so the
+// locks are taken before the call and no two processes are ever inside one of these tasks.
 task automatic bus_read(input bit [11:0] addr, output bit [31:0] data, output longint ar_at,
                         output longint rvalid_at);
   int hold = bus_draw(7) - 1;
   int guard = 0;
   bit [1:0] resp;
-  while (bus_r_lock) @(posedge clk);
-  bus_r_lock = 1;
   bus_reads_open++;
   bus_ar(addr);
   ar_at = bus_now();
@@ -248,7 +249,6 @@ task automatic bus_read(input bit [11:0] addr, output bit [31:0] data, output lo
     join_none
   end
   bus_reads_open--;
-  bus_r_lock = 0;
 endtask
 
 // SIDE ACCESSES
@@ -260,9 +260,13 @@ task automatic bus_side_read(input ob_bus_overlap o, input int delay);
   longint ar_at;
   longint rvalid_at;
   wait_cycles(delay);
+  while (bus_r_lock) @(posedge clk);
+  bus_r_lock = 1;
   bus_read(o.addr, got, ar_at, rvalid_at);
+  bus_r_lock = 0;
   bus_side_reads++;
   while (!o.written && rst_n) @(posedge clk);
+  bus_side_read_busy = 0;
   if (!rst_n) return;
   if (rvalid_at <= o.pair_at) begin
     if (got != o.old_value)
@@ -290,6 +294,7 @@ task automatic bus_side_write(input bit [11:0] addr, input int delay);
   model.csr_write(addr, value, 4'hf);
   bus_w_lock = 0;
   bus_side_writes++;
+  bus_side_write_busy = 0;
 endtask
 
 // REQUESTS OF THE TESTS
@@ -298,7 +303,11 @@ task automatic master_write(input csr_req_t req);
   int offset = bus_draw(10) - 3;
   longint pair_at;
   longint bvalid_at;
+
+  // A side read still open must not see this write
+  while (bus_side_read_busy) @(posedge clk);
   if (bus_draw(3) == 0) begin
+    bus_side_read_busy = 1;
     o = new();
     if (bus_quiet(req.addr) && bus_draw(2) == 0) begin
       o.addr = req.addr;
@@ -332,8 +341,9 @@ task automatic master_read(input csr_req_t req);
   longint ar_at;
   longint rvalid_at;
   bit [31:0] data;
-  if (bus_draw(4) == 0) begin
+  if (bus_draw(4) == 0 && !bus_side_write_busy) begin
     bit [11:0] addr = bus_draw(2) ? `OB_A_DIR_BAND_LO : `OB_A_DIR_BAND_HI;
+    bus_side_write_busy = 1;
     fork
       automatic bit [11:0] side_addr = addr;
       automatic int delay = (offset < 0) ? 0 : offset;
@@ -341,7 +351,10 @@ task automatic master_read(input csr_req_t req);
     join_none
     if (offset < 0) wait_cycles(-offset);
   end
+  while (bus_r_lock) @(posedge clk);
+  bus_r_lock = 1;
   bus_read(req.addr, data, ar_at, rvalid_at);
+  bus_r_lock = 0;
   bus_last_ar = cyc - (longint'($time) - ar_at) / 2;
   model.note_read(req.addr);
   ctl.result = data;
@@ -367,7 +380,9 @@ always @(posedge clk) begin
     if (s_csr_wvalid && !s_csr_wready) bus_w_wait++;
     if (s_csr_arvalid && !s_csr_arready) bus_ar_wait++;
     if ((bus_writes_open > 0 || bus_b_owed) && (bus_reads_open > 0 || bus_r_owed)) bus_overlap++;
-    if (s_csr_bvalid && bus_w_taking && !bus_b_owed) error("bvalid before the write was taken");
+    // A response taken in this cycle belongs to the write before
+    if (s_csr_bvalid && !s_csr_bready && bus_w_taking && !bus_b_owed)
+      error("bvalid before the write was taken");
   end
 end
 
