@@ -335,7 +335,8 @@ found by a run or by reasoning.
   the register bus have planted faults (x1 to x5 in the planted-fault
   table). x1 to x3 break the master's own rules. x4 and x5 force the
   response at the ports of ob_top to change while it waits for its ready,
-  because no line of ob_csr was read to plant them there.
+  because no line of ob_csr was read to plant them there. These five lines
+  have not yet been run by `dv/checkers/run_faults.sh`.
 - The specification does not say how a read and a write that overlap are
   ordered, or what the slave does with W before AW. The testbench checks
   only what the AXI4-Lite handshake fixes: a read whose data is presented
