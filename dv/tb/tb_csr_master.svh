@@ -216,8 +216,9 @@ task automatic bus_write(input bit [11:0] addr, input bit [31:0] data, input bit
 endtask
 
 // READ
-// The caller holds bus_r_lock. Verilator keeps one frame for a task with a fork in it, so the
-// locks are taken before the call and no two processes are ever inside one of these tasks.
+// The caller holds bus_r_lock. With a second process waiting inside this task, Verilator 5.052
+// gave the read in progress the address of the waiting one, so the locks are taken before the
+// call and no two processes are ever inside bus_read or bus_write at once.
 task automatic bus_read(input bit [11:0] addr, output bit [31:0] data, output longint ar_at,
                         output longint rvalid_at);
   int hold = bus_draw(7) - 1;
