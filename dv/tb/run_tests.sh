@@ -33,6 +33,8 @@ build_failed() {
 # task is inlined into the coroutines of the test process, which come to about
 # 11 MB of C++ in one or two files. Those files compile at -O0, because at -Os
 # one of them took half an hour alone and they only run between clock edges.
+# The top is verilated with --output-groups 0, because Verilator otherwise
+# joins the files into as many as there are jobs and the rule below misses.
 opt="${BUILD_OPT:--O1}"
 cache=()
 if command -v ccache >/dev/null 2>&1; then
@@ -107,7 +109,7 @@ if ! grep -qx "$lib/$engine.sv" "${top_files[@]}"; then
   build_failed "$build/build.log"
 fi
 top_ok=1
-verilator --cc --exe --main -j "$jobs" --top-module tb_top "${common[@]}" -Mdir "$obj" \
+verilator --cc --exe --main -j "$jobs" --output-groups 0 --top-module tb_top "${common[@]}" -Mdir "$obj" \
   -o Vtb_top "${top_lists[@]}" "$lib/lib$engine.a" >"$build/build.log" 2>&1 || top_ok=0
 wait "$lib_pid" || build_failed "$build/build_engine.log"
 [ "$top_ok" = 1 ] || build_failed "$build/build.log"
