@@ -966,7 +966,8 @@ access gets an OKAY response.
      - FAULT
      - RO
      - 0
-     - bit 31 VALID, bits 15:0 first faulting instrument
+     - bit 31 VALID, bits 20:16 CAUSE of the first fault (table below),
+       bits 15:0 first faulting instrument
    * - 0x064
      - IRQ_STATUS
      - W1C
@@ -977,16 +978,43 @@ access gets an OKAY response.
      - RW
      - 0
      - bit 0 INTEGRITY
+   * - 0x06C
+     - FAULT_COUNT
+     - RO
+     - 0
+     - integrity faults, wrapping (Counters below)
    * - 0x070
      - SEQ_SYNC
      - RO
      - 0
      - bit c set when channel c is synchronized
+   * - 0x074
+     - STALE_COUNT
+     - RO
+     - 0
+     - bits 11:0 instruments that are stale, sampled (Counters below)
+   * - 0x078
+     - COUNT_CLEAR
+     - WO
+     - 
+     - a 1 clears a group of counters: bit 0 REJ_COUNT, bit 1 ACC_COUNT,
+       bit 2 GAP_COUNT, bit 3 FAULT_COUNT
+   * - 0x07C
+     - COUNT_HIGH
+     - RO
+     - 0
+     - bits 15:0 high bits (47:32) of the ACC_COUNT whose low word was
+       read last
    * - 0x080 + 4(r-1)
      - REJ_COUNT r
      - RO
      - 0
      - REJECT records of reason r, r from 1 to 11, wrapping
+   * - 0x0AC
+     - ORDER_COUNT
+     - RO
+     - 0
+     - bits 18:0 orders held in the order table (Counters below)
    * - 0x0C0 + 4e
      - BIND e
      - RO
@@ -1032,6 +1060,17 @@ access gets an OKAY response.
      - RO
      - 0
      - last sequence of channel c, c from 0 to 15
+   * - 0x140 + 4(t-1)
+     - ACC_COUNT t
+     - RO
+     - 0
+     - bits 31:0 of the 48-bit count of accepted messages of type t, t
+       from 1 (ADD) to 10 (EPOCH), wrapping
+   * - 0x180 + 4c
+     - GAP_COUNT c
+     - RO
+     - 0
+     - messages with a gap on channel c, c from 0 to 15, wrapping
 
 ``DIR_CMD`` commands:
 
@@ -1071,6 +1110,161 @@ found at the probe to need no refill.
 ``FAULT`` and ``IRQ_STATUS.INTEGRITY`` are cleared together by writing 1 to
 ``IRQ_STATUS`` bit 0.
 
+Counters
+~~~~~~~~
+
+Every counter and status field is a register of the block. Each event
+reaches the register file through one or two registers, so a counter moves
+one to three cycles after its event, and a read returns the counters as they
+stand in the cycle its address is taken. Every accepted message yields
+exactly one record, so once the block is idle the sum of ACC_COUNT and
+REJ_COUNT over all types and reasons equals the beats taken on ``s_msg``
+since the counters were last cleared, as long as no counter has wrapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - width
+     - at its limit
+     - cleared by
+     - counts
+   * - REJ_COUNT r
+     - 32
+     - wraps
+     - reset, book reset, COUNT_CLEAR bit 0
+     - REJECT records of reason r handed to the output queue
+   * - ACC_COUNT t
+     - 48
+     - wraps
+     - reset, book reset, COUNT_CLEAR bit 1
+     - records of kind LEVEL, CLEAR or INFO with type t handed to the output
+       queue, one for each accepted message of type t (FILL records are not
+       counted)
+   * - GAP_COUNT c
+     - 32
+     - wraps
+     - reset, book reset, COUNT_CLEAR bit 2
+     - messages on channel c whose sequence is more than one above the last
+       one, counted as they leave the check stage, whether they are later
+       rejected or not
+   * - FAULT_COUNT
+     - 32
+     - wraps
+     - reset, book reset, COUNT_CLEAR bit 3
+     - operations (messages and fills) that raise an integrity fault,
+       including those that FAULT does not capture, one for each operation
+       and two when both paths fault in one cycle
+   * - MIGR_COUNT, RESCAN_COUNT, RESCAN_ABORT
+     - 32
+     - wrap
+     - reset, book reset
+     - as in the register table
+   * - MIGR_WORST fields
+     - 16
+     - saturate
+     - reset, book reset, a write
+     - as in the register table
+
+A 48-bit counter is read low word first. A read of ``ACC_COUNT t`` returns
+bits 31:0 and copies bits 47:32 of the same counter, as they stand in the
+same cycle, into ``COUNT_HIGH``, which keeps them until the next read of an
+``ACC_COUNT`` address or a reset or book reset. A read of ``COUNT_HIGH``
+then completes the value without tearing, however much traffic passes
+between the two reads. A second reader that reads an ``ACC_COUNT`` between
+the two reads replaces the snapshot, so software that reads from more than
+one context must keep the two reads together.
+
+A write of ``COUNT_CLEAR`` clears every group whose bit is 1 and leaves the
+others. The clear takes effect in the cycle the write is done, one cycle
+before ``bvalid``. An event that reaches a counter in that same cycle is
+counted after the clear, so the counter reads 1 (or 2 for two faults in one
+cycle) and no event is lost or counted twice across a clear. A read taken
+after the write response sees the cleared counters. Writing 0 does nothing.
+
+The level registers are not counters and are never cleared by
+``COUNT_CLEAR``:
+
+* ``ORDER_COUNT`` is the number of order-table ways and overflow CAM entries
+  that hold an order. It counts every live order. After a CLEAR or
+  SNAP_BEGIN it also counts the ways of the removed orders until the table
+  walk, or a later write to their bucket, frees them (their CAM entries are
+  freed at once), so it equals the number of live orders whenever the walk
+  holds no cleared instrument (``OCCUPANCY`` bits 22:16 zero in two reads
+  at least 64 cycles apart with the input quiet). It moves within four
+  cycles of an operation's order-table decision and never exceeds 262,400.
+  Reset and book reset set it to 0 with the init walk.
+* ``STALE_COUNT`` is the number of instruments whose stale flag (Stale and
+  snapshots above) is set. An open snapshot or a faulted side alone does
+  not count. The flags are summed 64 instruments per cycle, and the sum
+  is published when every instrument has been added, every 32 cycles at
+  full size. The register therefore shows each change of a stale flag
+  within 66 cycles, and with no message checked during the last 66 cycles it
+  equals the number of stale instruments exactly.
+* ``FIFO_LEVEL``, ``CAM_HWM`` and ``OCCUPANCY`` are as in the register
+  table. Their high marks are cleared by a write to their own address only.
+
+Integrity-fault interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first integrity fault after ``IRQ_STATUS.INTEGRITY`` is cleared
+captures the operation's instrument and cause in ``FAULT``, sets
+``FAULT.VALID`` and sets ``IRQ_STATUS.INTEGRITY``. Later faults leave
+``FAULT`` alone and are only counted in ``FAULT_COUNT``. The ``irq`` output
+is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. It is a level, driven
+straight from the two registers, and it falls in the cycle after the
+clearing write is done or after ``IRQ_ENABLE`` is written 0. Setting
+``IRQ_ENABLE`` while the status is set raises ``irq`` at once.
+
+CAUSE holds every cause found by the captured operation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit of FAULT
+     - cause
+     - raised when
+   * - 16
+     - LEVEL_OVER
+     - a kept level's quantity would pass 2^32-1 or its count 65,535
+   * - 17
+     - LEVEL_UNDER
+     - a kept level's quantity or count would fall below zero
+   * - 18
+     - BEYOND_OVER
+     - a beyond counter would pass its limit (2^19-1 orders or 2^51-1
+       quantity)
+   * - 19
+     - BEYOND_UNDER
+     - a beyond counter would fall below zero
+   * - 20
+     - DUP_KEY
+     - the key of a message is live both in a way of its bucket and in the
+       overflow CAM
+
+No other condition raises an integrity fault. When the cold path and an
+engine fault in one cycle, ``FAULT`` takes the operation of the cold path.
+A fault that arrives in the cycle of the clearing write is captured, so the
+status stays set and ``FAULT`` holds the new fault.
+
+Software recovers a faulted instrument as follows:
+
+1. Read ``FAULT`` for the instrument and cause, and ``FAULT_COUNT`` to see
+   whether other faults followed.
+2. Have the feed send a CLEAR, or a snapshot (SNAP_BEGIN, SNAP_LEVEL
+   messages, SNAP_END), for the instrument. The faulted mark of both sides
+   goes with its SNAP_BEGIN or CLEAR, and the instrument shows stale until
+   the snapshot closes clean, as for any snapshot.
+3. Write 1 to ``IRQ_STATUS`` bit 0 to clear ``FAULT`` and the status.
+
+The steps may be taken in any order. ``irq`` stays high from the capture
+until step 3 whatever the instrument does, because neither CLEAR nor a
+snapshot touches the status. A faulted side raises no new fault by itself,
+and a migration of the instrument raises none either, so clearing the
+status before the instrument is recovered raises ``irq`` again only for a
+new faulting operation. Book reset clears ``FAULT``, the status and
+``FAULT_COUNT`` and keeps ``IRQ_ENABLE``.
+
 Reset, init and book reset
 --------------------------
 
@@ -1086,8 +1280,9 @@ and ``s_msg_tready`` are low while it is held. Writing it back to 0 starts
 the init walk. The registers CONTROL, INST_COUNT, HASH_KEY, the staging
 registers, IRQ_ENABLE and the high marks of FIFO_LEVEL and CAM_HWM keep
 their values. The channels, epoch, stale and snapshot state, directory,
-binding, reject counters, MIGR_COUNT, MIGR_WORST, FAULT and IRQ_STATUS start
-again as after reset.
+binding, reject counters, ACC_COUNT, GAP_COUNT, FAULT_COUNT, COUNT_HIGH,
+ORDER_COUNT, STALE_COUNT, MIGR_COUNT, MIGR_WORST, FAULT and IRQ_STATUS
+start again as after reset. No event is counted while BOOK_RESET is held.
 
 Meeting points
 --------------
@@ -1113,7 +1308,17 @@ outcome.
 * A CSR write to the hash key while the book is not held in reset is
   ignored.
 * Book reset under traffic drops every message in flight, and records
-  already taken by the consumer stand.
+  already taken by the consumer stand. The counters restart at zero, and
+  records dropped in flight are counted neither before nor after.
+* A ``COUNT_CLEAR`` write and an event on one of the cleared counters in
+  one cycle: the clear goes first and the event is counted after it
+  (Counters above).
+* A read of a counter and its event in one cycle: the read returns the
+  value before the event.
+* A read of ``ACC_COUNT t`` and an event of type t in one cycle: both words
+  are taken before the event, so the two halves always belong together.
+* The clearing write of ``IRQ_STATUS`` and an integrity fault in one cycle:
+  the fault is captured and the status stays set.
 * A held ADD or SNAP_LEVEL of a migrating instrument and a later ADD or
   SNAP_LEVEL of another instrument whose keys hash to one bucket, when the
   bucket and the overflow CAM have exactly one free place between them:
