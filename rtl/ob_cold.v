@@ -27,6 +27,7 @@ module ob_cold (
     output wire [  `OB_BREC_W-1:0] res_bbo,
     output wire                    fault_valid,
     output wire [            15:0] fault_inst,
+    output wire [ `OB_CAUSES-1:0] fault_cause,
     output wire                    rpt_valid,
     output wire [  `OB_INST_W-1:0] rpt_inst,
     output wire                    rpt_side,
@@ -452,6 +453,7 @@ module ob_cold (
   wire [`OB_CHG_W-1:0] side_out_chg2;
   wire [`OB_LEVEL_W:0] side_out_kept;
   wire side_out_fault;
+  wire [`OB_CAUSES-1:0] side_out_fault_cause;
   wire [`OB_SRPT_W-1:0] side_out_report;
 
   ob_side u_side (
@@ -484,6 +486,7 @@ module ob_cold (
       .out_chg2      (side_out_chg2),
       .out_kept      (side_out_kept),
       .out_fault     (side_out_fault),
+      .out_fault_cause(side_out_fault_cause),
       .out_report    (side_out_report)
   );
 
@@ -837,6 +840,7 @@ module ob_cold (
       .in_chg1       (side_out_chg1),
       .in_chg2       (side_out_chg2),
       .in_side_fault (side_out_valid && side_out_fault),
+      .in_side_cause (side_out_valid ? side_out_fault_cause : {`OB_CAUSES{1'b0}}),
       .in_old_bid    (b2_bid_best_reg),
       .in_old_ask    (b2_ask_best_reg),
       .in_old_crossed(b2_crossed_reg),
@@ -853,7 +857,8 @@ module ob_cold (
       .res_bbo_valid (res_bbo_valid),
       .res_bbo       (res_bbo),
       .fault_valid   (fault_valid),
-      .fault_inst    (fault_inst)
+      .fault_inst    (fault_inst),
+      .fault_cause   (fault_cause)
   );
 
   // REPORT TO THE RESCAN (B0+3)

@@ -21,6 +21,7 @@ module ob_cold_record (
     input  wire [ `OB_CHG_W-1:0] in_chg1,
     input  wire [ `OB_CHG_W-1:0] in_chg2,
     input  wire                  in_side_fault,
+    input  wire [`OB_CAUSES-1:0] in_side_cause,
     input  wire [ `OB_LVL_W-1:0] in_old_bid,
     input  wire [ `OB_LVL_W-1:0] in_old_ask,
     input  wire                  in_old_crossed,
@@ -37,7 +38,8 @@ module ob_cold_record (
     output reg                   res_bbo_valid,
     output reg  [`OB_BREC_W-1:0] res_bbo,
     output reg                   fault_valid,
-    output reg  [          15:0] fault_inst
+    output reg  [          15:0] fault_inst,
+    output reg  [`OB_CAUSES-1:0] fault_cause
 );
 
   // BEST LEVELS BEFORE AND AFTER
@@ -88,6 +90,10 @@ module ob_cold_record (
       .out_bbo_changed(bbo_changed)
   );
 
+  // The order-table decision flags a key found in a way and in the CAM.
+  localparam [`OB_CAUSES-1:0] DUP_CAUSE = 1 << `OB_CAUSE_DUP_KEY;
+  wire [`OB_CAUSES-1:0] dec_cause = in_dec_fault ? DUP_CAUSE : {`OB_CAUSES{1'b0}};
+
   // OUTPUT REGISTERS
   // A fill that appended nothing has no record and gives its credits back.
   wire fill_record = in_fill && in_filled;
@@ -110,6 +116,7 @@ module ob_cold_record (
     res_depth  <= depth_next;
     res_bbo    <= bbo_next;
     fault_inst <= in_inst;
+    fault_cause <= dec_cause | in_side_cause;
   end
 
 endmodule

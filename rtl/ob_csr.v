@@ -82,7 +82,16 @@ module ob_csr (
     input wire                  rescan_busy,
     input wire [`OB_INST_W+1:0] rescan_waiting,
     input wire [          31:0] rescan_count,
-    input wire [          31:0] rescan_abort
+    input wire [          31:0] rescan_abort,
+
+    // counter taps
+    input wire [            3:0] rec_type,
+    input wire [ `OB_CAUSES-1:0] fault_cause,
+    input wire [ `OB_CAUSES-1:0] hfault_cause,
+    input wire                   gap_valid,
+    input wire [            3:0] gap_chan,
+    input wire [`OB_ORDER_W-1:0] way_count,
+    input wire [   `OB_INST-1:0] stale_flags
 );
 
   localparam integer AW = `OB_CSR_AW;
@@ -109,6 +118,24 @@ module ob_csr (
   localparam [AW-3:0] BIND_WORDS = `OB_ENGINES;
   localparam [AW-3:0] SEQ_WORDS = 16;  // SEQ_LAST covers 16 channels in every configuration
   localparam [31:0] COUNT_ONE = 1;
+  localparam [AW-1:0] ACC_BASE = `OB_A_ACC_BASE;
+  localparam [AW-1:0] GAP_BASE = `OB_A_GAP_BASE;
+  localparam integer TYPES = 10;  // ADD to EPOCH
+  localparam integer CHANNELS = 16;  // GAP_COUNT covers 16 channels in every configuration
+  localparam [AW-3:0] ACC_WORDS = 10;
+  localparam [AW-3:0] GAP_WORDS = 16;
+  localparam integer ACC_W = 48;
+  localparam integer HIGH_W = ACC_W - 32;
+  localparam [ACC_W-1:0] ACC_ONE = 1;
+  localparam integer CAUSE_W = `OB_CAUSES;
+  localparam integer ORDER_W = `OB_ORDER_W;
+  localparam integer CAM_USED_W = `OB_CAM_W + 1;
+
+  // COUNT_CLEAR groups
+  localparam integer CLEAR_REJ = 0;
+  localparam integer CLEAR_ACC = 1;
+  localparam integer CLEAR_GAP = 2;
+  localparam integer CLEAR_FAULT = 3;
 
   // WRITE CHANNEL
   reg          aw_held_reg;
@@ -242,12 +269,20 @@ module ob_csr (
   wire irq_clear = write_ok && (waddr == `OB_A_IRQ_STATUS) && w_data_reg[IRQ_INTEGRITY];
   reg fault_held_reg;
   reg [15:0] fault_inst_reg;
+  reg [CAUSE_W-1:0] fault_cause_reg;
   reg [REASONS*32-1:0] rej_count_reg;
+
+  wire count_clear_write = write_ok && (waddr == `OB_A_COUNT_CLEAR);
+  wire clear_rej = count_clear_write && w_data_reg[CLEAR_REJ];
+  wire clear_acc = count_clear_write && w_data_reg[CLEAR_ACC];
+  wire clear_gap = count_clear_write && w_data_reg[CLEAR_GAP];
+  wire clear_fault = count_clear_write && w_data_reg[CLEAR_FAULT];
 
   // A fault in the cycle of a clear is captured, to avoid losing it. The
   // cold path wins when both paths fault in one cycle.
   wire any_fault = fault_valid || hfault_valid;
   wire [15:0] any_fault_inst = fault_valid ? fault_inst : hfault_inst;
+  wire [CAUSE_W-1:0] any_fault_cause = fault_valid ? fault_cause : hfault_cause;
 
   always @(posedge clk) begin
     if (clear_stats) begin
@@ -262,20 +297,178 @@ module ob_csr (
     end
   end
 
+  always @(posedge clk) begin
+    if (clear_stats) begin
+      fault_cause_reg <= {CAUSE_W{1'b0}};
+    end else if (any_fault && (!fault_held_reg || irq_clear)) begin
+      fault_cause_reg <= any_fault_cause;
+    end else if (irq_clear) begin
+      fault_cause_reg <= {CAUSE_W{1'b0}};
+    end
+  end
+
+  // A group clear goes first and an event of the same cycle counts after it.
   wire reject_seen = rec_valid && (rec_kind == `OB_KIND_REJECT);
   genvar reason;
   generate
     for (reason = 1; reason <= REASONS; reason = reason + 1) begin : g_rej
       localparam [3:0] CODE = reason;
+      wire bump = reject_seen && (rec_reason == CODE);
       always @(posedge clk) begin
         if (clear_stats) begin
           rej_count_reg[(reason-1)*32+:32] <= 32'd0;
-        end else if (reject_seen && (rec_reason == CODE)) begin
+        end else if (clear_rej) begin
+          rej_count_reg[(reason-1)*32+:32] <= bump ? COUNT_ONE : 32'd0;
+        end else if (bump) begin
           rej_count_reg[(reason-1)*32+:32] <= rej_count_reg[(reason-1)*32+:32] + COUNT_ONE;
         end
       end
     end
   endgenerate
+
+  // EVENT TAPS
+  // The accepted-record and gap events take one register on the way in, to
+  // keep the type decode and the 48-bit carry in a cycle of their own.
+  reg acc_event_reg;
+  reg [3:0] acc_type_reg;
+  reg gap_event_reg;
+  reg [3:0] gap_chan_reg;
+  wire accept_seen = rec_valid && (rec_kind != `OB_KIND_REJECT) && (rec_kind != `OB_KIND_FILL);
+
+  always @(posedge clk) begin
+    if (clear_stats) begin
+      acc_event_reg <= 1'b0;
+      gap_event_reg <= 1'b0;
+    end else begin
+      acc_event_reg <= accept_seen;
+      gap_event_reg <= gap_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    acc_type_reg <= rec_type;
+    gap_chan_reg <= gap_chan;
+  end
+
+  // ACCEPTED COUNTERS
+  reg [TYPES*ACC_W-1:0] acc_count_reg;
+  reg [HIGH_W-1:0] count_high_reg;
+  genvar msg_type;
+  generate
+    for (msg_type = 1; msg_type <= TYPES; msg_type = msg_type + 1) begin : g_acc
+      localparam [3:0] CODE = msg_type;
+      wire bump = acc_event_reg && (acc_type_reg == CODE);
+      always @(posedge clk) begin
+        if (clear_stats) begin
+          acc_count_reg[(msg_type-1)*ACC_W+:ACC_W] <= {ACC_W{1'b0}};
+        end else if (clear_acc) begin
+          acc_count_reg[(msg_type-1)*ACC_W+:ACC_W] <= bump ? ACC_ONE : {ACC_W{1'b0}};
+        end else if (bump) begin
+          acc_count_reg[(msg_type-1)*ACC_W+:ACC_W] <= acc_count_reg[(msg_type-1)*ACC_W+:ACC_W] + ACC_ONE;
+        end
+      end
+    end
+  endgenerate
+
+  // GAP COUNTERS
+  reg [CHANNELS*32-1:0] gap_count_reg;
+  genvar channel;
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_gap
+      localparam [3:0] CODE = channel;
+      wire bump = gap_event_reg && (gap_chan_reg == CODE);
+      always @(posedge clk) begin
+        if (clear_stats) begin
+          gap_count_reg[channel*32+:32] <= 32'd0;
+        end else if (clear_gap) begin
+          gap_count_reg[channel*32+:32] <= bump ? COUNT_ONE : 32'd0;
+        end else if (bump) begin
+          gap_count_reg[channel*32+:32] <= gap_count_reg[channel*32+:32] + COUNT_ONE;
+        end
+      end
+    end
+  endgenerate
+
+  // FAULT COUNTER
+  // Both paths can fault in one cycle, so the counter moves by up to two.
+  reg  [31:0] fault_count_reg;
+  wire [31:0] fault_events = {31'd0, fault_valid} + {31'd0, hfault_valid};
+
+  always @(posedge clk) begin
+    if (clear_stats) begin
+      fault_count_reg <= 32'd0;
+    end else if (clear_fault) begin
+      fault_count_reg <= fault_events;
+    end else begin
+      fault_count_reg <= fault_count_reg + fault_events;
+    end
+  end
+
+  // ORDER COUNT
+  localparam [ORDER_W-CAM_USED_W-1:0] CAM_PAD = 0;
+  reg [ORDER_W-1:0] order_count_reg;
+
+  always @(posedge clk) begin
+    if (clear_stats) begin
+      order_count_reg <= {ORDER_W{1'b0}};
+    end else begin
+      order_count_reg <= way_count + {CAM_PAD, occ_cam};
+    end
+  end
+
+  // STALE COUNT
+  // The stale flags are summed one chunk per cycle, with the chunk taken into
+  // a register first, and the sum is published after the last chunk.
+  localparam integer INST = `OB_INST;
+  localparam integer CHUNK_W = (INST_W > 6) ? 6 : INST_W;
+  localparam integer CHUNK = 1 << CHUNK_W;
+  localparam integer CHUNKS = INST / CHUNK;
+  localparam integer PTR_W = (INST_W > CHUNK_W) ? INST_W - CHUNK_W : 1;
+  localparam integer CHUNK_LAST = CHUNKS - 1;
+  localparam [PTR_W-1:0] PTR_LAST = CHUNK_LAST[PTR_W-1:0];
+  localparam [PTR_W-1:0] PTR_ONE = 1;
+  localparam integer STALE_W = 12;
+
+  reg [PTR_W-1:0] stale_ptr_reg;
+  reg [CHUNK-1:0] stale_chunk_reg;
+  reg stale_first_reg;
+  reg stale_last_reg;
+  reg [STALE_W-1:0] stale_sum_reg;
+  reg [STALE_W-1:0] stale_count_reg;
+  reg [STALE_W-1:0] chunk_ones;
+  integer chunk_bit;
+
+  always @* begin
+    chunk_ones = {STALE_W{1'b0}};
+    for (chunk_bit = 0; chunk_bit < CHUNK; chunk_bit = chunk_bit + 1) begin
+      chunk_ones = chunk_ones + {{(STALE_W - 1) {1'b0}}, stale_chunk_reg[chunk_bit]};
+    end
+  end
+
+  wire [STALE_W-1:0] stale_base = stale_first_reg ? {STALE_W{1'b0}} : stale_sum_reg;
+  wire [STALE_W-1:0] stale_total = stale_base + chunk_ones;
+
+  always @(posedge clk) begin
+    if (clear_stats) begin
+      stale_ptr_reg   <= {PTR_W{1'b0}};
+      stale_first_reg <= 1'b0;
+      stale_last_reg  <= 1'b0;
+      stale_sum_reg   <= {STALE_W{1'b0}};
+      stale_count_reg <= {STALE_W{1'b0}};
+    end else begin
+      stale_ptr_reg   <= (stale_ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : stale_ptr_reg + PTR_ONE;
+      stale_first_reg <= (stale_ptr_reg == {PTR_W{1'b0}});
+      stale_last_reg  <= (stale_ptr_reg == PTR_LAST);
+      stale_sum_reg   <= stale_total;
+      if (stale_last_reg) begin
+        stale_count_reg <= stale_total;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    stale_chunk_reg <= stale_flags[stale_ptr_reg*CHUNK+:CHUNK];
+  end
 
   assign irq = fault_held_reg && irq_enable_reg;
 
@@ -380,6 +573,12 @@ module ob_csr (
   wire [AW-3:0] rej_word = rword - REJ_BASE[AW-1:2];
   wire [AW-3:0] seq_word = rword - SEQ_BASE[AW-1:2];
   wire [AW-3:0] bind_word = rword - BIND_BASE[AW-1:2];
+  wire [AW-3:0] acc_word = rword - ACC_BASE[AW-1:2];
+  wire [AW-3:0] gap_word = rword - GAP_BASE[AW-1:2];
+  wire [3:0] acc_slot = acc_word[3:0];
+  wire [3:0] gap_slot = gap_word[3:0];
+  wire in_acc = (rword >= ACC_BASE[AW-1:2]) && (acc_word < ACC_WORDS);
+  wire in_gap = (rword >= GAP_BASE[AW-1:2]) && (gap_word < GAP_WORDS);
   wire [3:0] rej_slot = rej_word[3:0];
   wire [3:0] seq_slot = seq_word[3:0];
   wire [`OB_ENGINE_W-1:0] bind_slot = bind_word[`OB_ENGINE_W-1:0];
@@ -418,7 +617,15 @@ module ob_csr (
       end
       `OB_A_FIFO_LEVEL: rdata_next = {6'd0, fifo_high_reg, 6'd0, fifo_level_reg};
       `OB_A_CAM_HWM: rdata_next[`OB_CAM_W:0] = cam_high_reg;
-      `OB_A_FAULT: rdata_next = {fault_held_reg, 15'd0, fault_inst_reg};
+      `OB_A_FAULT: begin
+        rdata_next[31] = fault_held_reg;
+        rdata_next[16+:CAUSE_W] = fault_cause_reg;
+        rdata_next[15:0] = fault_inst_reg;
+      end
+      `OB_A_FAULT_COUNT: rdata_next = fault_count_reg;
+      `OB_A_STALE_COUNT: rdata_next[STALE_W-1:0] = stale_count_reg;
+      `OB_A_COUNT_HIGH: rdata_next[HIGH_W-1:0] = count_high_reg;
+      `OB_A_ORDER_COUNT: rdata_next[ORDER_W-1:0] = order_count_reg;
       `OB_A_IRQ_STATUS: rdata_next = {31'd0, fault_held_reg};
       `OB_A_IRQ_ENABLE: rdata_next = {31'd0, irq_enable_reg};
       `OB_A_SEQ_SYNC: rdata_next = {16'd0, seq_sync};
@@ -435,6 +642,10 @@ module ob_csr (
           rdata_next = seq_last[seq_slot*32+:32];
         end else if (in_bind) begin
           rdata_next = bind_words[bind_slot*32+:32];
+        end else if (in_acc) begin
+          rdata_next = acc_count_reg[acc_slot*ACC_W+:32];
+        end else if (in_gap) begin
+          rdata_next = gap_count_reg[gap_slot*32+:32];
         end
       end
     endcase
@@ -455,6 +666,19 @@ module ob_csr (
   always @(posedge clk) begin
     if (s_csr_arvalid && s_csr_arready) begin
       rdata_reg <= rdata_next;
+    end
+  end
+
+  // HIGH WORD SNAPSHOT
+  // A read of a low word takes the high bits of the same counter in the
+  // cycle its address is taken, so the two words never tear.
+  wire acc_low_read = s_csr_arvalid && s_csr_arready && in_acc;
+
+  always @(posedge clk) begin
+    if (clear_stats) begin
+      count_high_reg <= {HIGH_W{1'b0}};
+    end else if (acc_low_read) begin
+      count_high_reg <= acc_count_reg[acc_slot*ACC_W+32+:HIGH_W];
     end
   end
 

@@ -330,6 +330,24 @@
 `define OB_A_RESCAN_COUNT 12'h0F4
 `define OB_A_RESCAN_ABORT 12'h0F8
 `define OB_A_SEQ_BASE  12'h100
+`define OB_A_FAULT_COUNT 12'h06C
+`define OB_A_STALE_COUNT 12'h074
+`define OB_A_COUNT_CLEAR 12'h078
+`define OB_A_COUNT_HIGH 12'h07C
+`define OB_A_ORDER_COUNT 12'h0AC
+`define OB_A_ACC_BASE  12'h140
+`define OB_A_GAP_BASE  12'h180
+
+// Integrity-fault causes, FAULT bits 20:16
+`define OB_CAUSES      5
+`define OB_CAUSE_LEVEL_OVER 0
+`define OB_CAUSE_LEVEL_UNDER 1
+`define OB_CAUSE_BEYOND_OVER 2
+`define OB_CAUSE_BEYOND_UNDER 3
+`define OB_CAUSE_DUP_KEY 4
+
+// Orders held by the order table, ways and CAM
+`define OB_ORDER_W     19
 
 `define OB_ID_VALUE    32'h4F42_0100
 

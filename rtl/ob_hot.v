@@ -30,6 +30,7 @@ module ob_hot (
     output reg  [  `OB_BREC_W-1:0] res_bbo,
     output reg                     fault_valid,
     output reg  [            15:0] fault_inst,
+    output reg  [  `OB_CAUSES-1:0] fault_cause,
     output wire                    hrpt_valid,
     output wire [  `OB_INST_W-1:0] hrpt_inst,
     output wire                    hrpt_side,
@@ -61,6 +62,7 @@ module ob_hot (
   localparam integer DREC_W = `OB_DREC_W;
   localparam integer BREC_W = `OB_BREC_W;
   localparam integer INST_W = `OB_INST_W;
+  localparam integer CAUSES = `OB_CAUSES;
   localparam integer KEPT_W = `OB_LEVEL_W + 1;
 
   // One engine's report, packed for the merge: header, side after, sub and
@@ -82,6 +84,7 @@ module ob_hot (
   wire [ENGINES*BREC_W-1:0] engine_res_bbo;
   wire [       ENGINES-1:0] engine_fault_valid;
   wire [    ENGINES*16-1:0] engine_fault_inst;
+  wire [ENGINES*CAUSES-1:0] engine_fault_cause;
 
   genvar e;
   generate
@@ -142,6 +145,7 @@ module ob_hot (
           .res_bbo         (engine_res_bbo[e*BREC_W+:BREC_W]),
           .fault_valid     (engine_fault_valid[e]),
           .fault_inst      (engine_fault_inst[e*16+:16]),
+          .fault_cause     (engine_fault_cause[e*CAUSES+:CAUSES]),
           .rpt_valid       (rpt_valid),
           .rpt_inst        (rpt_inst),
           .rpt_side        (rpt_side),
@@ -215,6 +219,7 @@ module ob_hot (
     res_bbo          = {BREC_W{1'b0}};
     fault_valid      = 1'b0;
     fault_inst       = 16'd0;
+    fault_cause      = {CAUSES{1'b0}};
     for (i = 0; i < ENGINES; i = i + 1) begin
       unload_valid     = unload_valid | engine_unload_valid[i];
       unload_bid_row   = unload_bid_row | engine_unload_bid_row[i*ROW_W+:ROW_W];
@@ -229,6 +234,7 @@ module ob_hot (
       res_bbo          = res_bbo | engine_res_bbo[i*BREC_W+:BREC_W];
       fault_valid      = fault_valid | engine_fault_valid[i];
       fault_inst       = fault_inst | engine_fault_inst[i*16+:16];
+      fault_cause      = fault_cause | engine_fault_cause[i*CAUSES+:CAUSES];
     end
   end
 

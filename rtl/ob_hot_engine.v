@@ -37,6 +37,7 @@ module ob_hot_engine (
     output reg  [  `OB_BREC_W-1:0] res_bbo,
     output reg                     fault_valid,
     output reg  [            15:0] fault_inst,
+    output reg  [  `OB_CAUSES-1:0] fault_cause,
     output wire                    rpt_valid,
     output wire [  `OB_INST_W-1:0] rpt_inst,
     output wire                    rpt_side,
@@ -69,6 +70,7 @@ module ob_hot_engine (
   localparam integer KEPT_W = `OB_LEVEL_W + 1;
   localparam integer SRPT_W = `OB_SRPT_W;
   localparam integer INST_W = `OB_INST_W;
+  localparam integer CAUSES = `OB_CAUSES;
   localparam integer LAST_PUB = (`OB_PUB - 1) * LVL_W;
   localparam [KEPT_W-1:0] PUB_LEVELS = `OB_PUB;
   localparam [SIDE_W-1:0] CLEAR_MASK = {{(SIDE_W - 1) {1'b0}}, 1'b1} << `OB_SIDE_PSTALE;
@@ -121,6 +123,7 @@ module ob_hot_engine (
   wire [ CHG_W-1:0] bid_chg2;
   wire [KEPT_W-1:0] bid_kept;
   wire              bid_fault;
+  wire [CAUSES-1:0] bid_fault_cause;
   wire [      31:0] bid_sub_qty;
   wire [      31:0] bid_add_qty;
   wire [SRPT_W-1:0] bid_report;
@@ -163,6 +166,7 @@ module ob_hot_engine (
       .a2_chg2        (bid_chg2),
       .a2_kept        (bid_kept),
       .a2_fault       (bid_fault),
+      .a2_fault_cause (bid_fault_cause),
       .a2_sub_qty     (bid_sub_qty),
       .a2_add_qty     (bid_add_qty),
       .a2_report      (bid_report)
@@ -181,6 +185,7 @@ module ob_hot_engine (
   wire [CHG_W-1:0] ask_chg2;
   wire [KEPT_W-1:0] ask_kept;
   wire ask_fault;
+  wire [CAUSES-1:0] ask_fault_cause;
   wire [31:0] ask_sub_qty;
   wire [31:0] ask_add_qty;
   wire [SRPT_W-1:0] ask_report;
@@ -223,6 +228,7 @@ module ob_hot_engine (
       .a2_chg2        (ask_chg2),
       .a2_kept        (ask_kept),
       .a2_fault       (ask_fault),
+      .a2_fault_cause (ask_fault_cause),
       .a2_sub_qty     (ask_sub_qty),
       .a2_add_qty     (ask_add_qty),
       .a2_report      (ask_report)
@@ -411,6 +417,13 @@ module ob_hot_engine (
   wire filled = a2_fill_reg && side_report[`OB_SRPT_FILLED];
   wire record = a2_msg_reg || filled;
 
+  // FAULT CAUSE
+  localparam [CAUSES-1:0] DUP_CAUSE = 1 << `OB_CAUSE_DUP_KEY;
+  wire [CAUSES-1:0] dec_cause = (a2_msg_reg && a2_fault_reg) ? DUP_CAUSE : {CAUSES{1'b0}};
+  wire [CAUSES-1:0] bid_cause = bid_acted ? bid_fault_cause : {CAUSES{1'b0}};
+  wire [CAUSES-1:0] ask_cause = ask_acted ? ask_fault_cause : {CAUSES{1'b0}};
+  wire [CAUSES-1:0] side_cause = record ? (bid_cause | ask_cause) : {CAUSES{1'b0}};
+
   always @(posedge clk) begin
     if (book_rst) begin
       res_valid     <= 1'b0;
@@ -429,6 +442,7 @@ module ob_hot_engine (
     res_depth  <= record ? depth_next : {`OB_DREC_W{1'b0}};
     res_bbo    <= record ? bbo_next : {`OB_BREC_W{1'b0}};
     fault_inst <= record ? a2_inst_reg : 16'd0;
+    fault_cause <= dec_cause | side_cause;
   end
 
   // REPORT TO THE RESCAN (B0+2)

@@ -29,6 +29,7 @@ module ob_idir (
     /* verilator lint_on UNUSEDSIGNAL */
 
     output wire [`OB_INST-1:0] live_stale,
+    output wire [`OB_INST-1:0] stale_flags,
 
     output wire [           `OB_ENGINES-1:0] hot_valid,
     output wire [`OB_ENGINES*`OB_INST_W-1:0] hot_inst,
@@ -361,6 +362,7 @@ module ob_idir (
   assign dir_rd_entry = rd_copy_reg ? ram_b_rdata : ram_a_rdata;
   assign st_inc = st_inc_reg;
   assign st_stale = st_stale_reg;
+  assign stale_flags = stale_reg;
   assign st_snap_open = st_snap_reg;
   assign st_dirty = st_dirty_reg;
 

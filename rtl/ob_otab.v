@@ -20,6 +20,7 @@ module ob_otab (
     output wire [            `OB_OP_W-1:0] bk_op,
     output wire [           `OB_DEC_W-1:0] bk_info,
     output wire [             `OB_CAM_W:0] cam_used,
+    output wire [         `OB_ORDER_W-1:0] way_count,
     output wire                            init_done,
     // rescan scan paths
     output wire [           `OB_CAM_W-1:0] dec_cam_index,
@@ -507,6 +508,43 @@ module ob_otab (
     t3_cam_index_reg <= t2_cam_hit_reg ? t2_cam_index_reg : cam_free_index;
     t3_cam_slot_reg  <= new_slot;
   end
+
+  // WAY COUNT
+  // Ways that hold an order, moved by every bucket write by the ways it
+  // fills less the ways it empties. The bucket in T2 is the one the write
+  // replaces, because only T3 can hold a newer image and T1 forwards it.
+  localparam integer ORDER_W = `OB_ORDER_W;
+  reg [WAYS-1:0] t3_before_reg;
+  reg [ORDER_W-1:0] way_count_reg;
+  reg [ORDER_W-1:0] ways_before;
+  reg [ORDER_W-1:0] ways_after;
+  integer count_way;
+  integer before_way;
+
+  always @(posedge clk) begin
+    for (before_way = 0; before_way < WAYS; before_way = before_way + 1) begin
+      t3_before_reg[before_way] <= t2_bucket_reg[before_way*SLOT_W+`OB_SLOT_VALID];
+    end
+  end
+
+  always @* begin
+    ways_before = {ORDER_W{1'b0}};
+    ways_after  = {ORDER_W{1'b0}};
+    for (count_way = 0; count_way < WAYS; count_way = count_way + 1) begin
+      ways_before = ways_before + {{(ORDER_W - 1) {1'b0}}, t3_before_reg[count_way]};
+      ways_after = ways_after + {{(ORDER_W - 1) {1'b0}}, t3_image_reg[count_way*SLOT_W+`OB_SLOT_VALID]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      way_count_reg <= {ORDER_W{1'b0}};
+    end else if (t3_we_reg) begin
+      way_count_reg <= way_count_reg + ways_after - ways_before;
+    end
+  end
+
+  assign way_count = way_count_reg;
 
   assign dec_valid = dec_valid_reg;
   assign dec_op = dec_op_reg;

@@ -38,6 +38,7 @@ module ob_pub (
     output wire       rec_valid,
     output wire [2:0] rec_kind,
     output wire [3:0] rec_reason,
+    output wire [3:0] rec_type,
 
     output wire [1:0] credit_depth_ret,
     output wire [1:0] credit_bbo_ret,
@@ -116,6 +117,7 @@ module ob_pub (
   assign rec_valid  = push_valid;
   assign rec_kind   = push_depth[`OB_DREC_KIND];
   assign rec_reason = push_depth[`OB_DREC_REASON];
+  assign rec_type   = push_depth[`OB_DREC_TYPE];
 
   // OUTPUT QUEUES
   ob_outq #(

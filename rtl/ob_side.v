@@ -31,6 +31,7 @@ module ob_side (
     output reg  [ `OB_CHG_W-1:0] out_chg2,
     output reg  [ `OB_LEVEL_W:0] out_kept,
     output reg                   out_fault,
+    output reg  [`OB_CAUSES-1:0] out_fault_cause,
     output reg  [`OB_SRPT_W-1:0] out_report
 );
 
@@ -63,6 +64,7 @@ module ob_side (
   wire [ `OB_CHG_W-1:0] chg2;
   wire [ `OB_LEVEL_W:0] kept;
   wire                  fault;
+  wire [`OB_CAUSES-1:0] fault_cause;
   wire [`OB_SRPT_W-1:0] report;
 
   ob_side_lane u_lane (
@@ -103,6 +105,7 @@ module ob_side (
       .a2_chg2        (chg2),
       .a2_kept        (kept),
       .a2_fault       (fault),
+      .a2_fault_cause (fault_cause),
       .a2_sub_qty     (sub_qty_after),
       .a2_add_qty     (add_qty_after),
       .a2_report      (report)
@@ -125,6 +128,7 @@ module ob_side (
     out_chg2 <= chg2;
     out_kept <= kept;
     out_fault <= fault;
+    out_fault_cause <= fault_cause;
     out_report <= report;
   end
 

@@ -39,6 +39,7 @@ module ob_side_lane (
     output wire [ `OB_CHG_W-1:0] a2_chg2,
     output wire [ `OB_LEVEL_W:0] a2_kept,
     output wire                  a2_fault,
+    output wire [`OB_CAUSES-1:0] a2_fault_cause,
     output wire [          31:0] a2_sub_qty,
     output wire [          31:0] a2_add_qty,
     output wire [`OB_SRPT_W-1:0] a2_report
@@ -232,6 +233,7 @@ module ob_side_lane (
       .out_chg2          (a2_chg2),
       .out_kept          (a2_kept),
       .out_fault         (a2_fault),
+      .out_fault_cause   (a2_fault_cause),
       .out_sub_qty       (a2_sub_qty),
       .out_add_qty       (a2_add_qty),
       .out_report        (a2_report)

@@ -42,6 +42,7 @@ module ob_side_update (
     output wire [ `OB_CHG_W-1:0] out_chg2,
     output wire [ `OB_LEVEL_W:0] out_kept,
     output wire                  out_fault,
+    output wire [`OB_CAUSES-1:0] out_fault_cause,
     output wire [          31:0] out_sub_qty,
     output wire [          31:0] out_add_qty,
     output wire [`OB_SRPT_W-1:0] out_report
@@ -254,6 +255,21 @@ module ob_side_update (
       (in_add_kept & (add_qty_under | add_qty_over | add_count_under | add_count_over)) |
       bqty_under | bqty_over | bcnt_under | bcnt_over;
 
+  // FAULT CAUSE
+  wire level_over = (in_sub_kept & (sub_qty_over | sub_count_over)) |
+      (in_add_kept & (add_qty_over | add_count_over));
+  wire level_under = (in_sub_kept & (sub_qty_under | sub_count_under)) |
+      (in_add_kept & (add_qty_under | add_count_under));
+  wire beyond_over = bqty_over | bcnt_over;
+  wire beyond_under = bqty_under | bcnt_under;
+  wire [`OB_CAUSES-1:0] cause;
+
+  assign cause[`OB_CAUSE_LEVEL_OVER] = level_over;
+  assign cause[`OB_CAUSE_LEVEL_UNDER] = level_under;
+  assign cause[`OB_CAUSE_BEYOND_OVER] = beyond_over;
+  assign cause[`OB_CAUSE_BEYOND_UNDER] = beyond_under;
+  assign cause[`OB_CAUSE_DUP_KEY] = 1'b0;
+
   // SHIFT
   // Output cell k takes cell k+1 behind a delete, cell k-1 behind an insert,
   // or the new level, with both unit results loaded at their source cells.
@@ -421,6 +437,7 @@ module ob_side_update (
   assign out_chg2 = in_clear ? {CHG_W{1'b0}} : chg2;
   assign out_kept = in_clear ? {KEPT_W{1'b0}} : kept_after;
   assign out_fault = ~in_clear & fault;
+  assign out_fault_cause = in_clear ? {`OB_CAUSES{1'b0}} : cause;
   assign out_sub_qty = sub_qty_after;
   assign out_add_qty = add_qty_after;
   assign out_report = in_clear ? {SRPT_W{1'b0}} : report;

@@ -203,6 +203,13 @@ module ob_top (
   wire [                       2:0] rec_kind;
   wire [                       3:0] rec_reason;
 
+  // COUNTER TAPS
+  wire [                       3:0] rec_type;
+  wire [            `OB_CAUSES-1:0] fault_cause;
+  wire [            `OB_CAUSES-1:0] hfault_cause;
+  wire [           `OB_ORDER_W-1:0] way_count;
+  wire [              `OB_INST-1:0] stale_flags;
+
   // RESCAN
   wire                              fill_req_valid;
   wire [              `OB_OP_W-1:0] fill_req_op;
@@ -311,7 +318,14 @@ module ob_top (
       .rescan_busy      (rescan_busy),
       .rescan_waiting   (rescan_waiting),
       .rescan_count     (rescan_count),
-      .rescan_abort     (rescan_abort)
+      .rescan_abort     (rescan_abort),
+      .rec_type         (rec_type),
+      .fault_cause      (fault_cause),
+      .hfault_cause     (hfault_cause),
+      .gap_valid        (gap_valid),
+      .gap_chan         (gap_chan),
+      .way_count        (way_count),
+      .stale_flags      (stale_flags)
   );
 
   // INGRESS AND CHECK STAGE
@@ -384,6 +398,7 @@ module ob_top (
       .gap_valid        (gap_valid),
       .gap_chan         (gap_chan),
       .live_stale       (live_stale),
+      .stale_flags      (stale_flags),
       .hot_valid        (hot_valid),
       .hot_inst         (hot_inst),
       .hot_apply        (hot_apply),
@@ -453,6 +468,7 @@ module ob_top (
       .bk_op     (bk_op),
       .bk_info   (bk_info),
       .cam_used  (cam_used),
+      .way_count    (way_count),
       .init_done (otab_init_done),
       .dec_cam_index(dec_cam_index),
       .dec_image    (dec_image),
@@ -555,6 +571,7 @@ module ob_top (
       .res_bbo         (res_bbo),
       .fault_valid     (fault_valid),
       .fault_inst      (fault_inst),
+      .fault_cause     (fault_cause),
       .rpt_valid       (rpt_valid),
       .rpt_inst        (rpt_inst),
       .rpt_side        (rpt_side),
@@ -622,6 +639,7 @@ module ob_top (
       .res_bbo         (hres_bbo),
       .fault_valid     (hfault_valid),
       .fault_inst      (hfault_inst),
+      .fault_cause     (hfault_cause),
       .hrpt_valid      (hrpt_valid),
       .hrpt_inst       (hrpt_inst),
       .hrpt_side       (hrpt_side),
@@ -706,6 +724,7 @@ module ob_top (
       .rec_valid          (rec_valid),
       .rec_kind           (rec_kind),
       .rec_reason         (rec_reason),
+      .rec_type           (rec_type),
       .credit_depth_ret   (credit_depth_ret),
       .credit_bbo_ret     (credit_bbo_ret),
       .init_done          (pub_init_done)

@@ -34,7 +34,22 @@ module ob_csr_chk (
     input logic [15:0] fault_inst_reg,
     input logic        fifo_mark_write,
     input logic [ 9:0] fifo_level_reg,
-    input logic [ 9:0] fifo_high_reg
+    input logic [ 9:0] fifo_high_reg,
+    input logic        write_fire,
+    input logic        bvalid_reg,
+    input logic        rvalid_reg,
+    input logic [`OB_CAUSES-1:0] fault_cause,
+    input logic [`OB_CAUSES-1:0] hfault_cause,
+    input logic [`OB_CAUSES-1:0] fault_cause_reg,
+    input logic        clear_fault,
+    input logic [31:0] fault_events,
+    input logic [31:0] fault_count_reg,
+    input logic        acc_low_read,
+    input logic [ 3:0] acc_slot,
+    input logic [10*48-1:0] acc_count_reg,
+    input logic [15:0] count_high_reg,
+    input logic [`OB_ORDER_W-1:0] order_count_reg,
+    input logic [11:0] stale_count_reg
 );
 
   wire aw_take = s_csr_awvalid && s_csr_awready;
@@ -74,6 +89,33 @@ module ob_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(ar_take && s_csr_rvalid))
   else $error("ob_csr_chk a_one_read: second read taken while one is outstanding");
 
+  // A response follows its request
+  a_b_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      s_csr_bvalid
+  ) |-> $past(
+      write_fire
+  ))
+  else $error("ob_csr_chk a_b_after_write: write response without both halves of a write");
+
+  a_write_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) write_fire |=> s_csr_bvalid)
+  else $error("ob_csr_chk a_write_answer: write not answered in the next cycle");
+
+  a_r_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      s_csr_rvalid
+  ) |-> $past(
+      ar_take
+  ))
+  else $error("ob_csr_chk a_r_after_read: read response without a read");
+
+  a_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_csr_awready == (!aw_held_reg && !bvalid_reg)) &&
+      (s_csr_wready == (!w_held_reg && !bvalid_reg)) && (s_csr_arready == !rvalid_reg))
+  else $error("ob_csr_chk a_ready_idle: a ready is high while its channel is owed a response");
+
   a_read_answer :
   assert property (@(posedge clk) disable iff (!rst_n) ar_take |=> s_csr_rvalid)
   else $error("ob_csr_chk a_read_answer: read not answered in the next cycle");
@@ -96,14 +138,62 @@ module ob_csr_chk (
   // The first fault after a clear is held, and the cold one when both
   // paths fault in one cycle.
   wire [15:0] fault_first = fault_valid ? fault_inst : hfault_inst;
+  wire [`OB_CAUSES-1:0] cause_first = fault_valid ? fault_cause : hfault_cause;
 
   a_fault_capture :
   assert property (@(posedge clk) disable iff (!rst_n)
       !clear_stats && (fault_valid || hfault_valid) && (!fault_held_reg || irq_clear) |=>
       fault_held_reg && fault_inst_reg == $past(
       fault_first
+  ) && fault_cause_reg == $past(
+      cause_first
   ))
-  else $error("ob_csr_chk a_fault_capture: fault not captured or wrong instrument");
+  else $error("ob_csr_chk a_fault_capture: fault not captured, or wrong instrument or cause");
+
+  a_fault_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fault_valid || fault_cause != '0) && (!hfault_valid || hfault_cause != '0))
+  else $error("ob_csr_chk a_fault_has_cause: integrity fault without a cause");
+
+  a_w1c :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_clear && !fault_valid && !hfault_valid |=> !fault_held_reg && fault_cause_reg == '0)
+  else $error("ob_csr_chk a_w1c: IRQ_STATUS write of 1 did not clear the status and FAULT");
+
+  a_status_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !fault_held_reg && !fault_valid && !hfault_valid && !clear_stats |=> !fault_held_reg)
+  else $error("ob_csr_chk a_status_sticky: status set without a fault");
+
+  // COUNTERS
+  a_fault_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear_stats |=> fault_count_reg == ($past(
+      clear_fault
+  ) ? 32'd0 : $past(
+      fault_count_reg
+  )) + $past(
+      fault_events
+  ))
+  else $error("ob_csr_chk a_fault_count: FAULT_COUNT moved by other than its faults");
+
+  wire [15:0] acc_high_sel = acc_count_reg[acc_slot*48+32+:16];
+
+  a_count_high :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_low_read && !clear_stats |=> count_high_reg == $past(
+      acc_high_sel
+  ))
+  else $error("ob_csr_chk a_count_high: COUNT_HIGH is not the high word of the counter read");
+
+  a_order_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_count_reg <= `OB_BUCKETS * `OB_WAYS + `OB_CAM)
+  else $error("ob_csr_chk a_order_limit: ORDER_COUNT above the ways and CAM entries");
+
+  a_stale_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_count_reg <= `OB_INST)
+  else $error("ob_csr_chk a_stale_limit: STALE_COUNT above the instruments");
 
   a_fault_kept :
   assert property (@(posedge clk) disable iff (!rst_n)

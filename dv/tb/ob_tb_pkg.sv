@@ -352,6 +352,16 @@ package ob_tb_pkg;
     return r;
   endfunction
 
+  // The same, telling an overflow from an underflow
+  function automatic longint sat_dir(longint value, longint delta, longint limit, ref bit over,
+                                     ref bit under);
+    bit f = 0;
+    longint r = sat(value, delta, limit, f);
+    if (f && delta > 0) over = 1;
+    if (f && delta < 0) under = 1;
+    return r;
+  endfunction
+
   // REFERENCE MODEL
   class ob_model;
     // Registers
@@ -414,6 +424,8 @@ package ob_tb_pkg;
     bit [31:0] rej_count[REASONS+1];
     bit fault_valid;
     bit [15:0] fault_inst;
+    bit [`OB_CAUSES-1:0] fault_cause;
+    longint fault_pos;  // stream position of the captured message
     bit irq_status;
     longint faults;
 
@@ -500,6 +512,7 @@ package ob_tb_pkg;
       for (int r = 0; r <= REASONS; r++) rej_count[r] = '0;
       fault_valid = 0;
       fault_inst  = '0;
+      fault_cause = '0;
       irq_status  = 0;
       reset_pos   = pos;
       ep_hist.delete();
@@ -624,6 +637,7 @@ package ob_tb_pkg;
           irq_status  = 0;
           fault_valid = 0;
           fault_inst  = '0;
+          fault_cause = '0;
         end
         `OB_A_IRQ_ENABLE: irq_enable = data[0];
         default: ;
@@ -666,7 +680,7 @@ package ob_tb_pkg;
           known = 0;
           return 0;
         end
-        `OB_A_FAULT: return {fault_valid, 15'h0, fault_inst};
+        `OB_A_FAULT: return {fault_valid, 10'h0, fault_cause, fault_inst};
         `OB_A_IRQ_STATUS: return {31'h0, irq_status};
         `OB_A_IRQ_ENABLE: return {31'h0, irq_enable};
         `OB_A_SEQ_SYNC: begin
@@ -789,35 +803,53 @@ package ob_tb_pkg;
     endfunction
 
     // BOOK ARITHMETIC
-    function void raise_fault(int inst, ob_book_side s);
+    // The steps of one message fault in one pass, so their causes are ORed
+    function void raise_fault(int inst, ob_book_side s, bit [`OB_CAUSES-1:0] cause);
       s.fault = 1;
       if (replaying) return;
+      if (fault_valid && fault_pos == pos && fault_inst == inst[15:0]) begin
+        fault_cause |= cause;
+        return;
+      end
       faults++;
       if (!fault_valid) begin
         fault_valid = 1;
         fault_inst  = inst[15:0];
+        fault_cause = cause;
+        fault_pos   = pos;
         irq_status  = 1;
       end
+    endfunction
+
+    function bit [`OB_CAUSES-1:0] cause_of(bit level_over, bit level_under, bit beyond_over,
+                                            bit beyond_under);
+      bit [`OB_CAUSES-1:0] c = '0;
+      c[`OB_CAUSE_LEVEL_OVER] = level_over;
+      c[`OB_CAUSE_LEVEL_UNDER] = level_under;
+      c[`OB_CAUSE_BEYOND_OVER] = beyond_over;
+      c[`OB_CAUSE_BEYOND_UNDER] = beyond_under;
+      return c;
     endfunction
 
     // Takes an order's quantity (and the order itself when remove is set) from its level
     function void book_sub(int inst, ob_book_side s, bit [31:0] price, longint dq, bit remove,
                            output int index, output bit deleted);
-      bit f = 0;
+      bit lo = 0, lu = 0, bo = 0, bu = 0;
       index   = s.find(price);
       deleted = 0;
       if (index >= 0) begin
-        s.lv[index].qty = 32'(sat(longint'(s.lv[index].qty), -dq, QTY_MAX, f));
-        if (remove) s.lv[index].count = 16'(sat(longint'(s.lv[index].count), -1, COUNT_MAX, f));
+        s.lv[index].qty = 32'(sat_dir(longint'(s.lv[index].qty), -dq, QTY_MAX, lo, lu));
+        if (remove)
+          s.lv[index].count = 16'(sat_dir(longint'(s.lv[index].count), -1, COUNT_MAX, lo, lu));
         if (s.lv[index].count == 0) begin
           s.lv.delete(index);
           deleted = 1;
         end
       end else begin
-        s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), -dq, BQTY_MAX, f));
-        if (remove) s.bcnt = `OB_BCNT_W'(sat(longint'(s.bcnt), -1, BCNT_MAX, f));
+        s.bqty = `OB_BQTY_W'(sat_dir(longint'(s.bqty), -dq, BQTY_MAX, bo, bu));
+        if (remove) s.bcnt = `OB_BCNT_W'(sat_dir(longint'(s.bcnt), -1, BCNT_MAX, bo, bu));
       end
-      if (f) raise_fault(inst, s);
+      if (lo | lu | bo | bu) raise_fault(inst, s, cause_of(lo, lu, bo, bu));
     endfunction
 
     // A new price goes to a kept level at or better than P while the side has beyond orders,
@@ -831,13 +863,13 @@ package ob_tb_pkg;
     // Places a new order, giving its level index (-1 beyond) and whether the level is new
     function void book_add(int inst, ob_book_side s, bit [31:0] price, longint q, output int index,
                            output bit inserted);
-      bit f = 0;
+      bit lo = 0, lu = 0, bo = 0, bu = 0;
       int n = s.lv.size();
       index = s.find(price);
       inserted = 0;
       if (index >= 0) begin
-        s.lv[index].qty   = 32'(sat(longint'(s.lv[index].qty), q, QTY_MAX, f));
-        s.lv[index].count = 16'(sat(longint'(s.lv[index].count), 1, COUNT_MAX, f));
+        s.lv[index].qty   = 32'(sat_dir(longint'(s.lv[index].qty), q, QTY_MAX, lo, lu));
+        s.lv[index].count = 16'(sat_dir(longint'(s.lv[index].count), 1, COUNT_MAX, lo, lu));
       end else if (place_kept(s, price)) begin
         level_t nl;
         int at = 0;
@@ -851,32 +883,32 @@ package ob_tb_pkg;
         if (s.lv.size() > LEVELS) begin
           level_t out = s.lv.pop_back();
           if (!replaying) pushouts++;
-          s.bcnt = `OB_BCNT_W'(sat(longint'(s.bcnt), longint'(out.count), BCNT_MAX, f));
-          s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), longint'(out.qty), BQTY_MAX, f));
+          s.bcnt = `OB_BCNT_W'(sat_dir(longint'(s.bcnt), longint'(out.count), BCNT_MAX, bo, bu));
+          s.bqty = `OB_BQTY_W'(sat_dir(longint'(s.bqty), longint'(out.qty), BQTY_MAX, bo, bu));
         end
         if (s.lv.size() == LEVELS) s.bound = s.lv[LEVELS-1].price;
       end else begin
         if (!replaying) beyond_adds++;
-        s.bcnt = `OB_BCNT_W'(sat(longint'(s.bcnt), 1, BCNT_MAX, f));
-        s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), q, BQTY_MAX, f));
+        s.bcnt = `OB_BCNT_W'(sat_dir(longint'(s.bcnt), 1, BCNT_MAX, bo, bu));
+        s.bqty = `OB_BQTY_W'(sat_dir(longint'(s.bqty), q, BQTY_MAX, bo, bu));
       end
-      if (f) raise_fault(inst, s);
+      if (lo | lu | bo | bu) raise_fault(inst, s, cause_of(lo, lu, bo, bu));
     endfunction
 
     // Quantity change in place (MODIFY at the same price): the old quantity
     // is taken off and the new one added, each step pinned on its own
     function void book_adjust(int inst, ob_book_side s, bit [31:0] price, longint old_qty,
                               longint new_qty, output int index);
-      bit f = 0;
+      bit lo = 0, lu = 0, bo = 0, bu = 0;
       index = s.find(price);
       if (index >= 0) begin
-        s.lv[index].qty = 32'(sat(longint'(s.lv[index].qty), -old_qty, QTY_MAX, f));
-        s.lv[index].qty = 32'(sat(longint'(s.lv[index].qty), new_qty, QTY_MAX, f));
+        s.lv[index].qty = 32'(sat_dir(longint'(s.lv[index].qty), -old_qty, QTY_MAX, lo, lu));
+        s.lv[index].qty = 32'(sat_dir(longint'(s.lv[index].qty), new_qty, QTY_MAX, lo, lu));
       end else begin
-        s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), -old_qty, BQTY_MAX, f));
-        s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), new_qty, BQTY_MAX, f));
+        s.bqty = `OB_BQTY_W'(sat_dir(longint'(s.bqty), -old_qty, BQTY_MAX, bo, bu));
+        s.bqty = `OB_BQTY_W'(sat_dir(longint'(s.bqty), new_qty, BQTY_MAX, bo, bu));
       end
-      if (f) raise_fault(inst, s);
+      if (lo | lu | bo | bu) raise_fault(inst, s, cause_of(lo, lu, bo, bu));
     endfunction
 
     // BBO STATE
@@ -1315,7 +1347,7 @@ package ob_tb_pkg;
       s.bqty = `OB_BQTY_W'(sat(longint'(s.bqty), -longint'(lv.qty), BQTY_MAX, f));
       if (f) begin
         replaying = 1;
-        raise_fault(inst, s);
+        raise_fault(inst, s, '0);
         replaying = 0;
       end
       fills++;
