@@ -578,6 +578,35 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
      - in
      - faults of the cold path and the engines for FAULT, the cold one
        taken when both come in one cycle
+   * - ``fault_cause[4:0]``, ``hfault_cause[4:0]``
+     - in
+     - causes of those faults, beside ``fault_inst`` and ``hfault_inst``,
+       zero without a fault
+   * - ``rec_type[3:0]``
+     - in
+     - message type of the record beside ``rec_kind``, for ACC_COUNT
+   * - ``gap_valid``, ``gap_chan[3:0]``
+     - in
+     - a gapped message leaving C1, the same pulse that marks ob_idir, for
+       GAP_COUNT
+   * - ``way_count[18:0]``
+     - in
+     - ways of the order table that hold an order, from ob_otab, added to
+       ``occ_cam`` for ORDER_COUNT
+   * - ``stale_flags[OB_INST]``
+     - in
+     - the stale flag of every instrument from ob_idir, for STALE_COUNT
+
+The register file registers the accepted-record and gap pulses once before
+their counters, so the type decode and the 48-bit carry have a cycle of
+their own. STALE_COUNT registers one 64-bit chunk of ``stale_flags`` per
+cycle and adds its ones in the next, so the 2,048 flags are summed in 32
+cycles with one small adder and no wide tree. ob_otab moves ``way_count``
+in T3+1 by the valid ways of the written image less those of the bucket it
+replaces, which is exact because the bucket in T2 is the current one (only
+T3 can be newer, and T1 forwards it). The fault causes come from the pinned
+accumulators of the side datapath (level units and beyond counters), and
+the key found in a way and in the CAM adds DUP_KEY from the decision.
 
 Issue
 -----

@@ -258,10 +258,13 @@ module ob_side_update (
   // FAULT CAUSE
   wire level_over = (in_sub_kept & (sub_qty_over | sub_count_over)) |
       (in_add_kept & (add_qty_over | add_count_over));
+  // A sub at the level that the insert pushes out runs in the beyond
+  // accumulators, but its underflow is the level's own.
+  wire push_under = in_push_sub & (bqty_under | bcnt_under);
   wire level_under = (in_sub_kept & (sub_qty_under | sub_count_under)) |
-      (in_add_kept & (add_qty_under | add_count_under));
+      (in_add_kept & (add_qty_under | add_count_under)) | push_under;
   wire beyond_over = bqty_over | bcnt_over;
-  wire beyond_under = bqty_under | bcnt_under;
+  wire beyond_under = ~in_push_sub & (bqty_under | bcnt_under);
   wire [`OB_CAUSES-1:0] cause;
 
   assign cause[`OB_CAUSE_LEVEL_OVER] = level_over;
