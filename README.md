@@ -66,6 +66,17 @@ as a stream and through a two-cycle read port.
   a pending set over every instrument lets the background walk free the
   rest, so no CLEAR or SNAP_BEGIN waits for table space.
 - CAM occupancy and its high mark (OCCUPANCY, CAM_HWM).
+- Counters of accepted messages by type (48 bits, read low word first, with
+  the high bits taken into COUNT_HIGH by that read so the two never tear),
+  of rejects by reason, of gaps by channel and of integrity faults, each
+  group cleared on its own by COUNT_CLEAR, with an event in the cycle of
+  the clear counted after it. The orders held by the order table
+  (ORDER_COUNT) and the stale instruments (STALE_COUNT, summed 64 flags per
+  cycle).
+- Integrity-fault status with the first faulting instrument and its cause
+  (level overflow or underflow, beyond-counter overflow or underflow, a key
+  found in a bucket and in the CAM), a W1C status register, an enable
+  register and a level-sensitive `irq`.
 
 ## Documents
 
@@ -318,10 +329,20 @@ found by a run or by reasoning.
   minutes on the 256-entry CAM alone without finishing.
 - `make pnr` does not exist. The layout configuration is about 877,600
   cells, far past the 40,000 cells that one layout run can take.
-- Of the status registers and counters the plan names, the reject counters,
-  FIFO_LEVEL, CAM_HWM, BIND e, MIGR_* and RESCAN_* are built. Accepted
-  counts by type, live order count, per-channel gap counts, stale count and
-  counter clearing rules are not.
+- Every register of the register map is built. ACC_COUNT, GAP_COUNT,
+  FAULT_COUNT, COUNT_CLEAR, COUNT_HIGH, ORDER_COUNT, STALE_COUNT and
+  FAULT.CAUSE have no top-level test against the reference model yet.
+  `csr_regs` reads only their reset values, and the fault tests compare
+  FAULT, its cause included, with the model. The checker of the register
+  file asserts the FAULT_COUNT steps, the COUNT_HIGH snapshot, the W1C and
+  capture rules and the limits of ORDER_COUNT and STALE_COUNT.
+- ORDER_COUNT counts the ways that hold an order, so after a CLEAR or
+  SNAP_BEGIN it also counts the removed orders until the walk frees their
+  ways, as the register section states. It equals the live orders only
+  when the walk holds no cleared instrument.
+- No test reaches the DUP_KEY cause, because a key lands in a bucket and in
+  the CAM only through a fault of the order table, so the path of that
+  cause from the decision to FAULT has not been run.
 - Of the 50 lines of the planted-fault table (`dv/checkers/faults.tsv`,
   `dv/checkers/run_faults.sh --pnr`, outside CI), 16 have been run on this
   RTL in the layout configuration and all fired. The other 34 have not been
