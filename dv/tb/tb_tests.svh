@@ -1019,11 +1019,11 @@ task automatic t_csr_regs();
   for (int k = 0; k < 8; k++) begin
     bit [11:0] unlisted[8] = '{
         12'h054,
-        12'h06C,
-        12'h074,
-        12'h0AC,
+        12'h0B0,
+        12'h0EC,
+        12'h168,
         12'h0FC,
-        12'h140,
+        12'h1C0,
         12'h200,
         12'hFFC
     };
