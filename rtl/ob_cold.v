@@ -30,26 +30,11 @@ module ob_cold (
     output wire                    rpt_valid,
     output wire [  `OB_INST_W-1:0] rpt_inst,
     output wire                    rpt_side,
-    output wire [             2:0] rpt_inc,
-    output wire                    rpt_clear,
     output wire                    rpt_request,
     output wire [   `OB_LEVEL_W:0] rpt_kept,
     output wire                    rpt_beyond,
     output wire [            31:0] rpt_bound,
-    output wire                    rpt_sub_v,
-    output wire [            31:0] rpt_sub_price,
-    output wire [            31:0] rpt_sub_qty,
-    output wire                    rpt_sub_cnt,
-    output wire                    rpt_add_v,
-    output wire [            31:0] rpt_add_price,
-    output wire [            31:0] rpt_add_qty,
-    output wire                    rpt_add_cnt,
-    output wire                    rpt_push_v,
-    output wire [            31:0] rpt_push_price,
-    output wire [            31:0] rpt_push_qty,
-    output wire [            15:0] rpt_push_cnt,
     output wire                    rpt_fill,
-    output wire                    rpt_fill_done,
     output wire                    load_valid,
     output wire [`OB_ENGINE_W-1:0] load_engine,
     output wire [   `OB_ROW_W-1:0] load_bid_row,
@@ -452,7 +437,11 @@ module ob_cold (
   wire [`OB_CHG_W-1:0] side_out_chg2;
   wire [`OB_LEVEL_W:0] side_out_kept;
   wire side_out_fault;
+  // Only the request and fill bits feed the design. The beyond changes are
+  // read by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`OB_SRPT_W-1:0] side_out_report;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ob_side u_side (
       .clk           (clk),
@@ -544,7 +533,6 @@ module ob_cold (
   // OPERATION PIPE (B0+1, B0+2)
   reg              b1_msg_reg;
   reg              b1_fill_reg;
-  reg [       2:0] b1_inc_reg;
   reg              b1_act_reg;
   reg              b1_fault_reg;
   reg              b1_side_reg;
@@ -564,7 +552,6 @@ module ob_cold (
 
   reg              b2_msg_reg;
   reg              b2_fill_reg;
-  reg [       2:0] b2_inc_reg;
   reg              b2_act_reg;
   reg              b2_fault_reg;
   reg              b2_side_reg;
@@ -636,7 +623,6 @@ module ob_cold (
 
   always @(posedge clk) begin
     b1_inst_reg      <= bk_inst[INST_W-1:0];
-    b1_inc_reg       <= bk_op[`OB_OP_INC];
     b1_side_reg      <= bk_side;
     b1_stale_reg     <= bk_op[`OB_OP_STALE];
     b1_type_reg      <= bk_type;
@@ -653,7 +639,6 @@ module ob_cold (
     b1_ask_dinc_reg  <= ask_dinc_in;
 
     b2_inst_reg      <= b1_inst_reg;
-    b2_inc_reg       <= b1_inc_reg;
     b2_side_reg      <= b1_side_reg;
     b2_stale_reg     <= b1_stale_reg;
     b2_type_reg      <= b1_type_reg;
@@ -689,6 +674,12 @@ module ob_cold (
 
   localparam [SIDE_W-1:0] CLEAR_MASK = {{(SIDE_W - 1) {1'b0}}, 1'b1} << `OB_SIDE_PSTALE;
 
+  // A key found twice in the order table faults the side of the decision,
+  // rejected ADD included, so the state is written for every row message.
+  wire double_key = b2_fault_reg && b2_use_reg && !b2_clr_reg;
+  wire double_bid = double_key && !b2_side_reg;
+  wire double_ask = double_key && b2_side_reg;
+
   reg [SIDE_W-1:0] new_bid_state;
   reg [SIDE_W-1:0] new_ask_state;
   reg [ LVL_W-1:0] new_bid_best;
@@ -710,6 +701,9 @@ module ob_cold (
       new_bid_best  = b2_bid_best_reg;
       new_bid_dinc  = b2_bid_dinc_reg;
     end
+    if (double_bid) begin
+      new_bid_state[`OB_SIDE_FAULT] = 1'b1;
+    end
   end
 
   always @(*) begin
@@ -725,6 +719,9 @@ module ob_cold (
       new_ask_state = b2_ask_state_reg;
       new_ask_best  = b2_ask_best_reg;
       new_ask_dinc  = b2_ask_dinc_reg;
+    end
+    if (double_ask) begin
+      new_ask_state[`OB_SIDE_FAULT] = 1'b1;
     end
   end
 
@@ -863,36 +860,19 @@ module ob_cold (
       .in_valid      (b2_msg_reg || b2_fill_reg),
       .in_inst       (b2_inst_reg),
       .in_side       (b2_side_reg),
-      .in_inc        (b2_inc_reg),
-      .in_clear      (b2_clr_reg),
       .in_fill       (b2_fill_reg),
       .in_acted      (side_out_valid),
       .in_kept       (side_out_kept),
       .in_state      (side_out_state),
-      .in_report     (side_out_report),
-      .rpt_valid      (rpt_valid),
-      .rpt_inst       (rpt_inst),
-      .rpt_side       (rpt_side),
-      .rpt_inc        (rpt_inc),
-      .rpt_clear      (rpt_clear),
-      .rpt_request    (rpt_request),
-      .rpt_kept       (rpt_kept),
-      .rpt_beyond     (rpt_beyond),
-      .rpt_bound      (rpt_bound),
-      .rpt_sub_v      (rpt_sub_v),
-      .rpt_sub_price  (rpt_sub_price),
-      .rpt_sub_qty    (rpt_sub_qty),
-      .rpt_sub_cnt    (rpt_sub_cnt),
-      .rpt_add_v      (rpt_add_v),
-      .rpt_add_price  (rpt_add_price),
-      .rpt_add_qty    (rpt_add_qty),
-      .rpt_add_cnt    (rpt_add_cnt),
-      .rpt_push_v     (rpt_push_v),
-      .rpt_push_price (rpt_push_price),
-      .rpt_push_qty   (rpt_push_qty),
-      .rpt_push_cnt   (rpt_push_cnt),
-      .rpt_fill       (rpt_fill),
-      .rpt_fill_done  (rpt_fill_done)
+      .in_request    (side_out_report[`OB_SRPT_REQUEST]),
+      .rpt_valid     (rpt_valid),
+      .rpt_inst      (rpt_inst),
+      .rpt_side      (rpt_side),
+      .rpt_request   (rpt_request),
+      .rpt_kept      (rpt_kept),
+      .rpt_beyond    (rpt_beyond),
+      .rpt_bound     (rpt_bound),
+      .rpt_fill      (rpt_fill)
   );
 
 endmodule

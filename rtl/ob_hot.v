@@ -33,26 +33,11 @@ module ob_hot (
     output wire                    hrpt_valid,
     output wire [  `OB_INST_W-1:0] hrpt_inst,
     output wire                    hrpt_side,
-    output wire [             2:0] hrpt_inc,
-    output wire                    hrpt_clear,
     output wire                    hrpt_request,
     output wire [   `OB_LEVEL_W:0] hrpt_kept,
     output wire                    hrpt_beyond,
     output wire [            31:0] hrpt_bound,
-    output wire                    hrpt_sub_v,
-    output wire [            31:0] hrpt_sub_price,
-    output wire [            31:0] hrpt_sub_qty,
-    output wire                    hrpt_sub_cnt,
-    output wire                    hrpt_add_v,
-    output wire [            31:0] hrpt_add_price,
-    output wire [            31:0] hrpt_add_qty,
-    output wire                    hrpt_add_cnt,
-    output wire                    hrpt_push_v,
-    output wire [            31:0] hrpt_push_price,
-    output wire [            31:0] hrpt_push_qty,
-    output wire [            15:0] hrpt_push_cnt,
-    output wire                    hrpt_fill,
-    output wire                    hrpt_fill_done
+    output wire                    hrpt_fill
 );
 
   localparam integer ENGINES = `OB_ENGINES;
@@ -63,10 +48,8 @@ module ob_hot (
   localparam integer INST_W = `OB_INST_W;
   localparam integer KEPT_W = `OB_LEVEL_W + 1;
 
-  // One engine's report, packed for the merge: header, side after, sub and
-  // add units, push and fill.
-  localparam integer RPT_W = (2 + INST_W + 3 + 2) + (KEPT_W + 1 + 32) + 2 * (2 + 64) +
-      (1 + 64 + 16) + 2;
+  // One engine's report, packed for the merge: header, side after and fill.
+  localparam integer RPT_W = (2 + INST_W + 1) + (KEPT_W + 1 + 32) + 1;
 
   // ENGINES
   wire [       ENGINES-1:0] engine_unload_valid;
@@ -91,26 +74,11 @@ module ob_hot (
       wire                  rpt_valid;
       wire [`OB_INST_W-1:0] rpt_inst;
       wire                  rpt_side;
-      wire [           2:0] rpt_inc;
-      wire                  rpt_clear;
       wire                  rpt_request;
       wire [ `OB_LEVEL_W:0] rpt_kept;
       wire                  rpt_beyond;
       wire [          31:0] rpt_bound;
-      wire                  rpt_sub_v;
-      wire [          31:0] rpt_sub_price;
-      wire [          31:0] rpt_sub_qty;
-      wire                  rpt_sub_cnt;
-      wire                  rpt_add_v;
-      wire [          31:0] rpt_add_price;
-      wire [          31:0] rpt_add_qty;
-      wire                  rpt_add_cnt;
-      wire                  rpt_push_v;
-      wire [          31:0] rpt_push_price;
-      wire [          31:0] rpt_push_qty;
-      wire [          15:0] rpt_push_cnt;
       wire                  rpt_fill;
-      wire                  rpt_fill_done;
 
       ob_hot_engine u_engine (
           .clk             (clk),
@@ -145,52 +113,22 @@ module ob_hot (
           .rpt_valid       (rpt_valid),
           .rpt_inst        (rpt_inst),
           .rpt_side        (rpt_side),
-          .rpt_inc         (rpt_inc),
-          .rpt_clear       (rpt_clear),
           .rpt_request     (rpt_request),
           .rpt_kept        (rpt_kept),
           .rpt_beyond      (rpt_beyond),
           .rpt_bound       (rpt_bound),
-          .rpt_sub_v       (rpt_sub_v),
-          .rpt_sub_price   (rpt_sub_price),
-          .rpt_sub_qty     (rpt_sub_qty),
-          .rpt_sub_cnt     (rpt_sub_cnt),
-          .rpt_add_v       (rpt_add_v),
-          .rpt_add_price   (rpt_add_price),
-          .rpt_add_qty     (rpt_add_qty),
-          .rpt_add_cnt     (rpt_add_cnt),
-          .rpt_push_v      (rpt_push_v),
-          .rpt_push_price  (rpt_push_price),
-          .rpt_push_qty    (rpt_push_qty),
-          .rpt_push_cnt    (rpt_push_cnt),
-          .rpt_fill        (rpt_fill),
-          .rpt_fill_done   (rpt_fill_done)
+          .rpt_fill        (rpt_fill)
       );
 
       assign engine_report[e*RPT_W+:RPT_W] = {
         rpt_valid,
         rpt_inst,
         rpt_side,
-        rpt_inc,
-        rpt_clear,
         rpt_request,
         rpt_kept,
         rpt_beyond,
         rpt_bound,
-        rpt_sub_v,
-        rpt_sub_price,
-        rpt_sub_qty,
-        rpt_sub_cnt,
-        rpt_add_v,
-        rpt_add_price,
-        rpt_add_qty,
-        rpt_add_cnt,
-        rpt_push_v,
-        rpt_push_price,
-        rpt_push_qty,
-        rpt_push_cnt,
-        rpt_fill,
-        rpt_fill_done
+        rpt_fill
       };
     end
   endgenerate
@@ -236,26 +174,11 @@ module ob_hot (
       hrpt_valid,
       hrpt_inst,
       hrpt_side,
-      hrpt_inc,
-      hrpt_clear,
       hrpt_request,
       hrpt_kept,
       hrpt_beyond,
       hrpt_bound,
-      hrpt_sub_v,
-      hrpt_sub_price,
-      hrpt_sub_qty,
-      hrpt_sub_cnt,
-      hrpt_add_v,
-      hrpt_add_price,
-      hrpt_add_qty,
-      hrpt_add_cnt,
-      hrpt_push_v,
-      hrpt_push_price,
-      hrpt_push_qty,
-      hrpt_push_cnt,
-      hrpt_fill,
-      hrpt_fill_done
+      hrpt_fill
   } = report;
 
 endmodule

@@ -40,26 +40,11 @@ module ob_hot_engine (
     output wire                    rpt_valid,
     output wire [  `OB_INST_W-1:0] rpt_inst,
     output wire                    rpt_side,
-    output wire [             2:0] rpt_inc,
-    output wire                    rpt_clear,
     output wire                    rpt_request,
     output wire [   `OB_LEVEL_W:0] rpt_kept,
     output wire                    rpt_beyond,
     output wire [            31:0] rpt_bound,
-    output wire                    rpt_sub_v,
-    output wire [            31:0] rpt_sub_price,
-    output wire [            31:0] rpt_sub_qty,
-    output wire                    rpt_sub_cnt,
-    output wire                    rpt_add_v,
-    output wire [            31:0] rpt_add_price,
-    output wire [            31:0] rpt_add_qty,
-    output wire                    rpt_add_cnt,
-    output wire                    rpt_push_v,
-    output wire [            31:0] rpt_push_price,
-    output wire [            31:0] rpt_push_qty,
-    output wire [            15:0] rpt_push_cnt,
-    output wire                    rpt_fill,
-    output wire                    rpt_fill_done
+    output wire                    rpt_fill
 );
 
   localparam integer LVL_W = `OB_LVL_W;
@@ -251,7 +236,6 @@ module ob_hot_engine (
   // A1 TO A2 REGISTERS
   reg a2_msg_reg;
   reg a2_fill_reg;
-  reg [2:0] a2_inc_reg;
   reg a2_accept_reg;
   reg a2_clear_reg;
   reg a2_side_reg;
@@ -295,7 +279,6 @@ module ob_hot_engine (
     a2_inst_reg        <= bk_op[`OB_OP_INST];
     a2_epoch_reg       <= bk_op[`OB_OP_EPOCH];
     a2_seq_reg         <= bk_op[`OB_OP_SEQ];
-    a2_inc_reg         <= bk_op[`OB_OP_INC];
     // A fill keeps the stale bit of the last m_bbo state unless it faults a side.
     a2_stale_reg       <= op_fill ? bid_state_reg[`OB_SIDE_PSTALE] : bk_op[`OB_OP_STALE];
     bid_price_same_reg <= bid_price_same;
@@ -337,6 +320,11 @@ module ob_hot_engine (
   wire new_ask_dinc = !a2_clear_reg && (ask_kept < PUB_LEVELS) &&
       (ask_state_next[`OB_SIDE_BCNT] != {`OB_BCNT_W{1'b0}});
 
+  // A key found twice in the order table faults the side of the decision,
+  // also on a rejected ADD, which then writes the state without a record.
+  wire double_key = a2_msg_reg && a2_fault_reg && !a2_clear_reg;
+  wire published = a2_accept_reg || a2_fill_reg;
+
   reg [SIDE_W-1:0] new_bid_state;
   reg [SIDE_W-1:0] new_ask_state;
 
@@ -348,6 +336,12 @@ module ob_hot_engine (
       new_bid_state = bid_state_next;
       new_ask_state = ask_state_next;
     end
+    if (double_key && (a2_side_reg == `OB_SIDE_BID)) begin
+      new_bid_state[`OB_SIDE_FAULT] = 1'b1;
+    end
+    if (double_key && (a2_side_reg == `OB_SIDE_ASK)) begin
+      new_ask_state[`OB_SIDE_FAULT] = 1'b1;
+    end
   end
 
   wire new_stale = a2_stale_reg || new_bid_state[`OB_SIDE_FAULT] || new_ask_state[`OB_SIDE_FAULT];
@@ -356,7 +350,9 @@ module ob_hot_engine (
   reg [SIDE_W-1:0] bid_state_pstale;
   always @(*) begin
     bid_state_pstale = new_bid_state;
-    bid_state_pstale[`OB_SIDE_PSTALE] = new_stale;
+    if (published) begin
+      bid_state_pstale[`OB_SIDE_PSTALE] = new_stale;
+    end
   end
 
   // A2 RECORDS
@@ -407,7 +403,11 @@ module ob_hot_engine (
   // RESULT REGISTERS (B0+2)
   // Every field is zero while the engine has no record, so ob_hot can OR the
   // engines. A fill that appended nothing has no record and gives its credits back.
+  // Only the request and fill bits feed the design. The beyond changes are
+  // read by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SRPT_W-1:0] side_report = ask_acted ? ask_report : bid_report;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire filled = a2_fill_reg && side_report[`OB_SRPT_FILLED];
   wire record = a2_msg_reg || filled;
 
@@ -440,36 +440,19 @@ module ob_hot_engine (
       .in_valid      (a2_msg_reg || a2_fill_reg),
       .in_inst       (a2_inst_reg[INST_W-1:0]),
       .in_side       (a2_side_reg),
-      .in_inc        (a2_inc_reg),
-      .in_clear      (a2_clear_reg),
       .in_fill       (a2_fill_reg),
       .in_acted      (side_acted),
       .in_kept       (ask_acted ? ask_kept : bid_kept),
       .in_state      (ask_acted ? ask_state_next : bid_state_next),
-      .in_report     (side_report),
+      .in_request    (side_report[`OB_SRPT_REQUEST]),
       .rpt_valid     (rpt_valid),
       .rpt_inst      (rpt_inst),
       .rpt_side      (rpt_side),
-      .rpt_inc       (rpt_inc),
-      .rpt_clear     (rpt_clear),
       .rpt_request   (rpt_request),
       .rpt_kept      (rpt_kept),
       .rpt_beyond    (rpt_beyond),
       .rpt_bound     (rpt_bound),
-      .rpt_sub_v     (rpt_sub_v),
-      .rpt_sub_price (rpt_sub_price),
-      .rpt_sub_qty   (rpt_sub_qty),
-      .rpt_sub_cnt   (rpt_sub_cnt),
-      .rpt_add_v     (rpt_add_v),
-      .rpt_add_price (rpt_add_price),
-      .rpt_add_qty   (rpt_add_qty),
-      .rpt_add_cnt   (rpt_add_cnt),
-      .rpt_push_v    (rpt_push_v),
-      .rpt_push_price(rpt_push_price),
-      .rpt_push_qty  (rpt_push_qty),
-      .rpt_push_cnt  (rpt_push_cnt),
-      .rpt_fill      (rpt_fill),
-      .rpt_fill_done (rpt_fill_done)
+      .rpt_fill      (rpt_fill)
   );
 
   // STORAGE WRITE (end of B0+1)
@@ -489,7 +472,7 @@ module ob_hot_engine (
       if (ask_row_write) begin
         ask_row_reg <= a2_clear_reg ? {ROW_W{1'b0}} : ask_row_next;
       end
-      if (a2_accept_reg || a2_fill_reg) begin
+      if (published || double_key) begin
         bid_state_reg <= bid_state_pstale;
         ask_state_reg <= new_ask_state;
       end

@@ -370,6 +370,8 @@ module ob_otab (
     slot_in_way = t2_way_hit_reg;
     slot_way = t2_way_index_reg;
 
+    // A key found in a way and in the CAM is an integrity fault. The way
+    // copy decides, and the book path marks its side faulted.
     if (order_op) begin
       dec_info_next[`OB_DEC_FAULT] = t2_way_hit_reg && t2_cam_hit_reg;
       case (op_type)
@@ -386,6 +388,9 @@ module ob_otab (
           slot_way = free_way_index;
           if (hit) begin
             dec_info_next[`OB_DEC_REJ] = `OB_R_DUP_ORDER;
+            if (t2_way_hit_reg && t2_cam_hit_reg) begin
+              dec_info_next[`OB_DEC_SIDE] = t2_hit_slot_reg[`OB_SLOT_SIDE];
+            end
           end else if (free_way_any || cam_free_any) begin
             slot_write = 1'b1;
             dec_info_next[`OB_DEC_ADD_V] = 1'b1;

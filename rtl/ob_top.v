@@ -533,7 +533,6 @@ module ob_top (
   );
 
   // COLD BOOK PATH
-  /* verilator lint_off PINCONNECTEMPTY */
   ob_cold u_cold (
       .clk             (clk),
       .book_rst        (book_rst),
@@ -558,26 +557,11 @@ module ob_top (
       .rpt_valid       (rpt_valid),
       .rpt_inst        (rpt_inst),
       .rpt_side        (rpt_side),
-      .rpt_inc         (),
-      .rpt_clear       (),
       .rpt_request     (rpt_request),
       .rpt_kept        (rpt_kept),
       .rpt_beyond      (rpt_beyond),
       .rpt_bound       (rpt_bound),
-      .rpt_sub_v       (),
-      .rpt_sub_price   (),
-      .rpt_sub_qty     (),
-      .rpt_sub_cnt     (),
-      .rpt_add_v       (),
-      .rpt_add_price   (),
-      .rpt_add_qty     (),
-      .rpt_add_cnt     (),
-      .rpt_push_v      (),
-      .rpt_push_price  (),
-      .rpt_push_qty    (),
-      .rpt_push_cnt    (),
       .rpt_fill        (rpt_fill),
-      .rpt_fill_done   (),
       .load_valid      (load_valid),
       .load_engine     (load_engine),
       .load_bid_row    (load_bid_row),
@@ -625,28 +609,12 @@ module ob_top (
       .hrpt_valid      (hrpt_valid),
       .hrpt_inst       (hrpt_inst),
       .hrpt_side       (hrpt_side),
-      .hrpt_inc        (),
-      .hrpt_clear      (),
       .hrpt_request    (hrpt_request),
       .hrpt_kept       (hrpt_kept),
       .hrpt_beyond     (hrpt_beyond),
       .hrpt_bound      (hrpt_bound),
-      .hrpt_sub_v      (),
-      .hrpt_sub_price  (),
-      .hrpt_sub_qty    (),
-      .hrpt_sub_cnt    (),
-      .hrpt_add_v      (),
-      .hrpt_add_price  (),
-      .hrpt_add_qty    (),
-      .hrpt_add_cnt    (),
-      .hrpt_push_v     (),
-      .hrpt_push_price (),
-      .hrpt_push_qty   (),
-      .hrpt_push_cnt   (),
-      .hrpt_fill       (hrpt_fill),
-      .hrpt_fill_done  ()
+      .hrpt_fill       (hrpt_fill)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // BINDING
   ob_migr u_migr (

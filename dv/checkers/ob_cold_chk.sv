@@ -23,22 +23,17 @@ module ob_cold_chk (
     input logic                    rpt_valid,
     input logic [  `OB_INST_W-1:0] rpt_inst,
     input logic                    rpt_side,
-    input logic                    rpt_clear,
     input logic                    rpt_request,
     input logic [   `OB_LEVEL_W:0] rpt_kept,
     input logic                    rpt_beyond,
     input logic [            31:0] rpt_bound,
-    input logic                    rpt_sub_v,
-    input logic [            31:0] rpt_sub_price,
-    input logic                    rpt_add_v,
-    input logic [            31:0] rpt_add_price,
-    input logic                    rpt_push_v,
-    input logic [            31:0] rpt_push_price,
     input logic                    rpt_fill,
-    input logic                    rpt_fill_done,
     // side result and side states before the operation inside ob_cold in B0+2
     input logic                    side_out_valid,
     input logic [  `OB_SIDE_W-1:0] side_out_state,
+    input logic [  `OB_SRPT_W-1:0] side_out_report,
+    input logic                    b2_clr_reg,
+    input logic                    b2_fill_reg,
     input logic                    b2_side_reg,
     input logic [  `OB_SIDE_W-1:0] b2_bid_state_reg,
     input logic [  `OB_SIDE_W-1:0] b2_ask_state_reg,
@@ -374,13 +369,30 @@ module ob_cold_chk (
   // before the operation, because an append that empties the beyond
   // counters can move the boundary past the order it took, and an add or a
   // push than the boundary after it.
+  //
+  // The beyond changes and the fill outcome come from the side datapath and
+  // are registered here beside the report, which carries only what the
+  // rescan reads.
   logic report_faulted;
   logic [31:0] bound_before;
+  logic [`OB_SRPT_W-1:0] side_report;
+  logic report_clear;
+  logic report_filled;
   always_ff @(posedge clk) begin
+    side_report <= side_out_valid ? side_out_report : '0;
+    report_clear <= b2_clr_reg;
+    report_filled <= b2_fill_reg && side_out_valid && side_out_report[`OB_SRPT_FILLED];
     report_faulted <= side_out_valid && side_out_state[`OB_SIDE_FAULT];
     bound_before <= b2_side_reg ? b2_ask_state_reg[`OB_SIDE_BOUND] :
         b2_bid_state_reg[`OB_SIDE_BOUND];
   end
+
+  wire report_sub_v = side_report[`OB_SRPT_SUB_V];
+  wire [31:0] report_sub_price = side_report[`OB_SRPT_SUB_PRICE];
+  wire report_add_v = side_report[`OB_SRPT_ADD_V];
+  wire [31:0] report_add_price = side_report[`OB_SRPT_ADD_PRICE];
+  wire report_push_v = side_report[`OB_SRPT_PUSH_V];
+  wire [31:0] report_push_price = side_report[`OB_SRPT_PUSH_PRICE];
 
   function automatic bit worse(logic side, logic [31:0] price, logic [31:0] bound);
     return side ? price > bound : price < bound;
@@ -394,14 +406,13 @@ module ob_cold_chk (
   a_rpt_header :
   assert property (@(posedge clk) disable iff (checks_off)
       rpt_valid |-> rpt_inst == res_op_inst[`OB_INST_W-1:0] && rpt_fill == res_fill &&
-      (!rpt_fill_done || (rpt_fill && res_valid)) && (!rpt_fill || rpt_fill_done || res_none))
+      (!report_filled || (rpt_fill && res_valid)) && (!rpt_fill || report_filled || res_none))
   else $error("ob_cold_chk a_rpt_header: report instrument or fill flags differ from the result");
 
   a_rpt_clear :
   assert property (@(posedge clk) disable iff (checks_off)
-      rpt_valid && rpt_clear |->
-      res_valid && depth_kind == `OB_KIND_CLEAR && !rpt_beyond && rpt_kept == '0 &&
-      !rpt_sub_v && !rpt_add_v && !rpt_push_v && !rpt_request)
+      rpt_valid && report_clear |->
+      res_valid && depth_kind == `OB_KIND_CLEAR && !rpt_beyond && rpt_kept == '0 && !rpt_request)
   else $error("ob_cold_chk a_rpt_clear: clear report with side changes");
 
   a_rpt_request :
@@ -413,24 +424,24 @@ module ob_cold_chk (
   a_rpt_beyond_worse :
   assert property (@(posedge clk) disable iff (checks_off)
       rpt_valid && !report_faulted |->
-      (!rpt_sub_v || worse(rpt_side, rpt_sub_price, bound_before)) &&
-      (!rpt_add_v || worse(rpt_side, rpt_add_price, rpt_bound)) &&
-      (!rpt_push_v || worse(rpt_side, rpt_push_price, rpt_bound)))
+      (!report_sub_v || worse(rpt_side, report_sub_price, bound_before)) &&
+      (!report_add_v || worse(rpt_side, report_add_price, rpt_bound)) &&
+      (!report_push_v || worse(rpt_side, report_push_price, rpt_bound)))
   else
     $error(
         "ob_cold_chk a_rpt_beyond_worse: beyond change at or better than the boundary %0d (sub %0b %0d add %0b %0d push %0b %0d)",
         rpt_bound,
-        rpt_sub_v,
-        rpt_sub_price,
-        rpt_add_v,
-        rpt_add_price,
-        rpt_push_v,
-        rpt_push_price
+        report_sub_v,
+        report_sub_price,
+        report_add_v,
+        report_add_price,
+        report_push_v,
+        report_push_price
     );
 
   c_rpt_request :
   cover property (@(posedge clk) disable iff (checks_off) rpt_valid && rpt_request);
   c_rpt_fill_none :
-  cover property (@(posedge clk) disable iff (checks_off) rpt_valid && rpt_fill && !rpt_fill_done);
+  cover property (@(posedge clk) disable iff (checks_off) rpt_valid && rpt_fill && !report_filled);
 
 endmodule

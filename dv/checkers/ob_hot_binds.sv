@@ -32,12 +32,8 @@ bind ob_hot_engine ob_hot_chk u_hot_chk (
     .rpt_request   (rpt_request),
     .rpt_kept      (rpt_kept),
     .rpt_beyond    (rpt_beyond),
-    .rpt_sub_v     (rpt_sub_v),
-    .rpt_sub_price (rpt_sub_price),
-    .rpt_add_v     (rpt_add_v),
-    .rpt_add_price (rpt_add_price),
-    .rpt_push_v    (rpt_push_v),
-    .rpt_push_price(rpt_push_price),
     .rpt_fill      (rpt_fill),
-    .rpt_fill_done (rpt_fill_done)
+    .side_acted    (side_acted),
+    .side_report   (side_report),
+    .filled        (filled)
 );

@@ -36,14 +36,11 @@ module ob_hot_chk (
     input logic                    rpt_request,
     input logic [   `OB_LEVEL_W:0] rpt_kept,
     input logic                    rpt_beyond,
-    input logic                    rpt_sub_v,
-    input logic [            31:0] rpt_sub_price,
-    input logic                    rpt_add_v,
-    input logic [            31:0] rpt_add_price,
-    input logic                    rpt_push_v,
-    input logic [            31:0] rpt_push_price,
     input logic                    rpt_fill,
-    input logic                    rpt_fill_done
+    // side datapath report and fill outcome inside the engine in A2
+    input logic                    side_acted,
+    input logic [  `OB_SRPT_W-1:0] side_report,
+    input logic                    filled
 );
 
   // The engine sees no rst_n, so its rules wait for the first book_rst. This
@@ -265,14 +262,27 @@ module ob_hot_chk (
   // A sub is compared with the boundary before the operation, because an
   // append that empties the beyond counters can move the boundary past the
   // order it took. The engine flops still hold the state before in B0+1.
+  // The beyond changes and the fill outcome are registered here beside the
+  // report, which carries only what the rescan reads.
   logic side_b1;
   logic report_faulted;
   logic [31:0] bound_before;
+  logic [`OB_SRPT_W-1:0] report_b2;
+  logic report_filled;
   always_ff @(posedge clk) begin
+    report_b2 <= side_acted ? side_report : '0;
+    report_filled <= filled && side_acted;
     side_b1 <= bk_info[`OB_DEC_SIDE];
     report_faulted <= side_b1 ? ask_state[`OB_SIDE_FAULT] : bid_state[`OB_SIDE_FAULT];
     bound_before <= side_b1 ? ask_state[`OB_SIDE_BOUND] : bid_state[`OB_SIDE_BOUND];
   end
+
+  wire report_sub_v = report_b2[`OB_SRPT_SUB_V];
+  wire [31:0] report_sub_price = report_b2[`OB_SRPT_SUB_PRICE];
+  wire report_add_v = report_b2[`OB_SRPT_ADD_V];
+  wire [31:0] report_add_price = report_b2[`OB_SRPT_ADD_PRICE];
+  wire report_push_v = report_b2[`OB_SRPT_PUSH_V];
+  wire [31:0] report_push_price = report_b2[`OB_SRPT_PUSH_PRICE];
 
   a_hot_bound_kept :
   assert property (@(posedge clk) disable iff (off)
@@ -283,7 +293,7 @@ module ob_hot_chk (
   a_hot_rpt_timing :
   assert property (@(posedge clk) disable iff (off)
       rpt_valid == (msg_pipe[1] || fill_pipe[1]) && (rpt_fill == fill_pipe[1]) &&
-      (!rpt_fill_done || res_valid) && (!rpt_fill || rpt_fill_done || res_none))
+      (!report_filled || res_valid) && (!rpt_fill || report_filled || res_none))
   else $error("ob_hot_chk a_hot_rpt_timing: engine %0d report out of step with its result",
               engine_id);
 
@@ -296,9 +306,9 @@ module ob_hot_chk (
   a_hot_rpt_beyond_worse :
   assert property (@(posedge clk) disable iff (off)
       rpt_valid && !report_faulted |->
-      (!rpt_sub_v || worse(rpt_side, rpt_sub_price, bound_before)) &&
-      (!rpt_add_v || worse(rpt_side, rpt_add_price, rpt_bound)) &&
-      (!rpt_push_v || worse(rpt_side, rpt_push_price, rpt_bound)))
+      (!report_sub_v || worse(rpt_side, report_sub_price, bound_before)) &&
+      (!report_add_v || worse(rpt_side, report_add_price, rpt_bound)) &&
+      (!report_push_v || worse(rpt_side, report_push_price, rpt_bound)))
   else
     $error(
         "ob_hot_chk a_hot_rpt_beyond_worse: engine %0d beyond change at or better than the boundary %0d",
@@ -374,9 +384,9 @@ module ob_hot_chk (
   c_hot_load :
   cover property (@(posedge clk) disable iff (off) load_here);
   c_hot_fill :
-  cover property (@(posedge clk) disable iff (off) rpt_fill_done);
+  cover property (@(posedge clk) disable iff (off) report_filled);
   c_hot_fill_none :
-  cover property (@(posedge clk) disable iff (off) rpt_fill && !rpt_fill_done);
+  cover property (@(posedge clk) disable iff (off) rpt_fill && !report_filled);
 
 endmodule
 
