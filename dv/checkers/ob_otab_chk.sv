@@ -161,8 +161,13 @@ module ob_otab_chk (
       !dec_info[`OB_DEC_SUB_V] && !dec_info[`OB_DEC_ADD_V])
   else $error("ob_otab_chk a_reject_no_change: rejected operation carries a level change");
 
+  // The order-table bench places a key in a way and in the CAM through a
+  // backdoor write to show the fault, and sets this while the copy is there.
+  bit double_placed = 1'b0;
+
   a_no_double_key :
-  assert property (@(posedge clk) disable iff (checks_off) dec_valid |-> !dec_info[`OB_DEC_FAULT])
+  assert property (@(posedge clk) disable iff (checks_off || double_placed)
+      dec_valid |-> !dec_info[`OB_DEC_FAULT])
   else $error("ob_otab_chk a_no_double_key: key held in a way and in the CAM");
 
   // BOOK BUS

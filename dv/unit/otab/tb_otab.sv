@@ -32,6 +32,7 @@ class otab_model;
 
   // table in stream order
   order_t orders[key_t];
+  order_t doubled[key_t];  // CAM copies placed beside a bucket copy by the bench
   key_t bucket_slots[int][$];  // keys held in the ways, live or dead
   int cam_live = 0;
   int key_bucket[name_t];
@@ -90,6 +91,7 @@ class otab_model;
   // Incarnations restart at zero with the book, as the instrument state does.
   function void reset();
     orders.delete();
+    doubled.delete();
     bucket_slots.delete();
     key_bucket.delete();
     live_list[0].delete();
@@ -291,10 +293,15 @@ class otab_model;
 
     if (!accepted || !op[`OB_OP_USE_OTAB]) return info;
 
+    // A key in a bucket and in the CAM is an integrity fault. The bucket copy
+    // decides, and a rejected ADD names its side.
+    if (doubled.exists(key)) info[`OB_DEC_FAULT] = 1'b1;
+
     case (op_type)
       `OB_T_ADD, `OB_T_SNAP_LEVEL: begin
         if (orders.exists(key)) begin
           info[`OB_DEC_REJ] = `OB_R_DUP_ORDER;
+          if (doubled.exists(key)) info[`OB_DEC_SIDE] = orders[key].side;
         end else begin
           order.side = op[`OB_OP_SIDE];
           order.price = op[`OB_OP_PRICE];
@@ -356,6 +363,12 @@ class otab_model;
               else remove_key(key, bucket);
               live_remove(key, order.bucket % 2);
               orders.delete(key);
+              // the CAM copy is found alone from now on
+              if (doubled.exists(key)) begin
+                orders[key] = doubled[key];
+                live_add(key, order.bucket % 2);
+                doubled.delete(key);
+              end
             end else begin
               order.qty = order.qty - qty;
               orders[key] = order;
@@ -547,6 +560,7 @@ module tb_otab;
   int checked = 0;
   int checked_bk = 0;
   int forwards = 0;
+  int double_faults = 0;
   int visits = 0;
   int t1_commit_cases = 0;
   int t2_commit_cases = 0;
@@ -820,6 +834,7 @@ module tb_otab;
                    want.cycle, want.op[`OB_OP_TYPE], want.op[`OB_OP_ID], dec_info, want.info);
             errors++;
           end
+          if (dec_info[`OB_DEC_FAULT]) double_faults++;
           if (!reject_count.exists(int'(dec_info[`OB_DEC_REJ])))
             reject_count[int'(dec_info[`OB_DEC_REJ])] = 0;
           reject_count[int'(dec_info[`OB_DEC_REJ])]++;
@@ -1184,6 +1199,69 @@ module tb_otab;
     drain();
   endtask
 
+  // A key in a bucket and in the CAM, placed by writing a CAM entry through
+  // the backdoor. Every lookup that finds both copies faults and takes the
+  // bucket copy, a rejected ADD names the side of that copy, and once the
+  // bucket copy is deleted the CAM copy is found alone.
+  task automatic test_double_key();
+    int inst = 1;
+    int bucket = 2 % Buckets;
+    logic [63:0] id = m.fresh_id();
+    logic [`OB_SLOT_W-1:0] slot;
+    int faults_before;
+    key_t key;
+    order_t copy;
+    add_at(inst, id, bucket, 1000, 10, 1'b0);
+    add_at(inst, m.fresh_id(), bucket, 1001, 4, 1'b1);
+    drain();
+
+    // CAM entry 0 is free, and the copy differs from the bucket copy in side,
+    // price and quantity
+    key = m.make_key(inst, id, m.inst_inc[inst]);
+    copy = '{side: 1'b1, price: 2000, qty: 77, bucket: bucket, in_cam: 1'b1};
+    slot = '0;
+    slot[`OB_SLOT_VALID] = 1'b1;
+    slot[`OB_SLOT_INC] = m.inst_inc[inst];
+    slot[`OB_SLOT_ID] = id;
+    slot[`OB_SLOT_INST] = inst[15:0];
+    slot[`OB_SLOT_SIDE] = copy.side;
+    slot[`OB_SLOT_PRICE] = copy.price;
+    slot[`OB_SLOT_QTY] = copy.qty;
+    if (dut.u_cam.valid_reg[0] !== 1'b0) begin
+      $error("tb_otab: CAM entry 0 is taken before the backdoor write");
+      errors++;
+    end
+    dut.u_cam.slot_reg[0] = slot;
+    dut.u_cam.valid_reg[0] = 1'b1;
+    dut.u_otab_chk.double_placed = 1'b1;
+    m.doubled[key] = copy;
+    m.cam_live++;
+    cam_ref = m.cam_live;
+    release_cycle = cycle;  // cam_used shows the entry one cycle later
+    idle(CamUsedLag);
+
+    faults_before = double_faults;
+    msg(`OB_T_EXECUTE, inst, id, 0, 3);
+    msg(`OB_T_MODIFY, inst, id, 1010, 5);
+    send(m.order_op(`OB_T_ADD, inst, id, 1'b1, 990, 6));
+    msg(`OB_T_CANCEL, inst, id, 0, 9);
+    msg(`OB_T_DELETE, inst, id);
+    msg(`OB_T_EXECUTE, inst, id, 0, 7);
+    msg(`OB_T_DELETE, inst, id);
+    msg(`OB_T_DELETE, inst, id);
+    drain();
+    if (double_faults - faults_before != 5) begin
+      $error("tb_otab: %0d decisions faulted on the doubled key, expected 5",
+             double_faults - faults_before);
+      errors++;
+    end
+    if (m.doubled.size() != 0 || m.orders.exists(key)) begin
+      $error("tb_otab: doubled key %0h still held by the model", id);
+      errors++;
+    end
+    dut.u_otab_chk.double_placed = 1'b0;
+  endtask
+
   // RANDOM TEST
   // Every few hundred operations one instrument is read for a CLEAR, and the
   // CLEAR goes two cycles later unless its incarnations would wrap.
@@ -1266,6 +1344,8 @@ module tb_otab;
       test_wrap();
       book_reset();
       test_clear_commit();
+      book_reset();
+      test_double_key();
     end
     if (mode == "all" || mode == "random") begin
       book_reset();
