@@ -66,26 +66,11 @@ module tb_cold;
   wire                   rpt_valid;
   wire  [`OB_INST_W-1:0] rpt_inst;
   wire                   rpt_side;
-  wire  [           2:0] rpt_inc;
-  wire                   rpt_clear;
   wire                   rpt_request;
   wire  [ `OB_LEVEL_W:0] rpt_kept;
   wire                   rpt_beyond;
   wire  [          31:0] rpt_bound;
-  wire                   rpt_sub_v;
-  wire  [          31:0] rpt_sub_price;
-  wire  [          31:0] rpt_sub_qty;
-  wire                   rpt_sub_cnt;
-  wire                   rpt_add_v;
-  wire  [          31:0] rpt_add_price;
-  wire  [          31:0] rpt_add_qty;
-  wire                   rpt_add_cnt;
-  wire                   rpt_push_v;
-  wire  [          31:0] rpt_push_price;
-  wire  [          31:0] rpt_push_qty;
-  wire  [          15:0] rpt_push_cnt;
   wire                   rpt_fill;
-  wire                   rpt_fill_done;
 
   ob_cold u_dut (
       .clk          (clk),
@@ -111,26 +96,11 @@ module tb_cold;
       .rpt_valid       (rpt_valid),
       .rpt_inst        (rpt_inst),
       .rpt_side        (rpt_side),
-      .rpt_inc         (rpt_inc),
-      .rpt_clear       (rpt_clear),
       .rpt_request     (rpt_request),
       .rpt_kept        (rpt_kept),
       .rpt_beyond      (rpt_beyond),
       .rpt_bound       (rpt_bound),
-      .rpt_sub_v       (rpt_sub_v),
-      .rpt_sub_price   (rpt_sub_price),
-      .rpt_sub_qty     (rpt_sub_qty),
-      .rpt_sub_cnt     (rpt_sub_cnt),
-      .rpt_add_v       (rpt_add_v),
-      .rpt_add_price   (rpt_add_price),
-      .rpt_add_qty     (rpt_add_qty),
-      .rpt_add_cnt     (rpt_add_cnt),
-      .rpt_push_v      (rpt_push_v),
-      .rpt_push_price  (rpt_push_price),
-      .rpt_push_qty    (rpt_push_qty),
-      .rpt_push_cnt    (rpt_push_cnt),
       .rpt_fill        (rpt_fill),
-      .rpt_fill_done   (rpt_fill_done),
       .load_valid      (load_valid),
       .load_engine     (load_engine),
       .load_bid_row    (load_bid_row),
@@ -144,6 +114,42 @@ module tb_cold;
       .unload_ask_state(unload_ask_state),
       .init_done       (init_done)
   );
+
+  // The side datapath's beyond changes, clear and fill outcome, registered
+  // beside the report as the bound checker takes them.
+  logic                  rpt_clear = 1'b0;
+  logic                  rpt_sub_v = 1'b0;
+  logic [          31:0] rpt_sub_price = '0;
+  logic [          31:0] rpt_sub_qty = '0;
+  logic                  rpt_sub_cnt = 1'b0;
+  logic                  rpt_add_v = 1'b0;
+  logic [          31:0] rpt_add_price = '0;
+  logic [          31:0] rpt_add_qty = '0;
+  logic                  rpt_add_cnt = 1'b0;
+  logic                  rpt_push_v = 1'b0;
+  logic [          31:0] rpt_push_price = '0;
+  logic [          31:0] rpt_push_qty = '0;
+  logic [          15:0] rpt_push_cnt = '0;
+  logic                  rpt_fill_done = 1'b0;
+
+  always @(posedge clk) begin
+    logic [`OB_SRPT_W-1:0] r;
+    r = u_dut.side_out_valid ? u_dut.side_out_report : '0;
+    rpt_clear      <= u_dut.b2_clr_reg;
+    rpt_sub_v      <= r[`OB_SRPT_SUB_V];
+    rpt_sub_price  <= r[`OB_SRPT_SUB_PRICE];
+    rpt_sub_qty    <= r[`OB_SRPT_SUB_QTY];
+    rpt_sub_cnt    <= r[`OB_SRPT_SUB_CNT];
+    rpt_add_v      <= r[`OB_SRPT_ADD_V];
+    rpt_add_price  <= r[`OB_SRPT_ADD_PRICE];
+    rpt_add_qty    <= r[`OB_SRPT_ADD_QTY];
+    rpt_add_cnt    <= r[`OB_SRPT_ADD_CNT];
+    rpt_push_v     <= r[`OB_SRPT_PUSH_V];
+    rpt_push_price <= r[`OB_SRPT_PUSH_PRICE];
+    rpt_push_qty   <= r[`OB_SRPT_PUSH_QTY];
+    rpt_push_cnt   <= r[`OB_SRPT_PUSH_CNT];
+    rpt_fill_done  <= u_dut.b2_fill_reg && r[`OB_SRPT_FILLED];
+  end
 
   // MESSAGE AND EXPECTED RECORD
   typedef struct {
@@ -178,7 +184,6 @@ module tb_cold;
     longint unsigned cycle;
     int unsigned inst;
     bit side;
-    int unsigned inc;
     bit clear;
     bit request;
     int unsigned kept;
@@ -257,6 +262,7 @@ module tb_cold;
   longint unsigned checks = 0;
   longint unsigned bbo_records = 0;
   longint unsigned fault_records = 0;
+  longint unsigned double_faults = 0;
   longint unsigned level_changes = 0;
   longint unsigned forward_cases[7];
   longint unsigned push_outs = 0;
@@ -655,7 +661,7 @@ module tb_cold;
     r = report_q.pop_front();
     reports++;
     bad = rpt_valid !== 1'b1 || rpt_inst !== r.inst[`OB_INST_W-1:0] || rpt_side !== r.side ||
-        rpt_inc !== r.inc[2:0] || rpt_clear !== r.clear || rpt_request !== r.request ||
+        rpt_clear !== r.clear || rpt_request !== r.request ||
         rpt_kept !== r.kept[`OB_LEVEL_W:0] || rpt_beyond !== r.beyond ||
         rpt_bound !== r.bound || rpt_sub_v !== r.sub_v || rpt_add_v !== r.add_v ||
         rpt_push_v !== r.push_v || rpt_fill !== r.fill || rpt_fill_done !== r.fill_done;
@@ -925,6 +931,13 @@ module tb_cold;
       endcase
     end
 
+    // A key found twice faults the side of the decision, rejected ADD included
+    if (use_row && info[`OB_DEC_FAULT] &&
+        !(accepted && (m.typ == `OB_T_CLEAR || m.typ == `OB_T_SNAP_BEGIN))) begin
+      side_fault[2*m.inst+(info[`OB_DEC_SIDE] ? 1 : 0)] = 1'b1;
+      double_faults++;
+    end
+
     // operation bus
     op = '0;
     op[`OB_OP_TYPE] = m.typ[3:0];
@@ -937,7 +950,6 @@ module tb_cold;
     rep.cycle = now + IssueToResult;
     rep.inst = m.inst % (1 << `OB_INST_W);
     rep.side = info[`OB_DEC_SIDE];
-    rep.inc = op[`OB_OP_INC];
     if (m.is_msg) report_q.push_back(rep);
     op[`OB_OP_INST] = m.is_msg ? m.inst[15:0] : 16'd0;
     op[`OB_OP_BUCKET] = $urandom;
@@ -1084,7 +1096,6 @@ module tb_cold;
     rep.cycle = now + IssueToResult;
     rep.inst = m.inst;
     rep.side = m.side;
-    rep.inc = op[`OB_OP_INC];
     rep.fill = 1'b1;
     report_q.push_back(rep);
 
@@ -1490,6 +1501,38 @@ module tb_cold;
     send(m);
   endtask
 
+  // A key found twice: a rejected ADD and an accepted EXECUTE each fault the
+  // side of their decision, and SNAP_BEGIN clears both.
+  task automatic test_double_key();
+    msg_t m;
+    msg_t again;
+    for (int ph = 0; ph < 2; ph++) begin
+      align_phase(ph[0]);
+      m = make_add(even_a);
+      m.side = 1'b1;
+      send(m);
+      idle(1);
+      again = m;
+      again.dec_fault = 1'b1;
+      send(again);  // DUP_ORDER
+      idle(1);
+      send(make_add(even_a));
+      idle(1);
+      again = blank(`OB_T_EXECUTE, even_a);
+      again.id = m.id;
+      again.qty = 1;
+      again.dec_fault = 1'b1;
+      send(again);
+      idle(1);
+      send(make_add(even_a));
+      idle(2);
+      send(blank(`OB_T_SNAP_BEGIN, even_a));
+      idle(1);
+      send(make_add(even_a));
+      idle(3);
+    end
+  endtask
+
   // Fill both sides past the kept depth, then thin them out at full rate.
   task automatic test_deep_book(int unsigned inst);
     msg_t m;
@@ -1751,6 +1794,8 @@ module tb_cold;
     drain();
     test_overflow();
     drain();
+    test_double_key();
+    drain();
     test_deep_book(even_a);
     test_deep_book(odd_a);
     drain();
@@ -1767,8 +1812,8 @@ module tb_cold;
     test_reset_under_traffic();
     drain();
 
-    $display("tb_cold: %0d records checked, %0d m_bbo, %0d faults, %0d level changes", checks,
-             bbo_records, fault_records, level_changes);
+    $display("tb_cold: %0d records checked, %0d m_bbo, %0d faults (%0d keys found twice), %0d level changes",
+             checks, bbo_records, fault_records, double_faults, level_changes);
     $display("tb_cold: same-instrument spacing 2..6: %0d %0d %0d %0d %0d", forward_cases[2],
              forward_cases[3], forward_cases[4], forward_cases[5], forward_cases[6]);
     $display("tb_cold: %0d push-outs, %0d beyond adds, %0d refills", push_outs, beyond_ops,
@@ -1781,7 +1826,7 @@ module tb_cold;
              fills_done, fill_bbo, fills_none);
     $display("tb_cold: %0d reports, %0d refill requests, %0d new levels inside the boundary",
              reports, requests, inside_bound);
-    if (checks == 0 || copies_checked == 0 || hot_ignored == 0 || bbo_records == 0 || fault_records == 0 || level_changes == 0 ||
+    if (checks == 0 || copies_checked == 0 || hot_ignored == 0 || bbo_records == 0 || fault_records == 0 || double_faults == 0 || level_changes == 0 ||
         push_outs == 0 || beyond_ops == 0 || refills == 0 || crossed_records == 0 ||
         locked_records == 0 || dinc_records == 0 || fills_done == 0 || fill_bbo == 0 ||
         fills_none == 0 || requests == 0 || inside_bound == 0 || reports == 0) begin

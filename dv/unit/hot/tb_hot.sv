@@ -64,26 +64,11 @@ module tb_hot;
   wire                    hrpt_valid;
   wire  [  `OB_INST_W-1:0] hrpt_inst;
   wire                    hrpt_side;
-  wire  [             2:0] hrpt_inc;
-  wire                    hrpt_clear;
   wire                    hrpt_request;
   wire  [   `OB_LEVEL_W:0] hrpt_kept;
   wire                    hrpt_beyond;
   wire  [            31:0] hrpt_bound;
-  wire                    hrpt_sub_v;
-  wire  [            31:0] hrpt_sub_price;
-  wire  [            31:0] hrpt_sub_qty;
-  wire                    hrpt_sub_cnt;
-  wire                    hrpt_add_v;
-  wire  [            31:0] hrpt_add_price;
-  wire  [            31:0] hrpt_add_qty;
-  wire                    hrpt_add_cnt;
-  wire                    hrpt_push_v;
-  wire  [            31:0] hrpt_push_price;
-  wire  [            31:0] hrpt_push_qty;
-  wire  [            15:0] hrpt_push_cnt;
   wire                    hrpt_fill;
-  wire                    hrpt_fill_done;
 
   ob_hot u_dut (
       .clk             (clk),
@@ -117,27 +102,61 @@ module tb_hot;
       .hrpt_valid       (hrpt_valid),
       .hrpt_inst        (hrpt_inst),
       .hrpt_side        (hrpt_side),
-      .hrpt_inc         (hrpt_inc),
-      .hrpt_clear       (hrpt_clear),
       .hrpt_request     (hrpt_request),
       .hrpt_kept        (hrpt_kept),
       .hrpt_beyond      (hrpt_beyond),
       .hrpt_bound       (hrpt_bound),
-      .hrpt_sub_v       (hrpt_sub_v),
-      .hrpt_sub_price   (hrpt_sub_price),
-      .hrpt_sub_qty     (hrpt_sub_qty),
-      .hrpt_sub_cnt     (hrpt_sub_cnt),
-      .hrpt_add_v       (hrpt_add_v),
-      .hrpt_add_price   (hrpt_add_price),
-      .hrpt_add_qty     (hrpt_add_qty),
-      .hrpt_add_cnt     (hrpt_add_cnt),
-      .hrpt_push_v      (hrpt_push_v),
-      .hrpt_push_price  (hrpt_push_price),
-      .hrpt_push_qty    (hrpt_push_qty),
-      .hrpt_push_cnt    (hrpt_push_cnt),
-      .hrpt_fill        (hrpt_fill),
-      .hrpt_fill_done   (hrpt_fill_done)
+      .hrpt_fill        (hrpt_fill)
   );
+
+  // The side datapath's beyond changes, clear and fill outcome of every
+  // engine, registered beside the report and merged as the report is.
+  localparam int SrptW = `OB_SRPT_W;
+  wire [`OB_ENGINES*SrptW-1:0] engine_side_report;
+  wire [`OB_ENGINES-1:0] engine_clear;
+  wire [`OB_ENGINES-1:0] engine_filled;
+  for (genvar g = 0; g < `OB_ENGINES; g++) begin : g_mirror
+    assign engine_side_report[g*SrptW+:SrptW] = u_dut.g_engine[g].u_engine.side_acted ?
+        u_dut.g_engine[g].u_engine.side_report : '0;
+    assign engine_clear[g] = u_dut.g_engine[g].u_engine.a2_clear_reg;
+    assign engine_filled[g] = u_dut.g_engine[g].u_engine.filled &&
+        u_dut.g_engine[g].u_engine.side_acted;
+  end
+
+  logic                  hrpt_clear = 1'b0;
+  logic                  hrpt_sub_v = 1'b0;
+  logic [          31:0] hrpt_sub_price = '0;
+  logic [          31:0] hrpt_sub_qty = '0;
+  logic                  hrpt_sub_cnt = 1'b0;
+  logic                  hrpt_add_v = 1'b0;
+  logic [          31:0] hrpt_add_price = '0;
+  logic [          31:0] hrpt_add_qty = '0;
+  logic                  hrpt_add_cnt = 1'b0;
+  logic                  hrpt_push_v = 1'b0;
+  logic [          31:0] hrpt_push_price = '0;
+  logic [          31:0] hrpt_push_qty = '0;
+  logic [          15:0] hrpt_push_cnt = '0;
+  logic                  hrpt_fill_done = 1'b0;
+
+  always @(posedge clk) begin
+    logic [SrptW-1:0] r;
+    r = '0;
+    for (int g = 0; g < `OB_ENGINES; g++) r = r | engine_side_report[g*SrptW+:SrptW];
+    hrpt_clear      <= |engine_clear;
+    hrpt_sub_v      <= r[`OB_SRPT_SUB_V];
+    hrpt_sub_price  <= r[`OB_SRPT_SUB_PRICE];
+    hrpt_sub_qty    <= r[`OB_SRPT_SUB_QTY];
+    hrpt_sub_cnt    <= r[`OB_SRPT_SUB_CNT];
+    hrpt_add_v      <= r[`OB_SRPT_ADD_V];
+    hrpt_add_price  <= r[`OB_SRPT_ADD_PRICE];
+    hrpt_add_qty    <= r[`OB_SRPT_ADD_QTY];
+    hrpt_add_cnt    <= r[`OB_SRPT_ADD_CNT];
+    hrpt_push_v     <= r[`OB_SRPT_PUSH_V];
+    hrpt_push_price <= r[`OB_SRPT_PUSH_PRICE];
+    hrpt_push_qty   <= r[`OB_SRPT_PUSH_QTY];
+    hrpt_push_cnt   <= r[`OB_SRPT_PUSH_CNT];
+    hrpt_fill_done  <= |engine_filled;
+  end
 
   // BOOK MODEL
   // One side: kept levels best first, the beyond counters, the fault flag and
@@ -225,7 +244,6 @@ module tb_hot;
     longint unsigned cycle;
     int unsigned inst;
     bit side;
-    int unsigned inc;
     bit clear;
     bit request;
     int unsigned kept;
@@ -577,6 +595,7 @@ module tb_hot;
   longint unsigned records = 0;
   longint unsigned bbo_records = 0;
   longint unsigned fault_records = 0;
+  longint unsigned double_faults = 0;
   longint unsigned level_changes = 0;
   longint unsigned unloads = 0;
   longint unsigned loads = 0;
@@ -785,7 +804,7 @@ module tb_hot;
     r = report_q.pop_front();
     reports++;
     bad = hrpt_valid !== 1'b1 || hrpt_inst !== r.inst[`OB_INST_W-1:0] || hrpt_side !== r.side ||
-        hrpt_inc !== r.inc[2:0] || hrpt_clear !== r.clear || hrpt_request !== r.request ||
+        hrpt_clear !== r.clear || hrpt_request !== r.request ||
         hrpt_kept !== r.kept[`OB_LEVEL_W:0] || hrpt_beyond !== r.beyond ||
         hrpt_bound !== r.bound || hrpt_sub_v !== r.sub_v || hrpt_add_v !== r.add_v ||
         hrpt_push_v !== r.push_v || hrpt_fill !== r.fill || hrpt_fill_done !== r.fill_done;
@@ -1068,6 +1087,12 @@ module tb_hot;
 
     counting = 1'b0;
 
+    // A key found twice faults the side of the decision, rejected ADD included
+    if (m.dec_fault && !(accepted && (m.typ == `OB_T_CLEAR || m.typ == `OB_T_SNAP_BEGIN))) begin
+      b.sides[si].fault = 1'b1;
+      double_faults++;
+    end
+
     // operation bus
     op = base_op(e, m.typ, 1'b1);
     op[`OB_OP_REJ] = m.check_rej[3:0];
@@ -1079,7 +1104,6 @@ module tb_hot;
     rep.cycle = now + BookToResult;
     rep.inst = b.inst;
     rep.side = si[0];
-    rep.inc = op[`OB_OP_INC];
     report_q.push_back(rep);
 
     // expected records
@@ -1203,7 +1227,6 @@ module tb_hot;
     rep.cycle = now + BookToResult;
     rep.inst = b.inst;
     rep.side = side;
-    rep.inc = op[`OB_OP_INC];
     rep.fill = 1'b1;
     report_q.push_back(rep);
 
@@ -1767,6 +1790,15 @@ module tb_hot;
         send(e, m);
       end
       send(e, blank(`OB_T_CLEAR));
+
+      // a key found twice on a rejected ADD faults its side with no m_bbo
+      // record, so the next record shows stale
+      m = make_add(e);
+      send(e, m);
+      m.dec_fault = 1'b1;
+      send(e, m);
+      send(e, make_add(e));
+      send(e, blank(`OB_T_CLEAR));
       send(e, make_add(e));
     end
   endtask
@@ -1939,8 +1971,8 @@ module tb_hot;
     unbind_all();
     drain();
 
-    $display("tb_hot: %0d records, %0d m_bbo, %0d faults, %0d level changes, %0d rejects", records,
-             bbo_records, fault_records, level_changes, rejects);
+    $display("tb_hot: %0d records, %0d m_bbo, %0d faults (%0d keys found twice), %0d level changes, %0d rejects",
+             records, bbo_records, fault_records, double_faults, level_changes, rejects);
     $display("tb_hot: %0d loads, %0d unloads, %0d clears, %0d ignored operations", loads, unloads,
              clears, ignored_ops);
     $display("tb_hot: %0d push-outs, %0d beyond adds, %0d refills", pushes, beyond_adds, refills);
@@ -1958,7 +1990,8 @@ module tb_hot;
         "tb_hot: pinned over/under: level qty %0d/%0d, count %0d/%0d, beyond qty %0d/%0d, beyond count %0d/%0d",
         pins_over[PinQty], pins_under[PinQty], pins_over[PinCount], pins_under[PinCount],
         pins_over[PinBqty], pins_under[PinBqty], pins_over[PinBcnt], pins_under[PinBcnt]);
-    if (records == 0 || bbo_records == 0 || fault_records == 0 || level_changes == 0 ||
+    if (records == 0 || bbo_records == 0 || fault_records == 0 || double_faults == 0 ||
+        level_changes == 0 ||
         rejects == 0 || loads == 0 || unloads == 0 || clears == 0 || ignored_ops == 0 ||
         pushes == 0 || beyond_adds == 0 || refills == 0 || crossed_records == 0 ||
         locked_records == 0 || dinc_records == 0 || stale_records == 0 || spacing_two == 0 ||
