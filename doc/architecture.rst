@@ -753,7 +753,18 @@ matches and its incarnation equals the operation's. A slot is free when it
 is not valid or when it is dead for the operation (below). The first free
 way and the first free CAM entry come from daisy-chain concentrators after
 the reference paper's space-division constructions (section 4.1). A hit in
-both a way and the CAM is an integrity fault, and the way is used.
+both a way and the CAM is an integrity fault (``OB_DEC_FAULT``), and the way
+is used. ob_otab then also sets ``OB_DEC_SIDE`` of an ADD or SNAP_LEVEL,
+which is rejected as DUP_ORDER, to the side held in the way, so the
+decision names the side of the way copy for every type.
+
+The book paths mark that side faulted (``OB_SIDE_FAULT``) outside the side
+datapath, in B0+2 of the cold path and in A2 of an engine, for every
+message with ``OB_DEC_FAULT`` except an accepted CLEAR or SNAP_BEGIN. A
+rejected ADD does this too. The cold path writes the side states of every
+row message anyway, while an engine writes its side states for such a
+reject only to keep the fault, and leaves ``OB_SIDE_PSTALE`` unchanged
+because the reject has no m_bbo record.
 
 Dead incarnations
 ~~~~~~~~~~~~~~~~~
@@ -919,44 +930,30 @@ copies and engine messages on the cold path make none.
 
    * - signal
      - meaning
-   * - ``rpt_valid``, ``rpt_inst[OB_INST_W-1:0]``, ``rpt_side``,
-       ``rpt_inc[2:0]``
-     - a message or fill of this instrument, its decision side and the
-       incarnation of the operation
-   * - ``rpt_clear``
-     - an accepted CLEAR or SNAP_BEGIN
+   * - ``rpt_valid``, ``rpt_inst[OB_INST_W-1:0]``, ``rpt_side``
+     - a message or fill of this instrument and its decision side
    * - ``rpt_request``
      - the operation set ``OB_SIDE_RESCAN`` of a side with fewer than 32
        levels and beyond orders
    * - ``rpt_kept[OB_LEVEL_W:0]``, ``rpt_beyond``, ``rpt_bound[31:0]``
      - kept depth, beyond count non-zero and P of ``rpt_side`` after the
        operation
-   * - ``rpt_sub_v``, ``rpt_sub_price``, ``rpt_sub_qty``, ``rpt_sub_cnt``
-     - the sub unit took this quantity and count (one bit) from the beyond
-       counters
-   * - ``rpt_add_v``, ``rpt_add_price``, ``rpt_add_qty``, ``rpt_add_cnt``
-     - the add unit put this quantity and count (one bit) into the beyond
-       counters
-   * - ``rpt_push_v``, ``rpt_push_price``, ``rpt_push_qty``,
-       ``rpt_push_cnt[15:0]``
-     - a level was pushed out into the beyond counters, with its values
-       after the sub
-   * - ``rpt_fill``, ``rpt_fill_done``
-     - the operation was a fill, and it appended a level
+   * - ``rpt_fill``
+     - the operation was a fill
 
-These points are fixed here where the rescan interface left them open:
+The bus carries only what ob_rescan reads. These points are fixed here
+where the rescan interface left them open:
 
 * The side fields and flags are zero unless the operation acted on
   ``rpt_side``, so a reject, an EPOCH, a SNAP_END and a clear report their
-  header alone (with ``rpt_clear`` for a clear).
-* The price, quantity and count of a sub, add or push group mean something
-  only while its flag is set.
-* ``rpt_sub_cnt`` and ``rpt_add_cnt`` are one bit wide, and
-  ``rpt_push_cnt`` is 16 bits wide.
-* An add or a push is worse than ``rpt_bound``. A sub is worse than P
-  before the operation, which the report does not carry. A MODIFY whose sub
-  takes the last beyond order and whose add then appends a level that
-  fills the side moves P past the price of that sub.
+  header alone.
+* The beyond changes of the operation (sub, add and push, with price,
+  quantity and count) and whether a fill appended a level stay in the side
+  datapath's own report (``OB_SRPT_*``). The bound checkers of ob_cold and
+  of the engines register them beside the report bus. An add or a push is
+  worse than ``rpt_bound``. A sub is worse than P before the operation. A
+  MODIFY whose sub takes the last beyond order and whose add then appends a
+  level that fills the side moves P past the price of that sub.
 * The fill-without-record output of ob_hot is ``res_none``, like its
   ``res_valid``, and the top level connects it to ``hres_none`` of ob_pub.
 

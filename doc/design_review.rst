@@ -268,3 +268,26 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ``migr_over_engines``, ``migr_deep_book``, ``migr_busy_inst``,
        ``migr_fault_side``, ``migr_rescan``, ``migr_book_reset``,
        ``rand_reset``, ob_migr pair bench (enable changes at markers)
+   * - R29
+     - A lookup finds a key both in a bucket way and in the overflow CAM. It
+       is reported in FAULT and the interrupt, but no side is marked
+       faulted, so the records of the instrument go on showing a fresh book
+       built from a table that holds one order twice.
+     - serious
+     - The side held in the bucket copy is marked faulted on both book
+       paths, a DUP_ORDER or BAD_QTY reject included, until the next CLEAR
+       or SNAP_BEGIN. No message sequence at the ports places a key twice,
+       so the case has no top-level test.
+     - ob_otab unit bench (``test_double_key``, the copy placed by a
+       backdoor write of a CAM entry), ob_cold unit bench
+       (``test_double_key``), ob_hot unit bench (``test_faults``)
+   * - R30
+     - The report buses of the book paths carry the incarnation, a clear
+       flag, the sub, add and push groups and a fill-done flag that
+       ob_rescan never reads, and ob_top leaves them open.
+     - minor
+     - The buses carry only what ob_rescan reads. The bound checkers of
+       ob_cold and of the engines take the beyond changes and the fill
+       outcome from the side datapath.
+     - ``make lint``, ``make elab``, ob_cold and ob_hot unit benches,
+       ``smoke``, ``msg_types_hot``, ``rescan_basic``, ``rescan_hot``

@@ -228,9 +228,11 @@ Rejects
 The first reason that applies, in the order of the table, is reported. A
 rejected message changes no order, level or snapshot state, and it produces
 exactly one REJECT record and no ``m_bbo`` record. It changes no stale state
-either, with two exceptions. A gap carried by a rejected message (reasons 3
-and up) still marks its channel stale, and a message rejected as DISABLED
-marks its own instrument stale, because the book has missed an update.
+either, with three exceptions. A gap carried by a rejected message (reasons 3
+and up) still marks its channel stale, a message rejected as DISABLED
+marks its own instrument stale, because the book has missed an update, and
+a DUP_ORDER reject that finds its key twice in the order table marks a side
+faulted (Integrity faults below).
 
 .. list-table::
    :header-rows: 1
@@ -442,11 +444,25 @@ A change that would take a level's quantity or count, or a beyond counter,
 below zero pins the field at zero. Either is an integrity fault. A MODIFY at
 the same price takes the old quantity off and then adds the new one, and each
 of the two steps is pinned on its own. A level pinned at count zero is still
-deleted. The faulting side is marked faulted
-until the next CLEAR or SNAP_BEGIN of its instrument, and a faulted side
-shows stale on every record of its instrument. The first fault after the
-fault register is cleared captures its instrument in ``FAULT`` and sets
-``IRQ_STATUS.INTEGRITY``.
+deleted.
+
+A key that a lookup finds both in a bucket and in the overflow CAM is an
+integrity fault too. The block never writes a key twice, so this shows
+corrupted table state, and no sequence of messages at the ports produces
+it. The operation uses the bucket copy of the order, and the side
+held in that copy is the faulting side. This holds for every type that
+looks up a key (ADD, SNAP_LEVEL, MODIFY, EXECUTE, CANCEL and DELETE),
+including an ADD or SNAP_LEVEL rejected as DUP_ORDER and an EXECUTE or
+CANCEL rejected as BAD_QTY. A rejected message makes no ``m_bbo`` record,
+so in that case the stale flag first shows on the next record of the
+instrument. After a DELETE, or an EXECUTE or CANCEL of the whole quantity,
+has removed the bucket copy, the CAM copy is found alone and the next
+lookup of the key raises no fault.
+
+The faulting side is marked faulted until the next CLEAR or SNAP_BEGIN of
+its instrument, and a faulted side shows stale on every record of its
+instrument. The first fault after the fault register is cleared captures
+its instrument in ``FAULT`` and sets ``IRQ_STATUS.INTEGRITY``.
 
 Stale and snapshots
 ~~~~~~~~~~~~~~~~~~~

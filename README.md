@@ -336,8 +336,14 @@ found by a run or by reasoning.
   would carry a newer epoch than the record behind it, which the
   specification does not allow. Found by reading the notes, not reached by
   a test.
-- A key found both in a bucket and in the CAM is reported in FAULT and the
-  interrupt, but it marks no side faulted, on either path.
+- A key found both in a bucket and in the CAM faults the side of the
+  bucket copy, but when the message is rejected (DUP_ORDER or BAD_QTY) it
+  makes no `m_bbo` record, so the stale flag first shows on the next record
+  of the instrument, and the BBO read port does not show it before then.
+  No top-level test places a key twice, because no message sequence at the
+  ports does. The case runs in the ob_otab bench (a CAM entry written
+  through a backdoor) and in the ob_cold and ob_hot benches (the fault
+  driven on the decision bus).
 - The row and side-state RAMs are read ahead of their use, so a macro must
   hold its read data between reads. The PDK's Verilog model of the fakeram
   macros drives X instead, so the gate-level test of the synthesized netlist
