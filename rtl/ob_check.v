@@ -55,6 +55,8 @@ module ob_check (
     output wire [              `OB_OP_W-1:0] chk_op,
     output wire                              chk_park,
     input  wire                              chk_ready,
+    output wire                              chk_next_valid,
+    output wire [                      15:0] chk_next_inst,
     output wire [                      15:0] epoch_cur
 );
 
@@ -467,5 +469,9 @@ module ob_check (
   assign chk_valid = c2_valid_reg;
   assign chk_op = c2_op;
   assign chk_park = c2_park;
+
+  // Operation that C2 takes next, for the fill rule of the issue stage
+  assign chk_next_valid = c1_valid_reg;
+  assign chk_next_inst = c1_inst_reg;
 
 endmodule

@@ -11,6 +11,8 @@ module ob_hzd (
     input  wire [      `OB_OP_W-1:0] chk_op,
     input  wire                      chk_park,
     output wire                      chk_ready,
+    input  wire                      chk_next_valid,
+    input  wire [              15:0] chk_next_inst,
     input  wire [               1:0] walk_req_valid,
     input  wire [`OB_BANK_ROW_W-1:0] walk_req_row0,
     input  wire [`OB_BANK_ROW_W-1:0] walk_req_row1,
@@ -307,10 +309,28 @@ module ob_hzd (
   wire replay_ok = park_release && replay_any && frame_ok(replay_op);
 
   // FILL CANDIDATE
-  // A rescan fill needs both output credits like a message. It takes a
-  // frame that no queued operation can use, or the next one it fits once it
-  // has waited the starvation limit.
-  wire fill_ok = fill_req_valid && frame_ok(fill_req_op);
+  // A rescan fill needs both output credits like a message. It waits while
+  // an operation of its instrument is queued, parked, leaving C2 or in C1,
+  // so it never holds a message of its instrument back, and the epoch in
+  // force at C0 is then the one of its place in the instrument's order. It
+  // takes a frame that no queued operation can use, or the next one it fits
+  // once it has waited the starvation limit.
+  wire [15:0] fill_inst = fill_req_op[`OB_OP_INST];
+  reg fill_behind;
+  integer own;
+
+  always @* begin
+    fill_behind = (chk_next_valid && (chk_next_inst == fill_inst)) ||
+        (chk_valid && (chk_op[`OB_OP_INST] == fill_inst)) ||
+        (replay_any && (replay_op[`OB_OP_INST] == fill_inst));
+    for (own = 0; own < QUEUE_DEPTH; own = own + 1) begin
+      if (cand_valid[own] && (cand_op[own][`OB_OP_INST] == fill_inst)) begin
+        fill_behind = 1'b1;
+      end
+    end
+  end
+
+  wire fill_ok = fill_req_valid && !fill_behind && frame_ok(fill_req_op);
   wire fill_urgent = fill_ok && (wait_fill_reg == STARVE_LIMIT);
 
   // SELECTION

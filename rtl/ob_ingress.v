@@ -49,6 +49,8 @@ module ob_ingress (
     output wire [              `OB_OP_W-1:0] chk_op,
     output wire                              chk_park,
     input  wire                              chk_ready,
+    output wire                              chk_next_valid,
+    output wire [                      15:0] chk_next_inst,
     // status
     output wire [                 16*32-1:0] seq_last,
     output wire [                      15:0] seq_sync,
@@ -304,6 +306,8 @@ module ob_ingress (
       .chk_op        (chk_op),
       .chk_park      (chk_park),
       .chk_ready     (chk_ready),
+      .chk_next_valid(chk_next_valid),
+      .chk_next_inst (chk_next_inst),
       .epoch_cur     (epoch_cur)
   );
 

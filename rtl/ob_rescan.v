@@ -16,6 +16,7 @@ module ob_rescan (
     input  wire                              rpt_beyond,
     input  wire [                      31:0] rpt_bound,
     input  wire                              rpt_fill,
+    input  wire                              rpt_fill_done,
     // engine reports
     input  wire                              hrpt_valid,
     input  wire [            `OB_INST_W-1:0] hrpt_inst,
@@ -25,6 +26,7 @@ module ob_rescan (
     input  wire                              hrpt_beyond,
     input  wire [                      31:0] hrpt_bound,
     input  wire                              hrpt_fill,
+    input  wire                              hrpt_fill_done,
     // order table
     input  wire                              dec_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -78,11 +80,13 @@ module ob_rescan (
   localparam integer FLIGHT_W = 4;
   localparam integer INST_LSB = `OB_RESCAN_LOW(`OB_OP_INST);
   localparam integer ROW_LSB = `OB_OP_BANK + 1;
+  localparam integer TALLY_W = 2;
 
   localparam [COUNT_W-1:0] FULL = LEVELS[COUNT_W-1:0];
   localparam [COUNT_W-1:0] TRIGGER = `OB_PUB;
   localparam [7:0] CAM_LAST = CAM_ROWS[7:0] - 8'd1;
   localparam [LAP_W-1:0] LAP_DONE = ROWS[LAP_W-1:0];
+  localparam [TALLY_W-1:0] TALLY_WAIT = 2'd3;  // cold report of the last fill, B0+3
 
   // STATES
   localparam [3:0] S_IDLE = 4'd0;
@@ -120,6 +124,8 @@ module ob_rescan (
   reg fill_stale_reg;  // the fill in flight belongs to an ended scan
   reg [31:0] count_reg;
   reg [31:0] abort_reg;
+  reg appended_reg;  // a fill of this request appended a level
+  reg [TALLY_W-1:0] tally_reg;  // cycles left until the request is counted
   reg [INC_W-1:0] inc_table_reg[0:(1<<INST_W)-1];
 
   wire tracking = (state_reg == S_CAM) || (state_reg == S_WALK) || (state_reg == S_DRAIN) ||
@@ -132,7 +138,8 @@ module ob_rescan (
   /* verilator lint_off UNUSEDSIGNAL */
   wire queue_overflow;  // checked by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
-  wire open_scan = (state_reg == S_IDLE) && queue_valid && !fill_flight_reg;
+  wire tally_wait = (tally_reg != {TALLY_W{1'b0}});
+  wire open_scan = (state_reg == S_IDLE) && queue_valid && !fill_flight_reg && !tally_wait;
 
   ob_rescan_queue u_queue (
       .clk       (clk),
@@ -159,6 +166,7 @@ module ob_rescan (
   wire mine_beyond = cold_mine ? rpt_beyond : hrpt_beyond;
   wire [31:0] mine_bound = cold_mine ? rpt_bound : hrpt_bound;
   wire mine_fill = cold_mine ? rpt_fill : hrpt_fill;
+  wire mine_fill_done = cold_mine ? rpt_fill_done : hrpt_fill_done;
   wire probe_report = (state_reg == S_PROBE_RPT) && mine_any && mine_fill;
   wire probe_needed = (mine_kept < TRIGGER) && mine_beyond;
   wire side_done = tracking && mine_any && ((mine_kept == FULL) || !mine_beyond);
@@ -336,13 +344,9 @@ module ob_rescan (
 
   // SCAN CONTROL
   reg [3:0] state_next;
-  reg count_up;
-  reg abort_up;
 
   always @* begin
     state_next = state_reg;
-    count_up   = 1'b0;
-    abort_up   = 1'b0;
     case (state_reg)
       S_IDLE: begin
         if (open_scan) begin
@@ -362,7 +366,6 @@ module ob_rescan (
       S_PROBE_RPT: begin
         if (probe_report) begin
           state_next = probe_needed ? S_CAM : S_FINISH;
-          abort_up   = !probe_needed;
         end
       end
       S_CAM: begin
@@ -378,7 +381,6 @@ module ob_rescan (
       S_DRAIN: begin
         if (lap_end) begin
           state_next = (fills_due == {COUNT_W{1'b0}}) ? S_FINISH : S_FILL;
-          count_up   = 1'b1;
         end
       end
       S_FILL: begin
@@ -401,18 +403,24 @@ module ob_rescan (
     // The report of a full side or of no beyond orders ends the scan
     if (side_done && (state_reg != S_FILL)) begin
       state_next = S_FINISH;
-      abort_up   = 1'b1;
-      count_up   = 1'b0;
     end
 
     // CLEAR and SNAP_BEGIN of the instrument empty the side and its flag
     if (abort_clear) begin
       state_next = S_IDLE;
-      abort_up   = (state_reg == S_PROBE_RPT) || (state_reg == S_CAM) ||
-          (state_reg == S_WALK) || (state_reg == S_DRAIN);
-      count_up = 1'b0;
     end
   end
+
+  // REQUEST COUNTS
+  // A request is counted once the report of its last fill is in, so the
+  // counters know whether any of its fills appended a level. A CLEAR that
+  // ends the scan at T3 may still have the report of an earlier fill two
+  // cycles behind it, which the same wait covers.
+  wire scan_end = (state_reg != S_IDLE) && (state_next == S_IDLE);
+  wire fill_appended = mine_any && mine_fill && mine_fill_done;
+  wire tally_last = (tally_reg == {{(TALLY_W - 1) {1'b0}}, 1'b1});
+  wire count_up = tally_last && (appended_reg || fill_appended);
+  wire abort_up = tally_last && !(appended_reg || fill_appended);
 
   assign scan_clear = (state_reg == S_PROBE_RPT) || (state_next == S_IDLE) ||
       (state_next == S_FINISH);
@@ -438,6 +446,8 @@ module ob_rescan (
       fill_stale_reg   <= 1'b0;
       count_reg        <= 32'd0;
       abort_reg        <= 32'd0;
+      appended_reg     <= 1'b0;
+      tally_reg        <= {TALLY_W{1'b0}};
     end else begin
       state_reg <= state_next;
 
@@ -497,6 +507,17 @@ module ob_rescan (
         fill_stale_reg <= 1'b1;
       end
 
+      // counts
+      if (open_scan) begin
+        appended_reg <= 1'b0;
+      end else if (fill_appended) begin
+        appended_reg <= 1'b1;
+      end
+      if (scan_end) begin
+        tally_reg <= TALLY_WAIT;
+      end else if (tally_wait) begin
+        tally_reg <= tally_reg - {{(TALLY_W - 1) {1'b0}}, 1'b1};
+      end
       if (count_up) begin
         count_reg <= count_reg + 32'd1;
       end
@@ -523,7 +544,7 @@ module ob_rescan (
   end
 
   // STATUS
-  assign rescan_busy  = (state_reg != S_IDLE);
+  assign rescan_busy  = (state_reg != S_IDLE) || tally_wait;
   assign rescan_count = count_reg;
   assign rescan_abort = abort_reg;
 

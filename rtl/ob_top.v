@@ -101,6 +101,8 @@ module ob_top (
   // CHECK STAGE
   wire                            chk_valid;
   wire [            `OB_OP_W-1:0] chk_op;
+  wire                            chk_next_valid;
+  wire [                    15:0] chk_next_inst;
   wire                            chk_ready;
   wire [               16*32-1:0] seq_last;
   wire [                    15:0] seq_sync;
@@ -234,6 +236,7 @@ module ob_top (
   wire                              rpt_beyond;
   wire [                      31:0] rpt_bound;
   wire                              rpt_fill;
+  wire                              rpt_fill_done;
   wire                              hrpt_valid;
   wire [            `OB_INST_W-1:0] hrpt_inst;
   wire                              hrpt_side;
@@ -242,6 +245,7 @@ module ob_top (
   wire                              hrpt_beyond;
   wire [                      31:0] hrpt_bound;
   wire                              hrpt_fill;
+  wire                              hrpt_fill_done;
 
   // REGISTER FILE
   ob_csr u_csr (
@@ -355,6 +359,8 @@ module ob_top (
       .chk_op        (chk_op),
       .chk_park      (chk_park),
       .chk_ready     (chk_ready),
+      .chk_next_valid(chk_next_valid),
+      .chk_next_inst (chk_next_inst),
       .seq_last      (seq_last),
       .seq_sync      (seq_sync),
       .epoch_cur     (epoch_cur),
@@ -416,6 +422,8 @@ module ob_top (
       .chk_op          (chk_op),
       .chk_park        (chk_park),
       .chk_ready       (chk_ready),
+      .chk_next_valid  (chk_next_valid),
+      .chk_next_inst   (chk_next_inst),
       .walk_req_valid  (walk_req_valid),
       .walk_req_row0   (walk_req_row0),
       .walk_req_row1   (walk_req_row1),
@@ -493,6 +501,7 @@ module ob_top (
       .rpt_beyond    (rpt_beyond),
       .rpt_bound     (rpt_bound),
       .rpt_fill      (rpt_fill),
+      .rpt_fill_done (rpt_fill_done),
       .hrpt_valid    (hrpt_valid),
       .hrpt_inst     (hrpt_inst),
       .hrpt_side     (hrpt_side),
@@ -501,6 +510,7 @@ module ob_top (
       .hrpt_beyond   (hrpt_beyond),
       .hrpt_bound    (hrpt_bound),
       .hrpt_fill     (hrpt_fill),
+      .hrpt_fill_done(hrpt_fill_done),
       .dec_valid     (dec_valid),
       .dec_op        (dec_op),
       .dec_info      (dec_info),
@@ -577,7 +587,7 @@ module ob_top (
       .rpt_push_qty    (),
       .rpt_push_cnt    (),
       .rpt_fill        (rpt_fill),
-      .rpt_fill_done   (),
+      .rpt_fill_done   (rpt_fill_done),
       .load_valid      (load_valid),
       .load_engine     (load_engine),
       .load_bid_row    (load_bid_row),
@@ -644,7 +654,7 @@ module ob_top (
       .hrpt_push_qty   (),
       .hrpt_push_cnt   (),
       .hrpt_fill       (hrpt_fill),
-      .hrpt_fill_done  ()
+      .hrpt_fill_done  (hrpt_fill_done)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -26,11 +26,11 @@ module tb_rescan;
   logic book_rst = 1'b1;
   always #5 clk = ~clk;
 
-  logic rpt_valid, rpt_side, rpt_request, rpt_beyond, rpt_fill;
+  logic rpt_valid, rpt_side, rpt_request, rpt_beyond, rpt_fill, rpt_fill_done;
   logic [InstW-1:0] rpt_inst;
   logic [LevelW:0] rpt_kept;
   logic [31:0] rpt_bound;
-  logic hrpt_valid, hrpt_side, hrpt_request, hrpt_beyond, hrpt_fill;
+  logic hrpt_valid, hrpt_side, hrpt_request, hrpt_beyond, hrpt_fill, hrpt_fill_done;
   logic [InstW-1:0] hrpt_inst;
   logic [LevelW:0] hrpt_kept;
   logic [31:0] hrpt_bound;
@@ -349,6 +349,7 @@ module tb_rescan;
     bit side;
     bit request;
     bit fill;
+    bit appended;
   } report_t;
 
   report_t reports[$];
@@ -512,6 +513,7 @@ module tb_rescan;
     if (r.kind == 1) return;
     if (r.kind == 2) begin
       bit any;
+      bit appended = 0;
       logic [31:0] bp;
       longint bq;
       int bc;
@@ -535,6 +537,7 @@ module tb_rescan;
         book[i][s].bound = fill_price;
         fills_made++;
         fill_seen_in_scan = 1;
+        appended = 1;
       end else begin
         fills_empty++;
       end
@@ -548,7 +551,7 @@ module tb_rescan;
       end
       req = book_request(i, s);
       check_book(i, s);
-      reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, s, req, 1});
+      reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, s, req, 1, appended});
       return;
     end
     if (r.info[`OB_DEC_REJ] != `OB_R_NONE) begin
@@ -564,7 +567,7 @@ module tb_rescan;
         book[i][k].flag = 0;
         book[i][k].asked = -1;
       end
-      reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, 0, 0, 0});
+      reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, 0, 0, 0, 0});
       return;
     end
     s = r.info[`OB_DEC_SIDE];
@@ -584,7 +587,7 @@ module tb_rescan;
     end
     req = book_request(i, s);
     check_book(i, s);
-    reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, s, req, 0});
+    reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, s, req, 0, 0});
   endtask
 
   task automatic drive_report(report_t p);
@@ -599,6 +602,7 @@ module tb_rescan;
       hrpt_beyond = book[i][s].bcnt > 0;
       hrpt_bound = book[i][s].bound;
       hrpt_fill = p.fill;
+      hrpt_fill_done = p.appended;
     end else begin
       rpt_valid = 1;
       rpt_inst = InstW'(i);
@@ -608,6 +612,7 @@ module tb_rescan;
       rpt_beyond = book[i][s].bcnt > 0;
       rpt_bound = book[i][s].bound;
       rpt_fill = p.fill;
+      rpt_fill_done = p.appended;
     end
   endtask
 
@@ -694,9 +699,11 @@ module tb_rescan;
     rpt_valid = 0;
     rpt_request = 0;
     rpt_fill = 0;
+    rpt_fill_done = 0;
     hrpt_valid = 0;
     hrpt_request = 0;
     hrpt_fill = 0;
+    hrpt_fill_done = 0;
     drive_cam_image();
     // reports first: they carry the book as it stood at their own stage
     for (int n = 0; n < reports.size(); n++)
@@ -858,7 +865,8 @@ module tb_rescan;
         build_short(0, 0, ids);
         drain(5000);
         if (fills_made != 2) fail($sformatf("basic made %0d fills, expected 2", fills_made));
-        if (rescan_count != 1) fail("basic closed no scan");
+        if (rescan_count != 1 || rescan_abort != 0)
+          fail($sformatf("basic counted %0d scans and %0d aborts", rescan_count, rescan_abort));
       end
 
       // a scan after a CLEAR takes the new incarnation of its instrument,
@@ -946,7 +954,9 @@ module tb_rescan;
         migr_busy = 0;
         drain(5000);
         if (fills_made != 0) fail("modify_emptied appended a level");
-        if (rescan_count != 1) fail("modify_emptied closed no scan");
+        if (rescan_count != 0 || rescan_abort != 1)
+          fail($sformatf("modify_emptied counted %0d scans and %0d aborts, expected one abort",
+                         rescan_count, rescan_abort));
       end
 
       // CLEAR during the walk, SNAP_BEGIN in the fill phase
@@ -965,6 +975,9 @@ module tb_rescan;
         for (int k = 0; k < 3; k++) void'(add(0, 0, 110 + k));
         drain(5000);
         if (fills_made != 0) fail("full_side appended a level");
+        if (rescan_count != 0 || rescan_abort != 1)
+          fail($sformatf("full_side counted %0d scans and %0d aborts, expected one abort",
+                         rescan_count, rescan_abort));
       end
 
       // no fill while the instrument migrates
