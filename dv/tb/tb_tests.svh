@@ -2338,7 +2338,8 @@ task automatic run_test(string name);
       "rescan_abort_full",
       "rescan_empty_p",
       "rescan_cam",
-      "rescan_abort_fills"
+      "rescan_abort_fills",
+      "rescan_epoch"
   };
   if (name == "latency_hot") name = "latency_cold_hot";
   if (name.len() > 4 && name.substr(name.len() - 4, name.len() - 1) == "_hot") begin
@@ -2411,6 +2412,7 @@ task automatic run_test(string name);
     "rescan_changes": t_rescan_changes();
     "rescan_modify64": t_rescan_modify64();
     "rescan_fill_race": t_rescan_fill_race();
+    "rescan_epoch": t_rescan_epoch();
     "rescan_full_side": t_rescan_full_side();
     "rescan_abort_clear": t_rescan_abort_clear();
     "rescan_abort_snap": t_rescan_abort_snap();

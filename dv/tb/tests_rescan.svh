@@ -302,7 +302,9 @@ endtask
 
 // Side shapes of the race tests on a cleared bid side, with base the worst of 64 kept levels.
 // For the fill race (the protocol model's kept 70 and beyond 60 and 59) one order lies 10 and
-// one 11 ticks below base, and every kept level but base is deleted. For the full side 70
+// two 11 ticks below base, and every kept level but base is deleted. The second order at 11
+// keeps that level collected when the MODIFY variant moves the first one up to 10, so a second
+// fill still follows it. For the full side 70
 // beyond levels lie 2 ticks apart below base and 40 kept levels are deleted, so 40 fills
 // bring the side to 64 levels with P 80 ticks below base.
 function automatic void race_setup(int inst, int variant, bit [31:0] base, longint tick);
@@ -311,6 +313,7 @@ function automatic void race_setup(int inst, int variant, bit [31:0] base, longi
   if (variant < 2) begin
     send_add(inst, 0, 64'(rescan_id++), 32'(base - tick * 10), 10);
     send_add(inst, 0, 64'(rescan_id++), 32'(base - tick * 11), 10);
+    send_add(inst, 0, 64'(rescan_id++), 32'(base - tick * 11), 20);
   end else begin
     for (int k = 1; k <= 70; k++) send_add(inst, 0, 64'(rescan_id++), 32'(base - tick * 2 * k), 10);
   end
@@ -350,6 +353,9 @@ endfunction
 // Runs one calibration trial, then trials whose change is sent at offsets swept from before
 // the first FILL record to after the last one, and counts the changes that landed between two
 // FILL records. A change reaches the book about 14 cycles before its record would appear.
+// The two fills of the race variants are only a few cycles apart, so their offsets are not
+// swept but steered: a change that came ahead of every FILL record moves the next trial later,
+// one behind them moves it earlier, and the step halves at every turn.
 task automatic race_sweep(int inst, int variant, int trials, output int hits);
   longint tick = longint'(model.active[inst].tick);
   bit [31:0] base = stim.mid_price(inst) - 32'(100 * tick);
@@ -358,6 +364,9 @@ task automatic race_sweep(int inst, int variant, int trials, output int hits);
   longint low;
   longint high;
   longint t0;
+  longint steer = 0;
+  int step = 4;
+  int turn = 0;
   hits = 0;
   for (int trial = 0; trial <= trials; trial++) begin
     int lead;
@@ -386,11 +395,12 @@ task automatic race_sweep(int inst, int variant, int trials, output int hits);
       span = watch_fill_last - watch_fill_cyc;
       $display("NOTE race variant %0d: FILL records from %0d to %0d cycles after the trigger",
                variant, first, first + span);
+      steer = first - 16;
       continue;
     end
     low = first - 20;
-    high = first + span + ((variant < 2) ? -8 : 10);
-    offset = low + ((high - low) * (trial - 1)) / ((trials > 1) ? trials - 1 : 1);
+    high = first + span + 10;
+    offset = (variant < 2) ? steer : low + ((high - low) * (trial - 1)) / ((trials > 1) ? trials - 1 : 1);
     while (cyc < t0 + offset) @(posedge clk);
     typ = race_change(inst, variant, base, tick);
     wait_sent();
@@ -398,6 +408,12 @@ task automatic race_sweep(int inst, int variant, int trials, output int hits);
     drain();
     fills_around(typ, lead, trail);
     if (lead > 0 && trail > 0) hits++;
+    if (lead == 0 || trail == 0) begin
+      int dir = (lead == 0) ? 1 : -1;
+      if (turn != 0 && dir != turn && step > 1) step = step / 2;
+      turn = dir;
+      steer = steer + dir * step;
+    end
     $display("NOTE race variant %0d trial %0d offset %0d: %0d FILL records before the change, %0d after",
              variant, trial, offset, lead, trail);
   end
@@ -417,6 +433,90 @@ task automatic t_rescan_fill_race();
     $display("NOTE race variant %0d: %0d trials between the two FILL records", variant, hits);
     if (hits == 0) error($sformatf("race variant %0d never landed between the FILL records", variant));
   end
+endtask
+
+// A fill starved behind its own instrument while EPOCH markers pass: bursts at one message per
+// cycle of MODIFYs of one ask order of the instrument, with an EPOCH after every third, build a
+// backlog in which the instrument's queued messages were checked before the newest marker. Each
+// burst drains before the next, and the bid refill runs across them. A FILL record must carry
+// an epoch between those of the records around it. The probe counts the cycles in which the fill
+// had waited the starvation limit while a queued message of its instrument carried an epoch older
+// than the one in force, which is the case this test must reach.
+int epoch_case_cycles = 0;
+int starved_cycles = 0;
+bit epoch_probe_on = 0;
+
+task automatic epoch_probe(int inst);
+  while (epoch_probe_on) begin
+    @(posedge clk);
+    if (dut.u_hzd.fill_req_valid && dut.u_hzd.wait_fill_reg == `OB_STARVE &&
+        dut.u_hzd.fill_req_op[`OB_OP_INST] == 16'(inst)) begin
+      bit older = 0;
+      starved_cycles++;
+      for (int k = 0; k < 8; k++)
+        if (k < int'(dut.u_hzd.count_reg) && dut.u_hzd.queue_reg[k][`OB_OP_INST] == 16'(inst) &&
+            dut.u_hzd.queue_reg[k][`OB_OP_EPOCH] != dut.epoch_cur)
+          older = 1;
+      if (older) epoch_case_cycles++;
+    end
+  end
+endtask
+
+task automatic t_rescan_epoch();
+  int inst = 5;
+  int f0;
+  int bursts = 0;
+  bit [15:0] number = 16'd100;
+  bit [31:0] done;
+  bit [31:0] aborted;
+  bit [31:0] v;
+  bit found;
+  bit [63:0] ask_id;
+  bit [31:0] ask_price;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  deep_side(inst, 0, 100);
+  deep_side(inst, 1, 4);
+  wait_sent();
+  drain();
+  ask_price = level_price(inst, 1, 0);
+  ask_id = order_priced(inst, 1, ask_price, found);
+  if (!found) begin
+    error("no ask order to modify");
+    return;
+  end
+
+  rescan_counts(done, aborted);
+  f0 = fills_of(inst, 0);
+  epoch_probe_on = 1;
+  fork
+    epoch_probe(inst);
+  join_none
+  delete_best(inst, 0, 40);
+  wait_sent();
+  drv_period = 1;
+  while (bursts < 400) begin
+    for (int k = 0; k < 256; k++) begin
+      if (k % 4 == 3) send_epoch(0, number++);
+      else send_msg(`OB_T_MODIFY, inst, 1, ask_id, ask_price, 32'(5 + k % 2));
+    end
+    wait_sent();
+    wait_cycles(200);
+    bursts++;
+    csr_read(`OB_A_RESCAN_STATUS, v);
+    if (fills_of(inst, 0) > f0 && (v & 32'h0FFF_0001) == 0) break;
+  end
+  drv_period = 2;
+  epoch_probe_on = 0;
+  wait_refills();
+  expect_refill(inst, 0, f0, done, "refill across EPOCH bursts");
+  $display("NOTE rescan_epoch: %0d bursts, %0d FILL records, %0d cycles with the fill starved, %0d of them behind a queued message of an older epoch",
+           bursts, fills_of(inst, 0) - f0, starved_cycles, epoch_case_cycles);
+  if (fills_of(inst, 0) - f0 < 20)
+    error($sformatf("only %0d FILL records across the bursts", fills_of(inst, 0) - f0));
+  if (epoch_case_cycles == 0)
+    error("no fill was starved behind a queued message of its instrument checked before an EPOCH");
 endtask
 
 // Fills that bring the side to 64 levels, with the order at P moved one tick better and
@@ -527,8 +627,12 @@ task automatic t_rescan_random();
   drain();
   rescan_counts(done, aborted);
   f0 = fills_seen;
-  // CLEAR and SNAP_BEGIN together stay near one message in 430, so they abort some refills
-  // without wiping every deep book within a round
+  // A lap of the scan spans several rounds, so the traffic must leave a short side short for
+  // that long. At one message in two cycles a lap took about twenty rounds, in which the random
+  // CLEARs and SNAP_BEGINs (one message in 430) reached every instrument several times and the
+  // random adds rebuilt the deleted levels, so every scan ended by an abort. At one message in
+  // four cycles a lap is a few rounds, CLEAR and SNAP_BEGIN are left to the abort tests, and the
+  // deletes come every third round.
   stim.w_add = 400;
   stim.w_modify = 120;
   stim.w_execute = 120;
@@ -536,20 +640,21 @@ task automatic t_rescan_random();
   stim.w_delete = 140;
   stim.live_target = 240;
   stim.span = 110;
-  stim.w_clear = 1;
-  stim.w_snap = 1;
+  stim.w_clear = 0;
+  stim.w_snap = 0;
   stim.w_epoch = 1;
   stim.snap_max = 150;
   stim.p_error = 10;
   stim.p_stale = 2;
   stim.p_gap = 3;
-  drv_period = 2;
+  drv_period = 4;
   drv_idle_pct = 10;
   bp_depth_mode = 2;
   bp_bbo_mode = 2;
   for (int round = 0; round < 30; round++) begin
     start_gen(1500);
     wait_taken(1200);
+    if (round % 3 != 0) continue;
     for (int b = 0; b < 2; b++) begin
       int inst = int'($urandom() % n);
       int side = int'($urandom() % 2);
