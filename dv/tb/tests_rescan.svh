@@ -442,22 +442,22 @@ endtask
 // an epoch between those of the records around it. The probe counts the cycles in which the fill
 // had waited the starvation limit while a queued message of its instrument carried an epoch older
 // than the one in force, which is the case this test must reach.
-int epoch_case_cycles = 0;
-int starved_cycles = 0;
-bit epoch_probe_on = 0;
+int starve_epoch_cycles = 0;
+int starve_cycles = 0;
+bit starve_probe_on = 0;
 
-task automatic epoch_probe(int inst);
-  while (epoch_probe_on) begin
+task automatic starve_probe(int inst);
+  while (starve_probe_on) begin
     @(posedge clk);
     if (dut.u_hzd.fill_req_valid && dut.u_hzd.wait_fill_reg == `OB_STARVE &&
         dut.u_hzd.fill_req_op[`OB_OP_INST] == 16'(inst)) begin
       bit older = 0;
-      starved_cycles++;
+      starve_cycles++;
       for (int k = 0; k < 8; k++)
         if (k < int'(dut.u_hzd.count_reg) && dut.u_hzd.queue_reg[k][`OB_OP_INST] == 16'(inst) &&
             dut.u_hzd.queue_reg[k][`OB_OP_EPOCH] != dut.epoch_cur)
           older = 1;
-      if (older) epoch_case_cycles++;
+      if (older) starve_epoch_cycles++;
     end
   end
 endtask
@@ -489,9 +489,9 @@ task automatic t_rescan_epoch();
 
   rescan_counts(done, aborted);
   f0 = fills_of(inst, 0);
-  epoch_probe_on = 1;
+  starve_probe_on = 1;
   fork
-    epoch_probe(inst);
+    starve_probe(inst);
   join_none
   delete_best(inst, 0, 40);
   wait_sent();
@@ -508,14 +508,14 @@ task automatic t_rescan_epoch();
     if (fills_of(inst, 0) > f0 && (v & 32'h0FFF_0001) == 0) break;
   end
   drv_period = 2;
-  epoch_probe_on = 0;
+  starve_probe_on = 0;
   wait_refills();
   expect_refill(inst, 0, f0, done, "refill across EPOCH bursts");
   $display("NOTE rescan_epoch: %0d bursts, %0d FILL records, %0d cycles with the fill starved, %0d of them behind a queued message of an older epoch",
-           bursts, fills_of(inst, 0) - f0, starved_cycles, epoch_case_cycles);
+           bursts, fills_of(inst, 0) - f0, starve_cycles, starve_epoch_cycles);
   if (fills_of(inst, 0) - f0 < 20)
     error($sformatf("only %0d FILL records across the bursts", fills_of(inst, 0) - f0));
-  if (epoch_case_cycles == 0)
+  if (starve_epoch_cycles == 0)
     error("no fill was starved behind a queued message of its instrument checked before an EPOCH");
 endtask
 
