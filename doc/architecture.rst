@@ -631,7 +631,18 @@ The copy goes first when it meets its rule below, then the head of the
 replay queue once ob_migr releases it and it meets the frame rules. Next
 comes a rescan fill or a walk visit that has waited ``OB_STARVE`` (64)
 cycles, the fill first, then the oldest queue candidate, and a fill or a
-walk visit only when no queue candidate can go. A visit of the phase
+walk visit only when no queue candidate can go.
+
+A fill also waits while an operation of its instrument is in C1, on the C2
+output, in the issue queue or in the replay queue. ob_check gives the C1
+instrument (``chk_next_valid``, ``chk_next_inst``) for this, because an
+operation in C1 can be offered in the next cycle, and a fill in the frame
+before it would hold it back by one cycle under the instrument rule. A fill
+that has waited 64 cycles therefore still never passes its own instrument,
+only operations of others. The fill takes the epoch in force at C0, and
+since no operation of its instrument is then between C0 and issue, every
+record of the instrument ahead of it carries that epoch or an older one
+and every record behind it that epoch or a newer one. A visit of the phase
 bank reads in F and one of the other bank in F+1. A visit that would read in
 F+1 is held back while a waiting table operation wants the lookup of F+1,
 because that operation would slip a frame and the slips of one busy
@@ -942,7 +953,8 @@ copies and engine messages on the cold path make none.
      - a level was pushed out into the beyond counters, with its values
        after the sub
    * - ``rpt_fill``, ``rpt_fill_done``
-     - the operation was a fill, and it appended a level
+     - the operation was a fill, and it appended a level (ob_rescan counts
+       a request as done on the second)
 
 These points are fixed here where the rescan interface left them open:
 
@@ -1289,6 +1301,14 @@ no ``fill_end``. The next scan opens only after that fill has passed its
 B0, and so after its report. ob_rescan drives the fill data to both book
 paths in B0 from the array head.
 
+A request is counted three cycles after the scan returns to idle, in
+RESCAN_COUNT if a report of the side showed a fill that appended
+(``rpt_fill_done``) and in RESCAN_ABORT otherwise. The wait covers the cold
+report of the last fill at B0+3, and the report of an earlier fill that can
+trail a CLEAR ending the scan at its T3 by two cycles. No scan opens and
+BUSY stays high during the wait, so the report matches the scan's own
+instrument and side.
+
 .. list-table:: ob_rescan
    :header-rows: 1
 
@@ -1296,7 +1316,8 @@ paths in B0 from the array head.
      - dir
      - meaning
    * - ``rpt_valid``, ``rpt_inst``, ``rpt_side``, ``rpt_request``,
-       ``rpt_kept``, ``rpt_beyond``, ``rpt_bound``, ``rpt_fill``
+       ``rpt_kept``, ``rpt_beyond``, ``rpt_bound``, ``rpt_fill``,
+       ``rpt_fill_done``
      - in
      - cold report bus, B0+3
    * - ``hrpt_*``

@@ -396,9 +396,13 @@ fill appends nothing when the side already keeps 64 levels or nothing is
 left in the array. The refill ends with the last of these fills, or with the
 fill that takes the last collected price.
 
-Fills use the issue slots that messages leave. A fill that has waited 64
-cycles takes the next slot it may use ahead of the input FIFO, which can
-move a message of its instrument back by two cycles.
+Fills use the issue slots that messages leave, and a fill never goes ahead
+of a message of its own instrument. A fill waits while a message of its
+instrument has passed the first check stage (C0) and not yet issued, and in
+the slot right after one of them issues, so no message of its instrument is
+held back by a fill. A fill that has waited 64 cycles takes the next slot
+it may use ahead of waiting messages of other instruments, which can hold
+one of them back by up to two cycles.
 
 .. list-table::
    :header-rows: 1
@@ -431,6 +435,12 @@ at most the 64-cycle starvation limit and one drain of the collect queue. A
 request is served within one such bound for each side waiting ahead of it
 and one more. At the full message rate a scan reads about one bucket every
 2.5 cycles, so its lap takes about 41,000 cycles.
+
+The bound assumes that every fill of the side finds a slot in which its own
+instrument lets it go (above) by the time it has waited 64 cycles. An
+instrument that takes every message at the full rate, or whose messages
+wait in a backlog, gives its fills no such slot, so its sides are refilled
+only when its stream pauses, and the bound does not hold for them.
 
 Integrity faults
 ~~~~~~~~~~~~~~~~
@@ -1021,12 +1031,12 @@ access gets an OKAY response.
      - RESCAN_COUNT
      - RO
      - 0
-     - scans closed with their fills, wrapping
+     - refills that appended a level, wrapping
    * - 0x0F8
      - RESCAN_ABORT
      - RO
      - 0
-     - scans aborted, wrapping
+     - served requests that appended no level, wrapping
    * - 0x100 + 4c
      - SEQ_LAST c
      - RO
@@ -1062,12 +1072,17 @@ A write to ``MIGR_WORST`` clears both fields, and a migration that ends
 in the cycle of the write leaves its own figures in them.
 
 ``REJ_COUNT`` counts the REJECT records handed to the output queue.
-RESCAN_STATUS.BUSY is high from the serving of a request to its last fill,
-and its waiting field counts the sides in the queue, saturating at 4,095.
-RESCAN_COUNT counts the scans that reached their fills. RESCAN_ABORT counts
-the requests that ended before their fills: dropped by a CLEAR or
-SNAP_BEGIN, by a side that came to 64 levels or lost its beyond orders, or
-found at the probe to need no refill.
+RESCAN_STATUS.BUSY is high from the serving of a request until the request
+is counted, and its waiting field counts the sides in the queue, saturating
+at 4,095. Every served request is counted once, in RESCAN_COUNT when at
+least one of its fills appended a level (so its refill produced at least
+one FILL record) and in RESCAN_ABORT otherwise. RESCAN_ABORT therefore
+counts the requests found at the probe to need no refill, those dropped by
+a CLEAR or SNAP_BEGIN, by a side that came to 64 levels or lost its beyond
+orders, or by a MODIFY that left nothing collected, all before any fill
+appended, and those whose scan collected no price. BUSY falls in the cycle
+in which the request is counted, at most four cycles after its last fill,
+or the CLEAR or SNAP_BEGIN that dropped it, has acted on the book.
 ``FAULT`` and ``IRQ_STATUS.INTEGRITY`` are cleared together by writing 1 to
 ``IRQ_STATUS`` bit 0.
 

@@ -159,7 +159,11 @@ migrations, and the pipeline between the order table and the book stage. A
 message changes the order table, the book and the array in one step, and
 the array takes changes in the order of their T3 writes, which the RTL
 keeps with its in-order collect queue. A fill issues and reaches the book
-in one step, because the RTL has one fill in flight at a time. CANCEL acts
+in one step, because the RTL has one fill in flight at a time. A fill may
+fall between any two messages of the instrument in the model. The issue
+rule of the RTL that keeps a fill behind every checked and queued
+operation of its instrument only narrows where it falls, so it needs no
+change of the model, and epochs are not modelled. CANCEL acts
 as EXECUTE and SNAP_BEGIN as CLEAR, so each pair shares a rule. Four order
 IDs and three kept levels ran past five minutes, so the run was cut to
 three IDs and two kept levels, with a fifth price so that the array can
