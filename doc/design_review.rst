@@ -268,3 +268,17 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ``migr_over_engines``, ``migr_deep_book``, ``migr_busy_inst``,
        ``migr_fault_side``, ``migr_rescan``, ``migr_book_reset``,
        ``rand_reset``, ob_migr pair bench (enable changes at markers)
+   * - R29
+     - A fill that had waited 64 cycles issued ahead of the oldest queued
+       message, one of its own instrument included, with the epoch in force
+       at the check stage. A message of the instrument checked before an
+       EPOCH then left behind a FILL record of the newer epoch, and a hot
+       message reached m_bbo after 16 cycles against its limit of 14. A fill
+       in a free frame could also hold the next message of its instrument
+       back by one cycle.
+     - serious
+     - A fill waits while an operation of its instrument is in C1, leaving
+       C2, in the issue queue or in the replay queue, so it passes only
+       operations of other instruments, and the epoch in force at C0 is the
+       one of its place in the instrument's order.
+     - ``rescan_epoch``, ``rescan_epoch_hot``, ``rate_rescan_latency``

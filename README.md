@@ -150,8 +150,8 @@ arrays stay in flops.
 | worst setup slack of the refill array alone (ob_rescan_array) with its prefix OR, layout configuration, as above, mapped with the area script | 0 ps or more | +231.8 ps to the array registers (sub key to the quantity registers), +56.4 ps to the `fault` output that only the checker reads, 72,918 cells | `make synth-unit UNIT=ob_rescan_array CFG=pnr AREA=1` |
 | the same with the speed script of the layout configuration, and ob_rescan at full size | 0 ps or more | not measured, the speed-script run was stopped after ABC had spent over 40 minutes of CPU time on the refill array, and the full-size run was not started | `make synth-unit UNIT=ob_rescan CFG=pnr`, `CFG=full` |
 | lap of a scan with the input quiet, last message of the trigger to the first and the last of 40 FILL records | at most 2,239,376 cycles | 41,054 and 41,288 cycles | `make test` (`rescan_full_side`) |
-| lap of a scan at the `rate_hot_latency` traffic, BUSY rising to BUSY falling, 5 scans | at most (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles | mean 62,558, worst 63,881 cycles, `s_msg_tready` low in 0 cycles | `make test` (`rate_rescan_latency`) |
-| hot and cold path latency at the `rate_hot_latency` traffic with refills open, 211 fills | at most 14 and 24 cycles | hot mean 13.53, 99th percentile 14, worst 16 (missed); cold mean 14.47, 99th percentile 16, worst 17 | `make test` (`rate_rescan_latency`) |
+| lap of a scan at the `rate_hot_latency` traffic, BUSY rising to BUSY falling, 5 scans, on the RTL before the fill rule of this release | at most (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles | mean 62,558, worst 63,881 cycles, `s_msg_tready` low in 0 cycles | `make test` (`rate_rescan_latency`) |
+| hot and cold path latency at the `rate_hot_latency` traffic with refills open, 211 fills, on the RTL before the fill rule of this release | at most 14 and 24 cycles | hot mean 13.53, 99th percentile 14, worst 16 (missed); cold mean 14.47, 99th percentile 16, worst 17 | `make test` (`rate_rescan_latency`) |
 | purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
 | target (c) at CI length: 201 migrations at 77 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 85 cycles, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
@@ -227,25 +227,32 @@ Each line is a test listed as known in `dv/tb/tests.txt` or in a unit
 bench's script, a missed target, a feature not yet built, or a weakness
 found by a run or by reasoning.
 
-- `rescan_random` (seeds 1, 2 and 3) compares every record without a
-  mismatch but never fills: every scan it opens ends by an abort (26 in
-  seed 1 and 39 in seed 2), so the long random refill run the test plan
-  asks for does not yet exist. At the full rate a lap takes about 62,000
-  cycles (below), which spans about twenty rounds of its traffic, and its
-  adds, push-outs and deletes can end a refill within that time. Not
-  diagnosed further.
-- `rescan_fill_race` never lands its first race variant (a change to a
-  filled level while later fills are pending) between the FILL records, so
-  it stops with that error and no mismatch. The case is a state of the
-  rescan model and is run by the rescan unit bench (`fill_race`).
-- `rescan_abort_fills` and `rescan_abort_fills_hot` stop at their first
-  trial: a refill whose side lost its last beyond order once the scan had
-  reached its fills, before any FILL record, moved RESCAN_COUNT by one and
-  RESCAN_ABORT by none, where the test expects an abort. The register
-  section's words (scans that reached their fills, requests that ended
-  before their fills) do not settle which count such a scan belongs to, so
-  the specification must be made exact and then the RTL or the test
-  follows it. The records themselves matched the model.
+- `rescan_random` (seeds 1, 2 and 3) never filled on the RTL and stimulus
+  before this release: every scan it opened ended by an abort (26 in seed 1
+  and 39 in seed 2). At one message every two cycles a lap spans about
+  twenty rounds of its traffic, in which the random CLEARs and SNAP_BEGINs
+  (one message in 430) reached every instrument several times and the
+  random adds rebuilt the deleted levels, so the traffic ended every refill.
+  The test now runs at one message every four cycles, leaves CLEAR and
+  SNAP_BEGIN to the abort tests and deletes every third round. It has not
+  been run since, so it stays listed known.
+- `rescan_fill_race` never landed its first race variant (a change to a
+  filled level while later fills are pending) between the FILL records.
+  Its two fills reach the book about six cycles apart, and a fixed sweep of
+  offsets has to hit that window. Its MODIFY variant could not land at all,
+  because moving the only order at the second price left nothing for a
+  second fill. The race variants now steer the offset of each trial from
+  the outcome of the one before, and the side holds a second order at the
+  second price. The changed test has not been run, so it stays listed
+  known. The case is a state of the rescan model and is run by the rescan
+  unit bench (`fill_race`).
+- `rescan_abort_fills` and `rescan_abort_fills_hot` stopped at their first
+  trial: a refill whose side lost its last beyond order in its fills, before
+  any FILL record, moved RESCAN_COUNT and not RESCAN_ABORT. The register
+  section now counts a served request in RESCAN_COUNT only when one of its
+  fills appended a level, and ob_rescan counts on the report of the fill
+  that appended (the rescan unit bench passes with that rule). The two
+  tests have not been run on it, so they stay listed known.
 - Target (c) at full length (`make test-migr`, run as its binary with
   `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
   change to the MIGR_WORST count, which moves no operation. It has not been
@@ -261,15 +268,21 @@ found by a run or by reasoning.
 - The hot-engine bench's layout seed 1 is listed known: its stream never
   pins a count or a beyond counter at zero, so a required check class does
   not run.
-- Target (b) is missed on the hot path while refills run: in
+- Target (b) was missed on the hot path while refills ran: in
   `rate_rescan_latency` (the `rate_hot_latency` traffic with refills kept
   open, listed known) a hot message reached `m_bbo` after 16 cycles against
-  the limit of 14. A fill that has waited 64 cycles goes ahead of the FIFO
-  head and can move a message of its instrument back two cycles, and a fill
-  in a free slot can hold the next message of its instrument one cycle.
-  Keeping fills out of the slot ahead of a message of their own instrument
-  needs ob_hzd to look one cycle further back, at what C2 is about to send.
-  Refill entries pin at the field limits without an integrity fault.
+  the limit of 14, because a fill that had waited 64 cycles went ahead of
+  the FIFO head and a fill in a free slot could hold the next message of
+  its instrument one cycle. A fill now waits behind every operation of its
+  instrument from C1 to issue. `rate_rescan_latency` has not been run on
+  that rule, so it stays listed known, and its figures in the table above
+  are from the RTL before it. Refill entries pin at the field limits
+  without an integrity fault.
+- A fill never goes ahead of a message of its own instrument, so an
+  instrument that takes every message at the full rate, or whose messages
+  wait in a FIFO backlog, gives its fills no slot. Its sides are refilled
+  only when its stream pauses, and the scan bound of the specification does
+  not hold for them. No test runs a refill on such an instrument.
 - The eighth CLEAR of one instrument within about ceil(n/16)+1 walk laps,
   with n instruments pending, holds the input. `clear_older_ops` had
   `s_msg_tready` low 163,770 cycles (longest 32,776). An ADD of another
@@ -329,13 +342,10 @@ found by a run or by reasoning.
   rules cannot be shown because the testbench's register master never holds
   a ready low or overlaps requests. The order-table checker is bound at the
   top level, and has been run there in the full-size tests of `make test`.
-- A fill that has waited 64 cycles issues ahead of the oldest queued
-  message and takes the epoch in force at the check stage then, as the
-  microarchitecture notes describe it. When a message of its own instrument
-  was checked before an EPOCH that has since been checked, the FILL record
-  would carry a newer epoch than the record behind it, which the
-  specification does not allow. Found by reading the notes, not reached by
-  a test.
+- `rescan_epoch` and `rescan_epoch_hot` reach a fill starved behind a
+  queued message of its instrument checked before an EPOCH, where a fill
+  used to issue ahead with the newer epoch. They were added with the fill
+  rule and have not been run, neither on it nor on the RTL before it.
 - A key found both in a bucket and in the CAM is reported in FAULT and the
   interrupt, but it marks no side faulted, on either path.
 - The row and side-state RAMs are read ahead of their use, so a macro must
