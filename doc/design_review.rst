@@ -281,4 +281,5 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        C2, in the issue queue or in the replay queue, so it passes only
        operations of other instruments, and the epoch in force at C0 is the
        one of its place in the instrument's order.
-     - ``rescan_epoch``, ``rescan_epoch_hot``, ``rate_rescan_latency``
+     - ``rescan_epoch``, ``rescan_epoch_hot``, and the latency of
+       ``rate_rescan_latency``, which has not yet been run on the fix

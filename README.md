@@ -342,10 +342,14 @@ found by a run or by reasoning.
   rules cannot be shown because the testbench's register master never holds
   a ready low or overlaps requests. The order-table checker is bound at the
   top level, and has been run there in the full-size tests of `make test`.
-- `rescan_epoch` and `rescan_epoch_hot` reach a fill starved behind a
-  queued message of its instrument checked before an EPOCH, where a fill
-  used to issue ahead with the newer epoch. They were added with the fill
-  rule and have not been run, neither on it nor on the RTL before it.
+- `rescan_epoch` (seed 1) passed on the fill rule: 36 FILL records in
+  225,284 cycles, with the fill starved in 1,185 cycles, 1,169 of them
+  behind a queued message of its instrument checked before the newest
+  EPOCH, and every FILL epoch accepted by the model. The test ran its
+  cap of 400 bursts, so part of the refill may have come after them. It
+  has not been run on the RTL before the fill rule, so its failure there
+  is argued from that rule (a starved fill issued ahead of the queue with
+  the newer epoch), not shown.
 - A key found both in a bucket and in the CAM is reported in FAULT and the
   interrupt, but it marks no side faulted, on either path.
 - The row and side-state RAMs are read ahead of their use, so a macro must
