@@ -342,12 +342,13 @@ found by a run or by reasoning.
   rules cannot be shown because the testbench's register master never holds
   a ready low or overlaps requests. The order-table checker is bound at the
   top level, and has been run there in the full-size tests of `make test`.
-- `rescan_epoch` (seed 1) passed on the fill rule: 36 FILL records in
+- `rescan_epoch` and `rescan_epoch_hot` (seed 1) passed on the fill rule.
+  `rescan_epoch` gave 36 FILL records in
   225,284 cycles, with the fill starved in 1,185 cycles, 1,169 of them
   behind a queued message of its instrument checked before the newest
-  EPOCH, and every FILL epoch accepted by the model. The test ran its
-  cap of 400 bursts, so part of the refill may have come after them. It
-  has not been run on the RTL before the fill rule, so its failure there
+  EPOCH, and every FILL epoch accepted by the model. Both ran their cap
+  of 400 bursts, so part of each refill may have come after them. Neither
+  has been run on the RTL before the fill rule, so their failure there
   is argued from that rule (a starved fill issued ahead of the queue with
   the newer epoch), not shown.
 - A key found both in a bucket and in the CAM is reported in FAULT and the
