@@ -287,7 +287,23 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ob_rescan never reads, and ob_top leaves them open.
      - minor
      - The buses carry only what ob_rescan reads. The bound checkers of
-       ob_cold and of the engines take the beyond changes and the fill
-       outcome from the side datapath.
+       ob_cold and of the engines take the beyond changes from the side
+       datapath. The fill-done flag stays, because ob_rescan now counts a
+       request as done only when one of its fills appended a level.
      - ``make lint``, ``make elab``, ob_cold and ob_hot unit benches,
        ``smoke``, ``msg_types_hot``, ``rescan_basic``, ``rescan_hot``
+   * - R31
+     - A fill that had waited 64 cycles issued ahead of the oldest queued
+       message, one of its own instrument included, with the epoch in force
+       at the check stage. A message of the instrument checked before an
+       EPOCH then left behind a FILL record of the newer epoch, and a hot
+       message reached m_bbo after 16 cycles against its limit of 14. A fill
+       in a free frame could also hold the next message of its instrument
+       back by one cycle.
+     - serious
+     - A fill waits while an operation of its instrument is in C1, leaving
+       C2, in the issue queue or in the replay queue, so it passes only
+       operations of other instruments, and the epoch in force at C0 is the
+       one of its place in the instrument's order.
+     - ``rescan_epoch``, ``rescan_epoch_hot``, and the latency of
+       ``rate_rescan_latency``, which has not yet been run on the fix

@@ -36,6 +36,7 @@ module ob_cold (
     output wire                    rpt_beyond,
     output wire [            31:0] rpt_bound,
     output wire                    rpt_fill,
+    output wire                    rpt_fill_done,
     output wire                    load_valid,
     output wire [`OB_ENGINE_W-1:0] load_engine,
     output wire [   `OB_ROW_W-1:0] load_bid_row,
@@ -870,6 +871,7 @@ module ob_cold (
       .in_kept       (side_out_kept),
       .in_state      (side_out_state),
       .in_request    (side_out_report[`OB_SRPT_REQUEST]),
+      .in_filled     (side_out_report[`OB_SRPT_FILLED]),
       .rpt_valid     (rpt_valid),
       .rpt_inst      (rpt_inst),
       .rpt_side      (rpt_side),
@@ -877,7 +879,8 @@ module ob_cold (
       .rpt_kept      (rpt_kept),
       .rpt_beyond    (rpt_beyond),
       .rpt_bound     (rpt_bound),
-      .rpt_fill      (rpt_fill)
+      .rpt_fill      (rpt_fill),
+      .rpt_fill_done (rpt_fill_done)
   );
 
 endmodule

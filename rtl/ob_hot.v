@@ -38,7 +38,8 @@ module ob_hot (
     output wire [   `OB_LEVEL_W:0] hrpt_kept,
     output wire                    hrpt_beyond,
     output wire [            31:0] hrpt_bound,
-    output wire                    hrpt_fill
+    output wire                    hrpt_fill,
+    output wire                    hrpt_fill_done
 );
 
   localparam integer ENGINES = `OB_ENGINES;
@@ -51,7 +52,7 @@ module ob_hot (
   localparam integer KEPT_W = `OB_LEVEL_W + 1;
 
   // One engine's report, packed for the merge: header, side after and fill.
-  localparam integer RPT_W = (2 + INST_W + 1) + (KEPT_W + 1 + 32) + 1;
+  localparam integer RPT_W = (2 + INST_W + 1) + (KEPT_W + 1 + 32) + 2;
 
   // ENGINES
   wire [       ENGINES-1:0] engine_unload_valid;
@@ -82,6 +83,7 @@ module ob_hot (
       wire                  rpt_beyond;
       wire [          31:0] rpt_bound;
       wire                  rpt_fill;
+      wire                  rpt_fill_done;
 
       ob_hot_engine u_engine (
           .clk             (clk),
@@ -121,7 +123,8 @@ module ob_hot (
           .rpt_kept        (rpt_kept),
           .rpt_beyond      (rpt_beyond),
           .rpt_bound       (rpt_bound),
-          .rpt_fill        (rpt_fill)
+          .rpt_fill        (rpt_fill),
+          .rpt_fill_done   (rpt_fill_done)
       );
 
       assign engine_report[e*RPT_W+:RPT_W] = {
@@ -132,7 +135,8 @@ module ob_hot (
         rpt_kept,
         rpt_beyond,
         rpt_bound,
-        rpt_fill
+        rpt_fill,
+        rpt_fill_done
       };
     end
   endgenerate
@@ -184,7 +188,8 @@ module ob_hot (
       hrpt_kept,
       hrpt_beyond,
       hrpt_bound,
-      hrpt_fill
+      hrpt_fill,
+      hrpt_fill_done
   } = report;
 
 endmodule

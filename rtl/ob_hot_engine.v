@@ -45,7 +45,8 @@ module ob_hot_engine (
     output wire [   `OB_LEVEL_W:0] rpt_kept,
     output wire                    rpt_beyond,
     output wire [            31:0] rpt_bound,
-    output wire                    rpt_fill
+    output wire                    rpt_fill,
+    output wire                    rpt_fill_done
 );
 
   localparam integer LVL_W = `OB_LVL_W;
@@ -459,6 +460,7 @@ module ob_hot_engine (
       .in_kept       (ask_acted ? ask_kept : bid_kept),
       .in_state      (ask_acted ? ask_state_next : bid_state_next),
       .in_request    (side_report[`OB_SRPT_REQUEST]),
+      .in_filled     (side_report[`OB_SRPT_FILLED]),
       .rpt_valid     (rpt_valid),
       .rpt_inst      (rpt_inst),
       .rpt_side      (rpt_side),
@@ -466,7 +468,8 @@ module ob_hot_engine (
       .rpt_kept      (rpt_kept),
       .rpt_beyond    (rpt_beyond),
       .rpt_bound     (rpt_bound),
-      .rpt_fill      (rpt_fill)
+      .rpt_fill      (rpt_fill),
+      .rpt_fill_done (rpt_fill_done)
   );
 
   // STORAGE WRITE (end of B0+1)

@@ -14,6 +14,7 @@ module ob_side_report (
     input  wire [`OB_SIDE_W-1:0] in_state,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                  in_request,
+    input  wire                  in_filled,       // the fill appended a level
     output reg                   rpt_valid,
     output reg  [`OB_INST_W-1:0] rpt_inst,
     output reg                   rpt_side,
@@ -21,7 +22,8 @@ module ob_side_report (
     output reg  [ `OB_LEVEL_W:0] rpt_kept,
     output reg                   rpt_beyond,
     output reg  [          31:0] rpt_bound,
-    output reg                   rpt_fill
+    output reg                   rpt_fill,
+    output reg                   rpt_fill_done
 );
 
   localparam integer KEPT_W = `OB_LEVEL_W + 1;
@@ -47,6 +49,7 @@ module ob_side_report (
     rpt_beyond  <= acted && (in_state[`OB_SIDE_BCNT] != {`OB_BCNT_W{1'b0}});
     rpt_bound   <= acted ? in_state[`OB_SIDE_BOUND] : 32'd0;
     rpt_fill    <= in_valid && in_fill;
+    rpt_fill_done <= in_valid && in_fill && in_filled;
   end
 
 endmodule
