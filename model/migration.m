@@ -16,6 +16,11 @@ const
   -- reaches the order table. With false, already at the check stage.
   PURGE_AT_TABLE : true;
 
+  -- Hold rule. With true, a message of the migrating instrument waits at
+  -- the check stage from the copy's book stage to the marked point. With
+  -- false, it is parked until the replay queue empties by itself.
+  DRAIN_HOLD : true;
+
 type
   inst_t : 0..NUM_INST-1;
   engine_t : 0..NUM_ENGINES-1;
@@ -23,7 +28,7 @@ type
   seq_t : 0..NUM_MESSAGES;
   inc_t : 0..NUM_INC-1;
 
-  kind_t : enum { OP_ADD, OP_EXECUTE, OP_CLEAR, OP_COPY };
+  kind_t : enum { OP_ADD, OP_EXECUTE, OP_CLEAR, OP_COPY, OP_FLOOD };
 
   op_t : record
     kind : kind_t;
@@ -35,9 +40,10 @@ type
     path : path_t;
     copy_engine : engine_t;
     copy_bind : boolean;
+    flood_path : path_t;    -- path of an every-message operation, by its check
   end;
 
-  msg_kind_t : enum { M_ADD, M_EXECUTE, M_CLEAR, M_EPOCH_HOT, M_EPOCH_ENABLE };
+  msg_kind_t : enum { M_ADD, M_EXECUTE, M_CLEAR, M_EPOCH_HOT, M_EPOCH_ENABLE, M_FLOOD };
 
   msg_t : record
     kind : msg_kind_t;
@@ -101,6 +107,16 @@ var
   mark_old : array [inst_t] of path_t;
   mark_new : array [inst_t] of path_t;
 
+  -- Every-message case. While flood is set, the migrating instrument takes
+  -- every message: each tick is one message time, in which a new message
+  -- of it arrives and it may issue one operation. Its operations carry no
+  -- stream position, and the model checks their place and their drain.
+  flood : boolean;
+  flood_used : boolean;
+  flood_done : boolean;                    -- its migration reached the marked point
+  flood_inst : inst_t;
+  flood_slot : boolean;                    -- the issue slot of this tick is unused
+
 -- HELPERS
 -- Operations of the instrument park from the start point to the marked point.
 function migrating(i : inst_t) : boolean;
@@ -124,6 +140,17 @@ begin
     if !engine_busy[e] then return e; endif;
   endfor;
   return NUM_ENGINES;
+end;
+
+-- The flooded instrument issues at most one operation per tick.
+function slot_free(i : inst_t) : boolean;
+begin
+  return !flood | flood_inst != i | flood_slot;
+end;
+
+procedure slot_take(i : inst_t);
+begin
+  if flood & flood_inst = i then flood_slot := false; endif;
 end;
 
 function in_flight_on(i : inst_t; p : path_t) : boolean;
@@ -168,7 +195,7 @@ var i : inst_t;
 var hit : boolean;
 begin
   i := op.inst;
-  if op.rejected then return; endif;
+  if op.rejected | op.kind = OP_FLOOD then return; endif;
 
   if op.kind = OP_CLEAR then
     if PURGE_AT_TABLE then dead[i][op.inc] := true; endif;
@@ -195,21 +222,27 @@ begin
   if !book.held | book.inst != op.inst then
     error "operation reached a path that does not hold its book";
   endif;
-  assert book.applied = op.seq "book update lost, duplicated or reordered";
-  book.applied := op.seq + 1;
+  if op.kind != OP_FLOOD then
+    assert book.applied = op.seq "book update lost, duplicated or reordered";
+    book.applied := op.seq + 1;
+  endif;
 end;
 
 procedure retire(op : op_t);
 var expected_path : path_t;
 begin
-  if op.seq < mark[op.inst] then
-    expected_path := mark_old[op.inst];
+  if op.kind = OP_FLOOD then
+    assert op.path = op.flood_path "record from the wrong side of the marked point";
   else
-    expected_path := mark_new[op.inst];
+    if op.seq < mark[op.inst] then
+      expected_path := mark_old[op.inst];
+    else
+      expected_path := mark_new[op.inst];
+    endif;
+    assert op.path = expected_path "record from the wrong side of the marked point";
+    assert published[op.inst] = op.seq "record lost, duplicated or reordered";
+    published[op.inst] := op.seq + 1;
   endif;
-  assert op.path = expected_path "record from the wrong side of the marked point";
-  assert published[op.inst] = op.seq "record lost, duplicated or reordered";
-  published[op.inst] := op.seq + 1;
   assert scoreboard[op.inst] > 0 "scoreboard underflow";
   scoreboard[op.inst] := scoreboard[op.inst] - 1;
 end;
@@ -281,12 +314,19 @@ begin
   undefine migr_inst;
   undefine migr_to;
   copy_passed := false;
+  flood := false;
+  flood_used := false;
+  flood_done := false;
+  undefine flood_inst;
+  flood_slot := false;
 end;
 
 -- START
 -- The initial load binds the hot instruments with intake off, so each start
--- state is a binding in rising instrument order.
-ruleset h0 : boolean; h1 : boolean do
+-- state is a binding in rising instrument order. In the every-message runs
+-- instrument 0 takes every message from an EPOCH that moves it, until its
+-- marked point, and no other message or book reset comes.
+ruleset h0 : boolean; h1 : boolean; every : boolean do
   startstate "initial load"
   var e : 0..NUM_ENGINES;
   begin
@@ -295,6 +335,18 @@ ruleset h0 : boolean; h1 : boolean do
     resets_left := NUM_RESETS;
     hot[0] := h0;
     hot[1] := h1;
+    if every then
+      messages_left := 0;
+      resets_left := 0;
+      head_valid := true;
+      head.kind := M_EPOCH_HOT;
+      head.inst := 0;
+      head.hot[0] := !h0;
+      head.hot[1] := h1;
+      flood := true;
+      flood_used := true;
+      flood_inst := 0;
+    endif;
     for i : inst_t do
       if hot[i] then
         e := free_engine();
@@ -315,7 +367,7 @@ end;
 -- requests or flips the enable bit of instrument i.
 ruleset k : msg_kind_t; i : inst_t; h0 : boolean; h1 : boolean do
   rule "message arrives"
-    messages_left > 0 & !head_valid &
+    messages_left > 0 & !head_valid & !flood & k != M_FLOOD &
     (k = M_EPOCH_HOT ? i = 0 : !h0 & !h1)
   ==>
   begin
@@ -330,14 +382,18 @@ end;
 
 -- CHECK STAGE
 -- Takes the FIFO head in stream order. An operation of the migrating
--- instrument is parked, and the input stalls while the replay queue is full.
-rule "check stage"
-  head_valid &
-  !((head.kind = M_ADD | head.kind = M_EXECUTE | head.kind = M_CLEAR) &
+-- instrument is parked, and the input stalls while the replay queue is full
+-- and, with the hold, from the copy's book stage to the marked point.
+function head_held() : boolean;
+begin
+  return (head.kind = M_ADD | head.kind = M_EXECUTE | head.kind = M_CLEAR | head.kind = M_FLOOD) &
     (migrating(head.inst) & replay_count = REPLAY_DEPTH |
+     migrating(head.inst) & DRAIN_HOLD & copy_passed |
      !migrating(head.inst) & issue_count[head.inst] = ISSUE_DEPTH |
-     head.kind = M_CLEAR & dead[head.inst][(incarnation[head.inst] + 1) % NUM_INC]))
-==>
+     head.kind = M_CLEAR & dead[head.inst][(incarnation[head.inst] + 1) % NUM_INC]);
+end;
+
+procedure check_head();
 var op : op_t;
 var i : inst_t;
 begin
@@ -348,14 +404,21 @@ begin
     enabled[i] := !enabled[i];
   else
     op.inst := i;
-    op.seq := next_seq[i];
-    next_seq[i] := next_seq[i] + 1;
     op.inc := incarnation[i];
     op.rejected := !enabled[i];
     op.path := binding[i];
     undefine op.copy_engine;
     op.copy_bind := false;
     op.expect_hit := false;
+    undefine op.flood_path;
+    if head.kind = M_FLOOD then
+      op.kind := OP_FLOOD;
+      undefine op.seq;
+      op.flood_path := migrating(i) ? migr_to : binding[i];
+    else
+      op.seq := next_seq[i];
+      next_seq[i] := next_seq[i] + 1;
+    endif;
     if head.kind = M_ADD then
       op.kind := OP_ADD;
       op.expect_hit := order_live[i];
@@ -364,7 +427,7 @@ begin
       op.kind := OP_EXECUTE;
       op.expect_hit := order_live[i];
       if enabled[i] then order_live[i] := false; endif;
-    else
+    elsif head.kind = M_CLEAR then
       -- CLEAR and SNAP_BEGIN: the incarnation advances here, before parking
       op.kind := OP_CLEAR;
       if enabled[i] then
@@ -387,10 +450,34 @@ begin
   undefine head;
 end;
 
+rule "check stage"
+  head_valid & !flood & !head_held()
+==>
+begin
+  check_head();
+end;
+
+-- EVERY MESSAGE
+-- One message time: the instrument gets one issue slot, the check stage
+-- takes the head unless it is held, and the next message arrives behind it.
+rule "every message tick"
+  flood
+==>
+begin
+  flood_slot := true;
+  if head_valid & !head_held() then check_head(); endif;
+  if !head_valid then
+    head_valid := true;
+    head.kind := M_FLOOD;
+    head.inst := flood_inst;
+    for j : inst_t do head.hot[j] := false; endfor;
+  endif;
+end;
+
 -- ISSUE STAGE
 ruleset i : inst_t do
   rule "issue queued operation"
-    issue_count[i] > 0 & pipe_count[issue_q[i][0].path] < PATH_DEPTH
+    issue_count[i] > 0 & pipe_count[issue_q[i][0].path] < PATH_DEPTH & slot_free(i)
   ==>
   var op : op_t;
   begin
@@ -400,6 +487,7 @@ ruleset i : inst_t do
     endfor;
     issue_count[i] := issue_count[i] - 1;
     undefine issue_q[i][issue_count[i]];
+    slot_take(i);
     order_table(op);
     pipe_push(op.path, op);
   end;
@@ -457,7 +545,8 @@ end;
 -- The instrument issues nothing until its copy has written the rows or the
 -- engine, so replays wait for the copy's book stage.
 rule "replay"
-  migr_phase = MIGR_REPLAY & copy_passed & replay_count > 0 & pipe_count[migr_to] < PATH_DEPTH
+  migr_phase = MIGR_REPLAY & copy_passed & replay_count > 0 & pipe_count[migr_to] < PATH_DEPTH &
+  slot_free(migr_inst)
 ==>
 var op : op_t;
 begin
@@ -468,6 +557,7 @@ begin
   replay_count := replay_count - 1;
   undefine replay_q[replay_count];
   if op.inst != migr_inst then error "replay queue holds another instrument"; endif;
+  slot_take(op.inst);
   scoreboard[op.inst] := scoreboard[op.inst] + 1;
   order_table(op);
   pipe_push(migr_to, op);
@@ -480,6 +570,10 @@ rule "marked point"
   migr_phase = MIGR_REPLAY & copy_passed & replay_count = 0
 ==>
 begin
+  if flood & flood_inst = migr_inst then
+    flood := false;
+    flood_done := true;
+  endif;
   migr_phase := MIGR_IDLE;
   undefine migr_inst;
   undefine migr_to;
@@ -568,6 +662,12 @@ liveness "every operation retires and every requested binding is made"
   (forall p : path_t do pipe_count[p] = 0 endforall);
 
 -- SCENARIOS THAT MUST BE REACHED
+cover "every-message migration reached its marked point"
+  flood_done;
+
+cover "every message held at the check stage for the drain"
+  flood & head_valid & migrating(head.inst) & copy_passed & replay_count > 0;
+
 cover "input stalled on a full replay queue"
   head_valid & head.kind != M_EPOCH_HOT & head.kind != M_EPOCH_ENABLE &
   migrating(head.inst) & replay_count = REPLAY_DEPTH;

@@ -4,10 +4,14 @@
 -- SIZES
 const
   NUM_MESSAGES : 6;     -- messages of instrument A, B or EPOCH per run
+  FLOOD_CYCLES : 24;    -- start to marked point with A taking every message
+  FLOOD_LEAD : 4;       -- messages of A ahead of each marker, at most
+  FLOOD_MARKERS : 2;
+  SEQ_MAX : 56;         -- stream positions of A, flood included
   REPLAY_DEPTH : 2;
   ISSUE_DEPTH : 4;
   NUM_FLIGHT : 4;       -- operations of A and copies from F to F+7
-  STALL_LIMIT : 14;     -- check-stage stall cycles per migration
+  STALL_LIMIT : 21;     -- check-stage stall cycles per migration
   COPY_CLEAR : 9;       -- frames from an operation of A to its copy, and back
 
   -- Whether the instrument issues nothing until its copy has passed F+7.
@@ -18,8 +22,12 @@ const
   -- in the same cycle. With false, only the replay queue is looked at.
   MARK_WAITS_C2 : true;
 
+  -- Whether C2 holds an operation of A from the copy write to the marked
+  -- point. With false, it parks until the replay queue empties by itself.
+  DRAIN_HOLD : true;
+
 type
-  seq_t : 0..NUM_MESSAGES;
+  seq_t : 0..SEQ_MAX;
   source_t : enum { IN_NONE, IN_A, IN_B, IN_EPOCH };
   flight_kind_t : enum { F_OP, F_BIND, F_UNBIND };
   migr_phase_t : enum { MIGR_IDLE, MIGR_PARK, MIGR_REPLAY };
@@ -94,10 +102,28 @@ var
   mark_old_hot : boolean;
   mark_new_hot : boolean;
   stall_cycles : 0..STALL_LIMIT + 1;
+  last_replay : boolean;       -- the operation of the last frame was a replay
+
+  -- Every-message case: a beat of A every other cycle, with two markers
+  -- among them, until the binding has followed the second one.
+  flood : boolean;
+  flood_markers : 0..FLOOD_MARKERS;
+  flood_lead : 0..FLOOD_LEAD;  -- beats of A since the last marker
+  flood_cycles : 0..FLOOD_CYCLES + 1;
+  flood_held : boolean;        -- C2 has been held for the drain
+  flood_marks : 0..FLOOD_MARKERS;
 
   published : seq_t;
 
 -- HELPERS
+-- The beats of A stop once the binding has followed the last marker.
+function flood_over() : boolean;
+begin
+  return flood_markers = FLOOD_MARKERS &
+         !(head.valid & head.source = IN_EPOCH) & !(c0.valid & c0.source = IN_EPOCH) &
+         hot_request = bound & hot_seen = bound & settle = 0 & migr_phase = MIGR_IDLE;
+end;
+
 function parking() : boolean;
 begin
   return migr_phase = MIGR_PARK | migr_phase = MIGR_REPLAY;
@@ -137,6 +163,7 @@ begin
 end;
 
 -- START
+ruleset every_message : boolean do
 startstate "book reset"
 begin
   phase := 0;
@@ -172,15 +199,29 @@ begin
   mark_old_hot := false;
   mark_new_hot := false;
   stall_cycles := 0;
+  last_replay := false;
   published := 0;
+  flood := every_message;
+  flood_markers := 0;
+  flood_lead := 0;
+  flood_cycles := 0;
+  flood_held := false;
+  flood_marks := 0;
+  if flood then messages_left := 0; endif;
+end;
 end;
 
 -- ONE CYCLE
 -- Every decision reads the registers as they were at the start of the cycle.
 ruleset source : source_t; bank : 0..1 do
   rule "cycle"
-    (source = IN_NONE & bank = 0) |
-    (source != IN_NONE & messages_left > 0 & !arrived)
+    !flood &
+    ((source = IN_NONE & bank = 0) |
+     (source != IN_NONE & messages_left > 0 & !arrived)) |
+    flood &
+    ((flood_over() | arrived) ? (source = IN_NONE & bank = 0) :
+     (source = IN_A & flood_lead < FLOOD_LEAD |
+      source = IN_EPOCH & bank = 0 & flood_markers < FLOOD_MARKERS))
   ==>
   var f : flight_t;
   var pick : 0..ISSUE_DEPTH;
@@ -209,6 +250,9 @@ ruleset source : source_t; bank : 0..1 do
   var pushed_replay : boolean;
   var entry : queued_t;
   var parked : stage_t;
+  var hold : boolean;
+  var reserve : boolean;
+  var issued_replay : boolean;
   begin
     start_phase := migr_phase;
     start_replay := replay_count;
@@ -305,6 +349,12 @@ ruleset source : source_t; bank : 0..1 do
       cold_held := false;
     endif;
 
+    -- From the copy write to the marked point C2 holds A, so the replay
+    -- queue drains. The frame after a replay is then kept from making the
+    -- next replay slip.
+    hold := DRAIN_HOLD & start_phase = MIGR_REPLAY & copy_written;
+    reserve := hold & last_replay & start_replay > 0;
+
     -- ISSUE
     -- copy first, once A has drained, then a replay, then the oldest queued
     -- operation that may go
@@ -313,6 +363,7 @@ ruleset source : source_t; bank : 0..1 do
     issued_copy := false;
     issued_b := false;
     issued_late := false;
+    issued_replay := false;
     row_bank := 2;
 
     if start_phase = MIGR_PARK & a_since >= COPY_CLEAR & last_row_bank != 0 &
@@ -340,6 +391,7 @@ ruleset source : source_t; bank : 0..1 do
       launch(F_OP, parked.seq, bound);
       issued := true;
       issued_a := true;
+      issued_replay := true;
       issued_late := parked.bank != phase;
       if !bound then row_bank := 0; endif;
     endif;
@@ -355,7 +407,8 @@ ruleset source : source_t; bank : 0..1 do
             older_a := true;
           else
             ok := !older_b & b_since >= 2 & !(issue_q[n].bank = phase & last_late) &
-                  last_row_bank != 1;
+                  last_row_bank != 1 &
+                  !(reserve & issue_q[n].bank != phase & replay_q[0].bank != phase);
             older_b := true;
           endif;
           if ok then pick := n; endif;
@@ -383,6 +436,7 @@ ruleset source : source_t; bank : 0..1 do
 
     last_late := issued & issued_late;
     last_row_bank := row_bank;
+    last_replay := issued_replay;
     if issued_a then
       a_since := 1;
       a_last_copy := issued_copy;
@@ -396,10 +450,11 @@ ruleset source : source_t; bank : 0..1 do
     -- ready signals come from the registered counts.
     c2_park := c2.valid & c2.source = IN_A & (start_phase = MIGR_PARK | start_phase = MIGR_REPLAY);
     if c2_park then
-      c2_leaves := start_replay < REPLAY_DEPTH;
+      c2_leaves := !hold & start_replay < REPLAY_DEPTH;
       if !c2_leaves then
         stall_cycles := stall_cycles + 1;
         assert stall_cycles <= STALL_LIMIT "input stall above its bound";
+        if hold & flood then flood_held := true; endif;
       endif;
     elsif c2.valid & c2.source != IN_EPOCH then
       c2_leaves := start_issue < ISSUE_DEPTH;
@@ -461,7 +516,14 @@ ruleset source : source_t; bank : 0..1 do
       head.source := source;
       head.bank := bank;
       head.seq := 0;
-      messages_left := messages_left - 1;
+      if !flood then
+        messages_left := messages_left - 1;
+      elsif source = IN_EPOCH then
+        flood_markers := flood_markers + 1;
+        flood_lead := 0;
+      elsif flood_markers < FLOOD_MARKERS then
+        flood_lead := flood_lead + 1;
+      endif;
     endif;
 
     -- MIGRATION UNIT
@@ -471,6 +533,7 @@ ruleset source : source_t; bank : 0..1 do
        (!MARK_WAITS_C2 | !pushed_replay) then
       migr_phase := MIGR_IDLE;
       settle := 2;
+      if flood then flood_marks := flood_marks + 1; endif;
     elsif hot_seen != hot_request then
       hot_seen := hot_request;
       settle := 2;
@@ -484,6 +547,13 @@ ruleset source : source_t; bank : 0..1 do
       mark_new_hot := !bound;
       stall_cycles := 0;
       copy_written := false;
+    endif;
+
+    if flood & migr_phase = MIGR_IDLE then
+      flood_cycles := 0;
+    elsif flood then
+      flood_cycles := flood_cycles + 1;
+      assert flood_cycles <= FLOOD_CYCLES "migration did not reach its marked point within its bound";
     endif;
 
     phase := 1 - phase;
@@ -519,8 +589,14 @@ cover "replay at the first frame after an unbind copy"
     flight[n].valid & flight[n].kind = F_OP & flight[n].age = 0 & flight[n].seq = mark
   endexists;
 
-cover "parked operation leaves C2 as the queue empties"
-  migr_phase = MIGR_REPLAY & copy_written & replay_count = 1 & replay_young;
+cover "C2 held for the drain while A takes every message"
+  flood & flood_held & migr_phase = MIGR_REPLAY;
+
+cover "every-message migration reached its marked point"
+  flood & flood_marks > 0;
+
+cover "every-message unbind reached its marked point"
+  flood & flood_marks = FLOOD_MARKERS & !bound;
 
 cover "second marker during a migration"
   migr_phase = MIGR_PARK & hot_request = bound |
