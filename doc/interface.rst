@@ -523,23 +523,37 @@ A migration of instrument i runs as follows:
    boundary price, fault and stale bits. ``BIND e`` changes in the cycle
    the copy is taken.
 3. After the copy, the held messages are replayed in order on the new path,
-   and further messages of i join the queue behind them. The migration ends
-   at the marked point, the first cycle in which the queue is empty and the
-   copy has been written. Later messages of i take the new path directly.
+   two cycles apart. Messages of i that leave the check stage before the
+   copy has been written join the queue behind them.
+4. From the cycle the copy has been written, the check stage holds the next
+   message of i, and with it every message behind it in the stream, until
+   the queue is empty. This is the drain hold. The migration ends at the
+   marked point, the first cycle in which the copy has been written and the
+   queue is empty. The held message and later messages of i take the new
+   path directly.
+
+The drain hold is needed because one instrument issues at most one message
+every two cycles, which is the rated input. Its replays would otherwise
+leave the queue no faster than its new messages join it, and an instrument
+that takes every message would never reach its marked point. The hold
+lasts two cycles per queued message, so at most 32 cycles with a full
+queue of 16, and the input FIFO takes the messages that arrive meanwhile.
 
 The outcome of every message is that of stream order, exactly as without a
 migration, and the records of i keep message order. A migration therefore
 changes only the latency of the messages of i taken between its start and
-its marked point. These are not bound by the latency limits of the
-Latency and rate section.
+its marked point, and of the messages held behind them. These are not
+bound by the latency limits of the Latency and rate section.
 
 At the rated input with the outputs ready and the input FIFO empty at the
-marker, while the migrating instrument takes at most 90% of the messages:
+marker, whatever share of the messages the migrating instrument takes, up
+to every message:
 
 * every migration ends within 4,096 cycles of the marker or APPLY from
   which its move is owed (MIGR_WORST bits 15:0 give the longest);
-* the check stage is held for at most 32 cycles per migration, and only
-  while the replay queue is full (MIGR_WORST bits 31:16);
+* the check stage is held for at most 32 cycles per migration, counting
+  the cycles in which the replay queue is full and the drain hold
+  (MIGR_WORST bits 31:16);
 * every message reaches the output queues within 40 cycles of leaving the
   replay queue or the check stage.
 
@@ -547,15 +561,16 @@ A message that is never held back follows the latency limits as usual.
 MIGR_STATUS.BUSY is 1 while the binding differs from the active hot
 requests or a migration runs, and MIGR_COUNT counts the marked points.
 
-An instrument that takes every message is outside these bounds. One
-instrument takes at most one operation every two cycles, which is the rated
-input, so its replays leave the queue no faster than its new messages join
-it. Its migration then ends only after the input has had enough gaps, or
-messages of other instruments, to empty the queue. Every frame that a replay
-misses leaves the queue one entry fuller, so the queue can fill and hold the
-check stage for longer than 32 cycles. With a share s of the messages the
-queue empties at (1 - s)/2 entries per cycle, so at 90% even a full queue
-empties in about 320 cycles.
+The held messages wait in the input FIFO, so ``s_msg_tready`` shows a hold
+only when the FIFO is close to full. Each migration delays the stream by at
+most the 32 cycles of its hold, which leaves at most 16 more messages in
+the FIFO at the rated input. The backlog drains while the input has gaps or
+messages of other instruments. When one instrument takes every message it
+stays, because that instrument issues no faster than the input, and after
+enough migrations the FIFO fills. From then on ``s_msg_tready`` is low for
+at most 32 cycles per migration. With a backlog in the FIFO at the marker
+the queue can fill before the copy is written, and the count in MIGR_WORST
+bits 31:16 is then not bound.
 
 The special cases have these outcomes:
 
@@ -1131,15 +1146,17 @@ Latency and rate
 sustains one message every two cycles, whatever the mix of instruments, also
 when every message is for one instrument. ``s_msg_tready`` falls only when
 the FIFO is close to full, which does not happen at one message every two
-cycles with the outputs ready. A CLEAR or SNAP_BEGIN never waits for other
-instruments, however many have been cleared. It waits only when seven
-earlier CLEARs and SNAP_BEGINs of its own instrument are still held by the
-table walk (above), because the instrument then has no incarnation left.
-Each of them is released one pass after the walk has reached the
-instrument, so the eighth CLEAR of one instrument within about
+cycles with the outputs ready, except by the migration backlog of an
+instrument that takes every message (Migration). A CLEAR or SNAP_BEGIN
+never waits for other instruments, however many have been cleared. It
+waits only when seven earlier CLEARs and SNAP_BEGINs of its own instrument
+are still held by the table walk (above), because the instrument then has
+no incarnation left. Each of them is released one pass after the walk has
+reached the instrument, so the eighth CLEAR of one instrument within about
 ceil(n/16) + 1 passes, with n cleared instruments ahead of it, can hold the
 input, and the FIFO then fills behind it. A backlog left in the FIFO by a
-stall drains while the input runs at the rated rate.
+stall drains while the input runs at the rated rate, unless every message
+is for one instrument, whose messages issue at most one every two cycles.
 
 From the handshake of a message to ``m_bbo_tvalid`` of its record, with the
 outputs ready and the input at no more than the rated rate, the latency is at
