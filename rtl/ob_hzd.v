@@ -19,6 +19,7 @@ module ob_hzd (
     input  wire [      `OB_OP_W-1:0] copy_req_op,
     output wire                      copy_req_ready,
     input  wire                      park_release,
+    input  wire                      park_hold,
     output wire                      replay_idle,
     output wire                      park_stall,
     input  wire                      fill_req_valid,
@@ -83,6 +84,7 @@ module ob_hzd (
   reg [  TRACK_LAST:1] track_owner_reg;
   reg [`OB_INST_W-1:0] track_inst_reg   [   1:TRACK_LAST];
   reg [  TRACK_LAST:1] track_copy_reg;
+  reg                  iss_replay_reg;  // the operation on the bus is a replay
 
   // CANDIDATES
   // Entry 0 is the oldest queued operation and the incoming one is the
@@ -93,7 +95,8 @@ module ob_hzd (
 
   // REPLAY QUEUE
   // Operations of the migrating instrument leave C2 into the replay queue
-  // until the marked point. C2 waits only while the queue it needs is full.
+  // until the copy has been written. C2 waits while the queue is full, and
+  // from the copy write to the marked point it holds them so the queue drains.
   reg  [      `OB_OP_W-1:0] replay_reg        [0:REPLAY_DEPTH-1];
   reg  [      REPLAY_W-1:0] replay_head_reg;
   reg  [      REPLAY_W-1:0] replay_tail_reg;
@@ -102,11 +105,12 @@ module ob_hzd (
   wire                      replay_full = (replay_count_reg == REPLAY_FULL);
   wire                      replay_any = (replay_count_reg != {REPLAY_COUNT_W{1'b0}});
   wire [      `OB_OP_W-1:0] replay_op = replay_reg[replay_head_reg];
-  wire                      park_push = chk_valid && chk_park && !replay_full;
+  wire                      park_wait = replay_full || park_hold;
+  wire                      park_push = chk_valid && chk_park && !park_wait;
 
-  assign chk_ready   = chk_park ? !replay_full : !queue_full;
+  assign chk_ready   = chk_park ? !park_wait : !queue_full;
   assign replay_idle = !replay_any && !park_push;
-  assign park_stall  = chk_valid && chk_park && replay_full;
+  assign park_stall  = chk_valid && chk_park && park_wait;
 
   reg     [CANDIDATES-1:0] cand_valid;
   reg     [  `OB_OP_W-1:0] cand_op    [0:CANDIDATES-1];
@@ -151,9 +155,26 @@ module ob_hzd (
     end
   end
 
+  // REPLAY RESERVE
+  // During the drain hold the frame after a replay takes nothing that would
+  // make the next replay slip, so the queue drains at two cycles per entry.
+  // A late table read would hold the replay's read in its frame, and a user
+  // of the same row bank would be the row user of the frame before it.
+  wire replay_reserve = park_hold && iss_valid_reg && iss_replay_reg && replay_any;
+
   // FRAME RULES
   // The rules read a few fields of whole operations.
   /* verilator lint_off UNUSEDSIGNAL */
+
+  function replay_blocked;
+    input [`OB_OP_W-1:0] op;
+    begin
+      replay_blocked = ((op[`OB_OP_USE_OTAB] ? (op[`OB_OP_BANK] != issue_phase) : slot_held) &&
+                        replay_op[`OB_OP_USE_OTAB] && (replay_op[`OB_OP_BANK] == phase_reg)) ||
+          (op[`OB_OP_USE_ROW] && replay_op[`OB_OP_USE_ROW] &&
+           (op[INST_LSB] == replay_op[INST_LSB]));
+    end
+  endfunction
 
   // A table operation whose bank is the phase of F reads in F, which the
   // late operation of frame F-1 may already hold. Every other operation has
@@ -162,7 +183,8 @@ module ob_hzd (
   function frame_ok;
     input [`OB_OP_W-1:0] op;
     begin
-      frame_ok = !(op[`OB_OP_USE_OTAB] && (op[`OB_OP_BANK] == issue_phase) && slot_held) &&
+      frame_ok = !(replay_reserve && replay_blocked(op)) &&
+          !(op[`OB_OP_USE_OTAB] && (op[`OB_OP_BANK] == issue_phase) && slot_held) &&
           !(op[`OB_OP_USE_ROW] && last_row_busy && (op[INST_LSB] == last_row_bank)) &&
           !(last_owner && (op[INST_LSB+:`OB_INST_W] == last_inst)) &&
           !(copy_busy && (op[INST_LSB+:`OB_INST_W] == copy_inst)) &&
@@ -242,8 +264,8 @@ module ob_hzd (
     walk_op1 = walk_op1 | ({{(`OB_OP_W - BUCKET_W) {1'b0}}, walk_req_row1, 1'b1} << `OB_OP_BANK);
   end
 
-  wire walk_ok0 = walk_req_valid[0] && !((issue_phase == 1'b0) && slot_held);
-  wire walk_ok1 = walk_req_valid[1] && !((issue_phase == 1'b1) && slot_held);
+  wire walk_ok0 = walk_req_valid[0] && !((issue_phase == 1'b0) && slot_held) && !replay_reserve;
+  wire walk_ok1 = walk_req_valid[1] && !((issue_phase == 1'b1) && slot_held) && !replay_reserve;
   wire urgent0 = walk_ok0 && (wait0_reg == STARVE_LIMIT);
   wire urgent1 = walk_ok1 && (wait1_reg == STARVE_LIMIT);
   wire walk_urgent = urgent0 || urgent1;
@@ -440,6 +462,14 @@ module ob_hzd (
   assign iss_valid = iss_valid_reg;
   assign iss_op = iss_op_reg;
   assign phase = phase_reg;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      iss_replay_reg <= 1'b0;
+    end else begin
+      iss_replay_reg <= take_replay;
+    end
+  end
 
   // STARVATION COUNTERS
   always @(posedge clk) begin

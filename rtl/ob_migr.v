@@ -21,6 +21,7 @@ module ob_migr (
     output wire [`OB_INST_W-1:0] park_inst,
     output wire [           3:0] park_path,
     output wire                  park_release,
+    output wire                  park_hold,
     input  wire                  replay_idle,
     input  wire                  park_stall,
 
@@ -188,6 +189,11 @@ module ob_migr (
   wire copy_fire = (state_reg == ST_DRAIN) && copy_req_ready;
   wire copy_written = (written_reg == {WRITTEN_W{1'b0}});
   wire mark_point = (state_reg == ST_REPLAY) && copy_written && replay_idle;
+
+  // From the copy write to the marked point C2 holds the instrument and the
+  // stream behind it. Its replays leave no faster than its messages come, so
+  // without the hold a busy instrument never reaches the marked point.
+  wire drain_hold = (state_reg == ST_REPLAY) && copy_written;
   wire may_start = (state_reg == ST_IDLE) || mark_point;
   wire start = may_start && settled && work;
   wire start_unbind = start && unbind_any;
@@ -421,11 +427,13 @@ module ob_migr (
   assign park_inst = copy_inst_reg;
   assign park_path = copy_bind_reg ? copy_op[`OB_OP_PATH] : `OB_PATH_COLD;
   assign park_release = (state_reg == ST_REPLAY);
+  assign park_hold = drain_hold;
   assign migr_busy = migrating;
   assign migr_inst = {{(16 - INST_W) {1'b0}}, copy_inst_reg};
   assign migr_pending = age_run;
   assign migr_done = mark_point;
   assign migr_length = (migr_age_reg == COUNT_MAX) ? COUNT_MAX : migr_age_reg + COUNT_ONE;
-  assign migr_stall = stall_reg;
+  // The hold can stall the cycle of the marked point itself, which is counted.
+  assign migr_stall = (park_stall && (stall_reg != COUNT_MAX)) ? stall_reg + COUNT_ONE : stall_reg;
 
 endmodule

@@ -187,6 +187,7 @@ module ob_top (
   wire [            `OB_INST_W-1:0] park_inst;
   wire [                       3:0] park_path;
   wire                              park_release;
+  wire                              park_hold;
   wire                              replay_idle;
   wire                              park_stall;
   wire                              chk_park;
@@ -424,6 +425,7 @@ module ob_top (
       .copy_req_op     (copy_req_op),
       .copy_req_ready  (copy_req_ready),
       .park_release    (park_release),
+      .park_hold       (park_hold),
       .replay_idle     (replay_idle),
       .park_stall      (park_stall),
       .fill_req_valid  (fill_req_valid),
@@ -665,6 +667,7 @@ module ob_top (
       .park_inst     (park_inst),
       .park_path     (park_path),
       .park_release  (park_release),
+      .park_hold     (park_hold),
       .replay_idle   (replay_idle),
       .park_stall    (park_stall),
       .migr_busy     (migr_busy),

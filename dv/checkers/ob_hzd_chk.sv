@@ -19,6 +19,7 @@ module ob_hzd_chk (
     input logic [      `OB_OP_W-1:0] copy_req_op,
     input logic                      copy_req_ready,
     input logic                      park_release,
+    input logic                      park_hold,
     input logic                      replay_idle,
     input logic                      park_stall,
     input logic [               1:0] credit_depth_ret,
@@ -260,10 +261,16 @@ module ob_hzd_chk (
   assert property (@(posedge clk) disable iff (idle) parked.size() <= `OB_REPLAY)
   else $error("ob_hzd_chk a_replay_bound: %0d operations parked", parked.size());
 
+  // C2 parks while the queue has room, and the drain hold keeps it from
+  // parking from the copy write to the marked point.
   a_replay_ready :
   assert property (@(posedge clk) disable iff (idle)
-      chk_park |-> chk_ready == (parked_left < `OB_REPLAY))
+      chk_park |-> chk_ready == (parked_left < `OB_REPLAY && !park_hold))
   else $error("ob_hzd_chk a_replay_ready: parked operation refused or taken wrongly");
+
+  a_hold_released :
+  assert property (@(posedge clk) disable iff (idle) park_hold |-> park_release)
+  else $error("ob_hzd_chk a_hold_released: drain hold before the replays were released");
 
   a_replay_idle :
   assert property (@(posedge clk) disable iff (idle)
@@ -388,6 +395,15 @@ module ob_hzd_chk (
   assert property (@(posedge clk) disable iff (idle) iss_credit |-> credit_depth > 0 && credit_bbo > 0)
   else $error("ob_hzd_chk a_credit_issue: message or fill issued without credit");
 
+  // During the hold the replays leave two cycles apart while output credits
+  // last, so the hold lasts two cycles per parked operation. The credits
+  // here count at the bus, up to two operations behind the issue stage.
+  a_replay_pace :
+  assert property (@(posedge clk) disable iff (idle)
+      iss_replay && park_hold && parked_left != 0 && credit_depth > 2 && credit_bbo > 2 |->
+      ##2 iss_replay)
+  else $error("ob_hzd_chk a_replay_pace: replay slipped a frame during the drain hold");
+
   // IN-FLIGHT COUNT
   logic [TrackStages-2:0] issue_history;
 
@@ -422,6 +438,7 @@ bind ob_hzd ob_hzd_chk u_hzd_chk (
     .copy_req_op     (copy_req_op),
     .copy_req_ready  (copy_req_ready),
     .park_release    (park_release),
+    .park_hold       (park_hold),
     .replay_idle     (replay_idle),
     .park_stall      (park_stall),
     .credit_depth_ret(credit_depth_ret),

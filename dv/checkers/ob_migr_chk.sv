@@ -20,6 +20,7 @@ module ob_migr_chk (
     input logic [            `OB_INST_W-1:0] park_inst,
     input logic [                       3:0] park_path,
     input logic                              park_release,
+    input logic                              park_hold,
     input logic                              replay_idle,
     input logic                              park_stall,
     input logic                              migr_busy,
@@ -186,6 +187,12 @@ module ob_migr_chk (
       migr_done |=> !park_release && (!park_valid || copy_req_valid))
   else $error("ob_migr_chk a_mark_ends: parking went on past the marked point");
 
+  // The drain hold runs from the copy write to the marked point.
+  a_hold_window :
+  assert property (@(posedge clk) disable iff (checks_off)
+      park_hold == (park_release && since_copy >= CopyWritten - 1))
+  else $error("ob_migr_chk a_hold_window: drain hold %0d cycles after the copy", since_copy + 1);
+
   a_release_to_mark :
   assert property (@(posedge clk) disable iff (checks_off)
       park_release && !migr_done |=> park_release)
@@ -277,22 +284,24 @@ module ob_migr_chk (
   else $error("ob_migr_chk a_pending: MIGR_STATUS.BUSY low with a migration owed");
 
   // FIGURES
+  // A stall in the cycle of a start belongs to the migration that ends
+  // there, and the figure counts the cycle of the marked point.
   int stall_count;
   always_ff @(posedge clk) begin
-    if (checks_off) stall_count <= 0;
-    else if (start) stall_count <= park_stall ? 1 : 0;
+    if (checks_off || start) stall_count <= 0;
     else if (park_stall) stall_count <= stall_count + 1;
   end
+  wire int stall_now = stall_count + (park_stall ? 1 : 0);
 
   a_stall_figure :
   assert property (@(posedge clk) disable iff (checks_off)
-      migr_done |-> int'(migr_stall) == stall_count)
-  else $error("ob_migr_chk a_stall_figure: stall %0d reported as %0d", stall_count, migr_stall);
+      migr_done |-> int'(migr_stall) == stall_now)
+  else $error("ob_migr_chk a_stall_figure: stall %0d reported as %0d", stall_now, migr_stall);
 
   a_stall_bound :
-  assert property (@(posedge clk) disable iff (checks_off || !bounds_on) stall_count <= StallLimit)
+  assert property (@(posedge clk) disable iff (checks_off || !bounds_on) stall_now <= StallLimit)
   else $error("ob_migr_chk a_stall_bound: check stage held %0d cycles in one migration",
-              stall_count);
+              stall_now);
 
   a_migr_bound :
   assert property (@(posedge clk) disable iff (checks_off || !bounds_on)
@@ -329,6 +338,8 @@ module ob_migr_chk (
   cover property (@(posedge clk) disable iff (checks_off) $past(migr_done) && start);
   c_stall :
   cover property (@(posedge clk) disable iff (checks_off) park_stall);
+  c_hold_stall :
+  cover property (@(posedge clk) disable iff (checks_off) park_stall && park_hold);
 
 endmodule
 

@@ -40,6 +40,7 @@ module tb_migr;
   wire  [        InstW-1:0] park_inst;
   wire  [              3:0] park_path;
   wire                      park_release;
+  wire                      park_hold;
   logic                     park_push = 1'b0;
   logic                     park_stall = 1'b0;
   wire                      replay_idle;
@@ -66,6 +67,7 @@ module tb_migr;
       .park_inst     (park_inst),
       .park_path     (park_path),
       .park_release  (park_release),
+      .park_hold     (park_hold),
       .replay_idle   (replay_idle),
       .park_stall    (park_stall),
       .migr_busy     (migr_busy),
@@ -90,8 +92,9 @@ module tb_migr;
   // ISSUE-STAGE MODEL
   // The copy is taken within a few cycles. Parked operations arrive while
   // the instrument parks, up to a budget per migration that keeps the stall
-  // within its bound as a FIFO backlog would, stall on a full queue, and
-  // leave one every two cycles once replays are released.
+  // within its bound as a FIFO backlog would, stall on a full queue and
+  // during the drain hold, and leave one every two cycles once replays are
+  // released.
   int ready_pct = 60;
   int park_pct = 40;
   int park_budget = 40;
@@ -114,9 +117,9 @@ module tb_migr;
     // The FIFO head is held while bind_busy is high, so an APPLY parks nothing.
     if (park_valid && !book_rst && !bind_busy && parks_left > 0 &&
         ($urandom() % 100) < park_pct) begin
-      park_push  <= (replay_count < Replay);
-      park_stall <= (replay_count >= Replay);
-      if (replay_count < Replay) parks_left--;
+      park_push  <= (replay_count < Replay) && !park_hold;
+      park_stall <= (replay_count >= Replay) || park_hold;
+      if (replay_count < Replay && !park_hold) parks_left--;
     end else begin
       park_push  <= 1'b0;
       park_stall <= 1'b0;
