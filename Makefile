@@ -118,17 +118,19 @@ MODELS := migration migration_pipe rescan
 # Each variant sets one rule constant of a model to false and must end with
 # the counterexample that the rule prevents.
 MODEL_VARIANTS := rescan_old_fill rescan_modify_emptied migration_purge_at_check \
-  migration_pipe_no_copy_hold migration_pipe_mark_ignores_c2
+  migration_no_drain_hold migration_pipe_no_copy_hold migration_pipe_no_drain_hold
 variant_rescan_old_fill := rescan FILL_MOVES_BOUNDARY
 variant_rescan_modify_emptied := rescan STOP_ON_EMPTIED
 variant_migration_purge_at_check := migration PURGE_AT_TABLE
+variant_migration_no_drain_hold := migration DRAIN_HOLD
 variant_migration_pipe_no_copy_hold := migration_pipe COPY_HOLD
-variant_migration_pipe_mark_ignores_c2 := migration_pipe MARK_WAITS_C2
+variant_migration_pipe_no_drain_hold := migration_pipe DRAIN_HOLD
 expect_rescan_old_fill := rescan unit placed a new order in the wrong region
 expect_rescan_modify_emptied := fill is not the best beyond level
 expect_migration_purge_at_check := order table outcome differs from stream order
+expect_migration_no_drain_hold := liveness property .every operation retires.* violated
 expect_migration_pipe_no_copy_hold := cold operation saw a stale row
-expect_migration_pipe_mark_ignores_c2 := replay queue holds operations only while parking
+expect_migration_pipe_no_drain_hold := did not reach its marked point within its bound|input stall above its bound
 model_rparen := )
 
 model: | $(BUILD)

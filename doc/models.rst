@@ -40,19 +40,37 @@ checks, for every instrument:
   says it should, so an EXECUTE parked ahead of a CLEAR still finds its
   order;
 * no engine is bound twice, and the replay queue holds only the migrating
-  instrument.
+  instrument;
+* a migration reaches its marked point while its instrument takes every
+  message.
 
 Sizes: two instruments, two engines, a replay queue of 2, issue queues of
 2, paths of 2, four incarnation values, one order ID per instrument, four
 messages after the initial load (which may bind either instrument or both)
 and one book reset at any point. Messages are ADD, EXECUTE, CLEAR (which
 stands for SNAP_BEGIN too), an EPOCH with new hot requests and an EPOCH
-that flips an enable bit.
+that flips an enable bit. The every-message runs have no other messages and
+no book reset. Letting the flood start during any migration of the
+four-message runs went past five minutes, so it starts only at an initial
+binding.
 
 Because its paths have no fixed latency, its scoreboard counts an operation
 until the operation's book stage, which the RTL reaches by counting it until
 F+7. Replays wait until the copy has passed its book stage, and the marked
-point needs the copy written and the replay queue empty, as in the RTL.
+point needs the copy written and the replay queue empty, as in the RTL. From
+the copy's book stage to the marked point the check stage holds every
+message of the migrating instrument (the drain hold, ``DRAIN_HOLD``).
+
+The every-message runs start from each initial binding with an EPOCH at the
+head of the input that moves instrument 0, which from then on takes every
+message until its marked point. Time there goes in ticks of one message
+time. In each tick the check stage takes the head unless it is held, a new
+message of the instrument arrives behind it, and the instrument may issue
+one operation, queued or replayed, which is its rate in the RTL. These
+messages carry no stream position, so the model checks their path and the
+ownership of the book they reach, and the other runs check stream order.
+With the hold turned off the queue never empties, because each tick parks
+one message and replays at most one, and the liveness property fails.
 
 Left out: timing and credits, the walk's lap (a dead slot may be freed at
 any time and a purge entry retires once no slot or operation holds its
@@ -87,27 +105,43 @@ issue slots. It is written to the RTL's cycles:
 * each operation of A with its row read in F+2 or F+3 by the row bank's
   phase, book stage in F+4, engine write at the end of B0+1, row write in
   F+6 or F+7 and record in B0+2 (hot) or B0+3 (cold). A bind copy takes
-  the row from the RAM, and an unbind copy's rows are never forwarded.
+  the row from the RAM, and an unbind copy's rows are never forwarded;
+* the drain hold, in which C2 holds A from the cycle the copy has passed
+  F+7 to the marked point, and the frame after a replay takes no
+  operation of B that would read the table late in the frame the next
+  replay reads in.
 
 It checks that every book stage sees the book version its stream position
 needs, the side of the marked point of every operation, record order, the
-drain of the old path at the copy, and the check-stage stall per migration.
+drain of the old path at the copy, the check-stage stall per migration, and
+in the every-message run the cycles from the start of a migration to its
+marked point.
 
 Sizes: six messages (A, B or EPOCH, each with either order-table bank) at
 any spacing the input rate allows, a replay queue of 2, an issue queue of 4.
-With these sizes the longest stall of one migration is 14 cycles
-(``STALL_LIMIT``): 13 fails and 14 passes. The stall bound at 16 entries is
-not checked here, because 17 parked messages are far past what the checker
-can visit. It follows from the same rules: the replay queue drains at one
-entry every two frames, never slower than the rated input fills it, so the
-queue peaks at the messages parked between the start and the first replay,
-which is the drain (at most eight frames of flight plus the issue-queue
-entries ahead of the copy), the copy's nine-frame hold and the start delay.
-Under the rated input with no FIFO backlog this is below 16 entries, and
-target (c) measures the stall at full size (``MIGR_WORST``).
+The every-message run has a beat of A every other cycle from book reset,
+each with either bank, and two EPOCH markers, each at most four beats of A
+after the one before, until the binding has followed the second marker.
+With these sizes the longest stall of one migration, counting the drain
+hold, is 17 cycles in the six-message runs and 21 in the every-message run
+(``STALL_LIMIT`` 21, and 20 fails). An every-message migration reaches its
+marked point within 24 cycles of its start (``FLOOD_CYCLES``, and 23
+fails), and with the hold turned off it never does.
+
+The stall bound at 16 entries is not checked here, because 17 parked
+messages are far past what the checker can visit. It follows from the same
+rules. The queue fills at no more than one entry every two cycles, so it
+peaks at the messages parked between the start and the copy write, which
+is the drain (at most eight frames of flight plus the issue-queue entries
+ahead of the copy), the copy's nine-frame hold and the start delay. Under
+the rated input with no FIFO backlog this is about twelve entries, and the
+drain hold then takes two cycles for each. ``migr_busy_inst`` and target
+(c) measure the stall at full size (``MIGR_WORST``).
 
 Left out: CLEAR and the order table contents, credits and the walk, EPOCH
-issue, other engines, and a FIFO backlog deeper than one message. The cold
+issue, other engines, a FIFO backlog deeper than one message (so a held
+beat of A is offered again in the next cycle), and B in the every-message
+run. The cold
 path's own row forwarding between messages is taken as exact, because that
 part is built and tested already, and only the copies' part in it is
 modelled.
@@ -203,11 +237,17 @@ Migration:
   the RAM.
 * The marked point is the first cycle in which the copy has passed F+7,
   the replay queue is empty and no parked operation leaves C2.
+* From the cycle the copy has passed F+7 to the marked point, C2 holds an
+  operation of the instrument instead of parking it, and the stream behind
+  it waits. Without this drain hold an instrument that takes every message
+  never reaches its marked point. In the frame after a replay nothing issues
+  that would make the next replay slip, so the queue drains at two cycles
+  per entry.
 * A migration starts three cycles after the hot list changes, from
   registered comparisons, and C2 reads the migration state from registers.
   The next migration can start in the cycle of the marked point.
-* The check stage stalls for at most 14 cycles per migration with a replay
-  queue of 2.
+* The check stage stalls for at most 21 cycles per migration with a replay
+  queue of 2, counting the drain hold.
 * Book reset drops every migration and every parked operation, and every
   instrument returns to the cold path.
 
@@ -295,10 +335,25 @@ Counterexamples and tests
      - ``clear_older_ops``: ADD, then ADD or EXECUTE of the same ID, then
        CLEAR, back to back with the walk running, on the cold path and
        during a migration.
-   * - migration_pipe, ``MARK_WAITS_C2`` false
+   * - migration, ``DRAIN_HOLD`` false
+     - Instrument 0 takes every message while it migrates. After the copy
+       each tick parks one message and replays one, so the replay queue
+       never empties, the marked point is never reached, and every later
+       migration would wait behind it.
+     - ``migr_busy_inst``: every message on one instrument at the rated
+       input while it moves back and forth, each migration ending within
+       4,096 cycles with at most 32 cycles of stall, then the same at 90%.
+   * - migration_pipe, ``DRAIN_HOLD`` false
+     - A beat of A every other cycle across a bind. Once the copy is written
+       each replay is followed by a new parked beat, and the migration is
+       still open 24 cycles after its start.
+     - ``migr_busy_inst``, as above.
+   * - migration_pipe, ``MARK_WAITS_C2`` false, before the drain hold
      - The replay queue empties as a parked operation leaves C2 into it.
        The migration ends, and the operation stays in the queue with no
-       migration to release it.
+       migration to release it. With the drain hold nothing is parked once
+       the copy has been written, so this variant finds no counterexample
+       now and is no longer run. The rule stays in the model and the RTL.
      - ``migr_park_at_copy``: EPOCH binding an instrument with its messages
        every two cycles, swept over the offset between the marker and the
        messages.
