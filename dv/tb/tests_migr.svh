@@ -4,12 +4,13 @@ localparam int MIGR_STALL_LIMIT = 32;  // check-stage stall cycles of one migrat
 // The marker reaches the check stage a few cycles after its handshake, and a status read takes
 // a few more, so a BUSY bit is judged late only past this margin.
 localparam int MIGR_SLACK = 64;
-// Largest share of the messages, in percent, on a migrating instrument for which the limits hold
+// Share of the messages, in percent, on the migrating instrument in the second half of
+// migr_busy_inst. The first half puts every message on it.
 localparam int MIGR_SHARE_PCT = 90;
 
-// The limits hold at the rated input with the FIFO empty at the marker while the migrating
-// instrument takes at most MIGR_SHARE_PCT of the messages. Tests outside those conditions clear this and
-// still check the outcome, the count and the binding.
+// The limits hold at the rated input with the FIFO empty at the marker, whatever share of the
+// messages the migrating instrument takes. Tests outside those conditions clear this and still
+// check the outcome, the count and the binding.
 bit migr_limits = 1;
 bit [31:0] migr_count_seen = 0;
 longint migr_total = 0;
@@ -493,16 +494,36 @@ task automatic t_migr_quiet();
   migr_report("migr_quiet");
 endtask
 
+// Lets the input FIFO empty before a marker, which the migration limits assume. The feed stops
+// until FIFO_LEVEL reads zero, so the share of each instrument in the messages is unchanged.
+task automatic migr_fifo_empty(string what);
+  int now;
+  int high;
+  int guard = 0;
+  pause_feed();
+  do begin
+    fifo_level(now, high);
+    if (++guard > 2000) begin
+      error($sformatf("%s: input FIFO never emptied, %0d entries", what, now));
+      break;
+    end
+  end while (now != 0);
+  drv_pause = 0;
+endtask
+
 // One instrument takes every message at the rated input while it moves back and forth, then
-// MIGR_SHARE_PCT of them. Its replays can drain only while its own messages leave room, so with
-// every message on it the specification bounds neither the duration nor the stall. That half
-// checks that the migration stays open while the instrument takes every message, then stops its
-// messages 200 messages after each marker and checks the outcome, the count and the binding.
-// The second half checks the limits as well.
+// MIGR_SHARE_PCT of them. Its replays leave the queue no faster than its own messages come, so
+// every migration reaches its marked point only by the drain hold. Each one must end within
+// MIGR_LIMIT cycles of its marker with at most MIGR_STALL_LIMIT cycles of check-stage stall, and
+// the instrument keeps taking every message until it has ended. The FIFO is emptied before each
+// marker, and the backlog that each hold leaves is read from FIFO_LEVEL.
 task automatic t_migr_busy_inst();
-  bit [31:0] open_count;
   int x = 6;
   int others[$] = '{0, 1, 2, 3, 4, 5, 7, 8};
+  int now;
+  int high;
+  int backlog_worst = 0;
+  int every_stall;
   hot_list = '{0, 1};
   bringup(16);
   migr_start();
@@ -515,33 +536,30 @@ task automatic t_migr_busy_inst();
   wait_taken(2000);
   watch_tready = 1;
   tready_low = 0;
-  migr_limits = 0;
-  for (int round = 0; round < 6; round++) begin
-    int leave[$];
-    int enter[$];
-    int moved;
-    stim.insts = '{x};
-    if (migr_hot_request(x)) leave.push_back(x);
-    else enter.push_back(x);
-    foreach (leave[k]) migr_request(leave[k], 0);
-    foreach (enter[k]) migr_request(enter[k], 1);
-    migr_marker();
-    wait_epochs();
-    wait_taken(200);
-    csr_read(`OB_A_MIGR_COUNT, open_count);
-    if (open_count != migr_count_seen)
-      error($sformatf("round %0d: migration ended while its instrument took every message", round));
-    stim.insts = others;
-    migr_settle(1, 1, $sformatf("migr_busy_inst every message, round %0d", round), moved);
+  for (int round = 0; round < 8; round++) begin
+    string what = $sformatf("migr_busy_inst every message, round %0d", round);
+    migr_fifo_empty(what);
+    wait_taken(100 + $urandom() % 200);
+    csr_write(`OB_A_FIFO_LEVEL, 0);
+    migr_toggle(x, what);
+    fifo_level(now, high);
+    if (high > backlog_worst) backlog_worst = high;
   end
+  every_stall = migr_worst_stall;
   migr_report("migr_busy_inst, every message");
-  migr_limits = 1;
+  $display("NOTE migr_busy_inst every message: FIFO high-water %0d entries after a marker",
+           backlog_worst);
+  if (every_stall == 0)
+    error("no migration held the check stage while its instrument took every message");
+
   stim.insts = others;
   stim.hot_inst = x;
   stim.hot_pct = MIGR_SHARE_PCT;
   for (int round = 0; round < 8; round++) begin
-    migr_toggle(x, $sformatf("migr_busy_inst %0d%%, round %0d", MIGR_SHARE_PCT, round));
+    string what = $sformatf("migr_busy_inst %0d%%, round %0d", MIGR_SHARE_PCT, round);
+    migr_fifo_empty(what);
     wait_taken(100 + $urandom() % 300);
+    migr_toggle(x, what);
   end
   watch_tready = 0;
   gen_left = 0;
@@ -869,21 +887,26 @@ task automatic t_migr_offset(bit unbind);
     error($sformatf("sweep reached %0d distinct offsets, expected at least 40", offsets.num()));
 endtask
 
-// MIGR_WORST against the times seen at the ports. A first marker binds x while x takes every
-// message, so its migration stays open, and a second marker, 1,500 cycles later, binds y. The
-// messages then go to y only, so x ends and y migrates while taking every message. MIGR_WORST
-// is cleared between the two marked points, so it then holds the length of y, which must run
-// from the second marker and not from the first.
+// MIGR_WORST against the times seen at the ports. With m_depth held, the ADDs of a cold
+// instrument take every output credit but one, and a first marker takes the last, so the
+// messages of x parked behind it cannot be replayed and its migration stays open. A second
+// marker 1,500 cycles later binds y, which waits behind x. m_depth then lets a record through
+// now and then, so x ends, MIGR_WORST is cleared, and y ends later. MIGR_WORST then holds the
+// length of y, which must run from the second marker and not from the first.
 task automatic t_migr_worst();
   int x = 5;
   int y = 6;
+  int z = 3;
   longint first_hs;
   longint second_hs;
-  longint switched;
+  longint released;
+  longint x_seen;
   longint ended;
   longint seen_hs;
   bit [31:0] v;
   bit [31:0] count0;
+  bit [31:0] mid;
+  bit [31:0] tick;
   int guard;
   int moved;
   hot_list = '{0};
@@ -892,52 +915,66 @@ task automatic t_migr_worst();
   count0 = migr_count_seen;
   rd_on = 1;
   drv_period = 2;
-  stim.insts = '{x};
+  stim.insts = '{x, y, z};
   stim.live_target = 30;
-  start_gen(64'd1 << 40);
-  wait_taken(1000);
+  start_gen(3000);
+  wait_sent();
+  drain();
   migr_limits = 0;
 
-  // x binds while it takes every message, which keeps its replay queue from draining
+  // Every output credit taken, the last one by the marker of x
+  bp_depth_mode = 3;
+  mid = stim.mid_price(z);
+  tick = model.active[z].tick;
+  for (int k = 0; k < `OB_OUTQ - 1; k++)
+  send_add(z, k[0], 64'h5e00_0000 + 64'(k), k[0] ? mid + tick * (1 + k % 8) : mid - tick * (k % 8),
+           32'(3 + k));
   migr_request(x, 1);
   seen_hs = epoch_hs;
   migr_marker();
+  mid = stim.mid_price(x);
+  tick = model.active[x].tick;
+  for (int k = 0; k < 3; k++) send_add(x, 0, 64'h5e10_0000 + 64'(k), mid - tick * k, 32'(4 + k));
   guard = 0;
   while (epoch_hs == seen_hs && guard++ < 100000) @(posedge clk);
   first_hs = epoch_hs;
   wait_cycles(1500);
   csr_read(`OB_A_MIGR_COUNT, v);
-  if (v != count0)
-    error($sformatf("migration of inst %0d ended while it took every message", x));
+  if (v != count0) error($sformatf("migration of inst %0d ended with no output credit", x));
 
-  // y is requested by a second marker while x still migrates
+  // y is requested by a second marker while x still migrates, with messages of its own
   migr_request(y, 1);
   seen_hs = epoch_hs;
   migr_marker();
+  mid = stim.mid_price(y);
+  tick = model.active[y].tick;
+  for (int k = 0; k < 4; k++) send_add(y, 1, 64'h5e20_0000 + 64'(k), mid + tick * (1 + k), 32'(2 + k));
   guard = 0;
   while (epoch_hs == seen_hs && guard++ < 100000) @(posedge clk);
   second_hs = epoch_hs;
   wait_cycles(500);
-  stim.insts = '{y};
+  csr_read(`OB_A_MIGR_COUNT, v);
+  if (v != count0) error($sformatf("migration of inst %0d ended with no output credit", x));
 
-  // x ends once its messages stop, then MIGR_WORST is cleared while y migrates
+  // A record now and then, so x ends and the clear lands before y ends
+  bp_pct = 3;
+  bp_depth_mode = 1;
+  released = cyc;
   guard = 0;
   do begin
     csr_read(`OB_A_MIGR_COUNT, v);
     if (++guard > 20000) begin
-      error("migration of x never ended after its messages stopped");
+      error("migration of x never ended once m_depth moved");
       break;
     end
   end while (v == count0);
+  x_seen = cyc;
   if (v != count0 + 1) error($sformatf("MIGR_COUNT rose by %0d, expected 1", v - count0));
   csr_write(`OB_A_MIGR_WORST, 0);
   csr_read(`OB_A_MIGR_WORST, v);
   if (v != 0) error($sformatf("MIGR_WORST read 0x%08x after it was cleared", v));
-  wait_cycles(1000);
-  stim.insts = '{1, 2, 3, 4, 7, 8};
-  switched = cyc;
 
-  // y ends once its messages stop
+  // y ends once its replays find credits
   guard = 0;
   do begin
     csr_read(`OB_A_MIGR_STATUS, v);
@@ -947,18 +984,20 @@ task automatic t_migr_worst();
     end
   end while (v[0]);
   ended = cyc;
+  bp_depth_mode = 0;
+  bp_pct = 70;
   csr_read(`OB_A_MIGR_WORST, v);
   $display(
-      "NOTE migr_worst: markers %0d cycles apart, MIGR_WORST %0d cycles, y owed from %0d to between %0d and %0d",
-      second_hs - first_hs, v[15:0], second_hs, switched, ended);
-  if (longint'(v[15:0]) < switched - second_hs - MIGR_SLACK)
-    error($sformatf("MIGR_WORST %0d cycles, y migrated at least %0d", v[15:0],
-                    switched - second_hs - MIGR_SLACK));
+      "NOTE migr_worst: markers %0d cycles apart, MIGR_WORST %0d cycles, y owed from %0d, x seen ended at %0d, y ended by %0d",
+      second_hs - first_hs, v[15:0], second_hs, x_seen, ended);
+  if (v[15:0] == 0) error("MIGR_WORST shows no length for y");
+  if (longint'(v[15:0]) < x_seen - second_hs - MIGR_SLACK)
+    error($sformatf("MIGR_WORST %0d cycles, y waited at least %0d", v[15:0],
+                    x_seen - second_hs - MIGR_SLACK));
   if (longint'(v[15:0]) > ended - second_hs + MIGR_SLACK)
     error($sformatf("MIGR_WORST %0d cycles, more than the %0d from the marker of y to its end",
                     v[15:0], ended - second_hs));
   migr_settle(2, 2, "migr_worst", moved);
-  gen_left = 0;
   migr_report("migr_worst");
 endtask
 
