@@ -310,7 +310,8 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``chk_valid``, ``chk_op``, ``chk_ready``
      - in, in, out
      - operations from C2, ready while the queue the operation goes to (the
-       eight-entry issue queue, or the replay queue when parked) is not full
+       eight-entry issue queue, or the replay queue when parked) is not
+       full, and for a parked operation not during the drain hold
    * - ``chk_park``
      - in
      - the C2 operation goes to the replay queue
@@ -325,12 +326,16 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``park_release``
      - in
      - from ob_migr, parked operations may issue
+   * - ``park_hold``
+     - in
+     - from ob_migr, the drain hold: a parked operation waits in C2
    * - ``replay_idle``
      - out
      - the replay queue is empty and no operation enters it in this cycle
    * - ``park_stall``
      - out
-     - a parked operation waits in C2 on a full replay queue
+     - a parked operation waits in C2 on a full replay queue or the drain
+       hold
    * - ``credit_depth_ret``, ``credit_bbo_ret[1:0]``
      - in
      - output queue credits returned by ob_pub
@@ -650,21 +655,31 @@ Replay queue
 
 The replay queue holds ``OB_REPLAY`` (16) whole operations in flops with a
 head and a tail pointer. An operation leaving C2 with ``chk_park`` set is
-written at the tail, and C2 waits only while the queue is full
-(``park_stall``). Parked operations issue from the head in order, under the
+written at the tail, and C2 waits while the queue is full or
+``park_hold`` is high (``park_stall``). Parked operations issue from the
+head in order, under the
 same frame rules and credits as the queue, and only while
 ``park_release`` is high. They are all of one instrument, and no other
 operation of it is queued while any is parked, so parking keeps its stream
 order. Replays may pass queued operations of other instruments, including
 one on the same bucket, which the specification leaves free.
 
-The stall per migration is small at the rated input. Parking runs from the
-start of a migration to its marked point, and the queue fills at no more
-than one entry every two cycles. Replays start about 20 cycles after the
-start (at most eight frames for the old path to drain, the copy, and its
-nine-frame hold) and then leave one every two frames, so under the rated
+Parking runs from the start of a migration until the copy has been
+written, and the queue fills at no more than one entry every two cycles.
+Replays start about 20 cycles after the start (at most eight frames for the
+old path to drain, the copy, and its nine-frame hold), so under the rated
 input the queue peaks near ten entries and never fills. It fills only when a
 FIFO backlog of the instrument reaches C2 at one per cycle.
+
+From the copy write to the marked point ``park_hold`` keeps C2 from
+parking, and the operation there holds the stream behind it. One instrument
+issues at most every other frame, so without the hold an instrument that
+takes every message would refill the queue as fast as its replays leave it.
+The hold lasts two cycles per queued operation, because the frame after a
+replay is kept for the next one (``replay_reserve``). In that frame no walk
+visit is taken, and no operation whose table read would land in the next
+frame while the replay reads in it, nor one on the replay's row bank. A
+full queue therefore drains in 32 cycles while output credits last.
 
 Each credit counter starts at 32 and falls by one for every message and
 every fill issued. ``credit_depth_ret`` is two bits wide, because ob_pub
@@ -1128,6 +1143,10 @@ change of path.
    * - ``park_release``
      - out
      - from the cycle after the copy is taken to the marked point, to ob_hzd
+   * - ``park_hold``
+     - out
+     - from the cycle the copy has been written to the marked point, to
+       ob_hzd
    * - ``replay_idle``, ``park_stall``
      - in
      - from ob_hzd, for the marked point and the stall count
@@ -1159,11 +1178,15 @@ binding entry changes in the cycle the copy is taken, one cycle before the
 copy is on the issue bus, and the state moves to REPLAY with
 ``park_release`` high. The marked point is the first cycle of REPLAY with
 the copy past F+7 (nine cycles after it was taken) and ``replay_idle``
-high. Parking ends with it, so the next operation of the instrument leaves
-C2 onto the new path through the binding table. Waiting for the copy's
-write keeps a second migration of the same instrument behind it.
+high. ``park_hold`` is high from the copy write to the marked point, so
+nothing is parked once replays can start and the queue empties even when
+the instrument takes every message. Parking ends with the marked point, so
+the operation held in C2 and the next ones of the instrument leave onto the
+new path through the binding table. Waiting for the copy's write keeps a
+second migration of the same instrument behind it.
 
-Each migration counts the cycles with ``park_stall``. For its length,
+Each migration counts the cycles with ``park_stall``, including the cycle
+of its marked point, which the hold can stall. For its length,
 ob_migr keeps an age for every engine (its unbind) and every hot slot (its
 bind). An age is 1 in the cycle after a change of the list or
 ``hot_apply``, goes on counting while its move is owed and is cleared

@@ -244,8 +244,10 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - serious
      - The marked point also needs that no parked operation leaves C2 in
        its cycle.
-     - ``migr_park_at_copy``, ob_hzd checker (``a_replay_drained``),
-       ``make model`` (``MARK_WAITS_C2`` false gives the counterexample)
+     - ``migr_park_at_copy``, ob_hzd checker (``a_replay_drained``). The
+       drain hold (R29) parks nothing once the copy has been written, so
+       ``MARK_WAITS_C2`` false no longer gives a counterexample and its
+       model run was dropped
    * - R27
      - The first replay after an unbind copy reads the row RAM before the
        copy has written it and loses the engine's updates. Found by the
@@ -268,3 +270,19 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ``migr_over_engines``, ``migr_deep_book``, ``migr_busy_inst``,
        ``migr_fault_side``, ``migr_rescan``, ``migr_book_reset``,
        ``rand_reset``, ob_migr pair bench (enable changes at markers)
+   * - R29
+     - One instrument takes every message while it migrates. Its replays
+       and its new messages share its one operation every two cycles, so
+       the replay queue never empties, the marked point is never reached,
+       and every later migration waits behind it. Found in the landed RTL.
+     - serious
+     - From the copy write to the marked point the check stage holds the
+       instrument and the stream behind it (the drain hold), and the frame
+       after each replay is kept for the next one. The queue of at most 16
+       drains in at most 32 cycles, and the input FIFO takes the messages
+       that arrive meanwhile.
+     - ``migr_busy_inst`` (every message, then 90%, each migration against
+       4,096 cycles and 32 cycles of stall), ob_hzd checker
+       (``a_replay_ready``, ``a_replay_pace``), ob_migr checker
+       (``a_hold_window``, ``a_stall_bound``), ``make model``
+       (``DRAIN_HOLD`` false gives the counterexample in both models)

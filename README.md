@@ -45,9 +45,11 @@ as a stream and through a two-cycle read port.
 - Migration of instruments between the cold path and the engines under
   traffic, at EPOCH markers and at APPLY: the messages of a moving
   instrument wait in a 16-entry replay queue while both sides of its book
-  are copied, and are replayed in order on the new path. MIGR_STATUS,
-  MIGR_COUNT and MIGR_WORST give the status and the worst duration and
-  stall.
+  are copied, and are replayed in order on the new path. Once the copy is
+  written the check stage holds the instrument until the queue has drained,
+  so a migration ends whatever share of the messages its instrument takes.
+  MIGR_STATUS, MIGR_COUNT and MIGR_WORST give the status and the worst
+  duration and stall.
 - A boundary price per side that keeps every beyond order outside the kept
   levels, and a background refill of sides that fall below 32 kept levels
   with beyond orders: a scan of the CAM and one lap of both order-table
@@ -250,14 +252,15 @@ found by a run or by reasoning.
   `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
   change to the MIGR_WORST count, which moves no operation. It has not been
   run again on the final RTL.
-- An instrument that takes every message is a limit that the
-  specification states: its replay queue cannot empty while the input has
-  no gap, so its migration ends only at gaps (`migr_busy_inst`, first
-  half, and `migr_worst`). A FIFO backlog of the migrating instrument can
-  hold the check stage for more than 32 cycles. The specification gives the
-  bounds for at most 90% of the messages on that instrument, argued from
-  the drain rate and run by `migr_busy_inst` at 90%. The 16-entry stall
-  bound is argued, not model-checked.
+- The migration bounds are run only with the input FIFO empty at the
+  marker, where the specification states them (`migr_busy_inst` empties it
+  before each marker). A FIFO backlog of the migrating instrument can fill
+  the replay queue before the copy is written and hold the check stage for
+  more than 32 cycles. With every message on one instrument the backlog
+  that each drain hold leaves stays in the FIFO, and the specification's
+  bound of 32 cycles of low `s_msg_tready` per migration once the FIFO is
+  full is argued, not run. The 32-cycle stall bound at 16 entries is
+  argued too, because the models run a replay queue of 2.
 - The hot-engine bench's layout seed 1 is listed known: its stream never
   pins a count or a beyond counter at zero, so a required check class does
   not run.
