@@ -367,11 +367,15 @@ Counterexamples and tests
 Runs
 ----
 
-Figures from ``make model`` on two cores (``taskset -c 0-1`` for the
-migration models and ``taskset -c 2-3`` for the rescan models), with the
-verifier using two threads. The seconds are wall-clock time on a shared
-machine, and the state counts of the runs that stop at a counterexample
-vary with thread timing.
+Figures from ``make model`` with the verifier using two threads. The
+seconds are wall-clock time on a shared machine, and the state counts of
+the runs that stop at a counterexample vary with thread timing. The
+migration rows come from a run on cores 2 to 7 of this release's models
+while the machine carried a load of about 50. In that run migration_pipe
+and the unchanged rescan model passed the 300 s limit and were cut, so
+make model failed. The migration_pipe row gives a run of the same model
+binary alone, and the rescan rows are from the earlier run on two cores
+(``taskset -c 2-3``), before this release.
 
 .. list-table::
    :header-rows: 1
@@ -381,12 +385,12 @@ vary with thread timing.
      - seconds
      - result
    * - migration
-     - 1,510,224
-     - 41
+     - 1,504,172
+     - 171
      - no error, every cover hit
    * - migration_pipe
-     - 1,979,309
-     - 121
+     - 2,502,796
+     - 233 (alone, load about 30), over 300 under ``make model``
      - no error, every cover hit
    * - rescan
      - 1,033,056
@@ -401,14 +405,22 @@ vary with thread timing.
      - 42
      - counterexample, fill is not the best beyond level
    * - migration, ``PURGE_AT_TABLE`` false
-     - 116,956
+     - 30,574
      - 2
      - counterexample, order-table outcome differs from stream order
+   * - migration, ``DRAIN_HOLD`` false
+     - 1,510,620
+     - 215
+     - counterexample, the liveness property fails
    * - migration_pipe, ``COPY_HOLD`` false
-     - 402,821
-     - 6
+     - 20,657
+     - 1
      - counterexample, cold operation saw a stale row
+   * - migration_pipe, ``DRAIN_HOLD`` false
+     - 22,769
+     - 1
+     - counterexample, migration still open at 24 cycles
    * - migration_pipe, ``MARK_WAITS_C2`` false
-     - 62,336
-     - 0
-     - counterexample, replay queue holds operations with no migration
+     - 2,502,796
+     - 594 (alone)
+     - no error, so the variant is no longer run (above)
