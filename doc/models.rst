@@ -390,7 +390,7 @@ binary alone, and the rescan rows are from the earlier run on two cores
      - no error, every cover hit
    * - migration_pipe
      - 2,502,796
-     - 233 (alone, load about 30), over 300 under ``make model``
+     - 233 and 316 alone (loads of about 30 and 40, 110 s of CPU time), over 300 under ``make model``
      - no error, every cover hit
    * - rescan
      - 1,033,056

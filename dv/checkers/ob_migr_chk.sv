@@ -291,7 +291,8 @@ module ob_migr_chk (
     if (checks_off || start) stall_count <= 0;
     else if (park_stall) stall_count <= stall_count + 1;
   end
-  wire int stall_now = stall_count + (park_stall ? 1 : 0);
+  int stall_now;
+  assign stall_now = stall_count + (park_stall ? 1 : 0);
 
   a_stall_figure :
   assert property (@(posedge clk) disable iff (checks_off)
