@@ -156,7 +156,7 @@ arrays stay in flops.
 | hot and cold path latency at the `rate_hot_latency` traffic with refills open, 211 fills | at most 14 and 24 cycles | hot mean 13.53, 99th percentile 14, worst 16 (missed); cold mean 14.47, 99th percentile 16, worst 17 | `make test` (`rate_rescan_latency`) |
 | purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
-| target (c) at CI length: 201 migrations at 77 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 85 cycles, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
+| target (c) at CI length: 201 migrations at 77 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles, on the RTL before the drain hold | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 85 cycles, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
 | target (c) at full length, 1,000 migrations in each mix (371 markers uniform, 343 markers 60%-hot), on the RTL before the change to the MIGR_WORST count | as above | worst duration 69 cycles uniform and 111 cycles 60%-hot, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch, 696,413 cycles in all | `make test-migr` |
 | target (d): 65,536 live orders with IDs that collide under the hash with its key at zero, random key | within Theorem 1's bound, (eh/d)^d e^-h = 3.789e-5 at h = 4, d = 16, so 2.48 entries expected | mean CAM occupancy 0.000 over 979 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
@@ -252,6 +252,9 @@ found by a run or by reasoning.
   `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
   change to the MIGR_WORST count, which moves no operation. It has not been
   run again on the final RTL.
+- `migr_busy_inst`, `migr_worst` and `migr_target` have not yet been run
+  on the RTL with the drain hold, so no figure of the every-message case
+  is given.
 - The migration bounds are run only with the input FIFO empty at the
   marker, where the specification states them (`migr_busy_inst` empties it
   before each marker). A FIFO backlog of the migrating instrument can fill
