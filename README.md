@@ -45,9 +45,11 @@ as a stream and through a two-cycle read port.
 - Migration of instruments between the cold path and the engines under
   traffic, at EPOCH markers and at APPLY: the messages of a moving
   instrument wait in a 16-entry replay queue while both sides of its book
-  are copied, and are replayed in order on the new path. MIGR_STATUS,
-  MIGR_COUNT and MIGR_WORST give the status and the worst duration and
-  stall.
+  are copied, and are replayed in order on the new path. Once the copy is
+  written the check stage holds the instrument until the queue has drained,
+  so a migration ends whatever share of the messages its instrument takes.
+  MIGR_STATUS, MIGR_COUNT and MIGR_WORST give the status and the worst
+  duration and stall.
 - A boundary price per side that keeps every beyond order outside the kept
   levels, and a background refill of sides that fall below 32 kept levels
   with beyond orders: a scan of the CAM and one lap of both order-table
@@ -183,7 +185,7 @@ arrays stay in flops.
 | hot and cold path latency at the `rate_hot_latency` traffic with refills open, 211 fills, on the RTL before the fill rule of this release | at most 14 and 24 cycles | hot mean 13.53, 99th percentile 14, worst 16 (missed); cold mean 14.47, 99th percentile 16, worst 17 | `make test` (`rate_rescan_latency`) |
 | purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
-| target (c) at CI length: 201 migrations at 77 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 85 cycles, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
+| target (c) at CI length: 201 migrations at 77 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles, on the RTL before the drain hold | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 85 cycles, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
 | target (c) at full length, 1,000 migrations in each mix (371 markers uniform, 343 markers 60%-hot), on the RTL before the change to the MIGR_WORST count | as above | worst duration 69 cycles uniform and 111 cycles 60%-hot, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch, 696,413 cycles in all | `make test-migr` |
 | target (d): 65,536 live orders with IDs that collide under the hash with its key at zero, random key | within Theorem 1's bound, (eh/d)^d e^-h = 3.789e-5 at h = 4, d = 16, so 2.48 entries expected | mean CAM occupancy 0.000 over 979 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
@@ -285,14 +287,18 @@ found by a run or by reasoning.
   `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
   change to the MIGR_WORST count, which moves no operation. It has not been
   run again on the final RTL.
-- An instrument that takes every message is a limit that the
-  specification states: its replay queue cannot empty while the input has
-  no gap, so its migration ends only at gaps (`migr_busy_inst`, first
-  half, and `migr_worst`). A FIFO backlog of the migrating instrument can
-  hold the check stage for more than 32 cycles. The specification gives the
-  bounds for at most 90% of the messages on that instrument, argued from
-  the drain rate and run by `migr_busy_inst` at 90%. The 16-entry stall
-  bound is argued, not model-checked.
+- `migr_busy_inst`, `migr_worst` and `migr_target` have not yet been run
+  on the RTL with the drain hold, so no figure of the every-message case
+  is given.
+- The migration bounds are run only with the input FIFO empty at the
+  marker, where the specification states them (`migr_busy_inst` empties it
+  before each marker). A FIFO backlog of the migrating instrument can fill
+  the replay queue before the copy is written and hold the check stage for
+  more than 32 cycles. With every message on one instrument the backlog
+  that each drain hold leaves stays in the FIFO, and the specification's
+  bound of 32 cycles of low `s_msg_tready` per migration once the FIFO is
+  full is argued, not run. The 32-cycle stall bound at 16 entries is
+  argued too, because the models run a replay queue of 2.
 - The hot-engine bench's layout seed 1 is listed known: its stream never
   pins a count or a beyond counter at zero, so a required check class does
   not run.
