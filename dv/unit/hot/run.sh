@@ -23,11 +23,6 @@ for config in ${UNIT_CONFIGS:-FORMAL PNR}; do
     log="$dir/seed$seed.log"
     if "$dir/obj/tb_hot" +seed="$seed" > "$log" 2>&1 && grep -q "^PASS tb_hot" "$log"; then
       echo "PASS $config seed $seed: $(grep 'records,' "$log")"
-    elif [ "$config $seed" = "PNR 1" ] && grep -q "^FAIL tb_hot: a check class never ran" "$log" &&
-        [ "$(grep -c 'Error' "$log")" -le 2 ]; then
-      # Listed known: this stream never pins a count or a beyond counter at
-      # zero, so the underflow class has nothing to check.
-      echo "KNOWN FAIL $config seed $seed: $(grep -m1 'pinned over/under' "$log")"
     else
       tail -30 "$log"
       echo "FAIL $config seed $seed"

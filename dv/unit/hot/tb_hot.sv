@@ -1468,6 +1468,18 @@ module tb_hot;
     return b.ids[$urandom_range(b.ids.size()-1)];
   endfunction
 
+  // An order of the side outside its kept levels
+  function automatic longint unsigned beyond_order(int e, bit side);
+    book_c b = books[e];
+    foreach (b.ids[i]) begin
+      order_t o = b.orders[b.ids[i]];
+      if (o.side == side && b.sides[side].find(o.price) < 0) return b.ids[i];
+    end
+    errors++;
+    $display("ERROR engine %0d side %0d has no beyond order", e, side);
+    return pick_live(e);
+  endfunction
+
   function automatic msg_t make_add(int e);
     msg_t m = blank(($urandom_range(6) == 0) ? `OB_T_SNAP_LEVEL : `OB_T_ADD);
     m.side = 1'($urandom);
@@ -1760,9 +1772,10 @@ module tb_hot;
       books[e].sides[side].bqty  = 0;
       books[e].sides[side].fault = 1'b0;
       rebind(e);
+      // the first delete takes a beyond order, so both counters pin at zero on every seed
       for (int j = 0; j < 12; j++) begin
         m = blank(`OB_T_DELETE);
-        m.id = pick_live(e);
+        m.id = (j == 0) ? beyond_order(e, side[0]) : pick_live(e);
         m.dec_fault = (j == 5);
         send(e, m);
       end
