@@ -258,9 +258,6 @@ found by a run or by reasoning.
   bounds for at most 90% of the messages on that instrument, argued from
   the drain rate and run by `migr_busy_inst` at 90%. The 16-entry stall
   bound is argued, not model-checked.
-- The hot-engine bench's layout seed 1 is listed known: its stream never
-  pins a count or a beyond counter at zero, so a required check class does
-  not run.
 - Target (b) is missed on the hot path while refills run: in
   `rate_rescan_latency` (the `rate_hot_latency` traffic with refills kept
   open, listed known) a hot message reached `m_bbo` after 16 cycles against
