@@ -268,3 +268,17 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ``migr_over_engines``, ``migr_deep_book``, ``migr_busy_inst``,
        ``migr_fault_side``, ``migr_rescan``, ``migr_book_reset``,
        ``rand_reset``, ob_migr pair bench (enable changes at markers)
+   * - R29
+     - An instrument is cleared while the walk already works on as many
+       cleared instruments as it takes, so its ways stay held against other
+       instruments for a whole pass. An ADD of another instrument to its
+       bucket, full of live orders and those ways, with the CAM full, is
+       rejected with TABLE_FULL by the design and accepted into a way by the
+       reference model, and the two disagree on OCCUPANCY and CAM_HWM.
+     - serious
+     - The specification states which ways an ADD may take and when
+       TABLE_FULL is allowed (Order table and hash). The reference model
+       keeps, per bucket and cleared instrument, the fewest and the most
+       ways still held, and counts every placement that the walk's
+       progress decides.
+     - ``clear_dead_ways``, ``table_full``, ``cam_hwm``

@@ -287,8 +287,8 @@ marks its own instrument stale, because the book has missed an update.
    * - 12
      - 10
      - TABLE_FULL
-     - ADD or SNAP_LEVEL whose bucket has no free way while the overflow
-       CAM has no free entry
+     - ADD or SNAP_LEVEL whose bucket has no free way (Order table and hash)
+       while the overflow CAM has no free entry
 
 The band is inclusive at both ends. TABLE_FULL depends on the keyed hash and
 the table sizes, given below.
@@ -802,21 +802,44 @@ Order table and hash
 --------------------
 
 Live orders are held in 16,384 buckets of 16 ways and a 256-entry overflow
-CAM. The bucket of a key is the low 14 bits of the hash below. An ADD takes a
-free way of its bucket if there is one and a free CAM entry otherwise. An
-order removed by MODIFY, EXECUTE, CANCEL or DELETE frees its way or entry at
-once. The table is rated for 65,536 live orders. The CAM is expected to hold
-a few entries at that load.
+CAM. The bucket of a key is the low 14 bits of the hash below. An order
+removed by MODIFY, EXECUTE, CANCEL or DELETE frees its way or entry at once.
+The table is rated for 65,536 live orders. The CAM is expected to hold a few
+entries at that load.
 
 Orders removed by a CLEAR or SNAP_BEGIN free their CAM entries at once, and
-their ways at once for later orders of the same instrument. For orders of
-other instruments those ways stay taken until a background walk of the
-table has removed them. The walk works on up to 16 cleared instruments at a
-time and needs one pass of the table for each, which is about 32,768 cycles
-at the rated input, so the ways of an instrument cleared behind n others
-are free for everyone within about ceil(n/16) + 1 passes. TABLE_FULL is only
-seen with a full CAM and a bucket whose 16 ways hold live orders or such
-orders of another instrument.
+their ways at once for later orders of the same instrument. For every other
+instrument such a way stays held until a background walk of the table has
+taken the cleared instrument up. The walk works on up to 16 cleared
+instruments at a time (OCCUPANCY bits 22:16). A waiting instrument is taken
+up when the walk has a free place, which is soon after its CLEAR when few
+instruments wait, and otherwise once one of the 16 has finished its pass. A
+pass visits every bucket of both banks, one bucket per bank and cycle at
+most, so it ends no sooner than 8,192 cycles (half the bucket count) after
+its instrument was taken up, and it takes about 32,768 cycles at the rated
+input. Once the walk has taken an instrument up, its ways may be freed at
+any time, and all of them are free when its pass ends. Ways removed by a
+CLEAR of an instrument that the walk already works on stay held until the
+walk takes the instrument up again after that pass. The ways of an
+instrument cleared behind n others are therefore free for everyone within
+about ceil(n/16) + 1 passes.
+
+A way is free for a new order when it holds no live order and no removed
+order of another instrument whose way is still held. An ADD or SNAP_LEVEL takes a
+free way of its bucket if there is one, and otherwise a free CAM entry. With
+neither, it is rejected with TABLE_FULL.
+
+A way of another instrument's removed order that the walk has taken up but
+not yet freed counts as free or as held, so while the bucket has such ways
+the order can go to a way or to the CAM, and with the CAM full it can be
+accepted or rejected. Software can rely on the two ends:
+
+* an order is never placed in the CAM, or rejected with TABLE_FULL, while
+  its bucket has a way that holds no live order and no removed order of
+  another instrument;
+* an order is always placed in the CAM, or rejected when the CAM is full,
+  while every way of its bucket holds a live order or a removed order of
+  another instrument that the walk has not yet taken up.
 
 The hash uses the 128-bit key ``K`` from ``HASH_KEY3`` to ``HASH_KEY0``
 (``HASH_KEY0`` holds bits 31:0). With ``x`` the 64-bit order ID, ``i`` the
@@ -1102,10 +1125,11 @@ outcome.
   of cleared instruments, and the message sees the bucket after the visit
   when the visit was issued first.
 * An ADD of one instrument and the ways of orders that a CLEAR or
-  SNAP_BEGIN of another instrument removed, on one bucket: the ADD takes
-  such a way once the walk has reached the cleared instrument. Until then
-  it is placed in the CAM, or rejected with TABLE_FULL if the CAM is full,
-  so the outcome depends on the walk's progress.
+  SNAP_BEGIN of another instrument removed, on one bucket: until the walk
+  has taken the cleared instrument up, those ways are held and the ADD is
+  placed in the CAM, or rejected with TABLE_FULL if the CAM is full. From
+  then until they are freed, the ADD may take such a way or go to the CAM,
+  so the outcome depends on the walk's progress (Order table and hash).
 * A BBO read and the queuing of a record of the same instrument in one cycle:
   the read returns the older record.
 * A directory commit and an EPOCH marker: the entry becomes active at that

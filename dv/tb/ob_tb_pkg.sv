@@ -397,6 +397,12 @@ package ob_tb_pkg;
     int bucket_used[BUCKETS];
     int cam_used;
     int cam_high;
+    // Ways that removed orders of cleared instruments may still hold, per bucket and
+    // instrument: at least dead_lo and at most dead_hi
+    int dead_lo[int][int];
+    int dead_hi[int][int];
+    bit dead_hold[int];  // set by a test that knows the walk has not taken the instrument up
+    longint dead_undecided;  // placements that the walk's progress decides
 
     // Committed books: the state after the last record taken from m_depth, with the book
     // actions of the records still due
@@ -497,6 +503,10 @@ package ob_tb_pkg;
       for (int b = 0; b < BUCKETS; b++) bucket_used[b] = 0;
       cam_used = 0;
       cam_high = 0;
+      dead_lo.delete();
+      dead_hi.delete();
+      dead_hold.delete();
+      dead_undecided = 0;
       for (int r = 0; r <= REASONS; r++) rej_count[r] = '0;
       fault_valid = 0;
       fault_inst  = '0;
@@ -742,6 +752,76 @@ package ob_tb_pkg;
       return orders.exists(okey(inst, id));
     endfunction
 
+    // Ways of bucket b that removed orders of instruments other than inst hold for certain
+    // (lo) and at most (hi)
+    function void dead_held(int b, bit [15:0] inst, output int lo, output int hi);
+      int most[int];
+      lo = 0;
+      hi = 0;
+      if (!dead_hi.exists(b)) return;
+      most = dead_hi[b];
+      foreach (most[i]) begin
+        if (i == int'(inst)) continue;
+        lo += dead_lo[b][i];
+        hi += most[i];
+      end
+      if (hi > WAYS - bucket_used[b]) hi = WAYS - bucket_used[b];
+    endfunction
+
+    // Place of a new order of inst in bucket b: 0 a way, 1 the CAM, 2 none (TABLE_FULL). An
+    // instrument's own removed orders never hold a way against it. Where the walk's progress
+    // decides, the model takes the way and counts the case.
+    function int placement(bit [15:0] inst, int b, bit count);
+      int lo;
+      int hi;
+      int no_way = (cam_used < CAM) ? 1 : 2;
+      if (bucket_used[b] >= WAYS) return no_way;
+      dead_held(b, inst, lo, hi);
+      if (bucket_used[b] + hi < WAYS) return 0;
+      if (bucket_used[b] + lo >= WAYS) return no_way;
+      if (count) dead_undecided++;
+      return 0;
+    endfunction
+
+    // A new order of inst took a way of bucket b, which may have been one of its own removed
+    // orders. No instrument can hold more ways than the live orders and the certain ones leave.
+    function void dead_take(int b, bit [15:0] inst);
+      int lo_sum = 0;
+      int least[int];
+      int most[int];
+      int gone[$];
+      if (!dead_hi.exists(b)) return;
+      if (dead_lo[b].exists(int'(inst)) && dead_lo[b][int'(inst)] > 0) dead_lo[b][int'(inst)]--;
+      least = dead_lo[b];
+      most  = dead_hi[b];
+      foreach (least[i]) lo_sum += least[i];
+      foreach (most[i]) begin
+        int room = WAYS - bucket_used[b] - (lo_sum - least[i]);
+        if (most[i] > room) dead_hi[b][i] = room;
+        if (dead_lo[b][i] > dead_hi[b][i]) dead_lo[b][i] = dead_hi[b][i];
+        if (dead_hi[b][i] <= 0) gone.push_back(i);
+      end
+      foreach (gone[k]) begin
+        dead_hi[b].delete(gone[k]);
+        dead_lo[b].delete(gone[k]);
+      end
+      if (dead_hi[b].num() == 0) begin
+        dead_hi.delete(b);
+        dead_lo.delete(b);
+      end
+    endfunction
+
+    // From now on the walk may take inst up, so its removed orders hold no way for certain
+    function void dead_release(int inst);
+      int b;
+      dead_hold.delete(inst);
+      if (dead_lo.first(b)) begin
+        do begin
+          if (dead_lo[b].exists(inst)) dead_lo[b][inst] = 0;
+        end while (dead_lo.next(b));
+      end
+    endfunction
+
     function void table_insert(bit [15:0] inst, bit [63:0] id, bit side, bit [31:0] price,
                                bit [31:0] qty);
       order_t o;
@@ -749,11 +829,14 @@ package ob_tb_pkg;
       o.price = price;
       o.qty = qty;
       o.bucket = bucket_of(hash_key, inst, id);
-      o.in_cam = (bucket_used[o.bucket] >= WAYS);
+      o.in_cam = (placement(inst, o.bucket, 1) != 0);
       if (o.in_cam) begin
         cam_used++;
         if (cam_used > cam_high) cam_high = cam_used;
-      end else bucket_used[o.bucket]++;
+      end else begin
+        bucket_used[o.bucket]++;
+        dead_take(o.bucket, inst);
+      end
       o.pidx = pool[inst].size();
       pool[inst].push_back(id);
       orders[okey(inst, id)] = o;
@@ -773,19 +856,29 @@ package ob_tb_pkg;
       orders.delete(okey(inst, id));
     endfunction
 
+    // CAM entries are free at once, and ways stay held for other instruments until the walk
+    // has taken the instrument up
     function void table_clear(bit [15:0] inst);
+      int i = int'(inst);
       foreach (pool[inst][k]) begin
         order_t o = orders[okey(inst, pool[inst][k])];
         if (o.in_cam) cam_used--;
-        else bucket_used[o.bucket]--;
+        else begin
+          bucket_used[o.bucket]--;
+          if (!dead_hi.exists(o.bucket) || !dead_hi[o.bucket].exists(i)) begin
+            dead_hi[o.bucket][i] = 0;
+            dead_lo[o.bucket][i] = 0;
+          end
+          dead_hi[o.bucket][i]++;
+          if (dead_hold.exists(i)) dead_lo[o.bucket][i]++;
+        end
         orders.delete(okey(inst, pool[inst][k]));
       end
       pool[inst].delete();
     endfunction
 
     function bit table_full(bit [15:0] inst, bit [63:0] id);
-      int b = bucket_of(hash_key, inst, id);
-      return (bucket_used[b] >= WAYS) && (cam_used >= CAM);
+      return placement(inst, bucket_of(hash_key, inst, id), 0) == 2;
     endfunction
 
     // BOOK ARITHMETIC

@@ -1893,6 +1893,121 @@ task automatic t_cam_hwm();
   start_gen(1000);
 endtask
 
+// Ways of a cleared instrument that the walk has not taken up are held against other
+// instruments. The walk is first given as many cleared instruments as it takes at a time, so the
+// cleared instrument waits for a pass while its ways sit in a bucket full of live orders with
+// the CAM one entry short of full.
+task automatic t_clear_dead_ways();
+  bit [127:0] key = {$urandom(), $urandom(), $urandom(), $urandom()};
+  int cleared = 3;  // its orders fill most of the bucket
+  int other = 5;  // its orders fill the rest of the bucket and the CAM
+  int third = 7;
+  int first_busy = 8;  // the instruments that keep the walk busy
+  int cleared_ways = WAYS - 6;
+  int other_ways = WAYS - cleared_ways;
+  bit [63:0] cleared_ids[$];
+  bit [63:0] other_ids[$];
+  bit [63:0] third_ids[$];
+  bit [63:0] probe;
+  int target;
+  int next;
+  int full_before;
+  int taken_up;
+  longint start;
+  longint window = BUCKETS / 2;
+  bit [31:0] v;
+  wait_init();
+  book_reset(key);
+  bringup(first_busy + `OB_PURGE);
+  rd_on = 1;
+  csr_write(`OB_A_CAM_HWM, 0);
+
+  // Keys of three instruments in one bucket
+  probe  = {$urandom(), $urandom()};
+  target = bucket_of(key, 16'(cleared), probe);
+  while (cleared_ids.size() < cleared_ways + 2) begin
+    if (bucket_of(key, 16'(cleared), probe) == target) cleared_ids.push_back(probe);
+    probe++;
+  end
+  while (other_ids.size() < other_ways + CAM + 8) begin
+    if (bucket_of(key, 16'(other), probe) == target) other_ids.push_back(probe);
+    probe++;
+  end
+  while (third_ids.size() < 2) begin
+    if (bucket_of(key, 16'(third), probe) == target) third_ids.push_back(probe);
+    probe++;
+  end
+  $display("NOTE bucket %0d, %0d + %0d + %0d colliding keys found", target, cleared_ids.size(),
+           other_ids.size(), third_ids.size());
+
+  // Live orders fill the bucket and all but one CAM entry
+  drv_period = 2;
+  for (int n = 0; n < cleared_ways; n++)
+    send_add(cleared, n[0], cleared_ids[n], 32'(400000 + 100 * (n % 40)), 32'(1 + n));
+  for (next = 0; next < other_ways + CAM - 1; next++)
+    send_add(other, next[0], other_ids[next], 32'(500000 + 100 * (next % 40)), 32'(1 + next));
+  drain();
+  if (model.cam_used != CAM - 1)
+    error($sformatf("model holds %0d CAM entries, expected %0d", model.cam_used, CAM - 1));
+  cam_expect(model.cam_used, model.cam_high, "after the fill");
+  csr_read(`OB_A_OCCUPANCY, v);
+  if (v[22:16] != 0) error($sformatf("walk works on %0d instruments before any CLEAR", v[22:16]));
+
+  // Keep every place of the walk busy for at least one pass
+  start = cyc;
+  for (int i = first_busy; i < first_busy + `OB_PURGE; i++) send_msg(`OB_T_CLEAR, i, 0, 0, 0, 0);
+  wait_sent();
+  taken_up = 0;
+  for (int k = 0; k < 64 && taken_up < `OB_PURGE; k++) begin
+    wait_cycles(32);
+    csr_read(`OB_A_OCCUPANCY, v);
+    taken_up = int'(v[22:16]);
+  end
+  if (taken_up != `OB_PURGE)
+    error($sformatf("walk works on %0d instruments after %0d CLEARs, expected %0d", taken_up,
+                    `OB_PURGE, `OB_PURGE));
+  $display("NOTE walk took up %0d instruments %0d cycles after their first CLEAR was queued",
+           taken_up, cyc - start);
+
+  // The cleared instrument now waits, and its ways are held against the other two
+  model.dead_hold[cleared] = 1;
+  full_before = int'(model.rej_count[`OB_R_TABLE_FULL]);
+  send_msg(`OB_T_CLEAR, cleared, 0, 0, 0, 0);
+  send_add(other, 1, other_ids[next++], 510000, 3);  // the last CAM entry
+  send_add(other, 0, other_ids[next++], 510100, 3);  // rejected
+  send_add(third, 0, third_ids[0], 520000, 4);  // rejected
+  send_add(cleared, 1, cleared_ids[cleared_ways], 400000, 5);  // takes one of its own ways
+  send_msg(`OB_T_DELETE, other, 0, other_ids[0], 0, 0);
+  send_add(other, 0, other_ids[next++], 510200, 3);  // the way just freed
+  send_add(other, 1, other_ids[next++], 510300, 3);  // rejected
+  send_msg(`OB_T_SNAP_BEGIN, third, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, third, 1, third_ids[1], 520100, 2);  // rejected
+  send_msg(`OB_T_SNAP_END, third, 0, 0, 0, 0);
+  drain();
+  cam_expect(model.cam_used, model.cam_high, "with the ways held");
+  $display("NOTE held ways: %0d TABLE_FULL, CAM %0d, high %0d, %0d cycles from the first CLEAR",
+           int'(model.rej_count[`OB_R_TABLE_FULL]) - full_before, model.cam_used, model.cam_high,
+           cyc - start);
+  if (int'(model.rej_count[`OB_R_TABLE_FULL]) - full_before != 4)
+    error($sformatf("model gave %0d TABLE_FULL with the ways held, expected 4",
+                    int'(model.rej_count[`OB_R_TABLE_FULL]) - full_before));
+  if (model.cam_used != CAM) error($sformatf("model holds %0d CAM entries, expected %0d", model.cam_used, CAM));
+  if (model.dead_undecided != 0)
+    error($sformatf("%0d placements left to the walk's progress", model.dead_undecided));
+  if (cyc - start >= window)
+    error($sformatf("the held phase took %0d cycles, so a pass may have ended (%0d)", cyc - start,
+                    window));
+
+  // The walk may take the instrument up from here. CAM entries are freed at once by a CLEAR.
+  model.dead_release(cleared);
+  send_msg(`OB_T_DELETE, other, 0, other_ids[other_ways], 0, 0);
+  send_msg(`OB_T_CLEAR, other, 0, 0, 0, 0);
+  drain();
+  cam_expect(0, model.cam_high, "after the CLEAR of the CAM's instrument");
+  stim.insts = '{cleared, other, third};
+  start_gen(1000);
+endtask
+
 // DIRECTORY COMMANDS
 // Writes the staging registers that differ, without a command
 task automatic dir_stage(int index, dir_t e);
@@ -2388,6 +2503,7 @@ task automatic run_test(string name);
     "clear_wrap": t_clear_wrap();
     "purge_burst": t_purge_burst();
     "cam_hwm": t_cam_hwm();
+    "clear_dead_ways": t_clear_dead_ways();
     "dir_commit_epoch": t_dir_commit_epoch();
     "dir_busy_error": t_dir_busy_error();
     "migr_target": t_migr_target();

@@ -269,10 +269,15 @@ found by a run or by reasoning.
   Refill entries pin at the field limits without an integrity fault.
 - The eighth CLEAR of one instrument within about ceil(n/16)+1 walk laps,
   with n instruments pending, holds the input. `clear_older_ops` had
-  `s_msg_tready` low 163,770 cycles (longest 32,776). An ADD of another
-  instrument sees the dead ways of a cleared instrument that is still
-  pending as taken, while the reference model treats them as free. No test
-  reaches that case.
+  `s_msg_tready` low 163,770 cycles (longest 32,776).
+- Where the specification leaves the place of an order to the walk's
+  progress (a way of another instrument's removed orders that the walk has
+  taken up but not freed), the reference model takes the way and counts the
+  case. After such a case its CAM count, and a TABLE_FULL with the CAM
+  full, may differ from the design with no fault in it. `clear_dead_ways`
+  checks that the count is zero. `cam_hwm` and `cam_theorem` compare the
+  CAM only where no new order shares a bucket with removed orders of
+  another instrument, and do not check the count.
 - ob_rescan failed timing alone in the layout configuration by -826.0 ps
   (-621.5 ps from registers) with the area script, measured before the
   prefix OR below (`make synth-unit UNIT=ob_rescan CFG=pnr AREA=1`), so the
