@@ -818,7 +818,9 @@ pass visits every bucket of both banks, one bucket per bank and cycle at
 most, so it ends no sooner than 8,192 cycles (half the bucket count) after
 its instrument was taken up, and it takes about 32,768 cycles at the rated
 input. Once the walk has taken an instrument up, its ways may be freed at
-any time, and all of them are free when its pass ends. Ways removed by a
+any time, and all of them are free when its pass ends. A new order of the
+cleared instrument that takes a way of a bucket frees every way of its
+removed orders in that bucket at once. Ways removed by a
 CLEAR of an instrument that the walk already works on stay held until the
 walk takes the instrument up again after that pass. The ways of an
 instrument cleared behind n others are therefore free for everyone within

@@ -783,15 +783,19 @@ package ob_tb_pkg;
       return 0;
     endfunction
 
-    // A new order of inst took a way of bucket b, which may have been one of its own removed
-    // orders. No instrument can hold more ways than the live orders and the certain ones leave.
+    // A new order of inst took a way of bucket b. Its write of the bucket frees every way of
+    // the removed orders of inst there. No instrument can hold more ways than the live orders
+    // and the certain ones leave.
     function void dead_take(int b, bit [15:0] inst);
       int lo_sum = 0;
       int least[int];
       int most[int];
       int gone[$];
       if (!dead_hi.exists(b)) return;
-      if (dead_lo[b].exists(int'(inst)) && dead_lo[b][int'(inst)] > 0) dead_lo[b][int'(inst)]--;
+      if (dead_hi[b].exists(int'(inst))) begin
+        dead_hi[b][int'(inst)] = 0;
+        dead_lo[b][int'(inst)] = 0;
+      end
       least = dead_lo[b];
       most  = dead_hi[b];
       foreach (least[i]) lo_sum += least[i];

@@ -1976,7 +1976,6 @@ task automatic t_clear_dead_ways();
   send_add(other, 1, other_ids[next++], 510000, 3);  // the last CAM entry
   send_add(other, 0, other_ids[next++], 510100, 3);  // rejected
   send_add(third, 0, third_ids[0], 520000, 4);  // rejected
-  send_add(cleared, 1, cleared_ids[cleared_ways], 400000, 5);  // takes one of its own ways
   send_msg(`OB_T_DELETE, other, 0, other_ids[0], 0, 0);
   send_add(other, 0, other_ids[next++], 510200, 3);  // the way just freed
   send_add(other, 1, other_ids[next++], 510300, 3);  // rejected
@@ -1985,6 +1984,13 @@ task automatic t_clear_dead_ways();
   send_msg(`OB_T_SNAP_END, third, 0, 0, 0, 0);
   drain();
   cam_expect(model.cam_used, model.cam_high, "with the ways held");
+
+  // An order of the cleared instrument takes one of its own ways and frees the rest
+  send_add(cleared, 1, cleared_ids[cleared_ways], 400000, 5);
+  send_add(other, 1, other_ids[next++], 510400, 3);
+  send_add(third, 0, third_ids[1], 520200, 4);
+  drain();
+  cam_expect(model.cam_used, model.cam_high, "after the own order");
   $display("NOTE held ways: %0d TABLE_FULL, CAM %0d, high %0d, %0d cycles from the first CLEAR",
            int'(model.rej_count[`OB_R_TABLE_FULL]) - full_before, model.cam_used, model.cam_high,
            cyc - start);
