@@ -820,11 +820,11 @@ its instrument was taken up, and it takes about 32,768 cycles at the rated
 input. Once the walk has taken an instrument up, its ways may be freed at
 any time, and all of them are free when its pass ends. A new order of the
 cleared instrument that takes a way of a bucket frees every way of its
-removed orders in that bucket at once. Ways removed by a
-CLEAR of an instrument that the walk already works on stay held until the
-walk takes the instrument up again after that pass. The ways of an
-instrument cleared behind n others are therefore free for everyone within
-about ceil(n/16) + 1 passes.
+removed orders in that bucket at once. Ways removed by a CLEAR of an
+instrument that the walk already works on stay held until the walk takes the
+instrument up again after that pass. The ways of an instrument cleared
+behind n others are therefore free for everyone within about ceil(n/16) + 1
+passes.
 
 A way is free for a new order when it holds no live order and no removed
 order of another instrument whose way is still held. An ADD or SNAP_LEVEL takes a
