@@ -299,9 +299,6 @@ found by a run or by reasoning.
   bound of 32 cycles of low `s_msg_tready` per migration once the FIFO is
   full is argued, not run. The 32-cycle stall bound at 16 entries is
   argued too, because the models run a replay queue of 2.
-- The hot-engine bench's layout seed 1 is listed known: its stream never
-  pins a count or a beyond counter at zero, so a required check class does
-  not run.
 - Target (b) was missed on the hot path while refills ran: in
   `rate_rescan_latency` (the `rate_hot_latency` traffic with refills kept
   open, listed known) a hot message reached `m_bbo` after 16 cycles against
@@ -319,10 +316,15 @@ found by a run or by reasoning.
   not hold for them. No test runs a refill on such an instrument.
 - The eighth CLEAR of one instrument within about ceil(n/16)+1 walk laps,
   with n instruments pending, holds the input. `clear_older_ops` had
-  `s_msg_tready` low 163,770 cycles (longest 32,776). An ADD of another
-  instrument sees the dead ways of a cleared instrument that is still
-  pending as taken, while the reference model treats them as free. No test
-  reaches that case.
+  `s_msg_tready` low 163,770 cycles (longest 32,776).
+- Where the specification leaves the place of an order to the walk's
+  progress (a way of another instrument's removed orders that the walk has
+  taken up but not freed), the reference model takes the way and counts the
+  case. After such a case its CAM count, and a TABLE_FULL with the CAM
+  full, may differ from the design with no fault in it. `clear_dead_ways`
+  checks that the count is zero. `cam_hwm` and `cam_theorem` compare the
+  CAM only where no new order shares a bucket with removed orders of
+  another instrument, and do not check the count.
 - ob_rescan failed timing alone in the layout configuration by -826.0 ps
   (-621.5 ps from registers) with the area script (`make synth-unit
   UNIT=ob_rescan CFG=pnr AREA=1`), on the RTL before the prefix OR of the
