@@ -16,7 +16,7 @@ slang_define_formal := -DOB_CFG_FORMAL
 
 RTL_FILES := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ob.f)
 
-.PHONY: all ci lint elab test test-unit test-top test-migr mutants mutants-unit synth synth-pnr synth-hot synth-unit model clean
+.PHONY: all ci lint elab test test-unit test-top test-migr mutants mutants-unit synth synth-pnr synth-hot synth-unit pnr pnr-unit model clean
 
 all: ci
 
@@ -60,6 +60,14 @@ synth-hot: | $(BUILD)
 # One module alone, for example make synth-unit UNIT=ob_cam CFG=full
 synth-unit: | $(BUILD)
 	$(MAKE) -C syn unit BUILD=$(abspath $(BUILD))/syn UNIT=$(UNIT) CFG=$(or $(CFG),full) $(if $(AREA),AREA=$(AREA))
+
+# LAYOUT (outside CI)
+# The layout configuration, unit by unit, for example make pnr-unit UNIT=ob_csr
+pnr: | $(BUILD)
+	$(MAKE) -C syn layout BUILD=$(abspath $(BUILD))/syn $(if $(UNITS),LAYOUT_UNITS="$(UNITS)")
+
+pnr-unit: | $(BUILD)
+	$(MAKE) -C syn layout-unit BUILD=$(abspath $(BUILD))/syn UNIT=$(UNIT)
 
 # TESTS
 test: test-unit test-top

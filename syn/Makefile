@@ -40,7 +40,7 @@ name_full := full
 name_pnr := pnr
 name_hot := hot
 
-.PHONY: full pnr hot unit
+.PHONY: full pnr hot unit layout layout-unit
 
 full pnr hot unit:
 	test -n "$(top_$@)" || { echo "ERROR: UNIT is not set"; exit 1; }
@@ -57,3 +57,39 @@ full pnr hot unit:
 	  sta -no_init -no_splash -exit $(SYN)/report.tcl > $(BUILD)/$(name_$@)/synth_report.txt \
 	  || { cat $(BUILD)/$(name_$@)/synth_report.txt; exit 1; }
 	cat $(BUILD)/$(name_$@)/synth_report.txt
+
+# LAYOUT
+# The layout configuration is laid out one module at a time, each through the
+# whole stock flow with the same config and SDC, so every port of the module
+# carries the SDC's delays. make layout-unit UNIT=ob_csr runs one module and
+# make layout runs the list below, one after another.
+LAYOUT_UNITS ?= ob_migr ob_csr ob_check ob_rebuild ob_pub ob_ingress
+LAYOUT_CFG ?= pnr
+layout_dir = $(BUILD)/layout_$(LAYOUT_CFG)_$(UNIT)
+
+layout:
+	@fail=0; for unit in $(LAYOUT_UNITS); do \
+	  $(MAKE) --no-print-directory layout-unit UNIT=$$unit LAYOUT_CFG=$(LAYOUT_CFG) || fail=1; \
+	done; \
+	python3 $(SYN)/layout_report.py $(foreach u,$(LAYOUT_UNITS),$(BUILD)/layout_$(LAYOUT_CFG)_$(u)) \
+	  || fail=1; \
+	exit $$fail
+
+layout-unit:
+	test -n "$(UNIT)" || { echo "ERROR: UNIT is not set"; exit 1; }
+	test -f $(RTL)/$(UNIT).v || { echo "ERROR: no $(UNIT).v in $(RTL)"; exit 1; }
+	rm -rf $(layout_dir)
+	mkdir -p $(layout_dir)
+	cp -r $(RTL) $(layout_dir)/rtl
+	git -C $(RTL) rev-parse HEAD > $(layout_dir)/commit.txt 2>/dev/null || echo unknown > $(layout_dir)/commit.txt
+	git -C $(RTL) status --porcelain -- . >> $(layout_dir)/commit.txt 2>/dev/null || true
+	date +%s > $(layout_dir)/start.txt
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk OB_CFG=$(LAYOUT_CFG) \
+	  OB_TOP=$(UNIT) OB_RTL=$(layout_dir)/rtl WORK_HOME=$(layout_dir) \
+	  NUM_CORES=$(CORES) TMPDIR=/tmp finish
+	date +%s > $(layout_dir)/end.txt
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk OB_CFG=$(LAYOUT_CFG) \
+	  OB_TOP=$(UNIT) OB_RTL=$(layout_dir)/rtl WORK_HOME=$(layout_dir) \
+	  NUM_CORES=$(CORES) TMPDIR=/tmp RUN_SCRIPT=$(SYN)/layout_timing.tcl RUN_LOG_NAME_STEM=7_layout_timing run \
+	  > $(layout_dir)/timing_run.txt 2>&1 || { cat $(layout_dir)/timing_run.txt; exit 1; }
+	python3 $(SYN)/layout_report.py $(layout_dir)

@@ -1,0 +1,73 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef]} {
+  puts "ERROR: no parasitics at $spef"
+  exit 1
+}
+read_spef $spef
+set_propagated_clock [all_clocks]
+
+set report [open $::env(REPORTS_DIR)/layout_timing.rpt w]
+
+# SLACK PER CORNER
+# STA works in seconds, so every figure is scaled to ps here.
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  if {$scene == "NULL" || $scene == ""} {
+    puts "ERROR: no scene $corner"
+    exit 1
+  }
+  foreach {check min_max} {setup max hold min} {
+    set worst [expr {[sta::worst_slack_scene $scene $min_max] * 1e12}]
+    set total [expr {[sta::total_negative_slack_scene_cmd $scene $min_max] * 1e12}]
+    puts $report [format "slack %s %s worst %.2f total %.2f" $corner $check $worst $total]
+  }
+}
+
+# ROUTING
+# A net with two or more pins and no wire is unrouted.
+set block [ord::get_db_block]
+set routed 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial]} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  if {[$net getWire] == "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts $report "nets routed $routed unrouted $unrouted"
+
+# CELLS AND AREA
+# Fill, tap and other physical-only cells are left out of the count.
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif {[string match CORE* [$master getType]]
+             && [$master getType] ni {CORE_SPACER CORE_WELLTAP}} {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+puts $report [format "cells standard %d macros %d" $cells $macros]
+puts $report [format "area standard %.1f macros %.1f core %.1f" $cell_area $macro_area $core_area]
+puts $report [format "utilization %.1f" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
+close $report
