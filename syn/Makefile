@@ -63,7 +63,7 @@ full pnr hot unit:
 # whole stock flow with the same config and SDC, so every port of the module
 # carries the SDC's delays. make layout-unit UNIT=ob_csr runs one module and
 # make layout runs the list below, one after another.
-LAYOUT_UNITS ?= ob_migr ob_csr ob_check ob_rebuild ob_pub ob_ingress
+LAYOUT_UNITS ?= ob_migr ob_csr ob_rebuild ob_pub ob_ingress ob_hzd
 LAYOUT_CFG ?= pnr
 layout_dir = $(BUILD)/layout_$(LAYOUT_CFG)_$(UNIT)
 
@@ -81,7 +81,7 @@ layout-unit:
 	rm -rf $(layout_dir)
 	mkdir -p $(layout_dir)
 	cp -r $(RTL) $(layout_dir)/rtl
-	git -C $(RTL) rev-parse HEAD > $(layout_dir)/commit.txt 2>/dev/null || echo unknown > $(layout_dir)/commit.txt
+	git -C $(RTL) log -1 --format=%H -- . > $(layout_dir)/commit.txt 2>/dev/null || echo unknown > $(layout_dir)/commit.txt
 	git -C $(RTL) status --porcelain -- . >> $(layout_dir)/commit.txt 2>/dev/null || true
 	date +%s > $(layout_dir)/start.txt
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk OB_CFG=$(LAYOUT_CFG) \

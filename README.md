@@ -101,6 +101,8 @@ number of engines.
 | `make synth-pnr` | the same for the layout configuration (outside CI) |
 | `make synth-hot` | the same for one hot engine (`ob_hot_engine`) of the layout configuration alone (outside CI) |
 | `make synth-unit UNIT=m CFG=full\|pnr` | the same for one module alone at the chosen size (outside CI) |
+| `make pnr` | stock OpenROAD-flow layout of the units of the layout configuration, one after another, and the table of their reports (outside CI) |
+| `make pnr-unit UNIT=m` | the same for one unit (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, a C++ compiler, and for
 synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform.
@@ -117,9 +119,9 @@ and one SDC (`syn/ob_top.sdc`) serve both synthesized configurations.
 | `OB_CFG_FORMAL` | 2 | 4 | 4 x 4 | 2 | 2 | proofs and unit benches |
 
 The pnr configuration scales the CAM and the lap table of the purge state
-with the bucket count. `make pnr` is not provided yet. The synthesized pnr configuration is
-already far above the 40,000 cells that one layout run can take (below), so
-layout will run unit by unit at reduced sizes from the same config and SDC.
+with the bucket count. It is synthesized whole by `make synth-pnr` and laid
+out unit by unit by `make pnr` (below), because its netlist is far above the
+40,000 cells that one layout run can take.
 
 RAM arrays over 4,096 bits are mapped onto the PDK's fakeram7 and
 fakeregfile macros by the wrappers `ob_ram_1rw` and `ob_ram_1r1w`. Smaller
@@ -218,8 +220,42 @@ cells for ob_rebuild with the purge table it replaced.
 | ob_check | pnr | 6,913 | 0 |
 | ob_migr | pnr | 768 | 0 |
 
-The layout configuration is far above the 40,000 cells that one layout run
-can take, so layout must run unit by unit at reduced sizes.
+## Layout
+
+The layout configuration (`OB_CFG_PNR`, two hot engines, 256 instruments and
+1,024 buckets) is synthesized whole by `make synth-pnr` and laid out unit by
+unit by `make pnr`. Each unit of ob_top goes alone through the stock
+OpenROAD flow on ASAP7, from `syn/config.mk` and `syn/ob_top.sdc` and no
+other setting, at 1,876 ps. A unit laid out alone has the SDC's input and
+output delay (a fifth of the period) on every one of its ports. A unit under
+40,000 cells is laid out at the layout configuration, and a larger one must
+be laid out at a reduced size, which this section will state.
+
+`make pnr-unit UNIT=ob_csr` lays out one unit in `build/syn/layout_pnr_ob_csr`,
+and `make pnr` lays out the units listed in `syn/Makefile` one after another
+and fails if any of them fails. After the flow, `syn/layout_timing.tcl` times
+the final database with its extracted parasitics at both corners and counts
+the routed nets and the cells. `syn/layout_report.py` then reads that report,
+the router's log and its DRC report. It fails on a missing report or figure,
+a line it cannot parse, an unrouted net, a DRC violation, or negative setup
+or hold slack at either corner.
+
+Every figure below comes from OpenSTA on the final database with the
+parasitics that OpenRCX extracted, at the slow (WC) and fast (BC) corners.
+Cells are the standard cells placed, with the buffers, tie cells and clock
+buffers that the flow adds and without fill and tap cells. Area is their area
+and utilization is that area over the core. Run time is the flow's wall time
+on two cores of a shared machine, so it is not stable. The runs were made on
+the RTL of commit d8aeac1.
+
+| unit | size laid out | cells | area (um2) | utilization | nets routed, unrouted | DRC violations | setup WNS / TNS at WC (ps) | hold WNS / TNS at WC (ps) | setup WNS / TNS at BC (ps) | hold WNS / TNS at BC (ps) | run time, peak memory | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| ob_migr | layout configuration | 1,449 | 183 | 30.2% | 1,459, 0 | 0 | +700.2 / 0 | +98.6 / 0 | +930.8 / 0 | +50.7 / 0 | 15 min, 1.4 GB | `make pnr-unit UNIT=ob_migr` |
+
+A path between two units is timed in each run only up to the port delay of
+its unit, so these runs do not time the sum across units. The units past
+40,000 cells (ob_hot with its two engines, ob_cold, ob_otab, ob_idir and
+ob_rescan) have no reduced size yet, and `make pnr` does not list them.
 
 ## Known issues
 
@@ -316,8 +352,13 @@ found by a run or by reasoning.
   in place by +155.3 ps before placement only.
 - The full-size synthesis (`make synth`) has not been measured. ABC ran 23
   minutes on the 256-entry CAM alone without finishing.
-- `make pnr` does not exist. The layout configuration is about 877,600
-  cells, far past the 40,000 cells that one layout run can take.
+- Of the units of ob_top, only ob_migr has been laid out (`make pnr-unit
+  UNIT=ob_migr`). ob_csr, ob_rebuild, ob_pub, ob_ingress and ob_hzd are in
+  the list of `make pnr` and have not finished a run. ob_hot, ob_cold,
+  ob_otab, ob_idir and ob_rescan are past 40,000 cells, and the reduced
+  sizes they need (fewer levels for the engines and the cold path, fewer
+  entries for ob_otab and ob_rescan) are not defined yet, so they are not
+  laid out.
 - Of the status registers and counters the plan names, the reject counters,
   FIFO_LEVEL, CAM_HWM, BIND e, MIGR_* and RESCAN_* are built. Accepted
   counts by type, live order count, per-channel gap counts, stale count and
