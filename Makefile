@@ -67,7 +67,7 @@ pnr: | $(BUILD)
 	$(MAKE) -C syn layout BUILD=$(abspath $(BUILD))/syn $(if $(UNITS),LAYOUT_UNITS="$(UNITS)")
 
 pnr-unit: | $(BUILD)
-	$(MAKE) -C syn layout-unit BUILD=$(abspath $(BUILD))/syn UNIT=$(UNIT)
+	$(MAKE) -C syn layout-unit BUILD=$(abspath $(BUILD))/syn UNIT=$(UNIT) $(if $(RESUME),RESUME=1)
 
 # TESTS
 test: test-unit test-top

@@ -62,7 +62,8 @@ full pnr hot unit:
 # The layout configuration is laid out one module at a time, each through the
 # whole stock flow with the same config and SDC, so every port of the module
 # carries the SDC's delays. make layout-unit UNIT=ob_csr runs one module and
-# make layout runs the list below, one after another.
+# make layout runs the list below, one after another. RESUME=1 keeps the
+# folder of an unfinished run and goes on from its last finished step.
 LAYOUT_UNITS ?= ob_migr ob_csr ob_rebuild ob_pub ob_ingress ob_hzd
 LAYOUT_CFG ?= pnr
 layout_dir = $(BUILD)/layout_$(LAYOUT_CFG)_$(UNIT)
@@ -78,16 +79,18 @@ layout:
 layout-unit:
 	test -n "$(UNIT)" || { echo "ERROR: UNIT is not set"; exit 1; }
 	test -f $(RTL)/$(UNIT).v || { echo "ERROR: no $(UNIT).v in $(RTL)"; exit 1; }
+ifeq ($(RESUME),)
 	rm -rf $(layout_dir)
 	mkdir -p $(layout_dir)
 	cp -r $(RTL) $(layout_dir)/rtl
 	git -C $(RTL) log -1 --format=%H -- . > $(layout_dir)/commit.txt 2>/dev/null || echo unknown > $(layout_dir)/commit.txt
 	git -C $(RTL) status --porcelain -- . >> $(layout_dir)/commit.txt 2>/dev/null || true
-	date +%s > $(layout_dir)/start.txt
+else
+	test -f $(layout_dir)/commit.txt || { echo "ERROR: no run to resume in $(layout_dir)"; exit 1; }
+endif
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk OB_CFG=$(LAYOUT_CFG) \
 	  OB_TOP=$(UNIT) OB_RTL=$(layout_dir)/rtl WORK_HOME=$(layout_dir) \
 	  NUM_CORES=$(CORES) TMPDIR=/tmp finish
-	date +%s > $(layout_dir)/end.txt
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk OB_CFG=$(LAYOUT_CFG) \
 	  OB_TOP=$(UNIT) OB_RTL=$(layout_dir)/rtl WORK_HOME=$(layout_dir) \
 	  NUM_CORES=$(CORES) TMPDIR=/tmp RUN_SCRIPT=$(SYN)/layout_timing.tcl RUN_LOG_NAME_STEM=7_layout_timing run \

@@ -233,7 +233,9 @@ be laid out at a reduced size, which this section will state.
 
 `make pnr-unit UNIT=ob_csr` lays out one unit in `build/syn/layout_pnr_ob_csr`,
 and `make pnr` lays out the units listed in `syn/Makefile` one after another
-and fails if any of them fails. After the flow, `syn/layout_timing.tcl` times
+and fails if any of them fails. With `RESUME=1`, `make pnr-unit` keeps the
+folder of a run that was stopped and goes on from its last finished step.
+After the flow, `syn/layout_timing.tcl` times
 the final database with its extracted parasitics at both corners and counts
 the routed nets and the cells. `syn/layout_report.py` then reads that report,
 the router's log and its DRC report. It fails on a missing report or figure,
