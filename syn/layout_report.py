@@ -50,6 +50,9 @@ def timing_report(path):
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
         if name == "slack":
             corner, check, worst, total = match.groups()
+            # STA gives an infinite slack where no path is timed.
+            if abs(float(worst)) > 1e20:
+                raise ReportError(f"{path}:{number}: no timed path for {check} at {corner}")
             figures[(corner, check)] = (float(worst), float(total))
         elif name == "nets":
             figures["routed"], figures["unrouted"] = map(int, match.groups())
