@@ -355,8 +355,12 @@ found by a run or by reasoning.
 - The full-size synthesis (`make synth`) has not been measured. ABC ran 23
   minutes on the 256-entry CAM alone without finishing.
 - Of the units of ob_top, only ob_migr has been laid out (`make pnr-unit
-  UNIT=ob_migr`). ob_csr, ob_rebuild, ob_pub, ob_ingress and ob_hzd are in
-  the list of `make pnr` and have not finished a run. ob_hot, ob_cold,
+  UNIT=ob_migr`). The ob_csr run (`make pnr-unit UNIT=ob_csr`, 6,008 cells
+  after synthesis) came through placement and clock-tree synthesis, but its
+  detailed route was stopped twice by the out-of-memory killer of the shared
+  machine, at 2.3 and 2.5 GB, with its first pass 40% and 60% done, so it has
+  no figures. ob_rebuild, ob_pub, ob_ingress and ob_hzd are in the list of
+  `make pnr` and have not been run. ob_hot, ob_cold,
   ob_otab, ob_idir and ob_rescan are past 40,000 cells, and the reduced
   sizes they need (fewer levels for the engines and the cold path, fewer
   entries for ob_otab and ob_rescan) are not defined yet, so they are not
