@@ -23,7 +23,7 @@ export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-.PHONY: all ci unit-mutants regress lint elab test test-unit test-top test-migr mutants mutants-unit synth synth-pnr synth-hot synth-unit model clean
+.PHONY: all ci unit-mutants regress lint elab test test-unit test-top test-migr mutants mutants-unit synth synth-pnr synth-hot synth-unit pnr pnr-unit model clean
 
 all: ci
 
@@ -67,6 +67,14 @@ synth-hot: | $(BUILD)
 # One module alone, for example make synth-unit UNIT=ob_cam CFG=full
 synth-unit: | $(BUILD)
 	$(MAKE) -C syn unit BUILD=$(abspath $(BUILD))/syn UNIT=$(UNIT) CFG=$(or $(CFG),full) $(if $(AREA),AREA=$(AREA))
+
+# LAYOUT (outside CI)
+# The layout configuration, unit by unit, for example make pnr-unit UNIT=ob_csr
+pnr: | $(BUILD)
+	$(MAKE) -C syn layout BUILD=$(abspath $(BUILD))/syn $(if $(UNITS),LAYOUT_UNITS="$(UNITS)")
+
+pnr-unit: | $(BUILD)
+	$(MAKE) -C syn layout-unit BUILD=$(abspath $(BUILD))/syn UNIT=$(UNIT) $(if $(RESUME),RESUME=1)
 
 # TESTS
 test: test-unit test-top

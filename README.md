@@ -132,6 +132,8 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make synth-pnr` | the same for the layout configuration (outside CI) |
 | `make synth-hot` | the same for one hot engine (`ob_hot_engine`) of the layout configuration alone (outside CI) |
 | `make synth-unit UNIT=m CFG=full\|pnr` | the same for one module alone at the chosen size (outside CI) |
+| `make pnr` | stock OpenROAD-flow layout of the units of the layout configuration, one after another, and the table of their reports (outside CI) |
+| `make pnr-unit UNIT=m` | the same for one unit (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, a C++ compiler, and for
 synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform.
@@ -148,9 +150,9 @@ and one SDC (`syn/ob_top.sdc`) serve both synthesized configurations.
 | `OB_CFG_FORMAL` | 2 | 4 | 4 x 4 | 2 | 2 | proofs and unit benches |
 
 The pnr configuration scales the CAM and the lap table of the purge state
-with the bucket count. `make pnr` is not provided yet. The synthesized pnr configuration is
-already far above the 40,000 cells that one layout run can take (below), so
-layout will run unit by unit at reduced sizes from the same config and SDC.
+with the bucket count. It is synthesized whole by `make synth-pnr` and laid
+out unit by unit by `make pnr` (below), because its netlist is far above the
+40,000 cells that one layout run can take.
 
 RAM arrays over 4,096 bits are mapped onto the PDK's fakeram7 and
 fakeregfile macros by the wrappers `ob_ram_1rw` and `ob_ram_1r1w`. Smaller
@@ -248,8 +250,44 @@ cells for ob_rebuild with the purge table it replaced.
 | ob_check | pnr | 6,913 | 0 |
 | ob_migr | pnr | 768 | 0 |
 
-The layout configuration is far above the 40,000 cells that one layout run
-can take, so layout must run unit by unit at reduced sizes.
+## Layout
+
+The layout configuration (`OB_CFG_PNR`, two hot engines, 256 instruments and
+1,024 buckets) is synthesized whole by `make synth-pnr` and laid out unit by
+unit by `make pnr`. Each unit of ob_top goes alone through the stock
+OpenROAD flow on ASAP7, from `syn/config.mk` and `syn/ob_top.sdc` and no
+other setting, at 1,876 ps. A unit laid out alone has the SDC's input and
+output delay (a fifth of the period) on every one of its ports. A unit under
+40,000 cells is laid out at the layout configuration, and a larger one must
+be laid out at a reduced size, which this section will state.
+
+`make pnr-unit UNIT=ob_csr` lays out one unit in `build/syn/layout_pnr_ob_csr`,
+and `make pnr` lays out the units listed in `syn/Makefile` one after another
+and fails if any of them fails. With `RESUME=1`, `make pnr-unit` keeps the
+folder of a run that was stopped and goes on from its last finished step.
+After the flow, `syn/layout_timing.tcl` times
+the final database with its extracted parasitics at both corners and counts
+the routed nets and the cells. `syn/layout_report.py` then reads that report,
+the router's log and its DRC report. It fails on a missing report or figure,
+a line it cannot parse, an unrouted net, a DRC violation, or negative setup
+or hold slack at either corner.
+
+Every figure below comes from OpenSTA on the final database with the
+parasitics that OpenRCX extracted, at the slow (WC) and fast (BC) corners.
+Cells are the standard cells placed, with the buffers, tie cells and clock
+buffers that the flow adds and without fill and tap cells. Area is their area
+and utilization is that area over the core. Run time is the flow's wall time
+on two cores of a shared machine, so it is not stable. The runs were made on
+the RTL of commit d8aeac1.
+
+| unit | size laid out | cells | area (um2) | utilization | nets routed, unrouted | DRC violations | setup WNS / TNS at WC (ps) | hold WNS / TNS at WC (ps) | setup WNS / TNS at BC (ps) | hold WNS / TNS at BC (ps) | run time, peak memory | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| ob_migr | layout configuration | 1,449 | 183 | 30.2% | 1,459, 0 | 0 | +700.2 / 0 | +98.6 / 0 | +930.8 / 0 | +50.7 / 0 | 15 min, 1.4 GB | `make pnr-unit UNIT=ob_migr` |
+
+A path between two units is timed in each run only up to the port delay of
+its unit, so these runs do not time the sum across units. The units past
+40,000 cells (ob_hot with its two engines, ob_cold, ob_otab, ob_idir and
+ob_rescan) have no reduced size yet, and `make pnr` does not list them.
 
 ## Known issues
 
@@ -381,8 +419,6 @@ found by a run or by reasoning.
   `hit_slot` (29 levels). That is below the 150 ps that layout is likely to
   take, but it is an input-to-output path of the unit run, timed in place
   only by a run of the whole block. The whole full size has not been run.
-- `make pnr` does not exist. The layout configuration is about 877,600
-  cells, far past the 40,000 cells that one layout run can take.
 - Every register of the register map is built. ACC_COUNT, GAP_COUNT,
   FAULT_COUNT, COUNT_CLEAR, COUNT_HIGH, ORDER_COUNT, STALE_COUNT and
   FAULT.CAUSE have no top-level test against the reference model yet.
@@ -397,6 +433,17 @@ found by a run or by reasoning.
 - No test reaches the DUP_KEY cause, because a key lands in a bucket and in
   the CAM only through a fault of the order table, so the path of that
   cause from the decision to FAULT has not been run.
+- Of the units of ob_top, only ob_migr has been laid out (`make pnr-unit
+  UNIT=ob_migr`). The ob_csr run (`make pnr-unit UNIT=ob_csr`, 6,008 cells
+  after synthesis) came through placement and clock-tree synthesis, but its
+  detailed route was stopped twice by the out-of-memory killer of the shared
+  machine, at 2.3 and 2.5 GB, with its first pass 40% and 60% done, so it has
+  no figures. ob_rebuild, ob_pub, ob_ingress and ob_hzd are in the list of
+  `make pnr` and have not been run. ob_hot, ob_cold,
+  ob_otab, ob_idir and ob_rescan are past 40,000 cells, and the reduced
+  sizes they need (fewer levels for the engines and the cold path, fewer
+  entries for ob_otab and ob_rescan) are not defined yet, so they are not
+  laid out.
 - Of the 50 lines of the planted-fault table (`dv/checkers/faults.tsv`,
   `dv/checkers/run_faults.sh --pnr`, outside CI), 16 have been run on this
   RTL in the layout configuration and all fired. The other 34 have not been
