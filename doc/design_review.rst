@@ -339,3 +339,80 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ways still held, and counts every placement that the walk's
        progress decides.
      - ``clear_dead_ways``, ``table_full``, ``cam_hwm``
+   * - R34
+     - Drain hold, from the review of the hold against the plan. Sixteen
+       parked operations of one instrument with keys in alternate order-table
+       banks cannot issue two cycles apart if an operation must issue in a
+       cycle of its bank's parity, so the hold would last about 46 cycles.
+     - serious
+     - None needed in the design, which already differs from the plan here:
+       issue frames give every operation its book stage four cycles after it
+       issues, whichever bank it reads, so one instrument issues every two
+       cycles.
+     - ``one_inst_rate``, ``one_inst_rate_hot``, ``migr_busy_inst``
+   * - R35
+     - Drain hold review. EXECUTE(i, X) and then CLEAR(i) are parked during
+       a migration. If the CLEAR advanced the incarnation and freed the ways
+       at the check stage, as the plan says, the replayed EXECUTE would miss
+       X.
+     - serious
+     - None needed in the design: each operation carries the incarnation it
+       was checked with, and the dead range starts when the CLEAR commits at
+       the order table (Rebuild in the specification).
+     - ``migr_clear``, ``clear_older_ops``, ``make model``
+       (``PURGE_AT_TABLE`` false gives the counterexample)
+   * - R36
+     - Drain hold review. Bucket b is full, one way holding X of i, and the
+       CAM is full. DELETE(i, X) is held and a later ADD(j, Y) to b is not,
+       so Y reaches the table first and is rejected with TABLE_FULL, where in
+       stream order it would take the freed way. The same holds for a held
+       ADD of i against a later DELETE of j, and for two full buckets that
+       compete for the last CAM entry.
+     - minor (needs a full bucket and a full CAM)
+     - Not fixed yet. The meeting-point rules must name this outcome, or
+       table capacity must be reserved for held operations.
+     - none yet (known issue)
+   * - R37
+     - Drain hold review. The copy waits for every earlier message of i, but
+       the specification does not say that it also waits for a fill of i
+       issued before the migration started and still in flight, without
+       which the new path's book would lack the appended level.
+     - minor
+     - Not settled yet. Whether the drain test of ob_hzd counts fills has not
+       been checked against the specification.
+     - none yet (known issue)
+   * - R38
+     - Drain hold review. The plan puts the old and new path split at the
+       marked point, but replayed messages run on the new path before it.
+     - minor
+     - None needed in the design. The specification takes messages up to
+       the start of the migration on the old path and every held message on
+       the new one, and the marked point only ends the hold.
+     - ``migr_target``, ``migr_park_at_copy``, ob_migr checker
+   * - R39
+     - Drain hold review. The plan holds new operations only while the
+       instrument's own traffic keeps the queue from emptying, a trigger
+       that never fires at 100%, where the queue keeps one depth.
+     - minor
+     - None needed: the specification and ob_migr hold from the cycle the
+       copy is written (``park_hold``).
+     - ``migr_busy_inst``, ob_migr checker (``a_hold_window``)
+
+The review of the drain hold also left these questions that the Migration
+section does not yet settle, and a verifier cannot resolve from it:
+
+- whether a message of i still in the input FIFO at the start goes on the old
+  path or is held;
+- whether "FIFO empty at the marker" is required at the marker or at each
+  migration's start, which matters for a second migration from one marker;
+- the longest time from the start to the copy, on which the 32-cycle hold
+  rests;
+- whether BAD_TYPE or SEQ_STALE messages that name i are held;
+- whether a stale bit set between the start and the copy survives the copy;
+- which path the held message takes when a second migration of i starts in
+  the cycle the first ends;
+- whether the 4,096 cycles count from the handshake of the marker or from
+  its check stage;
+- whether the 4,096-cycle bound holds under markers in quick succession,
+  since the order of moves has no ageing;
+- whether the refill bound includes fills blocked by migrations.

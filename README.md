@@ -347,6 +347,13 @@ found by a run or by reasoning.
   that rule, so it stays listed known, and its figures in the table above
   are from the RTL before it. Refill entries pin at the field limits
   without an integrity fault.
+- A report of a cold message that did not act on its side (a DELETE of
+  an unknown ID, an EPOCH or a SNAP_END of the instrument) reaches ob_rescan
+  valid with zero kept and beyond fields, and ob_rescan can read it as a side
+  without beyond orders, end an open scan of that side as an abort and load
+  its kept count with 0. Found by reading ob_rescan and the report stage,
+  not reached by a test. It may be one reason why `rescan_random` aborted
+  every scan.
 - A fill never goes ahead of a message of its own instrument, so an
   instrument that takes every message at the full rate, or whose messages
   wait in a FIFO backlog, gives its fills no slot. Its sides are refilled
@@ -484,13 +491,6 @@ found by a run or by reasoning.
   within its kept levels.
 - The register tests run only on the full configuration. Headers of other
   configurations are not checked.
-- A fill that has waited 64 cycles issues ahead of the oldest queued
-  message and takes the epoch in force at the check stage then, as the
-  microarchitecture notes describe it. When a message of its own instrument
-  was checked before an EPOCH that has since been checked, the FILL record
-  would carry a newer epoch than the record behind it, which the
-  specification does not allow. Found by reading the notes, not reached by
-  a test.
 - A key found both in a bucket and in the CAM faults the side of the
   bucket copy, but when the message is rejected (DUP_ORDER or BAD_QTY) it
   makes no `m_bbo` record, so the stale flag first shows on the next record
