@@ -328,6 +328,13 @@ found by a run or by reasoning.
 - `migr_busy_inst`, `migr_worst` and `migr_target` have not yet been run
   on the RTL with the drain hold, so no figure of the every-message case
   is given.
+- The review of the drain hold (design review R36 and R37, and the open
+  questions under that table) found that a held operation of the migrating
+  instrument and a later operation of another instrument can meet on a full
+  bucket with the CAM full and take the other outcome than in stream order,
+  and that the specification does not say whether the copy waits for a fill
+  of the instrument still in flight. Neither is fixed or tested yet, and
+  nine questions of the Migration section are still to be made exact.
 - The migration bounds are run only with the input FIFO empty at the
   marker, where the specification states them (`migr_busy_inst` empties it
   before each marker). A FIFO backlog of the migrating instrument can fill
