@@ -180,7 +180,7 @@ arrays stay in flops.
 | worst setup slack of ob_migr alone, layout configuration, as above | 0 ps or more | +885.6 ps (`hot_inst` to `migr_pending`), 768 cells | `make synth-unit UNIT=ob_migr CFG=pnr` |
 | worst setup slack of ob_rebuild alone, full configuration, as above, on the RTL before the staged allocation | 0 ps or more | +81.3 ps (pending-search pointer through the chunk select, the first-free chain and the live-incarnation read to the purge masks, 46 levels), 109,000 cells | `make synth-unit UNIT=ob_rebuild CFG=full` |
 | worst setup slack of ob_rebuild alone, layout configuration, as above, on the RTL before the staged allocation | 0 ps or more | +397.7 ps (the same allocation path, 31 levels), 14,870 cells | `make synth-unit UNIT=ob_rebuild CFG=pnr` |
-| worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script, on the RTL with the collect queue's registered slot pick and the pop at the array registers, before the slot's key and quantity were registered | 0 ps or more | -95.9 ps (TNS -255,768 ps), every failing endpoint in the refill array, from a register of the collect queue through seven buffers, the add-key mux, the key compare, the quantity mux and adder and the shift (42 levels), 131,264 cells and 2 macros | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
+| worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script, on this release's RTL (the collect queue registers the next slot's pick, key and quantity, and the pop of a fill acts at the array registers) | 0 ps or more | +184.9 ps, from the visit count of the collect queue through the array update to the quantity registers of the refill array (37 levels), 134,268 cells and 2 macros | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
 | the same with the speed script of the layout configuration, and ob_rescan at full size | 0 ps or more | not measured, the speed-script run was stopped after ABC had spent over 40 minutes of CPU time on the refill array, and the full-size run was not started | `make synth-unit UNIT=ob_rescan CFG=pnr`, `CFG=full` |
 | lap of a scan with the input quiet, last message of the trigger to the first and the last of 40 FILL records | at most 2,239,376 cycles | 41,054 and 41,288 cycles | `make test` (`rescan_full_side`) |
 | lap of a scan at the `rate_hot_latency` traffic, BUSY rising to BUSY falling, 5 scans, on the RTL before the fill rule of this release | at most (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles | mean 62,558, worst 63,881 cycles, `s_msg_tready` low in 0 cycles | `make test` (`rate_rescan_latency`) |
@@ -242,9 +242,9 @@ cells for ob_rebuild with the purge table it replaced.
 |---|---|---|---|
 | ob_rebuild, before the staged allocation | full | 109,000 | 0 |
 | ob_rebuild, before the staged allocation | pnr | 14,870 | 0 |
-| ob_rescan (area script), with the registered slot pick but not yet its key | pnr | 131,264 | 2 |
+| ob_rescan (area script) | pnr | 134,268 | 2 |
 | of which the refill array | pnr | 86,047 | 0 |
-| of which ob_rescan_collect without the array | pnr | 27,063 | 0 |
+| of which ob_rescan_collect without the array | pnr | 29,836 | 0 |
 | of which ob_rescan_queue | pnr | 6,041 | 2 |
 | ob_hzd | pnr | 39,795 | 0 |
 | ob_check | pnr | 6,913 | 0 |
@@ -377,30 +377,6 @@ found by a run or by reasoning.
   checks that the count is zero. `cam_hwm` and `cam_theorem` compare the
   CAM only where no new order shares a bucket with removed orders of
   another instrument, and do not check the count.
-- ob_rescan failed timing alone in the layout configuration by -826.0 ps
-  (-621.5 ps from registers) with the area script (`make synth-unit
-  UNIT=ob_rescan CFG=pnr AREA=1`), on the RTL before the prefix OR of the
-  refill array and before the two cuts below. Every failing endpoint was in
-  the refill array. The path ran from the visit buffer of ob_rescan_collect
-  through its slot pick and add-key mux, the array's key compare, its
-  64-way quantity mux and adder, and the shift into the array, and from the
-  report bus through the pop of a fill into the same chain. The marks of the
-  entries behind a removed one are now a prefix OR of six levels. The
-  collect queue now registers the pick of the head visit's next slot from
-  the mask the head will hold, with that slot's key and quantity, and the
-  pop of a fill no longer enters the update valids or the add-key mux but
-  selects the array moved up by one at the array's registers. Every update
-  meets the array in the same cycle as before, so the rescan protocol is
-  unchanged and its model was not run again. The rescan unit bench gives
-  the same counts in every test and seed before and after these cuts. With
-  the pick registered but the slot mux still ahead of the array, ob_rescan
-  missed by -95.9 ps (TNS -255,768 ps, 131,264 cells and 2 macros, area
-  script, `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1`), from a
-  register of the collect queue through a chain of seven buffers and the
-  add-key mux (650 ps), then the key compare, the quantity mux and adder and
-  the shift, 42 levels. The key and quantity are now registered as well,
-  and ob_rescan has not been synthesized again since, so the final RTL's
-  margin is not measured.
 - ob_rebuild at full size met timing by only +81.3 ps before placement
   (`make synth-unit UNIT=ob_rebuild CFG=full`, on the RTL before the change
   below), on the allocation path from the pending-search pointer through
