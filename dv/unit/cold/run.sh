@@ -14,7 +14,7 @@ jobs=${BUILD_JOBS:-$(nproc)}
 for config in ${UNIT_CONFIGS:-FORMAL PNR}; do
   dir="$build/$config"
   mkdir -p "$dir"
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -j "$jobs" -O2 --top-module tb_cold \
     +define+OB_CFG_$config -Irtl -y rtl \
     -Mdir "$dir/obj" -o tb_cold \

@@ -18,7 +18,7 @@ for config in ${UNIT_CONFIGS:-FORMAL PNR}; do
     FULL) define= ;;
     *) define=+define+OB_CFG_$config ;;
   esac
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -j "$jobs" -O1 --top-module tb_hot $define -Irtl -y rtl \
     -Mdir "$dir/obj" -o tb_hot \
     "rtl/ob_hot.v" "dv/checkers/ob_hot_chk.sv" "dv/checkers/ob_hot_binds.sv" \

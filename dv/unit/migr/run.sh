@@ -17,7 +17,7 @@ for config in ${UNIT_CONFIGS:-FULL PNR FORMAL}; do
   mkdir -p "$dir"
   define=""
   [ "$config" = FULL ] || define="+define+OB_CFG_$config"
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -j 2 -O2 --top-module tb_migr $define -Irtl \
     -Mdir "$dir/obj" -o tb_migr \
     "rtl/ob_daisy.v" "rtl/ob_migr.v" "dv/checkers/ob_migr_chk.sv" \
@@ -39,7 +39,7 @@ done
 case " ${UNIT_CONFIGS:-PAIR} " in *" PAIR "*) ;; *) exit 0 ;; esac
 dir="$build/PAIR"
 mkdir -p "$dir"
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -j 2 -O1 --top-module tb_migr_pair +define+OB_CFG_FORMAL -Irtl \
   -Mdir "$dir/obj" -o tb_migr_pair -f "rtl/ob.f" -f "dv/checkers/checkers.f" \
   "dv/unit/migr/tb_migr_pair.sv" > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build PAIR"; exit 1; }

@@ -18,7 +18,7 @@ wanted() {
 compile() {
   cfg=$1
   wanted "$cfg" || return 0
-  verilator --binary --assert --timing -Wno-fatal -j "$jobs" \
+  verilator --binary --output-groups 0 --assert --timing -Wno-fatal -j "$jobs" \
     +define+OB_CFG_"$cfg" -Irtl \
     --top-module tb_otab -Mdir "$build/$cfg" -o tb_otab \
     "rtl/ob_ram_1rw.v" "rtl/ob_daisy.v" "rtl/ob_cam_bank.v" "rtl/ob_cam.v" \

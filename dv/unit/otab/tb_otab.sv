@@ -1227,12 +1227,12 @@ module tb_otab;
     slot[`OB_SLOT_SIDE] = copy.side;
     slot[`OB_SLOT_PRICE] = copy.price;
     slot[`OB_SLOT_QTY] = copy.qty;
-    if (dut.u_cam.valid_reg[0] !== 1'b0) begin
+    if (dut.u_cam.g_bank[0].u_bank.valid_reg[0] !== 1'b0) begin
       $error("tb_otab: CAM entry 0 is taken before the backdoor write");
       errors++;
     end
-    dut.u_cam.slot_reg[0] = slot;
-    dut.u_cam.valid_reg[0] = 1'b1;
+    dut.u_cam.g_bank[0].u_bank.slot_reg[0] = slot;
+    dut.u_cam.g_bank[0].u_bank.valid_reg[0] = 1'b1;
     dut.u_otab_chk.double_placed = 1'b1;
     m.doubled[key] = copy;
     m.cam_live++;

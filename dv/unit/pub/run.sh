@@ -16,7 +16,7 @@ for config in ${UNIT_CONFIGS:-FULL PNR}; do
   mkdir -p "$dir"
   define=""
   [ "$config" = FULL ] || define="+define+OB_CFG_$config"
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -j "$jobs" -O2 --top-module tb_pub $define -Irtl \
     -Mdir "$dir/obj" -o tb_pub \
     "rtl/ob_ram_1r1w.v" "rtl/ob_outq.v" "rtl/ob_pub.v" \

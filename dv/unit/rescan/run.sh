@@ -9,7 +9,7 @@ build=$(cd "$build" && pwd)
 # C++ and the compiler cache serves both.
 cd "$root"
 
-verilator --binary --assert --timing -Wno-fatal -j 2 -O2 \
+verilator --binary --output-groups 0 --assert --timing -Wno-fatal -j 2 -O2 \
   +define+OB_CFG_FORMAL -Irtl \
   --top-module tb_rescan -Mdir "$build/FORMAL" -o tb_rescan \
   "rtl/ob_ram_1rw.v" "rtl/ob_daisy.v" "rtl/ob_rescan_array.v" \

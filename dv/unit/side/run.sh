@@ -13,7 +13,7 @@ cd "$root"
 compile() {
   out=$1
   shift
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "${BUILD_JOBS:-$(nproc)}" -CFLAGS -O1 \
+  verilator --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "${BUILD_JOBS:-$(nproc)}" -CFLAGS -O1 \
     -Mdir "$out" -Irtl "$@" > "$out.build.log" 2>&1 ||
     { tail -40 "$out.build.log"; echo "$(basename "$out"): build failed"; exit 1; }
 }
