@@ -104,14 +104,17 @@ longer grows with the number of engines.
 
 Every test task of the top-level testbench is inlined into the coroutines
 of its test process, about 11 MB of C++ in one file. That file is compiled
-without optimization and every other file at `-O1` (`BUILD_OPT`), and every
+without optimization and every other file at `-O1` (`BUILD_OPT`). Every
 Verilator build of one build folder shares one ccache, so a bench mutant
-compiles only the files that its changed line touches. The bench scripts
-name their sources relative to the root for the same reason.
+compiles only the files that its changed line touches. For the same reason
+the builds keep Verilator's C++ files apart (`--output-groups 0`) and the
+bench scripts name their sources relative to the root.
 
 Tests come in two tiers, marked in the last column of `dv/tb/tests.txt`.
 The ci tier holds every directed test, every target measurement and the
-first seed of each random test, and `make ci` runs it. The regress tier
+first seed of each random test, and `make ci` runs it, with each unit bench
+in its smallest configuration (the top-level tests run every unit at full
+size). The regress tier
 holds the further seeds of the random tests and `rate_uniform` and
 `rate_hot`, which are the runs of `rate_uniform_latency` and
 `rate_hot_latency` without their latency check. `make regress` runs both
@@ -122,8 +125,8 @@ tiers and every seed of the unit benches. The runners size themselves with
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation view of the full, pnr and formal builds |
 | `make elab` | Yosys reads the whole design with the RAM macros as black boxes and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | unit benches of ob_otab (with ob_rebuild), ob_side, ob_cold, ob_hot, ob_migr, ob_pub and ob_rescan on their first seeds, then the ci tier of `dv/tb/tests.txt` with every bound checker, one simulation per core |
-| `make regress` | every seed of the unit benches and both tiers of `dv/tb/tests.txt` (outside CI) |
+| `make test` | unit benches of ob_otab (with ob_rebuild), ob_side, ob_cold, ob_hot, ob_migr, ob_pub and ob_rescan in their ci tier, then the ci tier of `dv/tb/tests.txt` with every bound checker, one simulation per core |
+| `make regress` | every configuration and seed of the unit benches and both tiers of `dv/tb/tests.txt` (outside CI) |
 | `make mutants` | the 30 one-line faults of the mutant table (`dv/mutants/mutants.tsv`), each in its own copy of `rtl/` and `dv/` against the test of its line, after that test has passed unchanged, then the counts of killed, proved, waived and surviving mutants |
 | `make mutants-unit` | the same for the lines tested by a unit bench or by an eqy proof (part of `make ci`) |
 | `make test-migr` | target (c) at full length, 1,000 migrations in each traffic mix (outside CI) |
