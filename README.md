@@ -128,7 +128,7 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make test` | unit benches of ob_otab (with ob_rebuild), ob_side, ob_cold, ob_hot, ob_migr, ob_pub and ob_rescan in their ci tier, then the ci tier of `dv/tb/tests.txt` with every bound checker, one simulation per core |
 | `make regress` | every configuration and seed of the unit benches and both tiers of `dv/tb/tests.txt` (outside CI) |
 | `make mutants` | the 30 one-line faults of the mutant table (`dv/mutants/mutants.tsv`), each in its own copy of `rtl/` and `dv/` against the test of its line, after that test has passed unchanged, then the counts of killed, proved, waived and surviving mutants |
-| `make mutants-unit` | the same for the lines tested by a unit bench or by an eqy proof (part of `make ci`) |
+| `make mutants-unit` | the same for the lines tested by a unit bench or by an eqy proof, each bench in its ci tier and stopped at its first failing test. `make ci` runs it after the unit benches, whose pass stands for its bench baselines |
 | `make test-migr` | target (c) at full length, 1,000 migrations in each traffic mix (outside CI) |
 | `make model` | the Murphi models of migration and of the rebuild rescan with rumur, each under five minutes (outside CI) |
 | `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 and an OpenSTA report (outside CI) |
