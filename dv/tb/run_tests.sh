@@ -50,9 +50,12 @@ opt_makefile() {
   local dir="$1" prefix="$2" f tasks design
   [ -f "$dir/opt.mk" ] && mv "$dir/opt.mk" "$dir/opt.mk.old"
   echo "OPT_FAST = $opt" >"$dir/opt.mk"
-  for f in "$dir/${prefix}___024root__"[0-9]*.cpp; do
+  # The test process sits in the root or in the tb_top class, whichever
+  # Verilator chose, so every numbered file is looked at.
+  for f in "$dir/${prefix}"_*__[0-9]*.cpp; do
     case "$f" in *__Slow.cpp) continue ;; esac
     [ -f "$f" ] || continue
+    grep -q 'VlCoroutine' "$f" || continue
     tasks=$(grep -c '__Vtask_' "$f")
     design=$(grep -c '__DOT__dut__DOT__' "$f")
     if [ "$tasks" -gt "$design" ]; then
