@@ -165,8 +165,8 @@ arrays stay in flops.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| sustained rate, 200,000 messages uniform over 2,048 instruments, one every two cycles | no backpressure | `s_msg_tready` low in 0 cycles, FIFO high-water mark 0 in each half | `make test` (`rate_uniform`) |
-| sustained rate, 60% of 200,000 messages on one instrument bound to an engine, the rest uniform | no backpressure | `s_msg_tready` low in 0 cycles, FIFO high-water mark 0 in each half | `make test` (`rate_hot`) |
+| sustained rate, 200,000 messages uniform over 2,048 instruments, one every two cycles | no backpressure | `s_msg_tready` low in 0 cycles, FIFO high-water mark 0 in each half | `make test` (`rate_uniform_latency`, the run of `rate_uniform` with its latency check) |
+| sustained rate, 60% of 200,000 messages on one instrument bound to an engine, the rest uniform | no backpressure | `s_msg_tready` low in 0 cycles, FIFO high-water mark 0 in each half | `make test` (`rate_hot_latency`, the run of `rate_hot` with its latency check) |
 | one instrument taking every message, 20,000 messages, buckets in alternating banks | no backpressure | `s_msg_tready` low in 0 cycles on the cold path and on an engine | `make test` (`one_inst_rate`, `one_inst_rate_hot`) |
 | cold path, last beat to `m_bbo_tvalid`, 200,000 uniform messages | at most 24 cycles | mean 14.55, 99th percentile 15, worst 15 cycles | `make test` (`rate_uniform_latency`) |
 | cold path, the 40% of `rate_hot` not on the engine | at most 24 cycles | mean 14.59, 99th percentile 16, worst 16 cycles | `make test` (`rate_hot_latency`) |
