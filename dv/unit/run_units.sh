@@ -21,6 +21,12 @@ seeds_ci_hot="1 2"
 seeds_ci_migr="1"
 seeds_ci_pub="1"
 
+# The benches compile without optimization, as the bench mutants do, so the
+# mutant builds find every file that their line leaves alone in the compiler
+# cache. Each bench's test code is inlined into coroutines of several MB,
+# which took longer to compile at -Os than every bench run together.
+export MAKEFLAGS="${MAKEFLAGS:-} OPT_FAST=-O0 OPT_GLOBAL=-O0"
+
 # CPU seconds (user and system) of the children in the output of times
 cpu_seconds() {
   sed -n 2p "$1" | awk '{ split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }'
