@@ -186,8 +186,8 @@ arrays stay in flops.
 | worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script, on the RTL in which the collect queue registers the next slot's pick, key and quantity and the pop of a fill acts at the array registers, before this release's change of the RESCAN_COUNT rule in ob_rescan | 0 ps or more | +184.9 ps, from the visit count of the collect queue through the array update to the quantity registers of the refill array (37 levels), 134,268 cells and 2 macros | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
 | the same with the speed script of the layout configuration, and ob_rescan at full size | 0 ps or more | not measured, the speed-script run was stopped after ABC had spent over 40 minutes of CPU time on the refill array, and the full-size run was not started | `make synth-unit UNIT=ob_rescan CFG=pnr`, `CFG=full` |
 | lap of a scan with the input quiet, last message of the trigger to the first and the last of 40 FILL records | at most 2,239,376 cycles | 41,054 and 41,288 cycles | `make test` (`rescan_full_side`) |
-| lap of a scan at the `rate_hot_latency` traffic, BUSY rising to BUSY falling, 5 scans, on the RTL before the fill rule of this release | at most (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles | mean 62,558, worst 63,881 cycles, `s_msg_tready` low in 0 cycles | `make test` (`rate_rescan_latency`) |
-| hot and cold path latency at the `rate_hot_latency` traffic with refills open, 211 fills, on the RTL before the fill rule of this release | at most 14 and 24 cycles | hot mean 13.53, 99th percentile 14, worst 16 (missed); cold mean 14.47, 99th percentile 16, worst 17 | `make test` (`rate_rescan_latency`) |
+| lap of a scan at the `rate_hot_latency` traffic, BUSY rising to BUSY falling, 6 scans | at most (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles | mean 62,818, worst 64,222 cycles, `s_msg_tready` low in 0 cycles | `make test` (`rate_rescan_latency`) |
+| hot and cold path latency at the `rate_hot_latency` traffic with refills open | at most 14 and 24 cycles | hot mean 13.52, 99th percentile 14, worst 15 (missed, 4 of 10,042 records); cold mean 14.46, 99th percentile 16, worst 17 | `make test` (`rate_rescan_latency`) |
 | purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
 | target (c) at CI length: 201 migrations at 77 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles, on the RTL before the drain hold | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 85 cycles, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
@@ -347,16 +347,17 @@ found by a run or by reasoning.
   bound of 32 cycles of low `s_msg_tready` per migration once the FIFO is
   full is argued, not run. The 32-cycle stall bound at 16 entries is
   argued too, because the models run a replay queue of 2.
-- Target (b) was missed on the hot path while refills ran: in
+- Target (b) is missed on the hot path while refills run. In
   `rate_rescan_latency` (the `rate_hot_latency` traffic with refills kept
   open, listed known) a hot message reached `m_bbo` after 16 cycles against
-  the limit of 14, because a fill that had waited 64 cycles went ahead of
-  the FIFO head and a fill in a free slot could hold the next message of
-  its instrument one cycle. A fill now waits behind every operation of its
-  instrument from C1 to issue. `rate_rescan_latency` has not been run on
-  that rule, so it stays listed known, and its figures in the table above
-  are from the RTL before it. Refill entries pin at the field limits
-  without an integrity fault.
+  the limit of 14 on the RTL before this release, because a fill that had
+  waited 64 cycles went ahead of the FIFO head and a fill in a free slot
+  could hold the next message of its instrument one cycle. A fill now waits
+  behind every operation of its instrument from C1 to issue, and the worst
+  hot latency came down to 15 cycles (4 of 10,042 hot records), still one
+  over. A fill can still take the frame of an operation of another
+  instrument and move it back, which the hot path has no cycle to absorb.
+  Refill entries pin at the field limits without an integrity fault.
 - A report of a cold message that did not act on its side (a DELETE of
   an unknown ID, an EPOCH or a SNAP_END of the instrument) reaches ob_rescan
   valid with zero kept and beyond fields, and ob_rescan can read it as a side
