@@ -355,8 +355,9 @@ found by a run or by reasoning.
   could hold the next message of its instrument one cycle. A fill now waits
   behind every operation of its instrument from C1 to issue, and the worst
   hot latency came down to 15 cycles (4 of 10,042 hot records), still one
-  over. A fill can still take the frame of an operation of another
-  instrument and move it back, which the hot path has no cycle to absorb.
+  over. The likely cause, not confirmed by a trace, is that a fill that has
+  waited 64 cycles still takes the frame of an operation of another
+  instrument and moves it back, which the hot path has no cycle to absorb.
   Refill entries pin at the field limits without an integrity fault.
 - A report of a cold message that did not act on its side (a DELETE of
   an unknown ID, an EPOCH or a SNAP_END of the instrument) reaches ob_rescan
