@@ -888,7 +888,9 @@ module tb_rescan;
           void'(add(0, 0, 90, 3));
           drain(5000);
         end
-        if (rescan_count != 8) fail($sformatf("inc_after_clear closed %0d scans", rescan_count));
+        if (rescan_count != 8 || rescan_abort != 0)
+          fail($sformatf("inc_after_clear closed %0d scans and %0d aborts", rescan_count,
+                         rescan_abort));
       end
 
       // the same on the ask side of the instrument with engine reports
