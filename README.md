@@ -331,6 +331,15 @@ found by a run or by reasoning.
 - `migr_busy_inst`, `migr_worst` and `migr_target` have not yet been run
   on the RTL with the drain hold, so no figure of the every-message case
   is given.
+- `migr_rebind` fails on this release's RTL and is listed known. The
+  handshake checker of ob_hzd (`a_chk_hold`) finds the operation that the
+  check stage presents changed while it is stalled. The check stage takes
+  the path of an operation from the binding table in the cycle the
+  operation leaves (see the microarchitecture notes), so the path and the
+  row-use bit can change while the drain hold stalls it. Whether this
+  only breaks the checker's rule or can also send an operation down the
+  path of the old binding has not been diagnosed, so it counts as a
+  possible wrong-path fault of a rebind.
 - The review of the drain hold (design review R36 and R37, and the open
   questions under that table) found that a held operation of the migrating
   instrument and a later operation of another instrument can meet on a full
