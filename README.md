@@ -168,9 +168,9 @@ arrays stay in flops.
 | sustained rate, 200,000 messages uniform over 2,048 instruments, one every two cycles | no backpressure | `s_msg_tready` low in 0 cycles, FIFO high-water mark 0 in each half | `make test` (`rate_uniform_latency`, the run of `rate_uniform` with its latency check) |
 | sustained rate, 60% of 200,000 messages on one instrument bound to an engine, the rest uniform | no backpressure | `s_msg_tready` low in 0 cycles, FIFO high-water mark 0 in each half | `make test` (`rate_hot_latency`, the run of `rate_hot` with its latency check) |
 | one instrument taking every message, 20,000 messages, buckets in alternating banks | no backpressure | `s_msg_tready` low in 0 cycles on the cold path and on an engine | `make test` (`one_inst_rate`, `one_inst_rate_hot`) |
-| cold path, last beat to `m_bbo_tvalid`, 200,000 uniform messages | at most 24 cycles | mean 14.55, 99th percentile 15, worst 15 cycles | `make test` (`rate_uniform_latency`) |
+| cold path, last beat to `m_bbo_tvalid`, 200,000 uniform messages | at most 24 cycles | mean 14.53, 99th percentile 15, worst 15 cycles | `make test` (`rate_uniform_latency`) |
 | cold path, the 40% of `rate_hot` not on the engine | at most 24 cycles | mean 14.59, 99th percentile 16, worst 16 cycles | `make test` (`rate_hot_latency`) |
-| hot path, last beat to `m_bbo_tvalid`, the 60% of `rate_hot` on the engine | at most 14 cycles | mean 13.65, 99th percentile 14, worst 14 cycles | `make test` (`rate_hot_latency`) |
+| hot path, last beat to `m_bbo_tvalid`, the 60% of `rate_hot` on the engine | at most 14 cycles | mean 13.64, 99th percentile 14, worst 14 cycles | `make test` (`rate_hot_latency`) |
 | hot and cold path, 20,000 messages | at most 14 and 24 cycles | worst 13 hot, 14 cold | `make test` (`latency_hot`, `latency_cold`) |
 | standard cells and macros, layout configuration with its two engines | | 877,626 cells, 401 macros (224,964 um2) | `make synth-pnr` |
 | worst setup slack, layout configuration, slow corner, before placement | 0 ps or more | -160.9 ps (TNS -157,529 ps), from the tick product of C2 through the issue pick to the walk cursor | `make synth-pnr` |
@@ -190,7 +190,8 @@ arrays stay in flops.
 | hot and cold path latency at the `rate_hot_latency` traffic with refills open | at most 14 and 24 cycles | hot mean 13.52, 99th percentile 14, worst 15 (missed, 4 of 10,042 records); cold mean 14.46, 99th percentile 16, worst 17 | `make test` (`rate_rescan_latency`) |
 | purge burst, a gap and then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles, 4,353 messages in 8,761 cycles, worst latency 15 cycles | `make test` (`purge_burst`) |
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
-| target (c) at CI length: 201 migrations at 77 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles, on the RTL before the drain hold | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 85 cycles, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
+| target (c) at CI length: 204 migrations at 68 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 67 cycles, worst stall 14 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
+| migration of an instrument that takes every message, then 90% of them, 8 migrations each, FIFO empty at each marker | each done within 4,096 cycles, each stall at most 32 cycles | worst duration 64 cycles, worst stall 29 cycles (MIGR_WORST), FIFO high-water mark 13 after a marker, `s_msg_tready` low in 0 cycles | `make test` (`migr_busy_inst`) |
 | target (c) at full length, 1,000 migrations in each mix (371 markers uniform, 343 markers 60%-hot), on the RTL before the change to the MIGR_WORST count | as above | worst duration 69 cycles uniform and 111 cycles 60%-hot, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch, 696,413 cycles in all | `make test-migr` |
 | target (d): 65,536 live orders with IDs that collide under the hash with its key at zero, random key | within Theorem 1's bound, (eh/d)^d e^-h = 3.789e-5 at h = 4, d = 16, so 2.48 entries expected | mean CAM occupancy 0.000 over 979 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
@@ -328,9 +329,6 @@ found by a run or by reasoning.
   `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
   change to the MIGR_WORST count, which moves no operation. It has not been
   run again on the final RTL.
-- `migr_busy_inst`, `migr_worst` and `migr_target` have not yet been run
-  on the RTL with the drain hold, so no figure of the every-message case
-  is given.
 - `migr_rebind` fails on this release's RTL and is listed known. The
   handshake checker of ob_hzd (`a_chk_hold`) finds the operation that the
   check stage presents changed while it is stalled. The check stage takes
