@@ -513,15 +513,31 @@ found by a run or by reasoning.
   wrappers is read only by `make elab`.
 - With hot and cold records meeting at the publisher, a hot record waits
   one cycle behind a cold record already held in the one-entry skid.
-- `.ci/run` aims at 10 minutes and took 4,277 s (71 minutes) on 8 cores
-  on a clean clone with an empty HOME, while other simulations ran on the
-  machine. The critical path is the top-level build, and in it the C++
-  compile at `-Os` of its largest file (about 11 MB), which runs alone on
-  one core for about half an hour. Before the engine became a library the
-  run took about 32 to 40 minutes on a quieter machine. By Verilator's own
-  report in the build log of `make test-top`, verilation now takes 230 s
-  of CPU time (90 s for the engine library, 140 s for the rest) against
-  792 s for the flat build, and writes 85 MB of C++ against 137 MB.
+- `.ci/run` does not yet meet its limits of 30 minutes on eight cores and
+  100 minutes on two. No run of `.ci/run` on the final RTL has finished on
+  two cores. The figures below are the CPU seconds that each part took in
+  runs of its make target on a clean copy of this release, on a machine
+  shared with other builds (2026-12-20), and wall times there are only
+  upper bounds.
+
+  | part | CPU seconds | wall time | run |
+  |---|---|---|---|
+  | top-level testbench build, verilation of the engine library and of the rest (Verilator's report) | 90 and 89 | | `make test-top` |
+  | the same build, C++ of the rest, measured once before the last merges | 599 | | `make test-top` |
+  | the whole top-level build | | 12.5 minutes on 6 loaded cores | `make test-top` |
+  | top-level tests of the ci tier, 94 of 106 runs | 7,259 | | `make test-top` |
+  | unit benches, ci tier, without optimization | 899 | 10.8 minutes pinned to 2 cores | `make test-unit` |
+  | bench mutants with their baselines, 20 lines | | 17.0 minutes pinned to 2 cores | `make mutants-unit` |
+
+  The top-level tests alone need about two hours of one core, so two cores
+  take about an hour for them, and the longest runs (`rate_rescan_latency`,
+  the rate tests and the long rescan tests, 500 to 550 s each) set the
+  eight-core time. Before this release one C++ file of the top-level build
+  compiled at `-Os` alone for about half an hour, the unit benches took
+  3,676 s of CPU time (`make test-unit`, its ob_cold build in the layout
+  configuration not included), and `.ci/run` took 4,277 s on 8 cores.
+  Shortening the longest tests or making the simulation faster is the work
+  left.
 - The engine library costs simulation time, because every engine exchanges
   its ports, rows included, with the rest through DPI calls. Run side by
   side, `rate_hot` took 393 s of CPU time against 327 s flat, `smoke` 11.4 s
@@ -536,8 +552,6 @@ found by a run or by reasoning.
   run on nine of them: m01, m02, m03, m04, m05, m06, m07 and m09 were
   killed and m08 survived (below). m30 has not finished a run. ob_top draws no mutant, because it holds
   only three statement lines beside its port connections.
-- `make mutants-unit` took 1,338 s within that `.ci/run`, four mutants at
-  a time beside the other targets.
 - Mutant m08 (ob_hzd, the reset value of the copy-owner bits) is waived.
   After `book_rst` those bits can only hold a copy request back for seven
   cycles, and no copy can be requested that soon, because a copy follows a
