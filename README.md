@@ -299,15 +299,13 @@ Each line is a test listed as known in `dv/tb/tests.txt` or in a unit
 bench's script, a missed target, a feature not yet built, or a weakness
 found by a run or by reasoning.
 
-- `rescan_random` (seeds 1, 2 and 3) never filled on the RTL and stimulus
-  before this release: every scan it opened ended by an abort (26 in seed 1
-  and 39 in seed 2). At one message every two cycles a lap spans about
-  twenty rounds of its traffic, in which the random CLEARs and SNAP_BEGINs
-  (one message in 430) reached every instrument several times and the
-  random adds rebuilt the deleted levels, so the traffic ended every refill.
-  The test now runs at one message every four cycles, leaves CLEAR and
-  SNAP_BEGIN to the abort tests and deletes every third round. It has not
-  been run since, so it stays listed known.
+- `rescan_random` (seeds 1, 2 and 3) never fills: every scan it opens ends
+  by an abort. Before this release its random CLEARs and SNAP_BEGINs and its
+  adds ended every refill within a lap. The test now runs at one message
+  every four cycles, leaves CLEAR and SNAP_BEGIN to the abort tests and
+  deletes every third round, and seed 1 still ended all 21 of its scans by
+  an abort with no FILL record (`make test`). The report reading below may
+  be the cause; it has not been diagnosed.
 - `rescan_fill_race` never landed its first race variant (a change to a
   filled level while later fills are pending) between the FILL records.
   Its two fills reach the book about six cycles apart, and a fixed sweep of
