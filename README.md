@@ -306,16 +306,6 @@ found by a run or by reasoning.
   deletes every third round, and seed 1 still ended all 21 of its scans by
   an abort with no FILL record (`make test`). The report reading below may
   be the cause; it has not been diagnosed.
-- `rescan_fill_race` never landed its first race variant (a change to a
-  filled level while later fills are pending) between the FILL records.
-  Its two fills reach the book about six cycles apart, and a fixed sweep of
-  offsets has to hit that window. Its MODIFY variant could not land at all,
-  because moving the only order at the second price left nothing for a
-  second fill. The race variants now steer the offset of each trial from
-  the outcome of the one before, and the side holds a second order at the
-  second price. The changed test has not been run, so it stays listed
-  known. The case is a state of the rescan model and is run by the rescan
-  unit bench (`fill_race`).
 - `rescan_abort_fills` and `rescan_abort_fills_hot` stopped at their first
   trial: a refill whose side lost its last beyond order in its fills, before
   any FILL record, moved RESCAN_COUNT and not RESCAN_ABORT. The register
@@ -421,9 +411,9 @@ found by a run or by reasoning.
   only by a run of the whole block. The whole full size has not been run.
 - Every register of the register map is built. ACC_COUNT, GAP_COUNT,
   FAULT_COUNT, COUNT_CLEAR, COUNT_HIGH, ORDER_COUNT, STALE_COUNT and
-  FAULT.CAUSE have no top-level test against the reference model yet.
-  `csr_regs` reads only their reset values, and the fault tests compare
-  FAULT, its cause included, with the model. The checker of the register
+  FAULT.CAUSE are compared with the reference model by `counters` and the
+  fault tests, of which only `fault_irq`, `fault_irq_hot` and
+  `regs_header` have a result yet (pass). The checker of the register
   file asserts the FAULT_COUNT steps, the COUNT_HIGH snapshot, the W1C and
   capture rules and the limits of ORDER_COUNT and STALE_COUNT.
 - ORDER_COUNT counts the ways that hold an order, so after a CLEAR or
@@ -466,10 +456,11 @@ found by a run or by reasoning.
   whose address is taken after the write response returns the new one, and
   any read between returns one of the two. No write response comes before
   both halves are taken (`a_csr_b_owed`).
-- `counters`, `fault_irq`, `fault_irq_count`, their `_hot` runs and
-  `regs_header` are listed known: this RTL has no ACC_COUNT, GAP_COUNT,
-  FAULT_COUNT, STALE_COUNT, ORDER_COUNT, COUNT_CLEAR, COUNT_HIGH or
-  FAULT.CAUSE, and `sw/ob_regs.h` names none of them.
+- `counters`, `counters_hot`, `fault_irq_count` and `fault_irq_count_hot`
+  are listed known until a run gives their result: they were written
+  before the registers they test were built and had not finished a run when
+  this release was closed. `fault_irq`, `fault_irq_hot` and `regs_header`
+  pass.
 - No test carries an ACC_COUNT into bits 47:32, which takes 2^32 messages of
   one type, so the COUNT_HIGH snapshot is only seen holding zero. A
   COUNT_CLEAR under traffic is checked against bounds a few cycles wide
