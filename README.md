@@ -412,7 +412,7 @@ found by a run or by reasoning.
 - Every register of the register map is built. ACC_COUNT, GAP_COUNT,
   FAULT_COUNT, COUNT_CLEAR, COUNT_HIGH, ORDER_COUNT, STALE_COUNT and
   FAULT.CAUSE are compared with the reference model by `counters` and the
-  fault tests, of which only `fault_irq`, `fault_irq_hot` and
+  fault tests, of which `counters`, `fault_irq`, `fault_irq_hot` and
   `regs_header` have a result yet (pass). The checker of the register
   file asserts the FAULT_COUNT steps, the COUNT_HIGH snapshot, the W1C and
   capture rules and the limits of ORDER_COUNT and STALE_COUNT.
@@ -456,11 +456,11 @@ found by a run or by reasoning.
   whose address is taken after the write response returns the new one, and
   any read between returns one of the two. No write response comes before
   both halves are taken (`a_csr_b_owed`).
-- `counters`, `counters_hot`, `fault_irq_count` and `fault_irq_count_hot`
-  are listed known until a run gives their result: they were written
-  before the registers they test were built and had not finished a run when
-  this release was closed. `fault_irq`, `fault_irq_hot` and `regs_header`
-  pass.
+- `counters_hot`, `fault_irq_count` and `fault_irq_count_hot` are listed
+  known until a run gives their result: they were written before the
+  registers they test were built and had not finished a run when this
+  release was closed. `counters`, `fault_irq`, `fault_irq_hot` and
+  `regs_header` pass.
 - No test carries an ACC_COUNT into bits 47:32, which takes 2^32 messages of
   one type, so the COUNT_HIGH snapshot is only seen holding zero. A
   COUNT_CLEAR under traffic is checked against bounds a few cycles wide
