@@ -399,7 +399,7 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - ``migr_busy_inst``, ob_migr checker (``a_hold_window``)
 
 The review of the drain hold also left these questions that the Migration
-section does not yet settle, and a verifier cannot resolve from it:
+section does not yet settle, so a test cannot be written from it for them:
 
 - whether a message of i still in the input FIFO at the start goes on the old
   path or is held;

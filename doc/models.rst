@@ -371,7 +371,7 @@ Counterexamples and tests
 Runs
 ----
 
-Figures from ``make model`` with the verifier using two threads. The
+Figures from ``make model`` with the model checker using two threads. The
 seconds are wall-clock time on a shared machine, and the state counts of
 the runs that stop at a counterexample vary with thread timing. The
 migration rows come from a run on cores 2 to 7 of this release's models
