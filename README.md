@@ -412,8 +412,8 @@ found by a run or by reasoning.
 - Every register of the register map is built. ACC_COUNT, GAP_COUNT,
   FAULT_COUNT, COUNT_CLEAR, COUNT_HIGH, ORDER_COUNT, STALE_COUNT and
   FAULT.CAUSE are compared with the reference model by `counters` and the
-  fault tests, of which `counters`, `fault_irq`, `fault_irq_hot` and
-  `regs_header` have a result yet (pass). The checker of the register
+  fault tests, which pass except `fault_irq_count` and its `_hot` run,
+  not yet run. The checker of the register
   file asserts the FAULT_COUNT steps, the COUNT_HIGH snapshot, the W1C and
   capture rules and the limits of ORDER_COUNT and STALE_COUNT.
 - ORDER_COUNT counts the ways that hold an order, so after a CLEAR or
@@ -456,11 +456,10 @@ found by a run or by reasoning.
   whose address is taken after the write response returns the new one, and
   any read between returns one of the two. No write response comes before
   both halves are taken (`a_csr_b_owed`).
-- `counters_hot`, `fault_irq_count` and `fault_irq_count_hot` are listed
-  known until a run gives their result: they were written before the
-  registers they test were built and had not finished a run when this
-  release was closed. `counters`, `fault_irq`, `fault_irq_hot` and
-  `regs_header` pass.
+- `fault_irq_count` and `fault_irq_count_hot` are listed known until a run
+  gives their result: they were written before the registers they test
+  were built and have not been run. `counters`, `counters_hot`,
+  `fault_irq`, `fault_irq_hot` and `regs_header` pass.
 - No test carries an ACC_COUNT into bits 47:32, which takes 2^32 messages of
   one type, so the COUNT_HIGH snapshot is only seen holding zero. A
   COUNT_CLEAR under traffic is checked against bounds a few cycles wide
@@ -514,14 +513,15 @@ found by a run or by reasoning.
   | top-level testbench build, verilation of the engine library and of the rest (Verilator's report) | 90 and 89 | | `make test-top` |
   | the same build, C++ of the rest, measured once before the last merges | 599 | | `make test-top` |
   | the whole top-level build | | 12.5 minutes on 6 loaded cores | `make test-top` |
-  | top-level tests of the ci tier, 94 of 106 runs | 7,259 | | `make test-top` |
+  | top-level tests of the ci tier, 109 of 111 runs (the two `rescan_abort_fills` runs had not ended) | 10,784 | | `make test-top` |
   | unit benches, ci tier, without optimization | 899 | 10.8 minutes pinned to 2 cores | `make test-unit` |
   | bench mutants with their baselines, 20 lines | | 17.0 minutes pinned to 2 cores | `make mutants-unit` |
 
-  The top-level tests alone need about two hours of one core, so two cores
-  take about an hour for them, and the longest runs (`rate_rescan_latency`,
-  the rate tests and the long rescan tests, 500 to 550 s each) set the
-  eight-core time. Before this release one C++ file of the top-level build
+  The top-level tests alone need about three hours of one core, so two
+  cores take about an hour and a half for them, and the longest runs
+  (`rescan_fill_race` 1,111 s, `rate_rescan_latency` 542 s, the rate,
+  counter and long rescan tests about 450 to 500 s each) set the eight-core
+  time. Before this release one C++ file of the top-level build
   compiled at `-Os` alone for about half an hour, the unit benches took
   3,676 s of CPU time (`make test-unit`, its ob_cold build in the layout
   configuration not included), and `.ci/run` took 4,277 s on 8 cores.
