@@ -839,6 +839,13 @@ things per instrument in flops:
 * ``pend``, set while the instrument has dead incarnations that no purge
   entry covers.
 
+``live`` and ``base`` are held as bit planes (bit b of instrument i at
+b*OB_INST+i), as are the incarnations and channels in ob_idir, and every
+update is written as a vector operation with a one-hot decode of the
+instrument. The logic per instrument is the same as an update per entry, but
+a simulator evaluates it as a few wide operations instead of 2,048 small
+ones.
+
 A way is dead for an operation in T1 in two cases.
 
 * It holds the operation's own instrument with another incarnation. Every

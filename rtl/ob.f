@@ -6,6 +6,7 @@ rtl/ob_ram_tile_1r1w.v
 rtl/ob_ram_1rw.v
 rtl/ob_ram_1r1w.v
 rtl/ob_daisy.v
+rtl/ob_plane_pick.v
 rtl/ob_rank.v
 rtl/ob_hash.v
 rtl/ob_msg_fifo.v

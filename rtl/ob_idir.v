@@ -106,12 +106,14 @@ module ob_idir (
   wire [INST-1:0] snap_next;
   reg [INST-1:0] dirty_reg;  // gap since the latest SNAP_BEGIN
   wire [INST-1:0] dirty_next;
-  reg [INST*INC_W-1:0] inc_reg;
-  wire [INST*INC_W-1:0] inc_next;
-  reg [INST*CHAN_W-1:0] chan_a_reg;
-  wire [INST*CHAN_W-1:0] chan_a_next;
-  reg [INST*CHAN_W-1:0] chan_b_reg;
-  wire [INST*CHAN_W-1:0] chan_b_next;
+  // Incarnations and channels are held as bit planes, bit b of instrument i
+  // at b*INST+i, so that a gap compares every channel as a vector.
+  reg [INC_W*INST-1:0] inc_reg;
+  reg [INC_W*INST-1:0] inc_next;
+  reg [CHAN_W*INST-1:0] chan_a_reg;
+  reg [CHAN_W*INST-1:0] chan_a_next;
+  reg [CHAN_W*INST-1:0] chan_b_reg;
+  reg [CHAN_W*INST-1:0] chan_b_next;
 
   // COMMAND STATE
   reg [2:0] state_reg;
@@ -265,41 +267,46 @@ module ob_idir (
 
   // INSTRUMENT STATE AND CHANNEL MAP
   // A gap is marked with the active channel before the flip of this cycle,
-  // then the message's own update is applied on top of it.
-  genvar inst;
-  generate
-    for (inst = 0; inst < INST; inst = inst + 1) begin : g_inst
-      localparam [INST_W-1:0] INDEX = inst;
-      wire upd_hit = st_upd_valid && (st_upd_inst == INDEX);
-      wire cmd_hit = commit_write && (cmd_index_reg == INDEX);
-      wire [CHAN_W-1:0] chan_a = chan_a_reg[inst*CHAN_W+:CHAN_W];
-      wire [CHAN_W-1:0] chan_b = chan_b_reg[inst*CHAN_W+:CHAN_W];
-      wire [CHAN_W-1:0] chan_active = select_reg[inst] ? chan_b : chan_a;
-      wire gap_hit = gap_valid && (chan_active == gap_chan[CHAN_W-1:0]);
+  // and the message's own update is applied on top of it, so a clean close
+  // never comes with a gap on its instrument.
+  wire [INST-1:0] upd_one = {{(INST - 1) {1'b0}}, st_upd_valid} << st_upd_inst;
+  wire [INST-1:0] cmd_one = {{(INST - 1) {1'b0}}, commit_write} << cmd_index_reg;
+  wire [INST-1:0] cmd_a = cmd_one & {INST{!shadow_copy}};
+  wire [INST-1:0] cmd_b = cmd_one & {INST{shadow_copy}};
+  wire [INST-1:0] upd_mark = upd_one & {INST{st_upd_mark}};
+  wire [INST-1:0] upd_fresh = upd_one & {INST{st_upd_fresh}};
+  wire [INST-1:0] upd_open = upd_one & {INST{st_upd_open}};
+  reg [INST-1:0] gap_hit;
+  reg [INST-1:0] inc_carry;
+  integer plane;
 
-      wire [INC_W-1:0] inc_now = inc_reg[inst*INC_W+:INC_W];
-
-      // A gap marks before the message's own update, so a clean close never
-      // comes with a gap on its instrument.
-      assign stale_next[inst] = (stale_reg[inst] || gap_hit || (upd_hit && st_upd_mark)) &&
-                                !(upd_hit && st_upd_fresh);
-      assign dirty_next[inst] = !(upd_hit && st_upd_open) && (dirty_reg[inst] || gap_hit);
-      assign snap_next[inst] = upd_hit ? (st_upd_open || (snap_reg[inst] && !st_upd_close)) :
-                                         snap_reg[inst];
-      assign inc_next[inst*INC_W+:INC_W] = (upd_hit && st_upd_adv_inc) ? inc_now + INC_ONE :
-                                                                          inc_now;
-
-      assign select_next[inst] = select_reg[inst] ^ (flip && pending_reg[inst]);
-      assign pending_next[inst] = cmd_hit || (pending_reg[inst] && !flip);
-      assign hot_next[inst] = cmd_hit ? cmd_hot_reg : hot_reg[inst];
-      assign chan_a_next[inst*CHAN_W+:CHAN_W] = (cmd_hit && !shadow_copy) ?
-                                                cmd_chan_reg[CHAN_W-1:0] : chan_a;
-      assign chan_b_next[inst*CHAN_W+:CHAN_W] = (cmd_hit && shadow_copy) ?
-                                                cmd_chan_reg[CHAN_W-1:0] : chan_b;
-
-      assign live_stale[inst] = stale_reg[inst] || snap_reg[inst];
+  always @* begin
+    gap_hit = {INST{gap_valid}};
+    for (plane = 0; plane < CHAN_W; plane = plane + 1) begin
+      gap_hit = gap_hit & ~(((select_reg & chan_b_reg[plane*INST+:INST]) |
+                             (~select_reg & chan_a_reg[plane*INST+:INST])) ^
+                            {INST{gap_chan[plane]}});
+      chan_a_next[plane*INST+:INST] = (chan_a_reg[plane*INST+:INST] & ~cmd_a) |
+                                      (cmd_a & {INST{cmd_chan_reg[plane]}});
+      chan_b_next[plane*INST+:INST] = (chan_b_reg[plane*INST+:INST] & ~cmd_b) |
+                                      (cmd_b & {INST{cmd_chan_reg[plane]}});
     end
-  endgenerate
+
+    inc_carry = upd_one & {INST{st_upd_adv_inc}};
+    for (plane = 0; plane < INC_W; plane = plane + 1) begin
+      inc_next[plane*INST+:INST] = inc_reg[plane*INST+:INST] ^ inc_carry;
+      inc_carry = inc_carry & inc_reg[plane*INST+:INST];
+    end
+  end
+
+  assign stale_next = (stale_reg | gap_hit | upd_mark) & ~upd_fresh;
+  assign dirty_next = (dirty_reg | gap_hit) & ~upd_open;
+  assign snap_next = (snap_reg & ~upd_one) |
+                     (upd_one & ({INST{st_upd_open}} | (snap_reg & {INST{!st_upd_close}})));
+  assign select_next = select_reg ^ (pending_reg & {INST{flip}});
+  assign pending_next = cmd_one | (pending_reg & {INST{!flip}});
+  assign hot_next = (hot_reg & ~cmd_one) | (cmd_one & {INST{cmd_hot_reg}});
+  assign live_stale = stale_reg | snap_reg;
 
   always @(posedge clk) begin
     if (book_rst) begin
@@ -309,9 +316,9 @@ module ob_idir (
       stale_reg <= {INST{1'b0}};
       snap_reg <= {INST{1'b0}};
       dirty_reg <= {INST{1'b0}};
-      inc_reg <= {(INST * INC_W) {1'b0}};
-      chan_a_reg <= {(INST * CHAN_W) {1'b0}};
-      chan_b_reg <= {(INST * CHAN_W) {1'b0}};
+      inc_reg <= {(INC_W * INST) {1'b0}};
+      chan_a_reg <= {(CHAN_W * INST) {1'b0}};
+      chan_b_reg <= {(CHAN_W * INST) {1'b0}};
     end else begin
       select_reg <= select_next;
       pending_reg <= pending_next;
@@ -329,12 +336,43 @@ module ob_idir (
   // The state is the next-state value of C0, which equals the flops in C1 and
   // keeps the wide mux out of the C1 decode path. The update of this cycle is
   // applied after the mux, because it is decoded late from the RAM entry.
-  wire [INC_W-1:0] rd_inc = inc_reg[dir_rd_inst*INC_W+:INC_W];
-  wire [INC_W-1:0] rd_inc_up = rd_inc + INC_ONE;
   // The gap test of the read is formed from the channel map so that the late
   // gap_valid enters last, not through the 2,048-way mux.
-  wire [CHAN_W-1:0] rd_chan_a = chan_a_reg[dir_rd_inst*CHAN_W+:CHAN_W];
-  wire [CHAN_W-1:0] rd_chan_b = chan_b_reg[dir_rd_inst*CHAN_W+:CHAN_W];
+  wire [ INC_W-1:0] rd_inc;
+  wire [CHAN_W-1:0] rd_chan_a;
+  wire [CHAN_W-1:0] rd_chan_b;
+
+  ob_plane_pick #(
+      .ENTRIES(INST),
+      .INDEX_W(INST_W),
+      .WIDTH  (INC_W)
+  ) u_rd_inc (
+      .planes(inc_reg),
+      .index (dir_rd_inst),
+      .value (rd_inc)
+  );
+
+  ob_plane_pick #(
+      .ENTRIES(INST),
+      .INDEX_W(INST_W),
+      .WIDTH  (CHAN_W)
+  ) u_rd_chan_a (
+      .planes(chan_a_reg),
+      .index (dir_rd_inst),
+      .value (rd_chan_a)
+  );
+
+  ob_plane_pick #(
+      .ENTRIES(INST),
+      .INDEX_W(INST_W),
+      .WIDTH  (CHAN_W)
+  ) u_rd_chan_b (
+      .planes(chan_b_reg),
+      .index (dir_rd_inst),
+      .value (rd_chan_b)
+  );
+
+  wire [INC_W-1:0] rd_inc_up = rd_inc + INC_ONE;
   wire [CHAN_W-1:0] rd_chan = rd_copy ? rd_chan_b : rd_chan_a;
   wire rd_gap = gap_valid && (rd_chan == gap_chan[CHAN_W-1:0]);
   wire rd_stale = stale_reg[dir_rd_inst];

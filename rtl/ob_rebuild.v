@@ -68,11 +68,12 @@ module ob_rebuild (
   // PER-INSTRUMENT STATE
   // live: incarnation committed at the table. base: oldest incarnation that
   // may still have slots. pend: dead incarnations not covered by an entry.
-  reg [INST*INC_W-1:0] live_reg;
-  reg [INST*INC_W-1:0] base_reg;
+  // Incarnations are held as bit planes, bit b of instrument i at b*INST+i.
+  reg [INC_W*INST-1:0] live_reg;
+  reg [INC_W*INST-1:0] base_reg;
   reg [INST-1:0] pend_reg;
-  wire [INST*INC_W-1:0] live_next;
-  wire [INST*INC_W-1:0] base_next;
+  reg [INC_W*INST-1:0] live_next;
+  reg [INC_W*INST-1:0] base_next;
   wire [INST-1:0] pend_next;
 
   // PURGE TABLE
@@ -180,7 +181,19 @@ module ob_rebuild (
   // A commit of the instrument in the allocation cycle is covered by the new
   // entry, so the entry starts from the incarnation after it.
   wire alloc_commit = commit_valid && (dec_inst == alloc_inst);
-  wire [INC_W-1:0] alloc_cover = alloc_commit ? dec_inc : live_reg[alloc_inst*INC_W+:INC_W];
+  wire [INC_W-1:0] alloc_live;
+
+  ob_plane_pick #(
+      .ENTRIES(INST),
+      .INDEX_W(INST_W),
+      .WIDTH  (INC_W)
+  ) u_alloc_live (
+      .planes(live_reg),
+      .index (alloc_inst),
+      .value (alloc_live)
+  );
+
+  wire [INC_W-1:0] alloc_cover = alloc_commit ? dec_inc : alloc_live;
 
   // LAPS AND RETIREMENT
   reg [ENTRIES-1:0] lap_done;
@@ -236,25 +249,27 @@ module ob_rebuild (
   end
 
   // INSTRUMENT UPDATE
-  genvar inst;
-  generate
-    for (inst = 0; inst < INST; inst = inst + 1) begin : g_inst
-      localparam [INST_W-1:0] INDEX = inst;
-      wire commit_hit = commit_valid && (dec_inst == INDEX);
-      wire alloc_hit = alloc_go && (alloc_inst == INDEX);
-      wire retire_hit = retire_go && (retire_inst == INDEX);
+  wire [INST-1:0] commit_one = {{(INST - 1) {1'b0}}, commit_valid} << dec_inst;
+  wire [INST-1:0] alloc_one = {{(INST - 1) {1'b0}}, alloc_go} << alloc_inst;
+  wire [INST-1:0] retire_one = {{(INST - 1) {1'b0}}, retire_go} << retire_inst;
+  integer plane;
 
-      assign live_next[inst*INC_W+:INC_W] = commit_hit ? dec_inc : live_reg[inst*INC_W+:INC_W];
-      assign base_next[inst*INC_W+:INC_W] = retire_hit ? retire_base : base_reg[inst*INC_W+:INC_W];
-      assign pend_next[inst] = !alloc_hit && (pend_reg[inst] ||
-                               (commit_hit && !commit_in_table) || (retire_hit && retire_rearm));
+  always @* begin
+    for (plane = 0; plane < INC_W; plane = plane + 1) begin
+      live_next[plane*INST+:INST] = (live_reg[plane*INST+:INST] & ~commit_one) |
+                                    (commit_one & {INST{dec_inc[plane]}});
+      base_next[plane*INST+:INST] = (base_reg[plane*INST+:INST] & ~retire_one) |
+                                    (retire_one & {INST{retire_base[plane]}});
     end
-  endgenerate
+  end
+
+  assign pend_next = ~alloc_one & (pend_reg | (commit_one & {INST{!commit_in_table}}) |
+                                   (retire_one & {INST{retire_rearm}}));
 
   always @(posedge clk) begin
     if (book_rst) begin
-      live_reg <= {(INST * INC_W) {1'b0}};
-      base_reg <= {(INST * INC_W) {1'b0}};
+      live_reg <= {(INC_W * INST) {1'b0}};
+      base_reg <= {(INC_W * INST) {1'b0}};
       pend_reg <= {INST{1'b0}};
     end else begin
       live_reg <= live_next;
@@ -352,7 +367,17 @@ module ob_rebuild (
   // holds the read, so a retirement of its instrument is applied here.
   reg  [ INC_W-1:0] st_base_reg;
   reg  [INST_W-1:0] st_inst_reg;
-  wire [ INC_W-1:0] rd_base = base_reg[dir_rd_inst*INC_W+:INC_W];
+  wire [ INC_W-1:0] rd_base;
+
+  ob_plane_pick #(
+      .ENTRIES(INST),
+      .INDEX_W(INST_W),
+      .WIDTH  (INC_W)
+  ) u_rd_base (
+      .planes(base_reg),
+      .index (dir_rd_inst),
+      .value (rd_base)
+  );
 
   always @(posedge clk) begin
     if (book_rst) begin

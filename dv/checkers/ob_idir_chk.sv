@@ -150,9 +150,16 @@ module ob_idir_chk (
     read_inst_last <= dir_rd_inst;
   end
 
+  // Incarnations and channels are bit planes, bit b of instrument i at b*Inst+i.
+  function automatic logic [IncW-1:0] inc_of(input logic [InstW-1:0] inst);
+    for (int b = 0; b < IncW; b++) inc_of[b] = inc_reg[b*Inst+inst];
+  endfunction
+
+  wire [IncW-1:0] read_inc = inc_of(read_inst_last);
+
   a_forward_state :
   assert property (@(posedge clk) disable iff (checks_off)
-      read_last |-> (st_inc == inc_reg[read_inst_last*IncW+:IncW]) &&
+      read_last |-> (st_inc == read_inc) &&
                     (st_stale == stale_reg[read_inst_last]) &&
                     (st_snap_open == snap_reg[read_inst_last]) &&
                     (st_dirty == dirty_reg[read_inst_last]))
@@ -164,7 +171,7 @@ module ob_idir_chk (
         st_stale,
         st_snap_open,
         st_dirty,
-        inc_reg[read_inst_last*IncW+:IncW],
+        read_inc,
         stale_reg[read_inst_last],
         snap_reg[read_inst_last],
         dirty_reg[read_inst_last]
@@ -173,20 +180,20 @@ module ob_idir_chk (
   // GAP MARKING
   // Every instrument whose active entry names the gapped channel
   localparam int ChanW = `OB_CHAN_W;
-  logic [Inst-1:0] gap_hits;
-  always_comb begin
-    for (int inst = 0; inst < Inst; inst++) begin
-      gap_hits[inst] = gap_valid && ((select_reg[inst] ? chan_b_reg[inst*ChanW+:ChanW] :
-                                      chan_a_reg[inst*ChanW+:ChanW]) == gap_chan[ChanW-1:0]);
+  function automatic bit gap_on(input logic [InstW-1:0] inst);
+    logic [ChanW-1:0] chan;
+    for (int b = 0; b < ChanW; b++) begin
+      chan[b] = select_reg[inst] ? chan_b_reg[b*Inst+inst] : chan_a_reg[b*Inst+inst];
     end
-  end
+    return gap_valid && (chan == gap_chan[ChanW-1:0]);
+  endfunction
 
   // STALE RULES
   // A snapshot is clean when no gap has marked its instrument since its
   // SNAP_BEGIN, counting a gap carried by the SNAP_END itself. Stale clears
   // only at the close of a clean snapshot and is set by every gap on the
   // instrument's channel and by a DISABLED reject.
-  wire upd_clean = !dirty_reg[st_upd_inst] && !gap_hits[st_upd_inst];
+  wire upd_clean = !dirty_reg[st_upd_inst] && !gap_on(st_upd_inst);
 
   a_fresh_when_clean :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -206,10 +213,12 @@ module ob_idir_chk (
     rules_armed <= !book_rst;
     stale_last <= stale_reg;
     dirty_last <= dirty_reg;
-    gap_last <= gap_hits;
+    // Every instrument is compared only in a gap cycle, to keep the run fast.
+    gap_last <= '0;
+    if (gap_valid) for (int inst = 0; inst < Inst; inst++) gap_last[inst] <= gap_on(InstW'(inst));
     fresh_last <= '0;
-    mark_last <= '0;
-    open_last <= '0;
+    mark_last  <= '0;
+    open_last  <= '0;
     if (st_upd_valid) begin
       fresh_last[st_upd_inst] <= st_upd_fresh;
       mark_last[st_upd_inst]  <= st_upd_mark;

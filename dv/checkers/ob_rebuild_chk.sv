@@ -62,6 +62,11 @@ module ob_rebuild_chk (
     end
   end
 
+  // The base is held as bit planes, bit b of instrument i at b*Insts+i.
+  function automatic logic [IncW-1:0] base_of(input logic [InstW-1:0] i);
+    for (int b = 0; b < IncW; b++) base_of[b] = base[b*Insts+i];
+  endfunction
+
   // REFERENCE OF EVERY INSTRUMENT
   // m_live follows the commits at the table. m_base moves only at a
   // retirement that this checker has found legal.
@@ -233,12 +238,12 @@ module ob_rebuild_chk (
   else $error("ob_rebuild_chk a_pend_table: instrument %0d pending and in the table", probe);
 
   a_base :
-  assert property (@(posedge clk) disable iff (idle) base[probe*IncW+:IncW] == m_base[probe])
+  assert property (@(posedge clk) disable iff (idle) base_of(InstW'(probe)) == m_base[probe])
   else
     $error(
         "ob_rebuild_chk a_base: base of instrument %0d is %0d, expected %0d",
         probe,
-        base[probe*IncW+:IncW],
+        base_of(InstW'(probe)),
         m_base[probe]
     );
 

@@ -43,6 +43,51 @@ if command -v ccache >/dev/null 2>&1; then
   export CCACHE_SLOPPINESS="${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}"
 fi
 
+# Moves every function of a test-process file that is not a coroutine (the
+# DPI import wrappers of the engines among them, which run every cycle) into a
+# file of its own, compiled at BUILD_OPT with the design, and adds that file
+# to the class list. Declarations go to both files, and a moved function that
+# is not a class member leaves its prototype behind.
+split_fast() {
+  local dir="$1" prefix="$2" base="$3"
+  python3 - "$dir/$base.cpp" "$dir/${base}__fast.cpp" "$dir/${prefix}_classes.mk" "${base}__fast" <<'PY'
+import sys
+src, fast, classes, name = sys.argv[1:5]
+mark = "// test process, functions moved to " + name
+lines = open(src).read().split("\n")
+if mark not in lines:
+    keep, moved, block = [mark], [], None
+    for line in lines:
+        if block is not None:
+            block.append(line)
+            if line == "}":
+                head = block[0]
+                if head.startswith(("VlCoroutine", "static")):
+                    keep.extend(block)
+                else:
+                    moved.extend(block)
+                    if "::" not in head.split("(")[0]:
+                        keep.append(head[:-1].rstrip() + ";")
+                block = None
+        elif line.endswith("{") and line[:1].isalpha() and not line.startswith("namespace"):
+            block = [line]
+        else:
+            keep.append(line)
+            if line.startswith(("#", "extern", "//")) or (line[:1].isalpha() and line.endswith(";")):
+                moved.append(line)
+    if block is not None:
+        sys.exit("split_fast: unterminated function in " + src)
+    open(src, "w").write("\n".join(keep))
+    open(fast, "w").write("\n".join(moved) + "\n")
+text = open(classes).read()
+head = "VM_CLASSES_FAST += \\\n"
+if "  " + name + " \\\n" not in text:
+    if head not in text:
+        sys.exit("split_fast: no VM_CLASSES_FAST list in " + classes)
+    open(classes, "w").write(text.replace(head, head + "  " + name + " \\\n", 1))
+PY
+}
+
 # Writes the optimization makefile of one Verilator output folder. Objects
 # and precompiled headers of another optimization are removed, because make
 # does not see a change of flags.
@@ -53,7 +98,7 @@ opt_makefile() {
   # The test process sits in the root or in the tb_top class, whichever
   # Verilator chose, so every numbered file is looked at.
   for f in "$dir/${prefix}"_*__[0-9]*.cpp; do
-    case "$f" in *__Slow.cpp) continue ;; esac
+    case "$f" in *__Slow.cpp | *__fast.cpp) continue ;; esac
     [ -f "$f" ] || continue
     grep -q 'VlCoroutine' "$f" || continue
     tasks=$(grep -c '__Vtask_' "$f")
@@ -63,6 +108,7 @@ opt_makefile() {
       # without optimization, because a header built at another level is refused.
       local o
       o="$(basename "${f%.cpp}").o"
+      split_fast "$dir" "$prefix" "$(basename "${f%.cpp}")" || return 1
       {
         echo "$o: OPT_FAST = \$(OPT_SLOW)"
         echo "$o: VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)"

@@ -21,7 +21,7 @@ compile() {
   verilator --binary --output-groups 0 --assert --timing -Wno-fatal -j "$jobs" \
     +define+OB_CFG_"$cfg" -Irtl \
     --top-module tb_otab -Mdir "$build/$cfg" -o tb_otab \
-    "rtl/ob_ram_1rw.v" "rtl/ob_daisy.v" "rtl/ob_cam_bank.v" "rtl/ob_cam.v" \
+    "rtl/ob_ram_1rw.v" "rtl/ob_daisy.v" "rtl/ob_plane_pick.v" "rtl/ob_cam_bank.v" "rtl/ob_cam.v" \
     "rtl/ob_otab.v" "rtl/ob_rebuild.v" "dv/checkers/ob_otab_chk.sv" \
     "dv/checkers/ob_otab_bind.sv" "dv/checkers/ob_rebuild_chk.sv" \
     "dv/unit/otab/tb_otab.sv" >"$build/$cfg.build.log" 2>&1 ||

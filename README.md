@@ -104,7 +104,12 @@ longer grows with the number of engines.
 
 Every test task of the top-level testbench is inlined into the coroutines
 of its test process, about 11 MB of C++ in one file. That file is compiled
-without optimization and every other file at `-O1` (`BUILD_OPT`). Every
+without optimization and every other file at `-O1` (`BUILD_OPT`). Verilator
+also writes into that file functions that run every cycle, among them the
+calls into the engine library, so the runner moves every function of it that
+is not a coroutine into a file of its own, which compiles at `BUILD_OPT`.
+At `-O1` the coroutine file compiled for over 11 minutes of CPU time without
+finishing. Every
 Verilator build of one build folder shares one ccache, so a bench mutant
 compiles only the files that its changed line touches. For the same reason
 the builds keep Verilator's C++ files apart (`--output-groups 0`) and the
