@@ -23,7 +23,7 @@ export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-.PHONY: all ci unit-mutants regress lint elab test test-unit test-top test-migr mutants mutants-unit synth synth-pnr synth-hot synth-unit pnr pnr-unit model clean
+.PHONY: all ci unit-mutants regress lint elab test test-unit test-top test-migr mutants mutants-unit coverage synth synth-pnr synth-hot synth-unit pnr pnr-unit model clean
 
 all: ci
 
@@ -90,6 +90,29 @@ test-top: | $(BUILD)
 regress: | $(BUILD)
 	dv/unit/run_units.sh $(BUILD)/regress-unit
 	dv/tb/run_tests.sh $(BUILD)/regress dv/checkers/checkers.f
+
+# COVERAGE (outside make ci)
+# The ci tier runs once in a coverage build, every test writing its own data
+# file beside its log, so no test runs a second time for coverage. The
+# target fails on a failed test, a missing data file, a figure below 90% or
+# a test-plan cover point never hit. COV_TOGGLE=1 adds toggle coverage,
+# which is reported and not gated, and COV_TESTS names tests to run instead
+# of the ci tier.
+COV_DIR = $(BUILD)/coverage$(if $(COV_TOGGLE),-toggle)
+
+coverage: | $(BUILD)
+	rm -rf $(COV_DIR)/*.dat $(COV_DIR)/report
+	mkdir -p $(COV_DIR)/report
+	{ COVERAGE=$(if $(COV_TOGGLE),toggle,1) TEST_TIER=ci dv/tb/run_tests.sh $(COV_DIR) dv/checkers/checkers.f $(COV_TESTS); \
+	  echo $$? > $(COV_DIR)/report/tests.rc; } 2>&1 | tee $(COV_DIR)/report/tests.txt
+	verilator_coverage --write $(COV_DIR)/report/merged.dat $(COV_DIR)/*.dat
+	verilator_coverage --write-info $(COV_DIR)/report/merged.info $(COV_DIR)/report/merged.dat
+	verilator_coverage --annotate $(COV_DIR)/report/annotated --annotate-min 1 \
+	  $(COV_DIR)/report/merged.dat > $(COV_DIR)/report/annotate.txt
+	dv/coverage/report.py $(COV_DIR)/report/merged.dat $(COV_DIR)/report/tests.txt | \
+	  tee $(COV_DIR)/report/summary.txt
+	@grep -qx 'COVERAGE PASSED' $(COV_DIR)/report/summary.txt
+	@test "$$(cat $(COV_DIR)/report/tests.rc)" = 0 || { echo "coverage: a test failed"; exit 1; }
 
 # MUTANTS
 # Every line of the mutant table is applied to its own copy of rtl/ and dv/

@@ -18,6 +18,7 @@ dv/checkers/ob_csr_chk.sv
 dv/checkers/ob_refill_chk.sv
 dv/checkers/ob_collect_chk.sv
 dv/checkers/ob_rescan_chk.sv
+dv/checkers/ob_plan_chk.sv
 dv/checkers/ob_binds.sv
 dv/checkers/ob_hot_binds.sv
 dv/checkers/ob_otab_bind.sv

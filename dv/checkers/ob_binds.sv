@@ -129,3 +129,34 @@ bind ob_cold ob_cold_chk u_cold_chk (.*);
 bind ob_rescan ob_rescan_chk u_rescan_chk (.*);
 bind ob_rescan_array ob_refill_chk u_refill_chk (.*);
 bind ob_rescan_collect ob_collect_chk u_collect_chk (.*);
+
+// TEST PLAN COVER POINTS
+bind ob_top ob_plan_chk u_plan_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .book_rst           (u_hzd.book_rst),
+    .iss_valid          (u_hzd.iss_valid),
+    .iss_op             (u_hzd.iss_op),
+    .m_depth_tvalid     (m_depth_tvalid),
+    .m_depth_tready     (m_depth_tready),
+    .m_depth_tdata      (m_depth_tdata),
+    .m_bbo_tvalid       (m_bbo_tvalid),
+    .m_bbo_tready       (m_bbo_tready),
+    .m_bbo_tdata        (m_bbo_tdata),
+    .migr_busy          (migr_busy),
+    .migr_inst          (migr_inst),
+    .fault_valid        (u_cold.fault_valid),
+    .fault_cause        (fault_cause),
+    .hfault_valid       (u_hot.fault_valid),
+    .hfault_cause       (hfault_cause),
+    .rescan_state       (u_rescan.state_reg),
+    .rescan_tracking    (u_rescan.tracking),
+    .rescan_abort_clear (u_rescan.abort_clear),
+    .rescan_dec_op      (u_rescan.dec_op),
+    .rescan_side_done   (u_rescan.side_done),
+    .rescan_probe_report(u_rescan.probe_report),
+    .rescan_mine_kept   (u_rescan.mine_kept),
+    .rescan_mine_beyond (u_rescan.mine_beyond),
+    .rescan_fill_last   (u_rescan.fill_last),
+    .rescan_migrating   (u_rescan.migrating)
+);

@@ -69,6 +69,7 @@ module ob_book_chk (
   logic [Latency-1:0] pipe_side;
   logic [Latency-1:0] pipe_clear;
   logic [Latency-1:0] pipe_faulted;
+  logic [Latency-1:0] pipe_modify;
   logic [63:0] pipe_orders[Latency];
   logic [63:0] pipe_qty[Latency];
   logic [63:0] pipe_bcnt[Latency];
@@ -89,6 +90,7 @@ module ob_book_chk (
     pipe_side <= {pipe_side[Latency-2:0], in_side};
     pipe_clear <= {pipe_clear[Latency-2:0], in_clear};
     pipe_faulted <= {pipe_faulted[Latency-2:0], in_state[`OB_SIDE_FAULT]};
+    pipe_modify <= {pipe_modify[Latency-2:0], in_sub_v && in_add_v};
     pipe_orders[0] <= orders_expected;
     pipe_qty[0] <= qty_expected;
     pipe_bcnt[0] <= 64'(in_state[`OB_SIDE_BCNT]);
@@ -290,6 +292,20 @@ module ob_book_chk (
   cover property (@(posedge clk) disable iff (off) out_valid && out_report[`OB_SRPT_FILLED]);
   c_side_request :
   cover property (@(posedge clk) disable iff (off) out_valid && out_report[`OB_SRPT_REQUEST]);
+
+  // A MODIFY that moves one order between the kept levels and the beyond
+  // counters, with the side ending one level either side of level 32, or of
+  // level 64 (a push counts there too)
+  wire out_modify = out_valid && pipe_modify[Latency-1] && !out_cleared;
+  wire modify_moves = out_report[`OB_SRPT_SUB_V] != out_report[`OB_SRPT_ADD_V];
+  localparam int Half = `OB_LEVELS / 2;
+
+  p_modify_across_32 :
+  cover property (@(posedge clk) disable iff (off)
+      out_modify && modify_moves && (valid_levels == Half - 1 || valid_levels == Half));
+  p_modify_across_64 :
+  cover property (@(posedge clk) disable iff (off)
+      out_modify && ((modify_moves && valid_levels >= `OB_LEVELS - 1) || out_report[`OB_SRPT_PUSH_V]));
 
 endmodule
 

@@ -329,9 +329,9 @@ module ob_migr_chk (
   assert property (@(posedge clk) disable iff (checks_off) busy_cycles <= ApplyLimit)
   else $error("ob_migr_chk a_apply_bound: bind_busy high for more than %0d cycles", ApplyLimit);
 
-  c_unbind :
+  p_migr_unbind :
   cover property (@(posedge clk) disable iff (checks_off) copy_fire && !copy_is_bind);
-  c_bind :
+  p_migr_bind :
   cover property (@(posedge clk) disable iff (checks_off) copy_fire && copy_is_bind);
   c_copy_wait :
   cover property (@(posedge clk) disable iff (checks_off) copy_req_valid && !copy_req_ready);

@@ -83,6 +83,8 @@ module ob_outq_chk #(
   cover property (@(posedge clk) disable iff (checks_off) ram_read && pop);
   c_stall :
   cover property (@(posedge clk) disable iff (checks_off) m_tvalid && !m_tready);
+  p_full_backpressure :
+  cover property (@(posedge clk) disable iff (checks_off) occupancy == Depth && m_tvalid && !m_tready);
 
 endmodule
 

@@ -17,6 +17,15 @@ jobs="${BUILD_JOBS:-$(nproc)}"
 limit="${TEST_TIMEOUT:-3600}"
 common=(--timing --assert -Wno-fatal --timescale 1ns/1ps --x-assign unique --x-initial unique -O2)
 lists=(-f rtl/ob.f "${extra_args[@]}" -f dv/tb/tb.f)
+
+# COVERAGE=1 builds with line, branch and user coverage, COVERAGE=toggle with
+# toggle coverage too, and every test writes its data file beside its log.
+cov_file=()
+if [ -n "${COVERAGE:-}" ]; then
+  common+=(--coverage-line --coverage-user dv/coverage/exclude.vlt)
+  [ "$COVERAGE" = toggle ] && common+=(--coverage-toggle)
+  cov_file=(+verilator+coverage+file+)
+fi
 obj="$build/obj"
 lib="$obj/engine"
 mkdir -p "$lib"
@@ -198,7 +207,8 @@ run_one() {
   log="$build/${names[$k]}.${seeds[$k]}.log"
   start=$(date +%s)
   timeout "$limit" "$build/obj/Vtb_top" +TEST="${names[$k]}" +SEED="${seeds[$k]}" \
-    +verilator+rand+reset+2 +verilator+seed+"${seeds[$k]}" "${extra_plus[@]}" "${args[@]}" >"$log" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+"${seeds[$k]}" "${cov_file[@]/%/${log%.log}.dat}" \
+    "${extra_plus[@]}" "${args[@]}" >"$log" 2>&1
   rc=$?
   times >"$log.times"
   echo "$rc $(( $(date +%s) - start )) $(cpu_seconds "$log.times")" >"$log.rc"
@@ -210,7 +220,7 @@ cpu_seconds() {
 }
 
 for k in "${!names[@]}"; do
-  rm -f "$build/${names[$k]}.${seeds[$k]}.log.rc"
+  rm -f "$build/${names[$k]}.${seeds[$k]}.log.rc" "$build/${names[$k]}.${seeds[$k]}.dat"
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   run_one "$k" &
 done
