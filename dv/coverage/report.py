@@ -85,6 +85,10 @@ def main():
             totals[kind][1] += total
             row.append(f"{hit:5}/{total:<5} {percent(hit, total):5.1f}%" if total else "-")
         print(f"{path[4:]:28} {row[0]:>16} {row[1]:>16} {row[2]:>18}")
+    listed = [text.strip() for text in open("rtl/ob.f") if re.match(r"rtl/.*\.v$", text.strip())]
+    for path in listed:
+        if path not in units:
+            print(f"{path[4:]:28} no coverage points")
     for kind in ("line", "branch", "toggle"):
         hit, total = totals[kind]
         if kind != "toggle" and total == 0:

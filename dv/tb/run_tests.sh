@@ -20,10 +20,13 @@ lists=(-f rtl/ob.f "${extra_args[@]}" -f dv/tb/tb.f)
 
 # COVERAGE=1 builds with line, branch and user coverage, COVERAGE=toggle with
 # toggle coverage too, and every test writes its data file beside its log.
+# The engine library is built without coverage, because its counts came out
+# in the billions for a test of 14,000 cycles.
+cov_flags=()
 cov_file=()
 if [ -n "${COVERAGE:-}" ]; then
-  common+=(--coverage-line --coverage-user dv/coverage/exclude.vlt)
-  [ "$COVERAGE" = toggle ] && common+=(--coverage-toggle)
+  cov_flags=(--coverage-line --coverage-user dv/coverage/exclude.vlt)
+  [ "$COVERAGE" = toggle ] && cov_flags+=(--coverage-toggle)
   cov_file=(+verilator+coverage+file+)
 fi
 obj="$build/obj"
@@ -167,7 +170,7 @@ if ! grep -qx "$lib/$engine.sv" "${top_files[@]}"; then
   build_failed "$build/build.log"
 fi
 top_ok=1
-verilator --cc --exe --main -j "$jobs" --output-groups 0 --top-module tb_top "${common[@]}" -Mdir "$obj" \
+verilator --cc --exe --main -j "$jobs" --output-groups 0 --top-module tb_top "${common[@]}" "${cov_flags[@]}" -Mdir "$obj" \
   -o Vtb_top "${top_lists[@]}" "$lib/lib$engine.a" >"$build/build.log" 2>&1 || top_ok=0
 wait "$lib_pid" || build_failed "$build/build_engine.log"
 [ "$top_ok" = 1 ] || build_failed "$build/build.log"
