@@ -109,7 +109,7 @@ coverage: | $(BUILD)
 	verilator_coverage --write-info $(COV_DIR)/report/merged.info $(COV_DIR)/report/merged.dat
 	verilator_coverage --annotate $(COV_DIR)/report/annotated --annotate-min 1 \
 	  $(COV_DIR)/report/merged.dat > $(COV_DIR)/report/annotate.txt
-	dv/coverage/report.py $(COV_DIR)/report/merged.dat $(COV_DIR)/report/tests.txt | \
+	dv/coverage/report.py $(COV_DIR)/report/merged.dat $(COV_DIR)/report/tests.txt $(COV_DIR) | \
 	  tee $(COV_DIR)/report/summary.txt
 	@grep -qx 'COVERAGE PASSED' $(COV_DIR)/report/summary.txt
 	@test "$$(cat $(COV_DIR)/report/tests.rc)" = 0 || { echo "coverage: a test failed"; exit 1; }

@@ -38,8 +38,7 @@ def plan_name(fields):
 
 
 def main():
-    merged, run_output = sys.argv[1], sys.argv[2]
-    folder = os.path.dirname(os.path.abspath(run_output))
+    merged, run_output, folder = sys.argv[1], sys.argv[2], sys.argv[3]
     fail = []
 
     # TESTS AND THEIR DATA FILES, from the result table of dv/tb/run_tests.sh

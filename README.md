@@ -134,6 +134,7 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make regress` | every configuration and seed of the unit benches and both tiers of `dv/tb/tests.txt` (outside CI) |
 | `make mutants` | the 30 one-line faults of the mutant table (`dv/mutants/mutants.tsv`), each in its own copy of `rtl/` and `dv/` against the test of its line, after that test has passed unchanged, then the counts of killed, proved, waived and surviving mutants |
 | `make mutants-unit` | the same for the lines tested by a unit bench or by an eqy proof, each bench in its ci tier and stopped at its first failing test. `make ci` runs it after the unit benches, whose pass stands for its bench baselines |
+| `make coverage` | the ci tier of `dv/tb/tests.txt` once in a coverage build, then the merged line and branch figures of `rtl/` and the test plan's cover points, gated (outside CI) |
 | `make test-migr` | target (c) at full length, 1,000 migrations in each traffic mix (outside CI) |
 | `make model` | the Murphi models of migration and of the rebuild rescan with rumur, each under five minutes (outside CI) |
 | `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 and an OpenSTA report (outside CI) |
@@ -145,6 +146,75 @@ tiers and every seed of the unit benches. The runners size themselves with
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, a C++ compiler, and for
 synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform.
+
+## Coverage
+
+`make coverage` runs the ci tier in a coverage build of the top-level
+testbench (`COVERAGE=1` of `dv/tb/run_tests.sh`), and every test writes its
+own data file beside its log, so no test is run a second time for
+coverage. `verilator_coverage` merges the files and annotates the sources
+(`build/coverage/report/`), and `dv/coverage/report.py` gives the figures
+per unit and gates them. The target fails when a test fails, when a test
+that passed wrote no data file, when the line or the branch figure of
+`rtl/` is below 90%, or when a cover point of the test plan is never hit.
+`COV_TESTS` runs named tests in place of the ci tier, and `COV_TOGGLE=1`
+adds toggle coverage, which is reported and not gated.
+
+We count a line or branch point once per source point, hit when any
+instance hit it. Every exclusion stands in `dv/coverage/exclude.vlt` with
+its reason. The testbench and the checkers are left out, and the hot engine
+is measured by no point, because its library is built without coverage (its
+counts came out in the billions for a test of 14,000 cycles). The modules
+that the engine shares with the cold path are measured on the cold path.
+
+The cover points of the test plan are the cover properties whose label
+starts with `p_`, in `ob_plan_chk` (bound at the top), `ob_book_chk`,
+`ob_migr_chk` and `ob_outq_chk`. They are reported by name, merged over the
+instances of one path.
+
+| cover points | what is hit |
+|---|---|
+| `p_cold_<type>`, `p_hot_<type>` | an accepted message of each of the ten types issued to the cold path and to an engine |
+| `p_reject_<reason>` | a reject record on `m_depth` with each of the eleven reasons |
+| `p_modify_across_32`, `p_modify_across_64` | a MODIFY on the cold path that moves an order between the kept levels and the beyond counters and leaves the side at 31 or 32 levels, or at 63 or 64 levels (a push counts there too) |
+| `p_exec_after_insert` | an EXECUTE of the whole order issued in the cycle after the ADD of that order |
+| `p_delete_unknown` | a DELETE rejected as UNKNOWN |
+| `p_snap_inflight` | a SNAP_BEGIN issued within four cycles of a message of its instrument |
+| `p_clear_migrating` | a CLEAR of the instrument that is migrating |
+| `p_epoch_inflight` | an EPOCH issued within four cycles of another message |
+| `p_book_crossed`, `p_book_locked` | an `m_bbo` record with the crossed flag and one with the locked flag |
+| `p_bucket_cam_full` | an ADD rejected as TABLE_FULL, which is given only when its bucket and the overflow CAM are both full |
+| `p_migr_bind`, `p_migr_unbind` | the copy of a migration to an engine and of one back to the cold path |
+| `p_refill_fills`, `p_refill_clear`, `p_refill_snap_begin`, `p_refill_book_reset`, `p_refill_migration`, `p_refill_full_side`, `p_refill_no_beyond` | a refill ended by its last fill, by a CLEAR, by a SNAP_BEGIN, by a book reset, a refill open while its instrument migrates, and a refill ended because the side keeps 64 levels or has no beyond order |
+| `p_fault_<cause>` | an integrity fault of each of the five causes of the `FAULT` register, on either path |
+| `u_pub.u_depth_q` and `u_pub.u_bbo_q` `p_full_backpressure` | `m_depth` and `m_bbo` held by `tready` while their queue is full |
+
+Some points are weaker than the plan's wording. `p_exec_after_insert` does
+not check that the EXECUTE empties the best level, `p_snap_inflight` and
+`p_epoch_inflight` take a message issued in the last four cycles as in
+flight, and the two MODIFY points exist on the cold path alone, because the
+engines have no bound book checker. A migration does not end a refill
+(interface specification, Rebuild), so `p_refill_migration` is hit by a
+refill that is open while its instrument migrates.
+
+`make coverage` has not yet run the whole ci tier. The figures below are
+from one coverage build and 48 runs of 44 ci-tier tests (the short directed
+tests, every seed of `rand_reset`, `rand_mix` and `rand_mix_hot`,
+`fifo_fill`, `migr_clear`, `rescan_abort_clear`, `rescan_abort_snap` and
+`fault_irq`), all passing, merged as `make coverage COV_TESTS=...` merges
+them. The long rate, rescan, migration and counter tests were not run with
+coverage, so the figures of the whole tier are still to come.
+
+| figure | result | target |
+|---|---|---|
+| lines of `rtl/` | 528 of 549, 96.2% | 90% |
+| branches of `rtl/` | 839 of 886, 94.7% | 90% |
+| cover points of the test plan not hit | 7 (Known issues) | none |
+| CPU time of the 43 runs that also ran in a plain build of the same sources | 1,224 s with coverage, 1,025 s without | |
+
+The runs without coverage were those of another `make test-top` run of the
+same sources on other cores of the shared machine, so the ratio (about 1.2)
+is only a guide. Toggle coverage has not been measured.
 
 ## Configurations
 
@@ -304,6 +374,22 @@ Each line is a test listed as known in `dv/tb/tests.txt` or in a unit
 bench's script, a missed target, a feature not yet built, or a weakness
 found by a run or by reasoning.
 
+- `make coverage` fails. Seven cover points of the test plan were not hit
+  in the 48 runs above: `p_exec_after_insert` (it asks for the EXECUTE to
+  issue in the cycle right after its ADD, and `exec_after_insert` sends them
+  back to back, so the issue stage seems to space them; not diagnosed),
+  `p_fault_beyond_over`, `p_fault_dup_key`, `p_hot_epoch`,
+  `p_refill_book_reset`, `p_refill_migration` and `p_refill_no_beyond`.
+  The tests that should hit the last four (`fault_irq_hot`, `migr_rescan`,
+  `rescan_abort_reset`, `rescan_abort_full` and others) were not among
+  them. A DUP_KEY fault comes only from corrupted table state.
+- In those runs, units below 90%: ob_rank (0 of 2 lines), ob_rescan_array
+  (65.2% of branches), ob_rescan_collect (81.2% of lines), ob_csr (86.0% of
+  branches) and ob_idir (89.5% of lines).
+- The hot engine (`rtl/ob_hot_engine.v`) has no line or branch coverage.
+  With coverage, the engine library gave counts in the billions for a test
+  of 14,000 cycles, which a small library build did not reproduce, so the
+  library is built without coverage. Not diagnosed.
 - `rescan_random` (seeds 1, 2 and 3) never fills: every scan it opens ends
   by an abort. Before this release its random CLEARs and SNAP_BEGINs and its
   adds ended every refill within a lap. The test now runs at one message
