@@ -23,7 +23,7 @@ export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-.PHONY: all ci unit-mutants regress lint elab test test-unit test-top test-migr mutants mutants-unit synth synth-pnr synth-hot synth-unit pnr pnr-unit model clean
+.PHONY: all ci unit-mutants regress lint elab test test-unit test-top test-migr mutants mutants-unit synth synth-pnr synth-hot synth-unit pnr pnr-unit model formal clean
 
 all: ci
 
@@ -184,6 +184,32 @@ model: | $(BUILD)
 	  case "$$verdict" in FAIL*) fail=1;; esac; \
 	done; \
 	if [ $$fail -ne 0 ]; then echo "model: FAILED, see $(BUILD)/model/*.txt"; exit 1; fi
+
+# FORMAL
+# One SymbiYosys proof per file in formal/, at the formal configuration. A
+# proof passes only when sby reports PASS. A counterexample, an undecided
+# induction step, an error, a missing tool and a time-out all fail.
+SBY ?= sby
+FORMAL_PROOFS := side_shape side_orders side_qty hot_shape path_retire
+FORMAL_JOBS ?= 2
+FORMAL_TIME ?= 900
+
+formal: | $(BUILD)
+	@command -v $(SBY) > /dev/null 2>&1 || { echo "formal: $(SBY) not found"; exit 1; }
+	mkdir -p $(BUILD)/formal
+	$(MAKE) -j $(FORMAL_JOBS) --output-sync=target $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%: | $(BUILD)
+	@mkdir -p $(BUILD)/formal
+	@rc=0; cd formal && TMPDIR=/tmp timeout $(FORMAL_TIME) $(SBY) -f -d $(abspath $(BUILD))/formal/$* \
+	  $*.sby > $(abspath $(BUILD))/formal/$*.txt 2>&1 || rc=$$?; \
+	  log=$(abspath $(BUILD))/formal/$*.txt; \
+	  secs=$$(sed -n 's/.*Elapsed process time .*(\([0-9]*\)).*/\1/p' $$log | tail -1); \
+	  if [ $$rc -eq 124 ]; then verdict="FAIL (time-out after $(FORMAL_TIME) s)"; \
+	  elif [ $$rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $$log; then verdict=pass; \
+	  else verdict="FAIL ($$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-), exit $$rc)"; fi; \
+	  printf '%-14s %6s s of CPU  %s\n' $* "$${secs:-?}" "$$verdict"; \
+	  case "$$verdict" in pass) ;; *) echo "formal: $* failed, see $$log"; exit 1;; esac
 
 clean:
 	rm -rf $(BUILD)

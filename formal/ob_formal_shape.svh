@@ -30,6 +30,11 @@ function automatic logic [`OB_LEVEL_W:0] row_levels(input logic [`OB_ROW_W-1:0] 
   return n;
 endfunction
 
+// The last level is taken
+function automatic logic row_full(input logic [`OB_ROW_W-1:0] row);
+  return row[(`OB_LEVELS-1)*`OB_LVL_W+64+:16] != 16'd0;
+endfunction
+
 // Strictly worse than every valid level of the row
 function automatic logic behind_row(input logic [`OB_ROW_W-1:0] row, input logic side,
                                     input logic [31:0] price);
@@ -73,6 +78,28 @@ function automatic logic last_order_whole(input logic [`OB_ROW_W-1:0] row,
     a = row[i*`OB_LVL_W+:`OB_LVL_W];
     if (a[`OB_LVL_COUNT] == 16'd1 && a[`OB_LVL_PRICE] == price && a[`OB_LVL_QTY] != qty)
       ok = 1'b0;
+  end
+  return ok;
+endfunction
+
+// Every price of the row below 2^n, empty levels included
+function automatic logic row_prices_below(input logic [`OB_ROW_W-1:0] row, input int n);
+  logic ok;
+  ok = 1'b1;
+  for (int i = 0; i < `OB_LEVELS; i++) begin
+    if ((row[i*`OB_LVL_W+:32] >> n) != 32'd0) ok = 1'b0;
+  end
+  return ok;
+endfunction
+
+// Every count of the row below 2^c and every quantity below 2^q
+function automatic logic row_values_below(input logic [`OB_ROW_W-1:0] row, input int c,
+                                          input int q);
+  logic ok;
+  ok = 1'b1;
+  for (int i = 0; i < `OB_LEVELS; i++) begin
+    if ((row[i*`OB_LVL_W+64+:16] >> c) != 16'd0) ok = 1'b0;
+    if ((row[i*`OB_LVL_W+32+:32] >> q) != 32'd0) ok = 1'b0;
   end
   return ok;
 endfunction

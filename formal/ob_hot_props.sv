@@ -132,7 +132,8 @@ module ob_hot_props (
   // INPUT CONTRACT
   // The bus rules of ob_hot_chk (spacing, load after bind, operations only
   // on a bound engine), a load in shape, decisions that add one order, and
-  // fills that append behind every kept level with at least one order.
+  // fills into a side with a free level that append behind every kept level
+  // with at least one order (a_hot_fill_behind).
   assume property (@(posedge clk) !started || book_rst || !op_any || !any_last);
   assume property (@(posedge clk) !started || book_rst || !load_here || (bind_last && !op_any));
   assume property (@(posedge clk) !started || book_rst || !op_bind || !bound);
@@ -142,10 +143,12 @@ module ob_hot_props (
       !load_here || (row_in_shape(load_bid_row, `OB_SIDE_BID) &&
                      row_in_shape(load_ask_row, `OB_SIDE_ASK)));
   assume property (@(posedge clk) !bk_info[`OB_DEC_ADD_V] || bk_info[`OB_DEC_ADD_CNT]);
+  wire [`OB_ROW_W-1:0] fill_row = op_side ? ask_row : bid_row;
+
   assume property (@(posedge clk)
-      !(op_fill && fill_append) ||
+      !(op_fill && fill_append && !row_full(fill_row)) ||
       (fill_cnt != 16'd0 &&
-       behind_row(op_side ? ask_row : bid_row, op_side, fill_price)));
+       behind_row(fill_row, op_side, fill_price)));
 
   // PROPERTIES
 `ifdef PROVE_SHAPE

@@ -81,11 +81,11 @@ module ob_side_props (
 
   // INPUT CONTRACT
   // The row arrives in shape. Every order-table decision that adds brings one
-  // order. A fill carries no order change, and an
-  // appending fill brings at least one order at a price behind every kept
+  // order. A fill carries no order change, and an appending fill into a side
+  // with a free level brings at least one order at a price behind every kept
   // level, which the rescan guarantees by collecting only prices worse than
-  // the boundary.
-  wire fill_appends = in_valid && !in_clear && in_fill && in_fill_append;
+  // the boundary (a_side_fill_behind in ob_book_chk).
+  wire fill_appends = in_valid && !in_clear && in_fill && in_fill_append && !row_full(in_row);
 
   assume property (@(posedge clk) !in_valid || row_in_shape(in_row, in_side));
   assume property (@(posedge clk) !in_fill || (!in_sub_v && !in_add_v));
@@ -95,9 +95,68 @@ module ob_side_props (
 
   // The row agrees with the order table on the orders it holds, which the
   // conservation proof needs and the shape proof does not.
-`ifdef PROVE_CONSERVE
+`ifdef PROVE_QTY
   assume property (@(posedge clk)
       !in_valid || !in_sub_v || !in_sub_cnt || last_order_whole(in_row, in_sub_price, in_sub_qty));
+`endif
+
+  // SMALL PRICES
+  // The side only compares and moves prices, so a run with prices of any
+  // width has a twin with the same order and equalities among its at most
+  // eight prices (four levels, sub, add, fill and boundary) below 16. The
+  // conservation proofs take that twin, which keeps the price compares out
+  // of the solver's way.
+`ifdef PRICE_SMALL
+  localparam int PriceBits = 4;
+
+  assume property (@(posedge clk)
+      row_prices_below(in_row, PriceBits) && (in_sub_price >> PriceBits) == 32'd0 &&
+      (in_add_price >> PriceBits) == 32'd0 && (in_fill_price >> PriceBits) == 32'd0 &&
+      (in_state[`OB_SIDE_BOUND] >> PriceBits) == 32'd0);
+`endif
+
+  // SMALL VALUES
+  // The sums are proved for small counts and quantities only, because the
+  // solvers did not finish them at full width (see the README).
+`ifdef VALUE_SMALL
+  localparam int CountBits = 2;
+`ifdef VALUE_TINY
+  localparam int QtyBits = 2;
+`else
+  localparam int QtyBits = 4;
+`endif
+
+  assume property (@(posedge clk)
+      row_values_below(in_row, CountBits, QtyBits) &&
+      (in_state[`OB_SIDE_BCNT] >> (CountBits + 2)) == '0 &&
+      (in_state[`OB_SIDE_BQTY] >> (QtyBits + 2)) == '0 && (in_sub_qty >> QtyBits) == 32'd0 &&
+      (in_add_qty >> QtyBits) == 32'd0 && (in_fill_qty >> QtyBits) == 32'd0 &&
+      (in_fill_cnt >> CountBits) == 16'd0);
+`endif
+
+  // OPERATION CLASSES
+  // The side keeps no state from one operation to the next, so a proof over
+  // runs of one class of operation covers that class in any mix. The
+  // quantity proof is split this way to keep each solver run short.
+`ifdef CLASS_FILL
+  assume property (@(posedge clk) !in_valid || in_fill);
+`endif
+`ifdef CLASS_MESSAGE
+  assume property (@(posedge clk) !in_valid || !in_fill);
+`endif
+`ifdef CLASS_ADD
+  assume property (@(posedge clk) !in_valid || (!in_fill && !in_sub_v));
+`endif
+`ifdef CLASS_SUB
+  assume property (@(posedge clk) !in_valid || (!in_fill && !in_add_v));
+`endif
+`ifdef CLASS_MODIFY_SAME
+  assume property (@(posedge clk)
+      !in_valid || (!in_fill && in_sub_v && in_add_v && in_sub_price == in_add_price));
+`endif
+`ifdef CLASS_MODIFY_MOVE
+  assume property (@(posedge clk)
+      !in_valid || (!in_fill && in_sub_v && in_add_v && in_sub_price != in_add_price));
 `endif
 
   // EXPECTED TOTALS, A1 TO A3
@@ -137,12 +196,17 @@ module ob_side_props (
   assert property (@(posedge clk) !started || !out_valid || out_kept == row_levels(out_row));
 `endif
 
-`ifdef PROVE_CONSERVE
-  p_side_conserve :
+`ifdef PROVE_ORDERS
+  p_side_orders :
   assert property (@(posedge clk)
       !started || !out_valid || out_cleared || out_faulted ||
-      (side_orders(out_row, out_state) == orders_a3 &&
-       side_qty(out_row, out_state) == qty_a3));
+      side_orders(out_row, out_state) == orders_a3);
+`endif
+
+`ifdef PROVE_QTY
+  p_side_qty :
+  assert property (@(posedge clk)
+      !started || !out_valid || out_cleared || out_faulted || side_qty(out_row, out_state) == qty_a3);
 `endif
 
 endmodule

@@ -112,6 +112,8 @@ bind ob_side ob_book_chk u_book_chk (
     .in_add_qty(in_add_qty),
     .in_add_cnt(in_add_cnt),
     .in_fill    (in_fill),
+    .in_fill_append(in_fill_append),
+    .in_fill_price(in_fill_price),
     .in_fill_qty(in_fill_qty),
     .in_fill_cnt(in_fill_cnt),
     .out_valid (out_valid),

@@ -19,6 +19,8 @@ module ob_book_chk (
     input logic [          31:0] in_add_qty,
     input logic                  in_add_cnt,
     input logic                  in_fill,
+    input logic                  in_fill_append,
+    input logic [          31:0] in_fill_price,
     input logic [          31:0] in_fill_qty,
     input logic [          15:0] in_fill_cnt,
     input logic                  out_valid,
@@ -197,7 +199,37 @@ module ob_book_chk (
     end
   end
 
+  // FILL INPUT
+  // An appending fill into a side with a free level brings at least one
+  // order at a price behind every kept level. The proofs of the side take
+  // this as their input rule.
+  logic fill_behind_ok;
+  always_comb begin
+    logic [`OB_LVL_W-1:0] level;
+    fill_behind_ok = in_fill_cnt != '0;
+    for (int i = 0; i < `OB_LEVELS; i++) begin
+      level = in_row[i*`OB_LVL_W+:`OB_LVL_W];
+      if (level[`OB_LVL_COUNT] != '0 &&
+          (in_side == `OB_SIDE_BID ? in_fill_price >= level[`OB_LVL_PRICE] :
+                                     in_fill_price <= level[`OB_LVL_PRICE]))
+        fill_behind_ok = 1'b0;
+    end
+  end
+
+  wire in_full = in_row[(`OB_LEVELS-1)*`OB_LVL_W+64+:16] != '0;
+
   // ASSERTIONS
+  a_side_fill_behind :
+  assert property (@(posedge clk) disable iff (off)
+      in_valid && !in_clear && in_fill && in_fill_append && !in_full |-> fill_behind_ok)
+  else
+    $error(
+        "ob_book_chk a_side_fill_behind: side %0d fill at %0d with %0d orders not behind the kept levels",
+        in_side,
+        in_fill_price,
+        in_fill_cnt
+    );
+
   a_side_timing :
   assert property (@(posedge clk) disable iff (off) out_valid == pipe_valid[Latency-1])
   else

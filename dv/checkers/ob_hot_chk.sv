@@ -11,6 +11,9 @@ module ob_hot_chk (
     input logic                    bk_valid,
     input logic [    `OB_OP_W-1:0] bk_op,
     input logic [   `OB_DEC_W-1:0] bk_info,
+    input logic                    fill_append,
+    input logic [            31:0] fill_price,
+    input logic [            15:0] fill_cnt,
     input logic                    load_valid,
     input logic [`OB_ENGINE_W-1:0] load_engine,
     input logic [   `OB_ROW_W-1:0] load_bid_row,
@@ -314,6 +317,37 @@ module ob_hot_chk (
         "ob_hot_chk a_hot_rpt_beyond_worse: engine %0d beyond change at or better than the boundary %0d",
         engine_id,
         rpt_bound
+    );
+
+  // FILL INPUT
+  // An appending fill into a side with a free level brings at least one
+  // order at a price behind every kept level, the input rule of the proof of
+  // the engine.
+  function automatic bit fill_behind(input logic [`OB_ROW_W-1:0] row, input bit ask,
+                                     input logic [31:0] price);
+    logic [`OB_LVL_W-1:0] a;
+    for (int i = 0; i < `OB_LEVELS; i++) begin
+      a = row[i*`OB_LVL_W+:`OB_LVL_W];
+      if (a[`OB_LVL_COUNT] != '0 && (ask ? price <= a[`OB_LVL_PRICE] : price >= a[`OB_LVL_PRICE]))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  wire fill_ask = bk_info[`OB_DEC_SIDE];
+  wire [`OB_ROW_W-1:0] fill_row = fill_ask ? ask_row : bid_row;
+  wire fill_full = fill_row[(`OB_LEVELS-1)*`OB_LVL_W+64+:16] != '0;
+
+  a_hot_fill_behind :
+  assert property (@(posedge clk) disable iff (off)
+      op_fill && fill_append && !fill_full |->
+      fill_cnt != '0 && fill_behind(fill_row, fill_ask, fill_price))
+  else
+    $error(
+        "ob_hot_chk a_hot_fill_behind: engine %0d fill at %0d with %0d orders not behind the kept levels",
+        engine_id,
+        fill_price,
+        fill_cnt
     );
 
   // BOOK INVARIANTS

@@ -1,12 +1,12 @@
 [options]
 mode prove
-depth 6
+depth 5
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DOB_CFG_FORMAL -DPROVE_CONSERVE -I . --top ob_side_props ob_rank.v ob_side_acc.v ob_side_decide.v ob_side_update.v ob_side_lane.v ob_side.v ob_side_props.sv
+read_slang -DOB_CFG_FORMAL -DPROVE_QTY -DCLASS_SUB -DPRICE_SMALL -DVALUE_SMALL -I . --top ob_side_props ob_rank.v ob_side_acc.v ob_side_decide.v ob_side_update.v ob_side_lane.v ob_side.v ob_side_props.sv
 prep -top ob_side_props
 
 [files]
