@@ -141,22 +141,24 @@ module ob_side_props (
 `ifdef CLASS_FILL
   assume property (@(posedge clk) !in_valid || in_fill);
 `endif
-`ifdef CLASS_MESSAGE
-  assume property (@(posedge clk) !in_valid || !in_fill);
-`endif
 `ifdef CLASS_ADD
   assume property (@(posedge clk) !in_valid || (!in_fill && !in_sub_v));
 `endif
 `ifdef CLASS_SUB
   assume property (@(posedge clk) !in_valid || (!in_fill && !in_add_v));
 `endif
+
+  // A decision with both a sub and an add is a MODIFY of ob_otab, which
+  // moves exactly one order.
 `ifdef CLASS_MODIFY_SAME
   assume property (@(posedge clk)
-      !in_valid || (!in_fill && in_sub_v && in_add_v && in_sub_price == in_add_price));
+      !in_valid || (!in_fill && in_sub_v && in_add_v && in_sub_cnt &&
+                    in_sub_price == in_add_price));
 `endif
 `ifdef CLASS_MODIFY_MOVE
   assume property (@(posedge clk)
-      !in_valid || (!in_fill && in_sub_v && in_add_v && in_sub_price != in_add_price));
+      !in_valid || (!in_fill && in_sub_v && in_add_v && in_sub_cnt &&
+                    in_sub_price != in_add_price));
 `endif
 
   // EXPECTED TOTALS, A1 TO A3
