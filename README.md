@@ -130,6 +130,7 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make mutants` | the 30 one-line faults of the mutant table (`dv/mutants/mutants.tsv`), each in its own copy of `rtl/` and `dv/` against the test of its line, after that test has passed unchanged, then the counts of killed, proved, waived and surviving mutants |
 | `make mutants-unit` | the same for the lines tested by a unit bench or by an eqy proof, each bench in its ci tier and stopped at its first failing test. `make ci` runs it after the unit benches, whose pass stands for its bench baselines |
 | `make test-migr` | target (c) at full length, 1,000 migrations in each traffic mix (outside CI) |
+| `make formal` | the SymbiYosys proofs of `formal/` in the formal configuration, two at a time (below) |
 | `make model` | the Murphi models of migration and of the rebuild rescan with rumur, each under five minutes (outside CI) |
 | `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 and an OpenSTA report (outside CI) |
 | `make synth-pnr` | the same for the layout configuration (outside CI) |
@@ -138,7 +139,7 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make pnr` | stock OpenROAD-flow layout of the units of the layout configuration, one after another, and the table of their reports (outside CI) |
 | `make pnr-unit UNIT=m` | the same for one unit (outside CI) |
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, a C++ compiler, and for
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices, a C++ compiler, and for
 synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform.
 
 ## Configurations
@@ -253,6 +254,114 @@ cells for ob_rebuild with the purge table it replaced.
 | ob_hzd | pnr | 39,795 | 0 |
 | ob_check | pnr | 6,913 | 0 |
 | ob_migr | pnr | 768 | 0 |
+
+## Formal proofs
+
+`make formal` runs the SymbiYosys proofs in `formal/`, one `.sby` file per
+proof, in the formal configuration (`OB_CFG_FORMAL`). Each proof reads the
+RTL through the slang front end of Yosys into a wrapper that instantiates
+the unit, drives every input freely within the input rules listed below,
+and states its properties as clocked assertions of one expression over
+registered state. Every proof is unbounded, by k-induction in smtbmc with
+yices, and the depth given is the induction length. A proof passes only
+when sby ends with PASS, so a counterexample, an undecided induction step,
+an error or a time-out (`FORMAL_TIME`, 900 s) fails the target. Two proofs
+run at a time (`FORMAL_JOBS`).
+
+| proof | unit | property | depth | CPU time | SVA twin |
+|---|---|---|---|---|---|
+| `side_shape` | ob_side | every result row is packed from level 0, strictly sorted best first with no price twice, with every empty level all zero, and `out_kept` counts its valid levels | 6 | 24 s | `a_side_sorted`, `a_side_contiguous`, `a_side_empty_zero`, `a_side_kept` (ob_book_chk) |
+| `hot_shape` | ob_hot_engine | both sides of a bound engine stay in that shape through every message, fill and load | 6 | 13 s | `a_hot_bid_sorted`, `a_hot_ask_sorted` (ob_hot_chk) |
+| `side_orders` | ob_side | the orders of the side after an operation (kept counts and beyond count) are those before it, plus the order the decision adds, less the one it removes, unless the side faults | 5 | 21 s | `a_side_conserve` (ob_book_chk) |
+| `side_qty_fill` | ob_side | the same for the quantity, on fills | 5 | 3 s | `a_side_conserve` |
+| `side_qty_add` | ob_side | the same, on decisions that only add | 5 | 67 s | `a_side_conserve` |
+| `side_qty_sub` | ob_side | the same, on decisions that only remove or reduce | 5 | 12 s | `a_side_conserve` |
+| `side_qty_same` | ob_side | the same, on a MODIFY that keeps its price | 5 | not decided, stopped after 900 s of wall time |  `a_side_conserve` |
+| `side_qty_move` | ob_side | the same, on a MODIFY to another price | 5 | not decided, stopped after 900 s of wall time |  `a_side_conserve` |
+| `path_retire` | ob_otab, ob_cold, ob_hot | a message or fill issued to the cold path gets exactly one result (a record, or for a fill a record or none) 7 cycles after issue, one issued to an engine 6 cycles after, and no result comes in any other cycle, so each retires far inside 40 cycles of issue | 12 | 35 s | `a_res_timing` (ob_flow_chk), `a_cold_retire` and `a_hot_retire` (ob_retire_chk), `a_hot_res_timing` (ob_hot_chk) |
+
+CPU times are the process times that sby reports, from one run of `make
+formal` on a shared and loaded machine, 175 s for the seven proofs of the
+target. The two MODIFY classes are not in `make formal`, because no solver
+has decided them. In yices the induction step of `side_qty_same` passed,
+and neither base case (five steps from reset) nor the induction step of
+`side_qty_move` ended within 900 s of wall time on that machine. `make formal-side_qty_same` and `make
+formal-side_qty_move` run each alone, with bitwuzla on the base case and
+yices on the induction step.
+
+### Input rules
+
+Each wrapper assumes what the units around it guarantee. Where an assertion
+checks a rule in simulation, it is named beside the rule.
+
+- `ob_side_props`: a row in shape at A1 (the side's own earlier results,
+  `a_side_sorted` and its neighbours at the cold path's output), no order
+  change on a fill, one order on every adding decision (read from the
+  decisions of ob_otab, not asserted), and an appending fill into a side
+  with a free level that brings at least one order at a price behind every
+  kept level (`a_side_fill_behind`, ob_book_chk). The quantity proofs also
+  take a sub that removes the last order of a level to carry the whole
+  quantity of that level (`a_level_value`, ob_level_chk), and the MODIFY
+  classes take a decision with both a sub and an add to move exactly one
+  order, as the MODIFY of ob_otab does (read from its code, not asserted).
+- `ob_hot_props`: the bus rules of ob_hot_chk (`a_hot_spacing`,
+  `a_hot_load_alone`, `a_hot_bind_free`, `a_hot_op_bound`), loads in shape,
+  one order on every adding decision and the fill rule above
+  (`a_hot_fill_behind`, ob_hot_chk). Engine 0 is taken, because an engine
+  uses its number only to match the path field and the load engine.
+- `ob_path_props`: the frame rules of ob_hzd (`a_iss_read_once`,
+  `a_iss_bank_once`, `a_iss_row` and `a_iss_inst_spacing` of ob_flow_chk),
+  no issue before both init walks end, a path field that names the cold path
+  or an engine, and the operation formats of ob_hzd, ob_migr, ob_rescan and
+  ob_check (walk visits on the table only, copies on the rows only, a fill
+  on the rows exactly when it is cold, no row use by a message on an engine).
+  `a_walk_format` of ob_hzd_chk and `a_hot_no_row` of ob_ingress_chk check
+  the first and the last of these, and the others are read from the code.
+  The phase is driven as ob_hzd drives it. One helper assertion
+  (`p_late_frame`) ties the late frame of the rules to the one ob_otab
+  holds.
+
+### Small values in the sums
+
+The side only compares and moves prices. A run with prices of any width
+therefore has a twin with the same order and equalities among its at most
+nine prices (four levels, sub, add, fill, boundary and the zero of empty
+levels) below 16, so the conservation proofs take prices below 16 without
+loss. Counts and quantities are added, so that argument does not hold for
+them, and at full width the solvers did not finish the sums:
+
+- `side_orders` at full width was stopped unfinished after about 10
+  minutes in yices, and again with counts below 64 after 400 s.
+- The quantity proof of every operation at once was stopped unfinished
+  after 10 minutes in yices and about 7 minutes in bitwuzla, and with the
+  small values below after about 10 minutes in bitwuzla.
+
+The conservation proofs therefore hold for counts below 4 per level (beyond
+count below 16) and quantities below 16 per level (beyond quantity below
+64). Carries into the upper bits of the level and beyond adders are checked
+only in simulation, by `a_side_conserve`. The side keeps no state from one
+operation to the next, so the quantity proof is split by operation class,
+and a proof of one class covers that class in any mix.
+
+### Not proved
+
+- Quantity conservation between the order table and the levels of a book is
+  proved only per operation on one side, from the decision of ob_otab to the
+  levels. That the levels of every book equal the live orders of the order
+  table, across both paths, migrations and rescans, is checked in
+  simulation by ob_level_chk and not proved.
+- The cold path's row RAMs and row forwarding are not in any proof, so the
+  shape proof of the cold side assumes that the row it is given is the last
+  one written.
+- No proof covers migration or the rebuild (walk, purge table, rescan and
+  fills). That they lose or duplicate no update is argued by the Murphi
+  models of `make model` and checked in simulation by ob_migr_chk,
+  ob_rebuild_chk, ob_rescan_chk and ob_refill_chk. ob_rescan is not shown to
+  meet the fill rule that the side and engine proofs assume.
+- `path_retire` covers the issue bus to the result buses. The step from a
+  result bus into the output queues (ob_pub's one-entry skid) is checked by
+  ob_pub_chk in simulation, and the time a message waits in the FIFO before
+  issue is not bounded by any proof.
 
 ## Layout
 
@@ -551,4 +660,19 @@ found by a run or by reasoning.
   also on the banked CAM (`dv/mutants/run_mutants.sh --benches` with m11),
   and not at full size, where a trial was stopped unfinished after 8
   minutes.
-- Coverage and SymbiYosys proofs are not yet in the project.
+- Coverage is not yet in the project. Of the proofs that the requirements
+  ask for, `make formal` proves the shape of a side on ob_side and on an
+  engine, the conservation of orders and quantity per operation on ob_side
+  for small counts and quantities only, and the fixed result latency of the
+  book paths from issue. The quantity on a MODIFY (`side_qty_same`,
+  `side_qty_move`) has not been decided by any solver, so those two proofs
+  are left out of `make formal`. Conservation between the order table and the levels
+  of a whole book, and that migration and the rebuild lose or duplicate no
+  update, are not proved (Formal proofs, Not proved).
+- A sub that removes the last order of a kept level with less than the
+  level's quantity deletes the level and drops the rest of its quantity
+  without an integrity fault, and so does a decision that adds a quantity
+  with no order at the price of such a removed level. The order table makes
+  neither decision while it agrees with the levels, so the quantity proofs
+  take both as input rules. Found by counterexamples of `side_qty` before
+  those rules were added, and not reached by a test.
