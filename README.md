@@ -666,13 +666,14 @@ found by a run or by reasoning.
   for small counts and quantities only, and the fixed result latency of the
   book paths from issue. The quantity on a MODIFY (`side_qty_same`,
   `side_qty_move`) has not been decided by any solver, so those two proofs
-  are left out of `make formal`. Conservation between the order table and the levels
-  of a whole book, and that migration and the rebuild lose or duplicate no
-  update, are not proved (Formal proofs, Not proved).
+  are left out of `make formal`. Conservation between the order table and
+  the levels of a whole book, and that migration and the rebuild lose or
+  duplicate no update, are not proved (Formal proofs, Not proved).
 - A sub that removes the last order of a kept level with less than the
   level's quantity deletes the level and drops the rest of its quantity
-  without an integrity fault, and so does a decision that adds a quantity
-  with no order at the price of such a removed level. The order table makes
-  neither decision while it agrees with the levels, so the quantity proofs
-  take both as input rules. Found by counterexamples of `side_qty` before
-  those rules were added, and not reached by a test.
+  without an integrity fault. A decision that adds a quantity without an
+  order, at the price of a level whose last order its sub removes, drops
+  the added quantity the same way. The order table makes neither decision
+  while it agrees with the levels, so the conservation proofs of ob_side
+  take both as input rules. Found by counterexamples of those proofs before
+  the rules were added, and not reached by a test.
