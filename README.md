@@ -289,6 +289,16 @@ and neither base case (five steps from reset) nor the induction step of
 formal-side_qty_move` run each alone, with bitwuzla on the base case and
 yices on the induction step.
 
+Each proof in `make formal` was also run once by hand on a copy of the RTL
+with one planted fault, and failed there: `path_retire` with the none
+result of a fill inverted in ob_hot_engine (a counterexample 10 steps from
+reset), `side_orders` and `side_qty_add` with the count and the quantity of
+a pushed level left out of the beyond counters, and `side_shape` and
+`hot_shape` with the insert position of ob_side_update taken from one
+compare vector bit (`hot_shape` in its induction step, because its base
+case ends before a load and a fill reach the storage). No proof found a
+fault in the RTL.
+
 ### Input rules
 
 Each wrapper assumes what the units around it guarantee. Where an assertion
