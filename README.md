@@ -290,14 +290,19 @@ formal-side_qty_move` run each alone, with bitwuzla on the base case and
 yices on the induction step.
 
 Each proof in `make formal` was also run once by hand on a copy of the RTL
-with one planted fault, and failed there: `path_retire` with the none
-result of a fill inverted in ob_hot_engine (a counterexample 10 steps from
-reset), `side_orders` and `side_qty_add` with the count and the quantity of
-a pushed level left out of the beyond counters, and `side_shape` and
-`hot_shape` with the insert position of ob_side_update taken from one
-compare vector bit (`hot_shape` in its induction step, because its base
-case ends before a load and a fill reach the storage). No proof found a
-fault in the RTL.
+with one planted fault, and failed there:
+
+| proof | planted fault | result |
+|---|---|---|
+| `path_retire` | none result of a fill inverted in ob_hot_engine | counterexample 10 steps from reset |
+| `side_orders` | count of a pushed level left out of the beyond count | counterexample |
+| `side_qty_add` | quantity of a pushed level replaced by the added quantity | counterexample |
+| `side_qty_fill` | sub quantity taken from the beyond quantity in place of the fill's | counterexample |
+| `side_qty_sub` | beyond sub quantity left out | counterexample |
+| `side_shape` | insert position of ob_side_update taken from one compare vector bit | counterexample |
+| `hot_shape` | the same fault | induction step fails (the base case ends before a load and a fill reach the storage) |
+
+No proof found a fault in the RTL.
 
 ### Input rules
 
