@@ -297,7 +297,7 @@ with one planted fault, and failed there:
 | `path_retire` | none result of a fill inverted in ob_hot_engine | counterexample 10 steps from reset |
 | `side_orders` | count of a pushed level left out of the beyond count | counterexample |
 | `side_qty_add` | quantity of a pushed level replaced by the added quantity | counterexample |
-| `side_qty_fill` | sub quantity taken from the beyond quantity in place of the fill's | counterexample |
+| `side_qty_fill` | beyond quantity reduced by the sub quantity in place of the fill's | counterexample |
 | `side_qty_sub` | beyond sub quantity left out | counterexample |
 | `side_shape` | insert position of ob_side_update taken from one compare vector bit | counterexample |
 | `hot_shape` | the same fault | induction step fails (the base case ends before a load and a fill reach the storage) |
