@@ -262,10 +262,10 @@ proof, in the formal configuration (`OB_CFG_FORMAL`). Each proof reads the
 RTL through the slang front end of Yosys into a wrapper that instantiates
 the unit, drives every input freely within the input rules listed below,
 and states its properties as clocked assertions of one expression over
-registered state. Every proof is unbounded, by k-induction in smtbmc with
-yices, and the depth given is the induction length. A proof passes only
+registered state. Every proof of the target is unbounded, by k-induction in
+smtbmc with yices, and the depth given is the induction length. A proof passes only
 when sby ends with PASS, so a counterexample, an undecided induction step,
-an error or a time-out (`FORMAL_TIME`, 900 s) fails the target. Two proofs
+an error or a time-out (`FORMAL_TIME`, 900 s of wall time) fails the target. Two proofs
 run at a time (`FORMAL_JOBS`).
 
 | proof | unit | property | depth | CPU time | SVA twin |
@@ -278,7 +278,7 @@ run at a time (`FORMAL_JOBS`).
 | `side_qty_sub` | ob_side | the same, on decisions that only remove or reduce | 5 | 12 s | `a_side_conserve` |
 | `side_qty_same` | ob_side | the same, on a MODIFY that keeps its price | 5 | not decided, stopped after 900 s of wall time |  `a_side_conserve` |
 | `side_qty_move` | ob_side | the same, on a MODIFY to another price | 5 | not decided, stopped after 900 s of wall time |  `a_side_conserve` |
-| `path_retire` | ob_otab, ob_cold, ob_hot | a message or fill issued to the cold path gets exactly one result (a record, or for a fill a record or none) 7 cycles after issue, one issued to an engine 6 cycles after, and no result comes in any other cycle, so each retires far inside 40 cycles of issue | 12 | 35 s | `a_res_timing` (ob_flow_chk), `a_cold_retire` and `a_hot_retire` (ob_retire_chk), `a_hot_res_timing` (ob_hot_chk) |
+| `path_retire` | ob_otab, ob_cold, ob_hot | a message or fill issued to the cold path gets exactly one result (a record, or for a fill a record or none) 7 cycles after issue, one issued to an engine 6 cycles after, and no result comes in any other cycle, so every result comes far inside the 39 cycles after issue that ob_retire_chk allows | 12 | 35 s | `a_res_timing` (ob_flow_chk), `a_cold_retire` and `a_hot_retire` (ob_retire_chk), `a_hot_res_timing` (ob_hot_chk) |
 
 CPU times are the process times that sby reports, from one run of `make
 formal` on a shared and loaded machine, 175 s for the seven proofs of the
