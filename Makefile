@@ -188,15 +188,13 @@ model: | $(BUILD)
 # FORMAL
 # One SymbiYosys proof per file in formal/, at the formal configuration. A
 # proof passes only when sby reports PASS. A counterexample, an undecided
-# induction step, an error, a missing tool and a time-out all fail. The two
-# MODIFY classes of the quantity proof are left out, because no solver has
-# decided them yet. make formal-side_qty_same and make formal-side_qty_move run
-# each alone.
+# induction step, an error, a missing tool and a time-out all fail. The move
+# class of the quantity proof takes far the longest, so it starts first.
 SBY ?= sby
-FORMAL_PROOFS := side_shape hot_shape side_orders side_qty_fill side_qty_add side_qty_sub \
-  path_retire
+FORMAL_PROOFS := side_qty_move side_shape hot_shape side_orders side_qty_fill side_qty_add \
+  side_qty_sub side_qty_same path_retire
 FORMAL_JOBS ?= 2
-FORMAL_TIME ?= 900
+FORMAL_TIME ?= 1800
 
 formal: | $(BUILD)
 	@command -v $(SBY) > /dev/null 2>&1 || { echo "formal: $(SBY) not found"; exit 1; }

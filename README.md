@@ -262,10 +262,10 @@ proof, in the formal configuration (`OB_CFG_FORMAL`). Each proof reads the
 RTL through the slang front end of Yosys into a wrapper that instantiates
 the unit, drives every input freely within the input rules listed below,
 and states its properties as clocked assertions of one expression over
-registered state. Every proof of the target is unbounded, by k-induction in
-smtbmc with yices, and the depth given is the induction length. A proof passes only
+registered state. Every proof is unbounded, by k-induction in smtbmc, and
+the depth given is the induction length. A proof passes only
 when sby ends with PASS, so a counterexample, an undecided induction step,
-an error or a time-out (`FORMAL_TIME`, 900 s of wall time) fails the target. Two proofs
+an error or a time-out (`FORMAL_TIME`, 1,800 s of wall time) fails the target. Two proofs
 run at a time (`FORMAL_JOBS`).
 
 | proof | unit | property | depth | CPU time | SVA twin |
@@ -276,21 +276,20 @@ run at a time (`FORMAL_JOBS`).
 | `side_qty_fill` | ob_side | the same for the quantity, on fills | 5 | 3 s | `a_side_conserve` |
 | `side_qty_add` | ob_side | the same, on decisions that only add | 5 | 67 s | `a_side_conserve` |
 | `side_qty_sub` | ob_side | the same, on decisions that only remove or reduce | 5 | 12 s | `a_side_conserve` |
-| `side_qty_same` | ob_side | the same, on a MODIFY that keeps its price | 5 | not decided, stopped after 900 s of wall time |  `a_side_conserve` |
-| `side_qty_move` | ob_side | the same, on a MODIFY to another price | 5 | not decided, stopped after 900 s of wall time |  `a_side_conserve` |
+| `side_qty_same` | ob_side | the same, on a MODIFY that keeps its price, for quantities below 4 | 5 | 10 s |  `a_side_conserve` |
+| `side_qty_move` | ob_side | the same, on a MODIFY to another price, for quantities below 4 | 5 | 582 s |  `a_side_conserve` |
 | `path_retire` | ob_otab, ob_cold, ob_hot | a message or fill issued to the cold path gets exactly one result (a record, or for a fill a record or none) 7 cycles after issue, one issued to an engine 6 cycles after, and no result comes in any other cycle, so every result comes far inside the 39 cycles after issue that ob_retire_chk allows | 12 | 35 s | `a_res_timing` (ob_flow_chk), `a_cold_retire` and `a_hot_retire` (ob_retire_chk), `a_hot_res_timing` (ob_hot_chk) |
 
-CPU times are the process times that sby reports, from one run of `make
-formal` on a shared and loaded machine, 175 s for the seven proofs of the
-target. The two MODIFY classes are not in `make formal`, because no solver
-has decided them. In yices the induction step of `side_qty_same` passed,
-and neither base case (five steps from reset) nor the induction step of
-`side_qty_move` ended within 900 s of wall time on that machine. `make formal-side_qty_same` and `make
-formal-side_qty_move` run each alone, with bitwuzla on the base case and
-yices on the induction step.
+CPU times are the process times that sby reports, on a shared machine
+whose load stood near 20 on its eight cores. Every proof runs yices, except
+the base cases of the two MODIFY classes, which run bitwuzla because in
+yices they did not end within 15 minutes at quantities below 16. The times
+of those two come from runs of their `.sby` files alone and the rest from
+one run of `make formal`, about 767 s of CPU time in all. `side_qty_move`
+alone took 18 minutes of wall time there, so `FORMAL_TIME` is 1,800 s.
 
-Each proof in `make formal` was also run once by hand on a copy of the RTL
-with one planted fault, and failed there:
+Each proof but the two MODIFY classes was also run once by hand on a copy
+of the RTL with one planted fault, and failed there:
 
 | proof | planted fault | result |
 |---|---|---|
@@ -353,7 +352,8 @@ them, and at full width the solvers did not finish the sums:
 
 The conservation proofs therefore hold for counts below 4 per level (beyond
 count below 16) and quantities below 16 per level (beyond quantity below
-64). Carries into the upper bits of the level and beyond adders are checked
+64), and the two MODIFY classes for quantities below 4 (beyond quantity
+below 16), because at 16 neither base case ended within 15 minutes. Carries into the upper bits of the level and beyond adders are checked
 only in simulation, by `a_side_conserve`. The side keeps no state from one
 operation to the next, so the quantity proof is split by operation class,
 and a proof of one class covers that class in any mix.
@@ -678,12 +678,11 @@ found by a run or by reasoning.
 - Coverage is not yet in the project. Of the proofs that the requirements
   ask for, `make formal` proves the shape of a side on ob_side and on an
   engine, the conservation of orders and quantity per operation on ob_side
-  for small counts and quantities only, and the fixed result latency of the
-  book paths from issue. The quantity on a MODIFY (`side_qty_same`,
-  `side_qty_move`) has not been decided by any solver, so those two proofs
-  are left out of `make formal`. Conservation between the order table and
-  the levels of a whole book, and that migration and the rebuild lose or
-  duplicate no update, are not proved (Formal proofs, Not proved).
+  for small counts and quantities only (Formal proofs, Small values in the
+  sums), and the fixed result latency of the book paths from issue.
+  Conservation between the order table and the levels of a whole book, and
+  that migration and the rebuild lose or duplicate no update, are not
+  proved (Formal proofs, Not proved).
 - A sub that removes the last order of a kept level with less than the
   level's quantity deletes the level and drops the rest of its quantity
   without an integrity fault. A decision that adds a quantity without an
