@@ -270,23 +270,23 @@ run at a time (`FORMAL_JOBS`).
 
 | proof | unit | property | depth | CPU time | SVA twin |
 |---|---|---|---|---|---|
-| `side_shape` | ob_side | every result row is packed from level 0, strictly sorted best first with no price twice, with every empty level all zero, and `out_kept` counts its valid levels | 6 | 24 s | `a_side_sorted`, `a_side_contiguous`, `a_side_empty_zero`, `a_side_kept` (ob_book_chk) |
-| `hot_shape` | ob_hot_engine | both sides of a bound engine stay in that shape through every message, fill and load | 6 | 13 s | `a_hot_bid_sorted`, `a_hot_ask_sorted` (ob_hot_chk) |
+| `side_shape` | ob_side | every result row is packed from level 0, strictly sorted best first with no price twice, with every empty level all zero, and `out_kept` counts its valid levels | 6 | 25 s | `a_side_sorted`, `a_side_contiguous`, `a_side_empty_zero`, `a_side_kept` (ob_book_chk) |
+| `hot_shape` | ob_hot_engine | both sides of a bound engine stay in that shape through every message, fill and load | 6 | 12 s | `a_hot_bid_sorted`, `a_hot_ask_sorted` (ob_hot_chk) |
 | `side_orders` | ob_side | the orders of the side after an operation (kept counts and beyond count) are those before it, plus the order the decision adds, less the one it removes, unless the side faults | 5 | 21 s | `a_side_conserve` (ob_book_chk) |
 | `side_qty_fill` | ob_side | the same for the quantity, on fills | 5 | 3 s | `a_side_conserve` |
-| `side_qty_add` | ob_side | the same, on decisions that only add | 5 | 67 s | `a_side_conserve` |
-| `side_qty_sub` | ob_side | the same, on decisions that only remove or reduce | 5 | 12 s | `a_side_conserve` |
-| `side_qty_same` | ob_side | the same, on a MODIFY that keeps its price, for quantities below 4 | 5 | 10 s |  `a_side_conserve` |
-| `side_qty_move` | ob_side | the same, on a MODIFY to another price, for quantities below 4 | 5 | 582 s |  `a_side_conserve` |
-| `path_retire` | ob_otab, ob_cold, ob_hot | a message or fill issued to the cold path gets exactly one result (a record, or for a fill a record or none) 7 cycles after issue, one issued to an engine 6 cycles after, and no result comes in any other cycle, so every result comes far inside the 39 cycles after issue that ob_retire_chk allows | 12 | 35 s | `a_res_timing` (ob_flow_chk), `a_cold_retire` and `a_hot_retire` (ob_retire_chk), `a_hot_res_timing` (ob_hot_chk) |
+| `side_qty_add` | ob_side | the same, on decisions that only add | 5 | 69 s | `a_side_conserve` |
+| `side_qty_sub` | ob_side | the same, on decisions that only remove or reduce | 5 | 13 s | `a_side_conserve` |
+| `side_qty_same` | ob_side | the same, on a MODIFY that keeps its price, for quantities below 4 | 5 | 9 s |  `a_side_conserve` |
+| `side_qty_move` | ob_side | the same, on a MODIFY to another price, for quantities below 4 | 5 | 612 s |  `a_side_conserve` |
+| `path_retire` | ob_otab, ob_cold, ob_hot | a message or fill issued to the cold path gets exactly one result (a record, or for a fill a record or none) 7 cycles after issue, one issued to an engine 6 cycles after, and no result comes in any other cycle, so every result comes far inside the 39 cycles after issue that ob_retire_chk allows | 12 | 33 s | `a_res_timing` (ob_flow_chk), `a_cold_retire` and `a_hot_retire` (ob_retire_chk), `a_hot_res_timing` (ob_hot_chk) |
 
-CPU times are the process times that sby reports, on a shared machine
-whose load stood near 20 on its eight cores. Every proof runs yices, except
-the base cases of the two MODIFY classes, which run bitwuzla because in
-yices they did not end within 15 minutes at quantities below 16. The times
-of those two come from runs of their `.sby` files alone and the rest from
-one run of `make formal`, about 767 s of CPU time in all. `side_qty_move`
-alone took 18 minutes of wall time there, so `FORMAL_TIME` is 1,800 s.
+CPU times are the process times that sby reports, from one run of `make
+formal`, 797 s in all and 17.5 minutes of wall time on a shared machine
+whose load stood near 20 on its eight cores. `side_qty_move` took 612 s of
+that and ran alone for most of the wall time, so `FORMAL_TIME` is 1,800 s.
+Every proof runs yices, except the base cases of the two MODIFY classes,
+which run bitwuzla because in yices they did not end within 15 minutes at
+quantities below 16.
 
 Each proof but the two MODIFY classes was also run once by hand on a copy
 of the RTL with one planted fault, and failed there:
