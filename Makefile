@@ -133,19 +133,29 @@ MODELS := migration migration_pipe rescan
 # Each variant sets one rule constant of a model to false and must end with
 # the counterexample that the rule prevents.
 MODEL_VARIANTS := rescan_old_fill rescan_modify_emptied migration_purge_at_check \
-  migration_no_drain_hold migration_pipe_no_copy_hold migration_pipe_no_drain_hold
+  migration_no_drain_hold migration_no_start_wait migration_no_fill_wait \
+  migration_pipe_no_copy_hold migration_pipe_no_drain_hold migration_pipe_no_start_wait \
+  migration_pipe_no_fill_wait
 variant_rescan_old_fill := rescan FILL_MOVES_BOUNDARY
 variant_rescan_modify_emptied := rescan STOP_ON_EMPTIED
 variant_migration_purge_at_check := migration PURGE_AT_TABLE
 variant_migration_no_drain_hold := migration DRAIN_HOLD
+variant_migration_no_start_wait := migration START_WAITS_CHECK
+variant_migration_no_fill_wait := migration COPY_WAITS_FILL
 variant_migration_pipe_no_copy_hold := migration_pipe COPY_HOLD
 variant_migration_pipe_no_drain_hold := migration_pipe DRAIN_HOLD
+variant_migration_pipe_no_start_wait := migration_pipe START_WAITS_C2
+variant_migration_pipe_no_fill_wait := migration_pipe COPY_WAITS_FILL
 expect_rescan_old_fill := rescan unit placed a new order in the wrong region
 expect_rescan_modify_emptied := fill is not the best beyond level
 expect_migration_purge_at_check := order table outcome differs from stream order
 expect_migration_no_drain_hold := liveness property .every operation retires.* violated
+expect_migration_no_start_wait := held message changed its path
+expect_migration_no_fill_wait := copy issued before the old path drained
 expect_migration_pipe_no_copy_hold := cold operation saw a stale row
 expect_migration_pipe_no_drain_hold := did not reach its marked point within its bound|input stall above its bound
+expect_migration_pipe_no_start_wait := operation held in C2 changed its path
+expect_migration_pipe_no_fill_wait := copy took a book that had not drained
 model_rparen := )
 
 model: | $(BUILD)

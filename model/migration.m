@@ -11,6 +11,7 @@ const
   NUM_MESSAGES : 4;   -- messages taken from the input per run
   NUM_INC : 4;        -- incarnation values
   NUM_RESETS : 1;
+  NUM_FILLS : 1;      -- refill fills per run
 
   -- Purge rule. With true, a CLEAR makes its incarnation dead when it
   -- reaches the order table. With false, already at the check stage.
@@ -21,6 +22,16 @@ const
   -- false, it is parked until the replay queue empties by itself.
   DRAIN_HOLD : true;
 
+  -- Start rule. With true, a migration of i does not start while the check
+  -- stage holds a message of i. With false, it can start under a held
+  -- message, which is then parked and changes its path while it waits.
+  START_WAITS_CHECK : true;
+
+  -- Copy rule. With true, the copy also waits for a fill of its instrument
+  -- issued before the start and still on the old path. With false, only
+  -- messages hold it back.
+  COPY_WAITS_FILL : true;
+
 type
   inst_t : 0..NUM_INST-1;
   engine_t : 0..NUM_ENGINES-1;
@@ -28,7 +39,7 @@ type
   seq_t : 0..NUM_MESSAGES;
   inc_t : 0..NUM_INC-1;
 
-  kind_t : enum { OP_ADD, OP_EXECUTE, OP_CLEAR, OP_COPY, OP_FLOOD };
+  kind_t : enum { OP_ADD, OP_EXECUTE, OP_CLEAR, OP_COPY, OP_FLOOD, OP_FILL };
 
   op_t : record
     kind : kind_t;
@@ -63,8 +74,11 @@ var
   -- input and check stage
   messages_left : 0..NUM_MESSAGES;
   resets_left : 0..NUM_RESETS;
+  fills_left : 0..NUM_FILLS;
   head_valid : boolean;
   head : msg_t;
+  head_noted : boolean;     -- the check stage has held the head
+  head_noted_path : path_t; -- the path it showed then
 
   -- directory (active copy) and stream-order state
   hot : array [inst_t] of boolean;
@@ -122,6 +136,18 @@ var
 function migrating(i : inst_t) : boolean;
 begin
   return (migr_phase = MIGR_PARK | migr_phase = MIGR_REPLAY) & migr_inst = i;
+end;
+
+-- A message of an instrument takes the running migration's path when it is
+-- parked and the binding otherwise.
+function shown_path(i : inst_t) : path_t;
+begin
+  return migrating(i) ? migr_to : binding[i];
+end;
+
+function owned(k : msg_kind_t) : boolean;
+begin
+  return k = M_ADD | k = M_EXECUTE | k = M_CLEAR | k = M_FLOOD;
 end;
 
 function wants_unbind(i : inst_t) : boolean;
@@ -195,7 +221,7 @@ var i : inst_t;
 var hit : boolean;
 begin
   i := op.inst;
-  if op.rejected | op.kind = OP_FLOOD then return; endif;
+  if op.rejected | op.kind = OP_FLOOD | op.kind = OP_FILL then return; endif;
 
   if op.kind = OP_CLEAR then
     if PURGE_AT_TABLE then dead[i][op.inc] := true; endif;
@@ -222,7 +248,7 @@ begin
   if !book.held | book.inst != op.inst then
     error "operation reached a path that does not hold its book";
   endif;
-  if op.kind != OP_FLOOD then
+  if op.kind != OP_FLOOD & op.kind != OP_FILL then
     assert book.applied = op.seq "book update lost, duplicated or reordered";
     book.applied := op.seq + 1;
   endif;
@@ -231,7 +257,9 @@ end;
 procedure retire(op : op_t);
 var expected_path : path_t;
 begin
-  if op.kind = OP_FLOOD then
+  if op.kind = OP_FILL then
+    if !COPY_WAITS_FILL then return; endif;
+  elsif op.kind = OP_FLOOD then
     assert op.path = op.flood_path "record from the wrong side of the marked point";
   else
     if op.seq < mark[op.inst] then
@@ -277,6 +305,8 @@ procedure book_reset();
 begin
   head_valid := false;
   undefine head;
+  head_noted := false;
+  undefine head_noted_path;
   for i : inst_t do
     hot[i] := false;
     enabled[i] := true;
@@ -333,11 +363,13 @@ ruleset h0 : boolean; h1 : boolean; every : boolean do
     book_reset();
     messages_left := NUM_MESSAGES;
     resets_left := NUM_RESETS;
+    fills_left := NUM_FILLS;
     hot[0] := h0;
     hot[1] := h1;
     if every then
       messages_left := 0;
       resets_left := 0;
+      fills_left := 0;
       head_valid := true;
       head.kind := M_EPOCH_HOT;
       head.inst := 0;
@@ -386,7 +418,7 @@ end;
 -- and, with the hold, from the copy's book stage to the marked point.
 function head_held() : boolean;
 begin
-  return (head.kind = M_ADD | head.kind = M_EXECUTE | head.kind = M_CLEAR | head.kind = M_FLOOD) &
+  return owned(head.kind) &
     (migrating(head.inst) & replay_count = REPLAY_DEPTH |
      migrating(head.inst) & DRAIN_HOLD & copy_passed |
      !migrating(head.inst) & issue_count[head.inst] = ISSUE_DEPTH |
@@ -398,6 +430,9 @@ var op : op_t;
 var i : inst_t;
 begin
   i := head.inst;
+  if head_noted then
+    assert shown_path(i) = head_noted_path "held message changed its path";
+  endif;
   if head.kind = M_EPOCH_HOT then
     for j : inst_t do hot[j] := head.hot[j]; endfor;
   elsif head.kind = M_EPOCH_ENABLE then
@@ -448,6 +483,8 @@ begin
   endif;
   head_valid := false;
   undefine head;
+  head_noted := false;
+  undefine head_noted_path;
 end;
 
 rule "check stage"
@@ -455,6 +492,14 @@ rule "check stage"
 ==>
 begin
   check_head();
+end;
+
+rule "check stage holds the head"
+  head_valid & !head_noted & head_held()
+==>
+begin
+  head_noted := true;
+  head_noted_path := shown_path(head.inst);
 end;
 
 -- EVERY MESSAGE
@@ -493,12 +538,42 @@ ruleset i : inst_t do
   end;
 end;
 
+-- FILL
+-- A refill fill of instrument 0 takes its path from the binding. It never
+-- goes ahead of a message of its instrument and never issues during its
+-- migration. It is offered only while a move of the instrument is owed, so
+-- that it meets the start, which keeps the run within its time.
+rule "issue fill"
+  fills_left > 0 & !migrating(0) & (wants_bind(0) | wants_unbind(0)) & issue_count[0] = 0 &
+  !(head_valid & owned(head.kind) & head.inst = 0) &
+  pipe_count[binding[0]] < PATH_DEPTH
+==>
+var op : op_t;
+var i : inst_t;
+begin
+  i := 0;
+  op.kind := OP_FILL;
+  op.inst := i;
+  undefine op.seq;
+  op.inc := incarnation[i];
+  op.rejected := false;
+  op.expect_hit := false;
+  undefine op.copy_engine;
+  op.copy_bind := false;
+  undefine op.flood_path;
+  if COPY_WAITS_FILL then scoreboard[i] := scoreboard[i] + 1; endif;
+  pipe_push(binding[i], op);
+  fills_left := fills_left - 1;
+end;
+
 -- MIGRATION UNIT
 -- One migration at a time: unbinds first, lowest engine first, then binds in
 -- rising instrument order, each bind taking the lowest engine that is free.
 ruleset i : inst_t do
   rule "start migration"
     migr_phase = MIGR_IDLE &
+    !(START_WAITS_CHECK & head_valid & owned(head.kind) & head.inst = i &
+      (head_noted | head_held())) &
     (wants_unbind(i) &
      !exists j : inst_t do wants_unbind(j) & binding[j] < binding[i] endexists |
      wants_bind(i) & free_engine() < NUM_ENGINES &
@@ -675,6 +750,16 @@ cover "input stalled on a full replay queue"
 cover "bind waits for an engine that an unbind is freeing"
   migr_phase != MIGR_IDLE & migr_to = 0 & copy_in_flight() &
   (exists i : inst_t do wants_bind(i) endexists) & free_engine() = NUM_ENGINES;
+
+cover "copy waits for a fill on the old path"
+  migr_phase = MIGR_PARK &
+  exists p : path_t do exists n : 0..PATH_DEPTH-1 do
+    n < pipe_count[p] & pipe[p][n].kind = OP_FILL & pipe[p][n].inst = migr_inst
+  endexists endexists;
+
+cover "migration waits for a held message of its instrument"
+  migr_phase = MIGR_IDLE & head_valid & head_noted & owned(head.kind) &
+  (wants_bind(head.inst) | wants_unbind(head.inst));
 
 cover "marker for an instrument whose migration is still running"
   migr_phase != MIGR_IDLE & (migr_to != 0) != hot[migr_inst];

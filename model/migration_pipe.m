@@ -4,6 +4,7 @@
 -- SIZES
 const
   NUM_MESSAGES : 6;     -- messages of instrument A, B or EPOCH per run
+  NUM_FILLS : 1;        -- refill fills of A per run
   FLOOD_CYCLES : 24;    -- start to marked point with A taking every message
   FLOOD_LEAD : 4;       -- messages of A ahead of each marker, at most
   FLOOD_MARKERS : 2;
@@ -25,6 +26,15 @@ const
   -- Whether C2 holds an operation of A from the copy write to the marked
   -- point. With false, it parks until the replay queue empties by itself.
   DRAIN_HOLD : true;
+
+  -- Whether a migration starts only in a cycle in which C2 holds no
+  -- operation of A that cannot leave. With false, such an operation is
+  -- parked where it waits and the path it shows changes under it.
+  START_WAITS_C2 : true;
+
+  -- Whether a fill of A counts as an operation of A for the copy's
+  -- nine-frame clearance. With false, the copy waits only for messages.
+  COPY_WAITS_FILL : true;
 
 type
   seq_t : 0..SEQ_MAX;
@@ -61,11 +71,15 @@ type
 var
   phase : 0..1;
   messages_left : 0..NUM_MESSAGES;
+  fills_left : 0..NUM_FILLS;
+  fill_seq : seq_t;            -- stream position of the fill
   arrived : boolean;           -- a beat arrived in the last cycle
   head : stage_t;              -- FIFO head
   c0 : stage_t;
   c1 : stage_t;
   c2 : stage_t;
+  c2_shown : boolean;          -- C2 held its operation of A in the last cycle
+  c2_shown_hot : boolean;      -- the path it showed then
   next_seq : seq_t;            -- next stream position of A, given as C1 leaves
 
   issue_q : array [0..ISSUE_DEPTH-1] of queued_t;
@@ -79,6 +93,7 @@ var
   last_row_bank : 0..2;        -- row bank it used, 2 none (A 0, B 1)
   a_since : since_t;           -- frames since A or its copy last issued
   a_last_copy : boolean;       -- that was the copy
+  a_last_fill : boolean;       -- that was a fill
   b_since : 0..2;
 
   flight : array [0..NUM_FLIGHT-1] of flight_t;
@@ -103,6 +118,7 @@ var
   mark_new_hot : boolean;
   stall_cycles : 0..STALL_LIMIT + 1;
   last_replay : boolean;       -- the operation of the last frame was a replay
+  start_waited : boolean;      -- a start waited for an operation of A held in C2
 
   -- Every-message case: a beat of A every other cycle, with two markers
   -- among them, until the binding has followed the second one.
@@ -168,11 +184,15 @@ startstate "book reset"
 begin
   phase := 0;
   messages_left := NUM_MESSAGES;
+  fills_left := NUM_FILLS;
+  fill_seq := 0;
   arrived := false;
   head.valid := false;
   c0.valid := false;
   c1.valid := false;
   c2.valid := false;
+  c2_shown := false;
+  c2_shown_hot := false;
   next_seq := 0;
   issue_count := 0;
   replay_count := 0;
@@ -181,6 +201,7 @@ begin
   last_row_bank := 2;
   a_since := COPY_CLEAR;
   a_last_copy := false;
+  a_last_fill := false;
   b_since := 2;
   for n : 0..NUM_FLIGHT-1 do flight[n].valid := false; endfor;
   row_ram := 0;
@@ -200,6 +221,7 @@ begin
   mark_new_hot := false;
   stall_cycles := 0;
   last_replay := false;
+  start_waited := false;
   published := 0;
   flood := every_message;
   flood_markers := 0;
@@ -207,7 +229,10 @@ begin
   flood_cycles := 0;
   flood_held := false;
   flood_marks := 0;
-  if flood then messages_left := 0; endif;
+  if flood then
+    messages_left := 0;
+    fills_left := 0;
+  endif;
 end;
 end;
 
@@ -253,6 +278,10 @@ ruleset source : source_t; bank : 0..1 do
   var hold : boolean;
   var reserve : boolean;
   var issued_replay : boolean;
+  var c2_hot : boolean;
+  var c2_stuck : boolean;
+  var marked : boolean;
+  var issued_fill : boolean;
   begin
     start_phase := migr_phase;
     start_replay := replay_count;
@@ -364,9 +393,11 @@ ruleset source : source_t; bank : 0..1 do
     issued_b := false;
     issued_late := false;
     issued_replay := false;
+    issued_fill := false;
     row_bank := 2;
 
-    if start_phase = MIGR_PARK & a_since >= COPY_CLEAR & last_row_bank != 0 &
+    if start_phase = MIGR_PARK & last_row_bank != 0 &
+       (a_since >= COPY_CLEAR | !COPY_WAITS_FILL & a_last_fill & a_since >= 2) &
        !exists n : 0..ISSUE_DEPTH-1 do n < start_issue & issue_q[n].source = IN_A endexists then
       if bound then launch(F_UNBIND, 0, false); else launch(F_BIND, 0, true); endif;
       bound := !bound;
@@ -434,12 +465,33 @@ ruleset source : source_t; bank : 0..1 do
       endif;
     endif;
 
+    -- FILL
+    -- A fill of A takes a frame that nothing else uses, never while an
+    -- operation of A waits in C1, C2 or a queue, and not from a start to
+    -- its marked point. It reads no table and is a record of A at the next
+    -- stream position.
+    if !issued & fills_left > 0 & start_phase = MIGR_IDLE &
+       !(c1.valid & c1.source = IN_A) & !(c2.valid & c2.source = IN_A) &
+       !(exists n : 0..ISSUE_DEPTH-1 do n < start_issue & issue_q[n].source = IN_A endexists) &
+       a_may_issue(1 - phase, bound) then
+      launch(F_OP, next_seq, bound);
+      fill_seq := next_seq;
+      next_seq := next_seq + 1;
+      fills_left := fills_left - 1;
+      issued := true;
+      issued_a := true;
+      issued_fill := true;
+      issued_late := last_late;
+      if !bound then row_bank := 0; endif;
+    endif;
+
     last_late := issued & issued_late;
     last_row_bank := row_bank;
     last_replay := issued_replay;
     if issued_a then
       a_since := 1;
       a_last_copy := issued_copy;
+      a_last_fill := issued_fill;
     elsif a_since < COPY_CLEAR then
       a_since := a_since + 1;
     endif;
@@ -460,6 +512,19 @@ ruleset source : source_t; bank : 0..1 do
       c2_leaves := start_issue < ISSUE_DEPTH;
     else
       c2_leaves := c2.valid;
+    endif;
+    -- A held operation keeps the path it shows, parked on the running
+    -- migration's path or else on the binding.
+    c2_stuck := c2.valid & c2.source = IN_A & !c2_leaves;
+    if c2.valid & c2.source = IN_A then
+      c2_hot := c2_park ? mark_new_hot : bound;
+      if c2_shown & c2_hot != c2_shown_hot then
+        error "operation held in C2 changed its path";
+      endif;
+      c2_shown := c2_stuck;
+      c2_shown_hot := c2_hot;
+    else
+      c2_shown := false;
     endif;
     c1_moves := c1.valid & (!c2.valid | c2_leaves);
     c0_moves := c0.valid & (!c1.valid | c1_moves);
@@ -528,18 +593,25 @@ ruleset source : source_t; bank : 0..1 do
 
     -- MIGRATION UNIT
     -- Marked point: the copy has passed F+7, the replay queue is empty and
-    -- no parked operation leaves C2 in this cycle.
-    if start_phase = MIGR_REPLAY & copy_written & start_replay = 0 &
-       (!MARK_WAITS_C2 | !pushed_replay) then
+    -- no parked operation leaves C2 in this cycle. The next migration may
+    -- start in the same cycle, but not while C2 holds an operation of A.
+    marked := start_phase = MIGR_REPLAY & copy_written & start_replay = 0 &
+              (!MARK_WAITS_C2 | !pushed_replay);
+    if marked then
       migr_phase := MIGR_IDLE;
-      settle := 2;
+      flood_cycles := 0;
       if flood then flood_marks := flood_marks + 1; endif;
-    elsif hot_seen != hot_request then
+    endif;
+    start_waited := false;
+    if hot_seen != hot_request then
       hot_seen := hot_request;
       settle := 2;
     elsif settle > 0 then
       settle := settle - 1;
-    elsif start_phase = MIGR_IDLE & hot_seen != bound then
+    elsif (start_phase = MIGR_IDLE | marked) & hot_seen != bound &
+          START_WAITS_C2 & c2_stuck then
+      start_waited := true;
+    elsif (start_phase = MIGR_IDLE | marked) & hot_seen != bound then
       -- parking starts with the next cycle's C2
       migr_phase := MIGR_PARK;
       if c2.valid & c2.source = IN_A then mark := c2.seq; else mark := next_seq; endif;
@@ -597,6 +669,15 @@ cover "every-message migration reached its marked point"
 
 cover "every-message unbind reached its marked point"
   flood & flood_marks = FLOOD_MARKERS & !bound;
+
+cover "copy waits for a fill of A in flight"
+  migr_phase = MIGR_PARK & fills_left = 0 &
+  exists n : 0..NUM_FLIGHT-1 do
+    flight[n].valid & flight[n].kind = F_OP & flight[n].seq = fill_seq
+  endexists;
+
+cover "start waited for an operation of A held in C2"
+  start_waited;
 
 cover "second marker during a migration"
   migr_phase = MIGR_PARK & hot_request = bound |
