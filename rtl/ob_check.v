@@ -57,6 +57,8 @@ module ob_check (
     input  wire                              chk_ready,
     output wire                              chk_next_valid,
     output wire [                      15:0] chk_next_inst,
+    output wire                              chk_wait_valid,
+    output wire [            `OB_INST_W-1:0] chk_wait_inst,
     output wire [                      15:0] epoch_cur
 );
 
@@ -473,5 +475,9 @@ module ob_check (
   // Operation that C2 takes next, for the fill rule of the issue stage
   assign chk_next_valid = c1_valid_reg;
   assign chk_next_inst = c1_inst_reg;
+
+  // Instrument held in C2, for the migration start
+  assign chk_wait_valid = c2_valid_reg && c2_owned && !chk_ready;
+  assign chk_wait_inst = c2_inst_reg[`OB_INST_W-1:0];
 
 endmodule

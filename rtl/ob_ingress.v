@@ -51,6 +51,8 @@ module ob_ingress (
     input  wire                              chk_ready,
     output wire                              chk_next_valid,
     output wire [                      15:0] chk_next_inst,
+    output wire                              chk_wait_valid,
+    output wire [            `OB_INST_W-1:0] chk_wait_inst,
     // status
     output wire [                 16*32-1:0] seq_last,
     output wire [                      15:0] seq_sync,
@@ -308,6 +310,8 @@ module ob_ingress (
       .chk_ready     (chk_ready),
       .chk_next_valid(chk_next_valid),
       .chk_next_inst (chk_next_inst),
+      .chk_wait_valid(chk_wait_valid),
+      .chk_wait_inst (chk_wait_inst),
       .epoch_cur     (epoch_cur)
   );
 

@@ -24,6 +24,8 @@ module ob_migr (
     output wire                  park_hold,
     input  wire                  replay_idle,
     input  wire                  park_stall,
+    input  wire                  chk_wait_valid,
+    input  wire [`OB_INST_W-1:0] chk_wait_inst,
 
     output wire                  migr_busy,
     output wire [          15:0] migr_inst,
@@ -195,7 +197,13 @@ module ob_migr (
   // without the hold a busy instrument never reaches the marked point.
   wire drain_hold = (state_reg == ST_REPLAY) && copy_written;
   wire may_start = (state_reg == ST_IDLE) || mark_point;
-  wire start = may_start && settled && work;
+
+  // A migration does not start while C2 holds an operation of its
+  // instrument. Parking would change the path that operation shows, and at
+  // a marked point it would send the held operation after a second copy.
+  wire [INST_W-1:0] next_inst = unbind_any ? bind_inst_reg[unbind_engine] : bind_first_inst;
+  wire next_waits = chk_wait_valid && (chk_wait_inst == next_inst);
+  wire start = may_start && settled && work && !next_waits;
   wire start_unbind = start && unbind_any;
   wire start_bind = start && !unbind_any;
 

@@ -103,6 +103,8 @@ module ob_top (
   wire [            `OB_OP_W-1:0] chk_op;
   wire                            chk_next_valid;
   wire [                    15:0] chk_next_inst;
+  wire                            chk_wait_valid;
+  wire [          `OB_INST_W-1:0] chk_wait_inst;
   wire                            chk_ready;
   wire [               16*32-1:0] seq_last;
   wire [                    15:0] seq_sync;
@@ -376,6 +378,8 @@ module ob_top (
       .chk_ready     (chk_ready),
       .chk_next_valid(chk_next_valid),
       .chk_next_inst (chk_next_inst),
+      .chk_wait_valid(chk_wait_valid),
+      .chk_wait_inst (chk_wait_inst),
       .seq_last      (seq_last),
       .seq_sync      (seq_sync),
       .epoch_cur     (epoch_cur),
@@ -668,6 +672,8 @@ module ob_top (
       .park_hold     (park_hold),
       .replay_idle   (replay_idle),
       .park_stall    (park_stall),
+      .chk_wait_valid(chk_wait_valid),
+      .chk_wait_inst (chk_wait_inst),
       .migr_busy     (migr_busy),
       .migr_inst     (migr_inst),
       .migr_pending  (migr_pending),

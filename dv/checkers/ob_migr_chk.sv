@@ -23,6 +23,8 @@ module ob_migr_chk (
     input logic                              park_hold,
     input logic                              replay_idle,
     input logic                              park_stall,
+    input logic                              chk_wait_valid,
+    input logic [            `OB_INST_W-1:0] chk_wait_inst,
     input logic                              migr_busy,
     input logic [                      15:0] migr_inst,
     input logic                              migr_pending,
@@ -267,10 +269,26 @@ module ob_migr_chk (
         copy_engine
     );
 
+  // A migration never starts in a cycle in which C2 holds an operation of its
+  // instrument. The start is seen one cycle after it was decided.
+  logic chk_wait_q;
+  logic [InstW-1:0] chk_wait_inst_q;
+  always_ff @(posedge clk) begin
+    chk_wait_q <= chk_wait_valid;
+    chk_wait_inst_q <= chk_wait_inst;
+  end
+
+  a_start_not_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      start |-> !(chk_wait_q && (chk_wait_inst_q == copy_inst[InstW-1:0])))
+  else $error("ob_migr_chk a_start_not_held: migration of %0d started with it held in C2",
+              copy_inst);
+
   // PROGRESS
+  // A cycle in which C2 holds an operation may hold the start back.
   int settled_wait;
   always_ff @(posedge clk) begin
-    if (checks_off || park_valid || !mismatch || !hot_same) settled_wait <= 0;
+    if (checks_off || park_valid || !mismatch || !hot_same || chk_wait_valid) settled_wait <= 0;
     else settled_wait <= settled_wait + 1;
   end
 
@@ -341,6 +359,9 @@ module ob_migr_chk (
   cover property (@(posedge clk) disable iff (checks_off) park_stall);
   c_hold_stall :
   cover property (@(posedge clk) disable iff (checks_off) park_stall && park_hold);
+  c_start_waits :
+  cover property (@(posedge clk) disable iff (checks_off)
+      migr_done && mismatch && chk_wait_valid && (chk_wait_inst == park_inst));
 
 endmodule
 

@@ -44,6 +44,8 @@ module tb_migr;
   logic                     park_push = 1'b0;
   logic                     park_stall = 1'b0;
   wire                      replay_idle;
+  logic                     chk_wait_valid = 1'b0;
+  logic [        InstW-1:0] chk_wait_inst = '0;
   wire                      migr_busy;
   wire  [             15:0] migr_inst;
   wire                      migr_pending;
@@ -70,6 +72,8 @@ module tb_migr;
       .park_hold     (park_hold),
       .replay_idle   (replay_idle),
       .park_stall    (park_stall),
+      .chk_wait_valid(chk_wait_valid),
+      .chk_wait_inst (chk_wait_inst),
       .migr_busy     (migr_busy),
       .migr_inst     (migr_inst),
       .migr_pending  (migr_pending),
@@ -124,6 +128,33 @@ module tb_migr;
       park_push  <= 1'b0;
       park_stall <= 1'b0;
     end
+  end
+
+  // CHECK-STAGE HOLD
+  // C2 now and then holds an operation of a listed, bound or parked
+  // instrument for a few cycles, which must keep that instrument's next
+  // migration from starting.
+  int wait_pct = 3;
+  int wait_left = 0;
+  int wait_starts_held = 0;
+
+  always @(negedge clk) begin
+    if (wait_left > 0) begin
+      wait_left--;
+    end else if (($urandom() % 100) < wait_pct) begin
+      int pick = int'($urandom() % (2 * Engines + 1));
+      wait_left = int'(1 + $urandom() % 6);
+      if (pick < Engines) chk_wait_inst <= hot_inst[pick*InstW+:InstW];
+      else if (pick < 2 * Engines) chk_wait_inst <= bind_inst[(pick-Engines)*InstW+:InstW];
+      else chk_wait_inst <= park_inst;
+    end
+    chk_wait_valid <= (wait_left > 0) && !book_rst;
+  end
+
+  always @(posedge clk) begin
+    if (!book_rst && chk_wait_valid && u_dut.may_start && u_dut.settled && u_dut.work &&
+        u_dut.next_waits)
+      wait_starts_held++;
   end
 
   always @(posedge clk) begin
@@ -467,17 +498,19 @@ module tb_migr;
     end
     repeat (4) @(negedge clk);
 
-    if (binds == 0 || unbinds == 0 || chained == 0 || most_stall == 0 || measured_short == 0)
+    if (binds == 0 || unbinds == 0 || chained == 0 || most_stall == 0 || measured_short == 0 ||
+        wait_starts_held == 0)
       fail($sformatf(
-           "only %0d binds, %0d unbinds, %0d chained starts, %0d stalls, %0d owed after a later change",
-           binds, unbinds, chained, most_stall, measured_short));
+           "only %0d binds, %0d unbinds, %0d chained starts, %0d stalls, %0d owed after a later change, %0d starts held by C2",
+           binds, unbinds, chained, most_stall, measured_short, wait_starts_held));
     if (errors != 0) begin
       $display("FAIL tb_migr: %0d errors", errors);
       $fatal(1);
     end
     $display(
-        "PASS tb_migr: %0d migrations (%0d unbinds, %0d binds, %0d chained, %0d owed from a later change than the first unfollowed one), %0d applies, %0d resets, longest %0d cycles, most stall %0d",
-        migrations, unbinds, binds, chained, measured_short, applies, resets, longest, most_stall);
+        "PASS tb_migr: %0d migrations (%0d unbinds, %0d binds, %0d chained, %0d owed from a later change than the first unfollowed one), %0d applies, %0d resets, longest %0d cycles, most stall %0d, %0d cycles of a start held by C2",
+        migrations, unbinds, binds, chained, measured_short, applies, resets, longest, most_stall,
+        wait_starts_held);
     $finish;
   end
 
