@@ -238,6 +238,10 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``chk_park``
      - out
      - the C2 operation is parked
+   * - ``chk_wait_valid``, ``chk_wait_inst``
+     - out
+     - C2 holds an operation of ``chk_wait_inst`` that is not taken in this
+       cycle, to ob_migr
    * - ``seq_last[16*32]``, ``seq_sync[16]``, ``epoch_cur[15:0]``
      - out
      - status
@@ -687,7 +691,9 @@ visit is taken.
 
 A copy waits until no operation of its instrument is queued, arriving from
 C2 unparked, on the issue bus or in F+1 to F+7, until no other copy is in
-flight, and until it meets the frame rules. Its instrument then issues
+flight, and until it meets the frame rules. The owner bits mark every
+operation but a walk visit, so a fill of the instrument issued before the
+start holds the copy back until it has passed F+7. Its instrument then issues
 nothing until the copy has passed F+7 (B0+3), by which time the rows or the
 engine are written, so copies never need row forwarding. Two copies are at
 least nine cycles apart.
@@ -791,7 +797,14 @@ incarnation.
 C2 takes the path from the binding table in the cycle the operation leaves
 C2, so an operation behind a copy sees the new binding. While ob_migr parks
 an instrument, its operations leaving C2 take ``park_path``, the path of
-the running migration, and go to the replay queue (``chk_park``). EPOCH and
+the running migration, and go to the replay queue (``chk_park``). A
+migration does not start in a cycle in which C2 holds an operation of its
+instrument that is not taken (``chk_wait_valid``), because parking would
+change the path that operation shows while it waits. At a marked point the
+held operation's park bit falls and its path stays, since the binding
+already names the new path. A second migration of the same instrument then
+starts in the cycle the held operation leaves, and that operation goes on
+the path of the first one. EPOCH and
 BAD_INSTRUMENT messages always take the cold path and are never parked. An operation reads the
 order table (``OB_OP_USE_OTAB``) when it is an ADD, MODIFY, EXECUTE, CANCEL,
 DELETE or SNAP_LEVEL with no reject from C1 and a non-zero quantity. It
@@ -1194,6 +1207,10 @@ change of path.
    * - ``replay_idle``, ``park_stall``
      - in
      - from ob_hzd, for the marked point and the stall count
+   * - ``chk_wait_valid``, ``chk_wait_inst``
+     - in
+     - from the check stage, no migration of ``chk_wait_inst`` starts in
+       this cycle
    * - ``migr_busy``, ``migr_inst[15:0]``
      - out
      - high from the start of a migration of ``migr_inst`` to its marked
@@ -1214,7 +1231,8 @@ until the masks are formed from the new list. The next migration is the
 lowest engine to unbind, or else the lowest instrument to bind, which takes
 the lowest free engine. It starts when ob_migr is idle or in the cycle of
 the marked point of the one before, so migrations of a marker follow each
-other with no gap.
+other with no gap, unless C2 holds an operation of its instrument in that
+cycle (``chk_wait_valid``).
 
 A migration has three states. In DRAIN it parks its instrument and presents
 the copy, and ob_hzd takes the copy once the old path has drained. The

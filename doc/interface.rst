@@ -193,7 +193,8 @@ Processing order
 
 Messages are processed in the order they are taken on ``s_msg``. The
 outcome of every message is the outcome of applying the messages one at a
-time in that order, whatever their timing. The records of one instrument leave
+time in that order, whatever their timing, except where Meeting points
+below names another order. The records of one instrument leave
 ``m_depth`` in message order, and so do its ``m_bbo`` records. Records of
 different instruments may leave in any order relative to each other, and the
 epoch field places each of them before or after a marker.
@@ -426,7 +427,9 @@ one of them back by up to two cycles.
        which case its new price went to a kept level.
    * - migration of the instrument
      - The scan goes on. No fill issues from the start of the migration to
-       its marked point, and later fills take the new path.
+       its marked point, and later fills take the new path. A fill issued
+       before the start reaches the book on the old path before the copy
+       is taken, so the copy carries the level it appended.
    * - book reset
      - Every request and refill is dropped.
 
@@ -540,11 +543,16 @@ during that migration.
 A migration of instrument i runs as follows:
 
 1. It starts at most four cycles after the marker or APPLY, or in the cycle
-   the previous migration ends. From then on, messages of i that leave the
-   check stage are held back in a replay queue of 16 entries. Messages of i
-   taken earlier go on along the old path, and other instruments are not
+   the previous migration ends, but never in a cycle in which the check
+   stage holds a message of i that cannot leave. The start then comes in
+   the cycle that message leaves, and that message goes on along the old
+   path. Messages of i that leave the check stage after the start are held
+   back in a replay queue of 16 entries, so a message of i still in the
+   input FIFO at the start is held back, and every message of i that left
+   before the start goes on along the old path. Other instruments are not
    affected.
-2. When the old path has finished with every earlier message of i, both
+2. When the old path has finished with every earlier message of i and with
+   every fill of i issued before the start (a probe included), both
    sides of the book are copied to the new path: levels, beyond counters,
    boundary price, fault and stale bits. ``BIND e`` changes in the cycle
    the copy is taken.
@@ -556,7 +564,9 @@ A migration of instrument i runs as follows:
    the queue is empty. This is the drain hold. The migration ends at the
    marked point, the first cycle in which the copy has been written and the
    queue is empty. The held message and later messages of i take the new
-   path directly.
+   path directly. When another migration of i is owed at the marked point,
+   it starts in the cycle the held message leaves (step 1), so that message
+   takes the new path of this migration.
 
 The drain hold is needed because one instrument issues at most one message
 every two cycles, which is the rated input. Its replays would otherwise
@@ -566,7 +576,9 @@ lasts two cycles per queued message, so at most 32 cycles with a full
 queue of 16, and the input FIFO takes the messages that arrive meanwhile.
 
 The outcome of every message is that of stream order, exactly as without a
-migration, and the records of i keep message order. A migration therefore
+migration, except for the places of the order table that held messages and
+later messages of other instruments compete for (Meeting points). The
+records of i keep message order. A migration therefore
 changes only the latency of the messages of i taken between its start and
 its marked point, and of the messages held behind them. These are not
 bound by the latency limits of the Latency and rate section.
@@ -1391,12 +1403,20 @@ outcome.
   are taken before the event, so the two halves always belong together.
 * The clearing write of ``IRQ_STATUS`` and an integrity fault in one cycle:
   the fault is captured and the status stays set.
-* A held ADD or SNAP_LEVEL of a migrating instrument and a later ADD or
-  SNAP_LEVEL of another instrument whose keys hash to one bucket, when the
-  bucket and the overflow CAM have exactly one free place between them:
-  which of the two is rejected with TABLE_FULL is free, because the later
-  one can reach the order table first. Nothing else depends on the order of
-  messages of different instruments.
+* Messages held by a migration and later messages of other instruments
+  that compete for the places of one bucket or of the overflow CAM: the
+  later messages can reach the order table first, up to the replay of the
+  held ones, and the outcome is that of the order in which they reach it. A
+  held DELETE, CLEAR or SNAP_BEGIN, or EXECUTE or CANCEL of the whole
+  quantity, can therefore free its way or CAM entry after a later ADD or
+  SNAP_LEVEL has gone to the CAM or been rejected with TABLE_FULL. A held
+  ADD or SNAP_LEVEL can take a place that a later message frees, or lose
+  the last free place of its bucket or of the CAM to a later one. The same
+  holds without a migration for the CAM alone, between messages of
+  different instruments on different buckets that wait in the issue stage
+  together, because one can issue ahead of the other. OCCUPANCY, CAM_HWM
+  and ORDER_COUNT follow the order of the table. Nothing else depends on
+  the order of messages of different instruments.
 * A read of ``BIND e`` and the copy of a migration on engine e: ``BIND e``
   changes in the cycle the copy is taken, before the held messages are
   replayed.
