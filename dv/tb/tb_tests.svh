@@ -2533,6 +2533,8 @@ task automatic run_test(string name);
     "migr_worst": t_migr_worst();
     "migr_fault_side": t_migr_fault_side();
     "migr_rescan": t_migr_rescan();
+    "migr_table_order": t_migr_table_order();
+    "migr_fill_copy": t_migr_fill_copy();
     "migr_book_reset": t_migr_book_reset();
     // Rebuild rescan and target (d)
     "rescan_basic": t_rescan_basic();

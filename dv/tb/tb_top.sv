@@ -589,17 +589,47 @@ module tb_top;
     rd_wait = left;
   endfunction
 
+  // A test can have the model take the next message of one instrument after the message that
+  // follows it. This is the order of the order table when that message is held by a migration
+  // and the later one, of another instrument on another channel, passes it.
+  int defer_inst = -1;
+  bit defer_full = 0;
+  beat_t defer_data;
+  bit defer_last;
+  longint defer_hs;
+  int defer_done = 0;
+
   function automatic void take_message();
+    if (defer_inst >= 0 && !defer_full && s_msg_tdata[`OB_MSG_TYPE] != `OB_T_EPOCH &&
+        int'(s_msg_tdata[`OB_MSG_INST]) == defer_inst) begin
+      defer_data = s_msg_tdata;
+      defer_last = s_msg_tlast;
+      defer_hs   = cyc;
+      defer_full = 1;
+      msgs_taken++;
+      last_hs = cyc;
+      return;
+    end
+    model_take(s_msg_tdata, s_msg_tlast, cyc);
+    msgs_taken++;
+    last_hs = cyc;
+    if (defer_full) begin
+      defer_full = 0;
+      defer_inst = -1;
+      defer_done++;
+      model_take(defer_data, defer_last, defer_hs);
+    end
+  endfunction
+
+  function automatic void model_take(beat_t data, bit tlast, longint hs);
     result_t res;
     ob_inst_track t;
     exp_depth_t e;
-    res = model.apply(s_msg_tdata, s_msg_tlast);
-    msgs_taken++;
-    last_hs = cyc;
-    if (s_msg_tdata[`OB_MSG_TYPE] == `OB_T_EPOCH) epoch_hs = cyc;
+    res = model.apply(data, tlast);
+    if (data[`OB_MSG_TYPE] == `OB_T_EPOCH) epoch_hs = hs;
     t = get_track(res.key);
     e.drec = res.drec;
-    e.hs = cyc;
+    e.hs = hs;
     e.pos = res.pos;
     e.sig_v = res.sig_v && (res.key >= 0) && (res.key < INSTS);
     e.sig_bid = res.sig_bid;
@@ -607,7 +637,7 @@ module tb_top;
     t.dq.push_back(e);
     outstanding_depth++;
     if (res.bbo_v)
-      get_track(int'(res.inst)).bq.push_back(expect_bbo(res.brec, cyc, res.pos, int'(res.inst), 0));
+      get_track(int'(res.inst)).bq.push_back(expect_bbo(res.brec, hs, res.pos, int'(res.inst), 0));
   endfunction
 
   // DRIVERS

@@ -1182,3 +1182,222 @@ task automatic t_migr_book_reset();
   end
   migr_report("migr_book_reset");
 endtask
+
+// ISSUE WATCH
+// Cycle at which each of two messages, named by instrument and order ID, first issues
+bit issue_watch_on = 0;
+bit [15:0] issue_watch_inst[2];
+bit [63:0] issue_watch_id[2];
+longint issue_watch_at[2];
+
+always @(posedge clk) begin
+  if (issue_watch_on && dut.u_hzd.iss_valid && dut.u_hzd.iss_op[`OB_OP_IS_MSG]) begin
+    for (int k = 0; k < 2; k++)
+    if (issue_watch_at[k] < 0 && dut.u_hzd.iss_op[`OB_OP_INST] == issue_watch_inst[k] &&
+        dut.u_hzd.iss_op[`OB_OP_ID] == issue_watch_id[k])
+      issue_watch_at[k] = cyc;
+  end
+end
+
+// A marker moves x, and once x parks a message of x and then one of y go in back to back. The
+// message of x is held until the copy has been written, so the one of y reaches the order table
+// first, and the model takes the two in that order.
+task automatic table_order_trial(int x, bit hot, bit [3:0] type_x, bit [63:0] id_x, int y,
+                                 bit [3:0] type_y, bit [63:0] id_y, string what);
+  int guard = 0;
+  int moved;
+  bit [31:0] full_before = model.rej_count[`OB_R_TABLE_FULL];
+  // The two go in once ob_migr has seen the marker's new hot list, so that the message of x
+  // reaches C2 a few cycles after the start and well before the copy has been written.
+  migr_request(x, hot);
+  migr_marker();
+  while (dut.u_migr.settle_reg == 0 && !dut.u_migr.park_valid && guard++ < 100000)
+    @(posedge clk);
+  if (guard >= 100000) begin
+    error($sformatf("%s: ob_migr never saw the marker", what));
+    return;
+  end
+  issue_watch_inst = '{16'(x), 16'(y)};
+  issue_watch_id = '{id_x, id_y};
+  issue_watch_at = '{-1, -1};
+  issue_watch_on = 1;
+  defer_inst = x;
+  stim.send_msg(type_x, x, 0, id_x, (type_x == `OB_T_ADD) ? 400000 : 0,
+                (type_x == `OB_T_ADD) ? 5 : 0);
+  stim.send_msg(type_y, y, 0, id_y, (type_y == `OB_T_ADD) ? 400000 : 0,
+                (type_y == `OB_T_ADD) ? 5 : 0);
+  migr_settle(1, 1, what, moved);
+  drain();
+  issue_watch_on = 0;
+  if (defer_inst >= 0 || defer_full) error($sformatf("%s: the model never took the held message", what));
+  if (issue_watch_at[0] < 0 || issue_watch_at[1] < 0)
+    error($sformatf("%s: a watched message never issued", what));
+  else if (issue_watch_at[1] >= issue_watch_at[0])
+    error($sformatf("%s: the message of %0d issued %0d cycles after the held one of %0d", what, y,
+                    issue_watch_at[1] - issue_watch_at[0], x));
+  $display("NOTE %s: the message of %0d issued %0d cycles ahead of the held one, %0d TABLE_FULL",
+           what, y, issue_watch_at[0] - issue_watch_at[1],
+           model.rej_count[`OB_R_TABLE_FULL] - full_before);
+endtask
+
+// Held messages of a migrating instrument against later messages of another instrument on a
+// full bucket with the CAM full, where the table's order decides the outcome (design review
+// R36, Meeting points). In stream order the three trials give the opposite outcome each time.
+task automatic t_migr_table_order();
+  bit [127:0] key = {$urandom(), $urandom(), $urandom(), $urandom()};
+  int x = 5;
+  int y = 6;
+  int k = 7;
+  int target;
+  int other;
+  bit [63:0] probe = {$urandom(), $urandom()};
+  bit [63:0] ids_x[$];
+  bit [63:0] ids_y[$];
+  bit [63:0] ids_k[$];
+  bit [63:0] ids_other[$];
+  bit [31:0] full_before;
+  wait_init();
+  book_reset(key);
+  hot_list = '{};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 1;
+
+  // Keys of x, y and k in one bucket, and keys of y in a second one
+  target = bucket_of(key, 16'(x), probe);
+  while (ids_x.size() < 3) begin
+    if (bucket_of(key, 16'(x), probe) == target) ids_x.push_back(probe);
+    probe++;
+  end
+  while (ids_y.size() < 3) begin
+    if (bucket_of(key, 16'(y), probe) == target) ids_y.push_back(probe);
+    probe++;
+  end
+  while (ids_k.size() < WAYS - 2 + CAM) begin
+    if (bucket_of(key, 16'(k), probe) == target) ids_k.push_back(probe);
+    probe++;
+  end
+  other = (target + 1) % (1 << `OB_BUCKET_W);
+  while (ids_other.size() < WAYS + 1) begin
+    if (bucket_of(key, 16'(y), probe) == other) ids_other.push_back(probe);
+    probe++;
+  end
+  $display("NOTE migr_table_order: buckets %0d and %0d", target, other);
+
+  // Bucket full with one order of x and one of y, and the CAM full
+  send_add(x, 0, ids_x[0], 400000, 5);
+  send_add(y, 0, ids_y[0], 400000, 5);
+  foreach (ids_k[n]) send_add(k, n[0], ids_k[n], 32'(400000 + 100 * (n % 40)), 5);
+  drain();
+  if (model.cam_used != CAM) error($sformatf("setup left %0d CAM entries used", model.cam_used));
+
+  // A held DELETE of x frees a way that a later ADD of y misses
+  full_before = model.rej_count[`OB_R_TABLE_FULL];
+  table_order_trial(x, 1, `OB_T_DELETE, ids_x[0], y, `OB_T_ADD, ids_y[1],
+                    "migr_table_order, held DELETE against a later ADD");
+  if (model.rej_count[`OB_R_TABLE_FULL] != full_before + 1 || model.is_live(16'(y), ids_y[1]))
+    error("held DELETE against a later ADD: the later ADD was not rejected");
+
+  // The bucket full again, then a held ADD of x takes the way that a later DELETE of y frees
+  send_add(y, 0, ids_y[2], 400000, 5);
+  drain();
+  full_before = model.rej_count[`OB_R_TABLE_FULL];
+  table_order_trial(x, 0, `OB_T_ADD, ids_x[1], y, `OB_T_DELETE, ids_y[0],
+                    "migr_table_order, held ADD against a later DELETE");
+  if (model.rej_count[`OB_R_TABLE_FULL] != full_before)
+    error("held ADD against a later DELETE: the held ADD was not placed");
+  if (!model.is_live(16'(x), ids_x[1])) error("held ADD against a later DELETE: order not live");
+
+  // A second full bucket and one free CAM entry, which a later ADD of y takes from a held ADD
+  // of x
+  for (int n = 0; n < WAYS; n++) send_add(y, 0, ids_other[n], 400000, 5);
+  send_msg(`OB_T_DELETE, k, 0, ids_k[WAYS], 0, 0);
+  drain();
+  if (model.cam_used != CAM - 1) error($sformatf("%0d CAM entries used, expected %0d",
+                                               model.cam_used, CAM - 1));
+  full_before = model.rej_count[`OB_R_TABLE_FULL];
+  table_order_trial(x, 1, `OB_T_ADD, ids_x[2], y, `OB_T_ADD, ids_other[WAYS],
+                    "migr_table_order, two full buckets and one CAM entry");
+  if (model.rej_count[`OB_R_TABLE_FULL] != full_before + 1 || model.is_live(16'(x), ids_x[2]))
+    error("two full buckets and one CAM entry: the held ADD was not the one rejected");
+  if (defer_done != 3) error($sformatf("%0d held messages taken out of order, expected 3",
+                                       defer_done));
+  migr_report("migr_table_order");
+endtask
+
+// FILL WATCH
+// Starts of a migration of the watched instrument with one of its fills in flight, and cycles in
+// which its copy waits while such a fill is in flight
+int fill_watch_inst = -1;
+int fill_watch_starts = 0;
+int fill_watch_waits = 0;
+
+always @(posedge clk) begin
+  if (fill_watch_inst >= 0 && dut.u_rescan.fill_flight_reg &&
+      int'(dut.u_rescan.inst_reg) == fill_watch_inst) begin
+    if (dut.u_migr.start && int'(dut.u_migr.next_inst) == fill_watch_inst) fill_watch_starts++;
+    if (dut.u_migr.copy_req_valid && !dut.u_migr.copy_req_ready &&
+        int'(dut.u_migr.copy_inst_reg) == fill_watch_inst)
+      fill_watch_waits++;
+  end
+end
+
+// Markers move an instrument back and forth while its refill issues fills, each sent a swept
+// number of cycles after a fill issued, so that migrations start with a fill in flight on the
+// old path (design review R37). The copy waits for it, and the FILL records and the records of
+// later messages, checked against the model, show the level it appended on the new path.
+task automatic t_migr_fill_copy();
+  int x = 3;
+  int side = 0;
+  int trials = 0;
+  hot_list = '{1};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  fill_watch_inst = x;
+  for (int round = 0; round < 8 && fill_watch_waits == 0 || round < 3; round++) begin
+    int fills_before;
+    int guard = 0;
+    if (round > 0) send_msg(`OB_T_CLEAR, x, 0, 0, 0, 0);
+    deep_side(x, side, 130);
+    drain();
+    fills_before = fills_of(x, side);
+    delete_best(x, side, 40);
+    wait_sent();
+    while (fills_of(x, side) == fills_before && guard++ < 200000) @(posedge clk);
+    if (fills_of(x, side) == fills_before) begin
+      error($sformatf("migr_fill_copy round %0d: the refill issued no fill", round));
+      break;
+    end
+    for (int n = 0; n < 4; n++) begin
+      int moved;
+      bit issued = 0;
+      migr_request(x, !migr_hot_request(x));
+      guard = 0;
+      while (!issued && guard++ < 2000) begin
+        @(posedge clk);
+        issued = dut.u_hzd.fill_req_valid && dut.u_hzd.fill_req_ready &&
+            int'(dut.u_hzd.fill_req_op[`OB_OP_INST]) == x;
+      end
+      if (!issued) begin
+        migr_marker();
+        migr_settle(1, 1, $sformatf("migr_fill_copy round %0d after the fills", round), moved);
+        break;
+      end
+      wait_cycles(trials % 8);
+      migr_marker();
+      migr_settle(1, 1, $sformatf("migr_fill_copy round %0d trial %0d", round, n), moved);
+      trials++;
+    end
+    wait_refills();
+  end
+  drain();
+  $display("NOTE migr_fill_copy: %0d trials, %0d starts with a fill in flight, %0d cycles of a copy waiting for it",
+           trials, fill_watch_starts, fill_watch_waits);
+  if (fill_watch_starts == 0 || fill_watch_waits == 0)
+    error("no migration started with a fill of its instrument in flight");
+  fill_watch_inst = -1;
+  migr_report("migr_fill_copy");
+endtask
