@@ -238,15 +238,19 @@ end;
 
 -- ONE CYCLE
 -- Every decision reads the registers as they were at the start of the cycle.
-ruleset source : source_t; bank : 0..1 do
+-- A fill is offered in a cycle only when fill_now is chosen, in the last
+-- two cycles before a start can come, so that it meets the copy. A fill at
+-- any time took the run past five minutes.
+ruleset source : source_t; bank : 0..1; fill_now : boolean do
   rule "cycle"
-    !flood &
-    ((source = IN_NONE & bank = 0) |
-     (source != IN_NONE & messages_left > 0 & !arrived)) |
-    flood &
-    ((flood_over() | arrived) ? (source = IN_NONE & bank = 0) :
-     (source = IN_A & flood_lead < FLOOD_LEAD |
-      source = IN_EPOCH & bank = 0 & flood_markers < FLOOD_MARKERS))
+    (!fill_now | fills_left > 0 & migr_phase = MIGR_IDLE & hot_seen != bound & settle <= 1) &
+    (!flood &
+     ((source = IN_NONE & bank = 0) |
+      (source != IN_NONE & messages_left > 0 & !arrived)) |
+     flood &
+     ((flood_over() | arrived) ? (source = IN_NONE & bank = 0) :
+      (source = IN_A & flood_lead < FLOOD_LEAD |
+       source = IN_EPOCH & bank = 0 & flood_markers < FLOOD_MARKERS)))
   ==>
   var f : flight_t;
   var pick : 0..ISSUE_DEPTH;
@@ -469,8 +473,8 @@ ruleset source : source_t; bank : 0..1 do
     -- A fill of A takes a frame that nothing else uses, never while an
     -- operation of A waits in C1, C2 or a queue, and not from a start to
     -- its marked point. It reads no table and is a record of A at the next
-    -- stream position.
-    if !issued & fills_left > 0 & start_phase = MIGR_IDLE &
+    -- stream position. Its cycle is chosen, within the window above.
+    if fill_now & !issued & fills_left > 0 & start_phase = MIGR_IDLE &
        !(c1.valid & c1.source = IN_A) & !(c2.valid & c2.source = IN_A) &
        !(exists n : 0..ISSUE_DEPTH-1 do n < start_issue & issue_q[n].source = IN_A endexists) &
        a_may_issue(1 - phase, bound) then
