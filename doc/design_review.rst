@@ -369,18 +369,33 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ADD of i against a later DELETE of j, and for two full buckets that
        compete for the last CAM entry.
      - minor (needs a full bucket and a full CAM)
-     - Not fixed yet. The meeting-point rules must name this outcome, or
-       table capacity must be reserved for held operations.
-     - none yet (known issue)
+     - The specification names the outcome (Meeting points): held messages
+       and later messages of other instruments that compete for the places
+       of one bucket or of the CAM take them in the order they reach the
+       table, and so do OCCUPANCY, CAM_HWM and ORDER_COUNT. Reserving
+       places for held messages would not give stream order either,
+       because whether an ADD needs the CAM is known only at the table. The
+       same review found the CAM race without a migration, between
+       messages of different instruments on different buckets that pass
+       each other in the issue queue, and the same rule names it.
+     - ``migr_table_order`` (all three cases, with the model taking the
+       two messages in the table's order and an issue watch that requires
+       the later message to issue first)
    * - R37
      - Drain hold review. The copy waits for every earlier message of i, but
        the specification does not say that it also waits for a fill of i
        issued before the migration started and still in flight, without
        which the new path's book would lack the appended level.
      - minor
-     - Not settled yet. Whether the drain test of ob_hzd counts fills has not
-       been checked against the specification.
-     - none yet (known issue)
+     - None needed in the design: the copy waits until no operation of its
+       instrument is on the issue bus or in F+1 to F+7, and the owner bits
+       of ob_hzd count a fill as such an operation. No fill issues from the
+       start to the marked point, so a fill can only be in flight at the
+       start. The specification now says that the copy waits for it
+       (Migration, step 2, and the refill events).
+     - ``migr_fill_copy`` (migrations started with a fill in flight and
+       the copy waiting for it), ``make model`` (``COPY_WAITS_FILL`` false
+       gives the counterexample in both models)
    * - R38
      - Drain hold review. The plan puts the old and new path split at the
        marked point, but replayed messages run on the new path before it.
@@ -397,22 +412,43 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - None needed: the specification and ob_migr hold from the cycle the
        copy is written (``park_hold``).
      - ``migr_busy_inst``, ob_migr checker (``a_hold_window``)
+   * - R40
+     - ``migr_rebind`` failed on the handshake rule of the issue stage
+       (``a_chk_hold``). At the marked point of an unbind of i, a bind of i
+       owed from a later marker started in the same cycle while the drain
+       hold kept the next message of i in C2. That message was then parked
+       for the bind and showed the engine's path instead of the cold one
+       while it waited. The same happened to a message of i stalled in C2
+       on a full issue queue when a migration of i started. The message
+       did not go down the old path: it was replayed after the second
+       copy, and both models with the start rule turned off and the
+       path check left out find no error of book, order or path.
+     - minor (a broken handshake rule, no wrong path)
+     - A migration does not start in a cycle in which C2 holds an operation
+       of its instrument that cannot leave (``chk_wait_valid``), and starts
+       in the cycle it leaves, so that operation goes on the path it
+       shows. The specification states the start rule (Migration, step 1).
+     - ``migr_rebind``, ob_migr checker (``a_start_not_held``), ob_hzd
+       checker (``a_chk_hold``), ob_migr unit bench (C2 holds driven at
+       random), ``make model`` (``START_WAITS_CHECK`` and ``START_WAITS_C2``
+       false give the counterexample)
 
 The review of the drain hold also left these questions that the Migration
 section does not yet settle, so a test cannot be written from it for them:
 
-- whether a message of i still in the input FIFO at the start goes on the old
-  path or is held;
 - whether "FIFO empty at the marker" is required at the marker or at each
   migration's start, which matters for a second migration from one marker;
 - the longest time from the start to the copy, on which the 32-cycle hold
   rests;
 - whether BAD_TYPE or SEQ_STALE messages that name i are held;
 - whether a stale bit set between the start and the copy survives the copy;
-- which path the held message takes when a second migration of i starts in
-  the cycle the first ends;
 - whether the 4,096 cycles count from the handshake of the marker or from
   its check stage;
 - whether the 4,096-cycle bound holds under markers in quick succession,
   since the order of moves has no ageing;
 - whether the refill bound includes fills blocked by migrations.
+
+Two more questions of that review are now settled by the start rule of R40
+(Migration, step 1): a message of i still in the input FIFO at the start is
+held back, and when a second migration of i is owed at a marked point, the
+held message goes on the path of the first one.

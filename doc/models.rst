@@ -41,6 +41,11 @@ checks, for every instrument:
   order;
 * no engine is bound twice, and the replay queue holds only the migrating
   instrument;
+* a message that the check stage has held leaves on the path it showed
+  while it was held, because a migration of its instrument does not start
+  while it is held (``START_WAITS_CHECK``);
+* the copy waits for a fill of its instrument still on the old path
+  (``COPY_WAITS_FILL``);
 * a migration reaches its marked point while its instrument takes every
   message.
 
@@ -49,7 +54,11 @@ Sizes: two instruments, two engines, a replay queue of 2, issue queues of
 messages after the initial load (which may bind either instrument or both)
 and one book reset at any point. Messages are ADD, EXECUTE, CLEAR (which
 stands for SNAP_BEGIN too), an EPOCH with new hot requests and an EPOCH
-that flips an enable bit. The every-message runs have no other messages and
+that flips an enable bit. One refill fill of instrument 0 may issue, on the
+path of the binding and never ahead of a message of its instrument. It is
+offered only while a move of that instrument is owed and has not started,
+because a fill of either instrument at any time took the run past five
+minutes. The every-message runs have no other messages and
 no book reset. Letting the flood start during any migration of the
 four-message runs went past five minutes, so it starts only at an initial
 binding.
@@ -78,7 +87,16 @@ incarnation), the publisher merge, snapshots beyond SNAP_BEGIN, the epoch
 field, and order-table buckets shared by two instruments (each instrument
 has its own slot, so the TABLE_FULL race of the specification's meeting
 points cannot occur). Five messages gave 13,084,039 states in 632 s on one
-thread, so the run was cut to four.
+thread, so the run was cut to four. With the start rule and the fill, the
+four-message run visits 3,135,872 states. It took 393 s on one thread of
+the shared machine while other builds ran, against 130 s on two threads for
+the 1,504,172 states before them, so its time under ``make model`` on two free
+threads has not been measured.
+
+With ``START_WAITS_CHECK`` false the model stops at a held message that
+changes its path. With that check also left out, it finds no error of
+book, order or path in 3,163,220 states, so a migration that starts under
+a held message breaks only the hold rule of the check stage.
 
 Migration, cycle by cycle
 -------------------------
@@ -93,7 +111,9 @@ issue slots. It is written to the RTL's cycles:
 * ob_migr seeing the new hot list one cycle after the flip and starting
   two cycles later, parking from the next cycle's C2, and ending at the
   first cycle with the copy past F+7, the registered replay queue empty and
-  no parked operation leaving C2;
+  no parked operation leaving C2. The next migration may start in the cycle
+  of the marked point, and never in a cycle in which C2 holds an operation
+  of A that cannot leave (``START_WAITS_C2``);
 * C2 leaving into the replay queue or the issue queue by their registered
   counts, and stalling only on a full replay queue;
 * issue with copy first, then a replay, then the oldest queued operation
@@ -109,11 +129,17 @@ issue slots. It is written to the RTL's cycles:
 * the drain hold, in which C2 holds A from the cycle the copy has passed
   F+7 to the marked point, and the frame after a replay takes no
   operation of B that would read the table late in the frame the next
-  replay reads in.
+  replay reads in;
+* one fill of A, offered in any cycle while a move of A is owed and no
+  migration runs. It takes a frame that nothing else uses, reads no table,
+  never issues while an operation of A waits in C1, C2 or a queue, and is
+  a record of A at the next stream position. It counts for the copy's
+  nine-frame clearance (``COPY_WAITS_FILL``).
 
 It checks that every book stage sees the book version its stream position
 needs, the side of the marked point of every operation, record order, the
-drain of the old path at the copy, the check-stage stall per migration, and
+drain of the old path at the copy, that an operation held in C2 keeps the
+path it shows, the check-stage stall per migration, and
 in the every-message run the cycles from the start of a migration to its
 marked point.
 

@@ -317,22 +317,19 @@ found by a run or by reasoning.
   `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
   change to the MIGR_WORST count, which moves no operation. It has not been
   run again on the final RTL.
-- `migr_rebind` fails on this release's RTL and is listed known. The
-  handshake checker of ob_hzd (`a_chk_hold`) finds the operation that the
-  check stage presents changed while it is stalled. The check stage takes
-  the path of an operation from the binding table in the cycle the
-  operation leaves (see the microarchitecture notes), so the path and the
-  row-use bit can change while the drain hold stalls it. Whether this
-  only breaks the checker's rule or can also send an operation down the
-  path of the old binding has not been diagnosed, so it counts as a
-  possible wrong-path fault of a rebind.
-- The review of the drain hold (design review R36 and R37, and the open
-  questions under that table) found that a held operation of the migrating
-  instrument and a later operation of another instrument can meet on a full
-  bucket with the CAM full and take the other outcome than in stream order,
-  and that the specification does not say whether the copy waits for a fill
-  of the instrument still in flight. Neither is fixed or tested yet, and
-  nine questions of the Migration section are still to be made exact.
+- Seven questions of the Migration section that the review of the drain
+  hold left open (listed under the design review table) are still to be
+  made exact, so no test is written from them.
+- Where held messages of a migrating instrument and later messages of
+  other instruments compete for the places of one bucket or of the overflow
+  CAM, and for the CAM between messages of different instruments that pass
+  each other in the issue queue, the specification leaves the outcome to
+  the order in which they reach the table (Meeting points). The reference
+  model follows stream order, so only `migr_table_order`, which tells the
+  model the table's order, checks such a case. A random test that fills
+  the CAM can disagree with the model there with no fault in the design.
+  The race in the issue queue was found by reading ob_hzd, and no test
+  reaches it.
 - The migration bounds are run only with the input FIFO empty at the
   marker, where the specification states them (`migr_busy_inst` empties it
   before each marker). A FIFO backlog of the migrating instrument can fill
