@@ -1407,9 +1407,10 @@ outcome.
   that compete for the places of one bucket or of the overflow CAM: the
   later messages can reach the order table first, up to the replay of the
   held ones, and the outcome is that of the order in which they reach it. A
-  held DELETE, CLEAR or SNAP_BEGIN, or EXECUTE or CANCEL of the whole
-  quantity, can therefore free its way or CAM entry after a later ADD or
-  SNAP_LEVEL has gone to the CAM or been rejected with TABLE_FULL. A held
+  held DELETE, or EXECUTE or CANCEL of the whole quantity, can therefore
+  free its way or CAM entry, and a held CLEAR or SNAP_BEGIN its CAM
+  entries, after a later ADD or SNAP_LEVEL has gone to the CAM or been
+  rejected with TABLE_FULL. A held
   ADD or SNAP_LEVEL can take a place that a later message frees, or lose
   the last free place of its bucket or of the CAM to a later one. The same
   holds without a migration for the CAM alone, between messages of
