@@ -72,7 +72,8 @@ var
   phase : 0..1;
   messages_left : 0..NUM_MESSAGES;
   fills_left : 0..NUM_FILLS;
-  fill_seq : seq_t;            -- stream position of the fill
+  fill_flying : boolean;       -- the fill has issued and not made its record
+  fill_seq : seq_t;            -- its stream position while it flies, else 0
   arrived : boolean;           -- a beat arrived in the last cycle
   head : stage_t;              -- FIFO head
   c0 : stage_t;
@@ -185,6 +186,7 @@ begin
   phase := 0;
   messages_left := NUM_MESSAGES;
   fills_left := NUM_FILLS;
+  fill_flying := false;
   fill_seq := 0;
   arrived := false;
   head.valid := false;
@@ -362,6 +364,10 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
         if f.kind = F_OP & ((f.hot & f.age = 6) | (!f.hot & f.age = 7)) then
           assert published = f.seq "record lost, duplicated or reordered";
           published := published + 1;
+          if fill_flying & f.seq = fill_seq then
+            fill_flying := false;
+            fill_seq := 0;
+          endif;
           f.valid := false;
         elsif f.kind != F_OP & f.age = 7 then
           copy_written := true;
@@ -479,6 +485,7 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
        !(exists n : 0..ISSUE_DEPTH-1 do n < start_issue & issue_q[n].source = IN_A endexists) &
        a_may_issue(1 - phase, bound) then
       launch(F_OP, next_seq, bound);
+      fill_flying := true;
       fill_seq := next_seq;
       next_seq := next_seq + 1;
       fills_left := fills_left - 1;
@@ -675,10 +682,7 @@ cover "every-message unbind reached its marked point"
   flood & flood_marks = FLOOD_MARKERS & !bound;
 
 cover "copy waits for a fill of A in flight"
-  migr_phase = MIGR_PARK & fills_left = 0 &
-  exists n : 0..NUM_FLIGHT-1 do
-    flight[n].valid & flight[n].kind = F_OP & flight[n].seq = fill_seq
-  endexists;
+  migr_phase = MIGR_PARK & fill_flying;
 
 cover "start waited for an operation of A held in C2"
   start_waited;
