@@ -130,8 +130,9 @@ issue slots. It is written to the RTL's cycles:
   F+7 to the marked point, and the frame after a replay takes no
   operation of B that would read the table late in the frame the next
   replay reads in;
-* one fill of A, offered in any cycle while a move of A is owed and no
-  migration runs. It takes a frame that nothing else uses, reads no table,
+* in runs of their own with four messages (``FILL_MESSAGES``), one fill of
+  A, offered in either of the last two cycles before a start can come. It
+  takes a frame that nothing else uses, reads no table,
   never issues while an operation of A waits in C1, C2 or a queue, and is
   a record of A at the next stream position. It counts for the copy's
   nine-frame clearance (``COPY_WAITS_FILL``).
@@ -152,7 +153,19 @@ With these sizes the longest stall of one migration, counting the drain
 hold, is 17 cycles in the six-message runs and 21 in the every-message run
 (``STALL_LIMIT`` 21, and 20 fails). An every-message migration reaches its
 marked point within 24 cycles of its start (``FLOOD_CYCLES``, and 23
-fails), and with the hold turned off it never does.
+fails), and with the hold turned off it never does. Both limits were found
+failing at 20 and 23 before the start rule and the fill, and the runs at 20
+and 23 have not been made since.
+
+With the start rule, a start at the marked point and the runs with a fill,
+the model visits 2,689,827 states. It took 537 s on two threads of the
+shared machine while other builds ran (load near 28 on 8 cores), so its
+time under ``make model`` on two free threads has not been measured. With
+``START_WAITS_C2`` false it stops at an operation held in C2 that changes
+its path. With that check also left out, it finds no error of book, order,
+path or stall in 2,682,059 states, and only the cover of a start that
+waited for C2 stays unhit. With ``COPY_WAITS_FILL`` false it stops at a
+bind copy that read the row before the fill had written it.
 
 The stall bound at 16 entries is not checked here, because 17 parked
 messages are far past what the checker can visit. It follows from the same

@@ -4,7 +4,8 @@
 -- SIZES
 const
   NUM_MESSAGES : 6;     -- messages of instrument A, B or EPOCH per run
-  NUM_FILLS : 1;        -- refill fills of A per run
+  NUM_FILLS : 1;        -- refill fills of A in a run with fills
+  FILL_MESSAGES : 4;    -- messages of a run with fills
   FLOOD_CYCLES : 24;    -- start to marked point with A taking every message
   FLOOD_LEAD : 4;       -- messages of A ahead of each marker, at most
   FLOOD_MARKERS : 2;
@@ -180,12 +181,12 @@ begin
 end;
 
 -- START
-ruleset every_message : boolean do
+ruleset every_message : boolean; with_fill : boolean do
 startstate "book reset"
 begin
   phase := 0;
-  messages_left := NUM_MESSAGES;
-  fills_left := NUM_FILLS;
+  messages_left := with_fill ? FILL_MESSAGES : NUM_MESSAGES;
+  fills_left := with_fill ? NUM_FILLS : 0;
   fill_flying := false;
   fill_seq := 0;
   arrived := false;
