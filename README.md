@@ -192,7 +192,7 @@ arrays stay in flops.
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
 | target (c) at CI length: 204 migrations at 68 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 67 cycles, worst stall 14 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
 | migration of an instrument that takes every message, then 90% of them, 8 migrations each, FIFO empty at each marker | each done within 4,096 cycles, each stall at most 32 cycles | worst duration 64 cycles, worst stall 29 cycles (MIGR_WORST), FIFO high-water mark 13 after a marker, `s_msg_tready` low in 0 cycles | `make test` (`migr_busy_inst`) |
-| target (c) at full length, 1,000 migrations in each mix (371 markers uniform, 343 markers 60%-hot), on the RTL before the change to the MIGR_WORST count | as above | worst duration 69 cycles uniform and 111 cycles 60%-hot, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch, 696,413 cycles in all | `make test-migr` |
+| target (c) at full length, 1,000 migrations uniform (373 markers) and 1,003 at 60% on one instrument (330 markers), on the RTL with the start rule of the migration (commit 8b3ec16) | as above | worst duration 67 cycles uniform and 92 cycles 60%-hot, worst stall 0 and 15 cycles, `s_msg_tready` low in 0 cycles, no mismatch, 743,116 cycles in all | `make test-migr` (its command run as the testbench binary with `+MIGRATIONS=1000`) |
 | target (d): 65,536 live orders with IDs that collide under the hash with its key at zero, random key | within Theorem 1's bound, (eh/d)^d e^-h = 3.789e-5 at h = 4, d = 16, so 2.48 entries expected | mean CAM occupancy 0.000 over 979 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
 | lint of the full configuration, Verilator part | | 62 s of CPU time | `make lint-full` |
@@ -313,10 +313,11 @@ found by a run or by reasoning.
   fills appended a level, and ob_rescan counts on the report of the fill
   that appended (the rescan unit bench passes with that rule). The two
   tests have not been run on it, so they stay listed known.
-- Target (c) at full length (`make test-migr`, run as its binary with
-  `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
-  change to the MIGR_WORST count, which moves no operation. It has not been
-  run again on the final RTL.
+- The two migration models were timed only on the shared machine under a
+  load near 28 on 8 cores: the message model took 393 s on one thread for
+  3,135,872 states and the cycle model 537 s on two threads for 2,689,827
+  states. Whether each stays under the five minutes of `make model` on two
+  free threads is not measured, and `make model` itself was not run.
 - Seven questions of the Migration section that the review of the drain
   hold left open (listed under the design review table) are still to be
   made exact, so no test is written from them.
