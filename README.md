@@ -178,7 +178,7 @@ arrays stay in flops.
 | worst setup slack of the cold side datapath within the layout configuration | 0 ps or more | +378.4 ps | `make synth-pnr` |
 | standard cells and slack, full configuration | | not measured, `make synth` has not been run. On the RTL before the banked CAM, ABC ran 23 minutes on the 256-entry CAM alone with the speed script without finishing | `make synth`, `make synth-unit UNIT=ob_cam CFG=full AREA=0` |
 | standard cells and worst setup slack of ob_cam alone, full configuration, slow corner, before placement, mapped with the area script, on the banked CAM | 0 ps or more | 473,358 cells, no macros (55,529 um2), +80.4 ps from `wr_index` to `hit_slot` (29 levels), +511.1 ps between registers (valid bits to the occupancy count) | `make synth-unit UNIT=ob_cam CFG=full` |
-| worst setup slack of ob_check alone, layout configuration, slow corner, before placement, on the RTL before the start rule of the migration | 0 ps or more | +173.5 ps (directory entry to the C2 partial-product registers), +246.5 ps from the C2 tick product to the reject field of `chk_op`, 6,913 cells | `make synth-unit UNIT=ob_check CFG=pnr` |
+| worst setup slack of ob_check alone, layout configuration, slow corner, before placement, on the RTL with the start rule of the migration | 0 ps or more | +192.8 ps (directory entry to the C2 partial-product registers), +318.7 ps from the C2 partial products to `chk_op`, 7,002 cells, and no path to `chk_wait_valid` or `chk_wait_inst` among the worst of each start and end group | `make synth-unit UNIT=ob_check CFG=pnr` |
 | worst setup slack of ob_hzd alone, layout configuration, as above | 0 ps or more | +426.0 ps (instrument bits of `chk_op` to `walk_req_ready`), 39,795 cells | `make synth-unit UNIT=ob_hzd CFG=pnr` |
 | worst setup slack of ob_migr alone, layout configuration, as above, on the RTL with the start rule of the migration | 0 ps or more | +790.7 ps (`hot_inst` to `migr_pending`), 1,424 cells, and no path from `chk_wait_valid` or `chk_wait_inst` among the worst of each start and end group | `make synth-unit UNIT=ob_migr CFG=pnr` |
 | worst setup slack of ob_rebuild alone, full configuration, as above, on the RTL before the staged allocation | 0 ps or more | +81.3 ps (pending-search pointer through the chunk select, the first-free chain and the live-incarnation read to the purge masks, 46 levels), 109,000 cells | `make synth-unit UNIT=ob_rebuild CFG=full` |
@@ -387,15 +387,13 @@ found by a run or by reasoning.
 - The layout configuration (`make synth-pnr`) was last synthesized before
   this release and failed by -160.9 ps from the C2 tick product through the
   issue pick to the walk cursor. The tick reject has since been kept out of
-  the table and row use bits. ob_check (+173.5 ps) and ob_hzd (+426.0 ps)
-  meet timing alone on the RTL before the start rule of the migration, and
-  ob_migr (+790.7 ps) on the RTL with it, and the sum of the ob_check and
-  ob_hzd runs leaves about +440 ps on the tick path, but `make synth-pnr`
-  has not been run again, so the paths between units (among them the park
-  compare of C2 into the ready of ob_hzd and back to the check stage, and
-  on through `chk_wait_valid` to the start of ob_migr) have not been timed
-  together. ob_check has not been synthesized alone since it gained
-  `chk_wait_valid`. The engines meet timing
+  the table and row use bits. ob_check (+192.8 ps) and ob_migr (+790.7 ps)
+  meet timing alone on the RTL with the start rule of the migration, and
+  ob_hzd (+426.0 ps) on the RTL before it, but `make synth-pnr` has not
+  been run again, so the paths between units (among them the park compare
+  of C2 into the ready of ob_hzd and back to the check stage, and on
+  through `chk_wait_valid` to the start of ob_migr) have not been timed
+  together. The engines meet timing
   in place by +155.3 ps before placement only.
 - The full-size synthesis (`make synth`) has not been measured. ABC ran 23
   minutes on the 256-entry CAM alone with the speed script without
