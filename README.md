@@ -184,9 +184,9 @@ arrays stay in flops.
 | worst setup slack of the cold side datapath within the layout configuration | 0 ps or more | +378.4 ps | `make synth-pnr` |
 | standard cells and slack, full configuration | | not measured, `make synth` has not been run. On the RTL before the banked CAM, ABC ran 23 minutes on the 256-entry CAM alone with the speed script without finishing | `make synth`, `make synth-unit UNIT=ob_cam CFG=full AREA=0` |
 | standard cells and worst setup slack of ob_cam alone, full configuration, slow corner, before placement, mapped with the area script, on the banked CAM | 0 ps or more | 473,358 cells, no macros (55,529 um2), +80.4 ps from `wr_index` to `hit_slot` (29 levels), +511.1 ps between registers (valid bits to the occupancy count) | `make synth-unit UNIT=ob_cam CFG=full` |
-| worst setup slack of ob_check alone, layout configuration, slow corner, before placement | 0 ps or more | +173.5 ps (directory entry to the C2 partial-product registers), +246.5 ps from the C2 tick product to the reject field of `chk_op`, 6,913 cells | `make synth-unit UNIT=ob_check CFG=pnr` |
+| worst setup slack of ob_check alone, layout configuration, slow corner, before placement, on the RTL with the start rule of the migration | 0 ps or more | +192.8 ps (directory entry to the C2 partial-product registers), +318.7 ps from the C2 partial products to `chk_op`, 7,002 cells, and no path to `chk_wait_valid` or `chk_wait_inst` among the worst of each start and end group | `make synth-unit UNIT=ob_check CFG=pnr` |
 | worst setup slack of ob_hzd alone, layout configuration, as above | 0 ps or more | +426.0 ps (instrument bits of `chk_op` to `walk_req_ready`), 39,795 cells | `make synth-unit UNIT=ob_hzd CFG=pnr` |
-| worst setup slack of ob_migr alone, layout configuration, as above | 0 ps or more | +885.6 ps (`hot_inst` to `migr_pending`), 768 cells | `make synth-unit UNIT=ob_migr CFG=pnr` |
+| worst setup slack of ob_migr alone, layout configuration, as above, on the RTL with the start rule of the migration | 0 ps or more | +790.7 ps (`hot_inst` to `migr_pending`), 1,424 cells, and no path from `chk_wait_valid` or `chk_wait_inst` among the worst of each start and end group | `make synth-unit UNIT=ob_migr CFG=pnr` |
 | worst setup slack of ob_rebuild alone, full configuration, as above, on the RTL before the staged allocation | 0 ps or more | +81.3 ps (pending-search pointer through the chunk select, the first-free chain and the live-incarnation read to the purge masks, 46 levels), 109,000 cells | `make synth-unit UNIT=ob_rebuild CFG=full` |
 | worst setup slack of ob_rebuild alone, layout configuration, as above, on the RTL before the staged allocation | 0 ps or more | +397.7 ps (the same allocation path, 31 levels), 14,870 cells | `make synth-unit UNIT=ob_rebuild CFG=pnr` |
 | worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script, on the RTL in which the collect queue registers the next slot's pick, key and quantity and the pop of a fill acts at the array registers, before this release's change of the RESCAN_COUNT rule in ob_rescan | 0 ps or more | +184.9 ps, from the visit count of the collect queue through the array update to the quantity registers of the refill array (37 levels), 134,268 cells and 2 macros | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
@@ -198,7 +198,7 @@ arrays stay in flops.
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
 | target (c) at CI length: 204 migrations at 68 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 67 cycles, worst stall 14 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
 | migration of an instrument that takes every message, then 90% of them, 8 migrations each, FIFO empty at each marker | each done within 4,096 cycles, each stall at most 32 cycles | worst duration 64 cycles, worst stall 29 cycles (MIGR_WORST), FIFO high-water mark 13 after a marker, `s_msg_tready` low in 0 cycles | `make test` (`migr_busy_inst`) |
-| target (c) at full length, 1,000 migrations in each mix (371 markers uniform, 343 markers 60%-hot), on the RTL before the change to the MIGR_WORST count | as above | worst duration 69 cycles uniform and 111 cycles 60%-hot, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch, 696,413 cycles in all | `make test-migr` |
+| target (c) at full length, 1,000 migrations uniform (373 markers) and 1,003 at 60% on one instrument (330 markers), on the RTL with the start rule of the migration (commit 8b3ec16) | as above | worst duration 67 cycles uniform and 92 cycles 60%-hot, worst stall 0 and 15 cycles, `s_msg_tready` low in 0 cycles, no mismatch, 743,116 cycles in all | `make test-migr` (its command run as the testbench binary with `+MIGRATIONS=1000`) |
 | target (d): 65,536 live orders with IDs that collide under the hash with its key at zero, random key | within Theorem 1's bound, (eh/d)^d e^-h = 3.789e-5 at h = 4, d = 16, so 2.48 entries expected | mean CAM occupancy 0.000 over 979 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
 | lint of the full configuration, Verilator part | | 62 s of CPU time | `make lint-full` |
@@ -442,26 +442,24 @@ found by a run or by reasoning.
   fills appended a level, and ob_rescan counts on the report of the fill
   that appended (the rescan unit bench passes with that rule). The two
   tests have not been run on it, so they stay listed known.
-- Target (c) at full length (`make test-migr`, run as its binary with
-  `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
-  change to the MIGR_WORST count, which moves no operation. It has not been
-  run again on the final RTL.
-- `migr_rebind` fails on this release's RTL and is listed known. The
-  handshake checker of ob_hzd (`a_chk_hold`) finds the operation that the
-  check stage presents changed while it is stalled. The check stage takes
-  the path of an operation from the binding table in the cycle the
-  operation leaves (see the microarchitecture notes), so the path and the
-  row-use bit can change while the drain hold stalls it. Whether this
-  only breaks the checker's rule or can also send an operation down the
-  path of the old binding has not been diagnosed, so it counts as a
-  possible wrong-path fault of a rebind.
-- The review of the drain hold (design review R36 and R37, and the open
-  questions under that table) found that a held operation of the migrating
-  instrument and a later operation of another instrument can meet on a full
-  bucket with the CAM full and take the other outcome than in stream order,
-  and that the specification does not say whether the copy waits for a fill
-  of the instrument still in flight. Neither is fixed or tested yet, and
-  nine questions of the Migration section are still to be made exact.
+- The two migration models were timed only on the shared machine under a
+  load near 28 on 8 cores: the message model took 393 s on one thread for
+  3,135,872 states and the cycle model 537 s on two threads for 2,689,827
+  states. Whether each stays under the five minutes of `make model` on two
+  free threads is not measured, and `make model` itself was not run.
+- Seven questions of the Migration section that the review of the drain
+  hold left open (listed under the design review table) are still to be
+  made exact, so no test is written from them.
+- Where held messages of a migrating instrument and later messages of
+  other instruments compete for the places of one bucket or of the overflow
+  CAM, and for the CAM between messages of different instruments that pass
+  each other in the issue queue, the specification leaves the outcome to
+  the order in which they reach the table (Meeting points). The reference
+  model follows stream order, so only `migr_table_order`, which tells the
+  model the table's order, checks such a case. A random test that fills
+  the CAM can disagree with the model there with no fault in the design.
+  The race in the issue queue was found by reading ob_hzd, and no test
+  reaches it.
 - The migration bounds are run only with the input FIFO empty at the
   marker, where the specification states them (`migr_busy_inst` empties it
   before each marker). A FIFO backlog of the migrating instrument can fill
@@ -518,12 +516,13 @@ found by a run or by reasoning.
 - The layout configuration (`make synth-pnr`) was last synthesized before
   this release and failed by -160.9 ps from the C2 tick product through the
   issue pick to the walk cursor. The tick reject has since been kept out of
-  the table and row use bits. ob_check (+173.5 ps), ob_hzd (+426.0 ps) and
-  ob_migr (+885.6 ps) meet timing alone on this release's RTL, and the sum
-  of the ob_check and ob_hzd runs leaves about +440 ps on the tick path,
-  but `make synth-pnr` has not been run again, so the paths between units
-  (among them the park compare of C2 into the ready of ob_hzd and back to
-  the check stage) have not been timed together. The engines meet timing
+  the table and row use bits. ob_check (+192.8 ps) and ob_migr (+790.7 ps)
+  meet timing alone on the RTL with the start rule of the migration, and
+  ob_hzd (+426.0 ps) on the RTL before it, but `make synth-pnr` has not
+  been run again, so the paths between units (among them the park compare
+  of C2 into the ready of ob_hzd and back to the check stage, and on
+  through `chk_wait_valid` to the start of ob_migr) have not been timed
+  together. The engines meet timing
   in place by +155.3 ps before placement only.
 - The full-size synthesis (`make synth`) has not been measured. ABC ran 23
   minutes on the 256-entry CAM alone with the speed script without
