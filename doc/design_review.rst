@@ -432,6 +432,60 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        checker (``a_chk_hold``), ob_migr unit bench (C2 holds driven at
        random), ``make model`` (``START_WAITS_CHECK`` and ``START_WAITS_C2``
        false give the counterexample)
+   * - R41
+     - A review of the start rule of R40, given only the specification and
+       the plan: an eighth CLEAR of i that waits for its incarnation range
+       at the check stage after an unbind of i is owed would hold the start
+       for a walk pass (at least 8,192 cycles), past the 4,096-cycle bound,
+       if the start rule counted that wait. The specification does not say
+       which stage the rule looks at.
+     - serious in the specification
+     - Not changed yet. In the RTL the incarnation wait is in C1
+       (``c1_wrap_wait``) and the start rule looks only at C2 waiting on
+       the issue stage (``chk_wait_valid``), so the case does not arise
+       there. Read in the RTL, not run. The specification must name C2 and
+       state the longest start delay.
+     - none yet
+   * - R42
+     - The same review: a bind of i owed from a second marker during an
+       unbind of i starts when the held message leaves, and a FIFO backlog
+       of i can fill the replay queue before the bind's copy is written, so
+       the hold passes 32 cycles although the FIFO was empty at the first
+       marker.
+     - serious
+     - Not fixed. Admitting one message of i to the replay queue every two
+       cycles would make the hold equal the time to the copy. Listed in the
+       known issues with the backlog case.
+     - none yet
+   * - R43
+     - The same review: the APPLY freeze holds the FIFO head while
+       DIR_BUSY is high. If a message of i held in C2 could not leave
+       during it, the migration of i would never start and DIR_BUSY would
+       never fall.
+     - serious if built that way
+     - The freeze acts at the FIFO output and messages past it drain, which
+       the specification must state. Not run.
+     - none yet
+   * - R44
+     - The same review: the plan advances the incarnation at the check stage
+       while the specification kills the orders of i only when the CLEAR
+       reaches the order table, so a held EXECUTE ahead of a held CLEAR
+       could miss its order.
+     - serious in the plan
+     - Each operation carries the incarnation read at its own C1, so a held
+       EXECUTE looks for its order with the incarnation before the CLEAR.
+       Read in the RTL. ``migr_clear`` runs CLEARs during migrations; no
+       test places a held EXECUTE right ahead of a held CLEAR.
+     - ``migr_clear`` (in part)
+   * - R45
+     - The same review: FAULT captures the first fault in book order, not
+       in stream order, so a held ADD of i and a later ADD of j that both
+       overflow a level can capture j. The same happens between the hot and
+       the cold path without a migration.
+     - minor
+     - The register section must state that FAULT holds the first fault in
+       book order. Not changed yet.
+     - none yet
 
 The review of the drain hold also left these questions that the Migration
 section does not yet settle, so a test cannot be written from it for them:

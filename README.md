@@ -428,6 +428,13 @@ Each line is a test listed as known in `dv/tb/tests.txt` or in a unit
 bench's script, a missed target, a feature not yet built, or a weakness
 found by a run or by reasoning.
 
+- A review of the migration start rule (design review R41 to R45) found
+  that the specification does not name the stage the rule looks at or the
+  longest start delay, that a bind owed from a second marker can hold the
+  input for more than 32 cycles behind a FIFO backlog of its instrument,
+  that the APPLY freeze must be stated to act at the FIFO output, and that
+  FAULT captures the first fault in book order. R41 and R44 were checked
+  against the RTL by reading only. None of them has a test yet.
 - `rescan_random` (seeds 1, 2 and 3) never fills: every scan it opens ends
   by an abort. Before this release its random CLEARs and SNAP_BEGINs and its
   adds ended every refill within a lap. The test now runs at one message
