@@ -993,6 +993,9 @@ copies and engine messages on the cold path make none.
      - meaning
    * - ``rpt_valid``, ``rpt_inst[OB_INST_W-1:0]``, ``rpt_side``
      - a message or fill of this instrument and its decision side
+   * - ``rpt_acted``
+     - the operation acted on ``rpt_side``, so the side fields below are
+       valid
    * - ``rpt_request``
      - the operation set ``OB_SIDE_RESCAN`` of a side with fewer than 32
        levels and beyond orders
@@ -1008,7 +1011,9 @@ where the rescan interface left them open:
 
 * The side fields and flags are zero unless the operation acted on
   ``rpt_side``, so a reject, an EPOCH, a SNAP_END and a clear report their
-  header alone.
+  header alone, with ``rpt_acted`` low. ob_rescan reads the side fields only
+  under ``rpt_acted``, because zero fields would otherwise read as a side
+  without beyond orders and end an open scan of that side.
 * The beyond changes of the operation (sub, add and push, with price,
   quantity and count) and whether a fill appended a level stay in the side
   datapath's own report (``OB_SRPT_*``). The bound checkers of ob_cold and
@@ -1381,9 +1386,9 @@ instrument and side.
    * - signal
      - dir
      - meaning
-   * - ``rpt_valid``, ``rpt_inst``, ``rpt_side``, ``rpt_request``,
-       ``rpt_kept``, ``rpt_beyond``, ``rpt_bound``, ``rpt_fill``,
-       ``rpt_fill_done``
+   * - ``rpt_valid``, ``rpt_inst``, ``rpt_side``, ``rpt_acted``,
+       ``rpt_request``, ``rpt_kept``, ``rpt_beyond``, ``rpt_bound``,
+       ``rpt_fill``, ``rpt_fill_done``
      - in
      - cold report bus, B0+3
    * - ``hrpt_*``

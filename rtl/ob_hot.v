@@ -34,6 +34,7 @@ module ob_hot (
     output wire                    hrpt_valid,
     output wire [  `OB_INST_W-1:0] hrpt_inst,
     output wire                    hrpt_side,
+    output wire                    hrpt_acted,
     output wire                    hrpt_request,
     output wire [   `OB_LEVEL_W:0] hrpt_kept,
     output wire                    hrpt_beyond,
@@ -52,7 +53,7 @@ module ob_hot (
   localparam integer KEPT_W = `OB_LEVEL_W + 1;
 
   // One engine's report, packed for the merge: header, side after and fill.
-  localparam integer RPT_W = (2 + INST_W + 1) + (KEPT_W + 1 + 32) + 2;
+  localparam integer RPT_W = (3 + INST_W + 1) + (KEPT_W + 1 + 32) + 2;
 
   // ENGINES
   wire [       ENGINES-1:0] engine_unload_valid;
@@ -78,6 +79,7 @@ module ob_hot (
       wire                  rpt_valid;
       wire [`OB_INST_W-1:0] rpt_inst;
       wire                  rpt_side;
+      wire                  rpt_acted;
       wire                  rpt_request;
       wire [ `OB_LEVEL_W:0] rpt_kept;
       wire                  rpt_beyond;
@@ -119,6 +121,7 @@ module ob_hot (
           .rpt_valid       (rpt_valid),
           .rpt_inst        (rpt_inst),
           .rpt_side        (rpt_side),
+          .rpt_acted       (rpt_acted),
           .rpt_request     (rpt_request),
           .rpt_kept        (rpt_kept),
           .rpt_beyond      (rpt_beyond),
@@ -131,6 +134,7 @@ module ob_hot (
         rpt_valid,
         rpt_inst,
         rpt_side,
+        rpt_acted,
         rpt_request,
         rpt_kept,
         rpt_beyond,
@@ -184,6 +188,7 @@ module ob_hot (
       hrpt_valid,
       hrpt_inst,
       hrpt_side,
+      hrpt_acted,
       hrpt_request,
       hrpt_kept,
       hrpt_beyond,

@@ -11,6 +11,7 @@ module ob_rescan (
     input  wire                              rpt_valid,
     input  wire [            `OB_INST_W-1:0] rpt_inst,
     input  wire                              rpt_side,
+    input  wire                              rpt_acted,
     input  wire                              rpt_request,
     input  wire [             `OB_LEVEL_W:0] rpt_kept,
     input  wire                              rpt_beyond,
@@ -21,6 +22,7 @@ module ob_rescan (
     input  wire                              hrpt_valid,
     input  wire [            `OB_INST_W-1:0] hrpt_inst,
     input  wire                              hrpt_side,
+    input  wire                              hrpt_acted,
     input  wire                              hrpt_request,
     input  wire [             `OB_LEVEL_W:0] hrpt_kept,
     input  wire                              hrpt_beyond,
@@ -159,17 +161,24 @@ module ob_rescan (
   );
 
   // REPORTS OF THE SIDE
+  // Only a report that acted on the side carries its kept depth, beyond flag
+  // and P. A reject, an EPOCH or a SNAP_END of the instrument reports its
+  // header with those fields zero, which would otherwise read as a side
+  // without beyond orders and end the scan.
   wire cold_mine = rpt_valid && (rpt_inst == inst_reg) && (rpt_side == side_reg);
   wire hot_mine = hrpt_valid && (hrpt_inst == inst_reg) && (hrpt_side == side_reg);
+  wire cold_acted = cold_mine && rpt_acted;
+  wire hot_acted = hot_mine && hrpt_acted;
   wire mine_any = cold_mine || hot_mine;
-  wire [COUNT_W-1:0] mine_kept = cold_mine ? rpt_kept : hrpt_kept;
-  wire mine_beyond = cold_mine ? rpt_beyond : hrpt_beyond;
-  wire [31:0] mine_bound = cold_mine ? rpt_bound : hrpt_bound;
+  wire mine_acted = cold_acted || hot_acted;
+  wire [COUNT_W-1:0] mine_kept = cold_acted ? rpt_kept : hrpt_kept;
+  wire mine_beyond = cold_acted ? rpt_beyond : hrpt_beyond;
+  wire [31:0] mine_bound = cold_acted ? rpt_bound : hrpt_bound;
   wire mine_fill = cold_mine ? rpt_fill : hrpt_fill;
   wire mine_fill_done = cold_mine ? rpt_fill_done : hrpt_fill_done;
   wire probe_report = (state_reg == S_PROBE_RPT) && mine_any && mine_fill;
-  wire probe_needed = (mine_kept < TRIGGER) && mine_beyond;
-  wire side_done = tracking && mine_any && ((mine_kept == FULL) || !mine_beyond);
+  wire probe_needed = mine_acted && (mine_kept < TRIGGER) && mine_beyond;
+  wire side_done = tracking && mine_acted && ((mine_kept == FULL) || !mine_beyond);
 
   // DECISIONS AT T3
   wire [INST_W-1:0] dec_inst = dec_op[INST_LSB+:INST_W];
@@ -466,7 +475,7 @@ module ob_rescan (
         lap_reg[0]    <= {LAP_W{1'b0}};
         lap_reg[1]    <= {LAP_W{1'b0}};
       end
-      if ((probe_report || tracking) && mine_any) begin
+      if ((probe_report || tracking) && mine_acted) begin
         kept_reg <= mine_kept;
       end
 

@@ -18,6 +18,7 @@ module ob_side_report (
     output reg                   rpt_valid,
     output reg  [`OB_INST_W-1:0] rpt_inst,
     output reg                   rpt_side,
+    output reg                   rpt_acted,
     output reg                   rpt_request,
     output reg  [ `OB_LEVEL_W:0] rpt_kept,
     output reg                   rpt_beyond,
@@ -44,6 +45,7 @@ module ob_side_report (
   always @(posedge clk) begin
     rpt_inst    <= in_valid ? in_inst : {`OB_INST_W{1'b0}};
     rpt_side    <= in_valid && in_side;
+    rpt_acted   <= acted;
     rpt_request <= acted && in_request;
     rpt_kept    <= acted ? in_kept : {KEPT_W{1'b0}};
     rpt_beyond  <= acted && (in_state[`OB_SIDE_BCNT] != {`OB_BCNT_W{1'b0}});

@@ -239,6 +239,7 @@ module ob_top (
   wire                              rpt_valid;
   wire [            `OB_INST_W-1:0] rpt_inst;
   wire                              rpt_side;
+  wire                              rpt_acted;
   wire                              rpt_request;
   wire [             `OB_LEVEL_W:0] rpt_kept;
   wire                              rpt_beyond;
@@ -248,6 +249,7 @@ module ob_top (
   wire                              hrpt_valid;
   wire [            `OB_INST_W-1:0] hrpt_inst;
   wire                              hrpt_side;
+  wire                              hrpt_acted;
   wire                              hrpt_request;
   wire [             `OB_LEVEL_W:0] hrpt_kept;
   wire                              hrpt_beyond;
@@ -514,6 +516,7 @@ module ob_top (
       .rpt_valid     (rpt_valid),
       .rpt_inst      (rpt_inst),
       .rpt_side      (rpt_side),
+      .rpt_acted     (rpt_acted),
       .rpt_request   (rpt_request),
       .rpt_kept      (rpt_kept),
       .rpt_beyond    (rpt_beyond),
@@ -523,6 +526,7 @@ module ob_top (
       .hrpt_valid    (hrpt_valid),
       .hrpt_inst     (hrpt_inst),
       .hrpt_side     (hrpt_side),
+      .hrpt_acted    (hrpt_acted),
       .hrpt_request  (hrpt_request),
       .hrpt_kept     (hrpt_kept),
       .hrpt_beyond   (hrpt_beyond),
@@ -586,6 +590,7 @@ module ob_top (
       .rpt_valid       (rpt_valid),
       .rpt_inst        (rpt_inst),
       .rpt_side        (rpt_side),
+      .rpt_acted       (rpt_acted),
       .rpt_request     (rpt_request),
       .rpt_kept        (rpt_kept),
       .rpt_beyond      (rpt_beyond),
@@ -640,6 +645,7 @@ module ob_top (
       .hrpt_valid      (hrpt_valid),
       .hrpt_inst       (hrpt_inst),
       .hrpt_side       (hrpt_side),
+      .hrpt_acted      (hrpt_acted),
       .hrpt_request    (hrpt_request),
       .hrpt_kept       (hrpt_kept),
       .hrpt_beyond     (hrpt_beyond),

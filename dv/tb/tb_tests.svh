@@ -2462,6 +2462,7 @@ task automatic run_test(string name);
       "rescan_empty_p",
       "rescan_cam",
       "rescan_abort_fills",
+      "rescan_inert",
       "counters",
       "fault_irq",
       "fault_irq_count",
@@ -2552,6 +2553,7 @@ task automatic run_test(string name);
     "rescan_queue": t_rescan_queue();
     "rescan_cam": t_rescan_cam();
     "rescan_abort_fills": t_rescan_abort_fills();
+    "rescan_inert": t_rescan_inert();
     "cam_theorem": t_cam_theorem();
     "cam_theorem_zero": t_cam_theorem_zero();
     // Counters, interrupt, register bus and header

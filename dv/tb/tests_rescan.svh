@@ -1237,3 +1237,57 @@ task automatic t_rescan_abort_fills();
     if (hits == 0) error($sformatf("abort sweep %0d: the change never came after a FILL record", variant));
   end
 endtask
+
+// Messages of the instrument that act on no side, sent while its bid refill is open: DELETEs and
+// EXECUTEs of unknown IDs, EPOCH markers that carry the instrument and SNAP_ENDs without a
+// snapshot. Their reports have zero side fields, which read as a side without beyond orders
+// would end the scan. The refill must run to its fills as one scan, with no abort.
+task automatic t_rescan_inert();
+  int inst = 4;
+  int chan;
+  bit [15:0] number = 16'd200;
+  bit [31:0] done;
+  bit [31:0] aborted;
+  bit [31:0] v;
+  rescan_mark_t m;
+  int sent = 0;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  chan = stim.chan_of(inst);
+  deep_side(inst, 0, 100);
+  wait_sent();
+  drain();
+
+  rescan_mark(inst, 0, m);
+  delete_best(inst, 0, 45);
+  wait_sent();
+  expect_scan_pending("deletes below 32 kept levels");
+
+  // Rounds spread over the walk while the scan stays open
+  for (int round = 0; round < 8; round++) begin
+    csr_read(`OB_A_RESCAN_STATUS, v);
+    if (!v[0]) break;
+    send_msg(`OB_T_DELETE, inst, 0, 64'(rescan_id++), 0, 0);
+    send_msg(`OB_T_EXECUTE, inst, 0, 64'(rescan_id++), 0, 1);
+    stim.inject(mk_beat(`OB_T_EPOCH, 4'(chan), stim.take_seq(chan), 16'(inst), 0, 0, 0, 0, number++), 1);
+    send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+    wait_sent();
+    sent += 4;
+    wait_cycles(400);
+  end
+  if (sent == 0) error("the scan closed before the first inert message");
+
+  wait_refills();
+  drain();
+  rescan_counts(done, aborted);
+  $display("NOTE inert: %0d inert messages during the scan, %0d FILL records, RESCAN_COUNT %0d to %0d, RESCAN_ABORT %0d to %0d",
+           sent, fills_of(inst, 0) - m.fills, m.done, done, m.aborted, aborted);
+  if (aborted != m.aborted) error($sformatf("RESCAN_ABORT rose by %0d", aborted - m.aborted));
+  if (done - m.done != 1) error($sformatf("RESCAN_COUNT rose by %0d, expected 1", done - m.done));
+  if (fills_of(inst, 0) - m.fills != 36)
+    error($sformatf("%0d FILL records, expected 36 (every beyond level)", fills_of(inst, 0) - m.fills));
+  if (model.book[inst][0].lv.size() != 55 || model.book[inst][0].bcnt != 0)
+    error($sformatf("bid keeps %0d levels and %0d beyond orders, expected 55 and none",
+                    model.book[inst][0].lv.size(), model.book[inst][0].bcnt));
+endtask

@@ -26,11 +26,11 @@ module tb_rescan;
   logic book_rst = 1'b1;
   always #5 clk = ~clk;
 
-  logic rpt_valid, rpt_side, rpt_request, rpt_beyond, rpt_fill, rpt_fill_done;
+  logic rpt_valid, rpt_side, rpt_acted, rpt_request, rpt_beyond, rpt_fill, rpt_fill_done;
   logic [InstW-1:0] rpt_inst;
   logic [LevelW:0] rpt_kept;
   logic [31:0] rpt_bound;
-  logic hrpt_valid, hrpt_side, hrpt_request, hrpt_beyond, hrpt_fill, hrpt_fill_done;
+  logic hrpt_valid, hrpt_side, hrpt_acted, hrpt_request, hrpt_beyond, hrpt_fill, hrpt_fill_done;
   logic [InstW-1:0] hrpt_inst;
   logic [LevelW:0] hrpt_kept;
   logic [31:0] hrpt_bound;
@@ -348,6 +348,7 @@ module tb_rescan;
     bit hot;
     int inst;
     bit side;
+    bit acted;
     bit request;
     bit fill;
     bit appended;
@@ -372,6 +373,7 @@ module tb_rescan;
   int fills_made = 0;
   int fills_empty = 0;
   int msgs_done = 0;
+  int inert_done = 0;  // EPOCH and SNAP_END
   int visits_done = 0;
   int cam_orders = 0;
   int between_fills = 0;  // messages of the rescan side between two fills of one scan
@@ -477,6 +479,8 @@ module tb_rescan;
             slot_put(l, x);
           end
         end
+        `OB_T_EPOCH, `OB_T_SNAP_END: begin
+        end
         default: begin
           // CLEAR and SNAP_BEGIN make the old incarnation dead here. The
           // bench frees its slots at once, standing in for the purge table
@@ -552,14 +556,21 @@ module tb_rescan;
       end
       req = book_request(i, s);
       check_book(i, s);
-      reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, s, req, 1, appended});
+      reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, s, 1, req, 1, appended});
       return;
     end
+    // A message that does not act on a side reports its header alone
     if (r.info[`OB_DEC_REJ] != `OB_R_NONE) begin
       rejects[r.info[`OB_DEC_REJ]]++;
+      reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, r.info[`OB_DEC_SIDE], 0, 0, 0, 0});
       return;
     end
     msgs_done++;
+    if (r.mtype == `OB_T_EPOCH || r.mtype == `OB_T_SNAP_END) begin
+      inert_done++;
+      reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, r.info[`OB_DEC_SIDE], 0, 0, 0, 0});
+      return;
+    end
     if (r.mtype == `OB_T_CLEAR || r.mtype == `OB_T_SNAP_BEGIN) begin
       for (int k = 0; k < 2; k++) begin
         book[i][k].kept = 0;
@@ -568,7 +579,7 @@ module tb_rescan;
         book[i][k].flag = 0;
         book[i][k].asked = -1;
       end
-      reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, 0, 0, 0, 0});
+      reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, 0, 0, 0, 0, 0});
       return;
     end
     s = r.info[`OB_DEC_SIDE];
@@ -588,7 +599,7 @@ module tb_rescan;
     end
     req = book_request(i, s);
     check_book(i, s);
-    reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, s, req, 0, 0});
+    reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, s, 1, req, 0, 0});
   endtask
 
   task automatic drive_report(report_t p);
@@ -598,20 +609,22 @@ module tb_rescan;
       hrpt_valid = 1;
       hrpt_inst = InstW'(i);
       hrpt_side = s;
+      hrpt_acted = p.acted;
       hrpt_request = p.request;
-      hrpt_kept = (LevelW + 1)'(book[i][s].kept);
-      hrpt_beyond = book[i][s].bcnt > 0;
-      hrpt_bound = book[i][s].bound;
+      hrpt_kept = p.acted ? (LevelW + 1)'(book[i][s].kept) : '0;
+      hrpt_beyond = p.acted && book[i][s].bcnt > 0;
+      hrpt_bound = p.acted ? book[i][s].bound : '0;
       hrpt_fill = p.fill;
       hrpt_fill_done = p.appended;
     end else begin
       rpt_valid = 1;
       rpt_inst = InstW'(i);
       rpt_side = s;
+      rpt_acted = p.acted;
       rpt_request = p.request;
-      rpt_kept = (LevelW + 1)'(book[i][s].kept);
-      rpt_beyond = book[i][s].bcnt > 0;
-      rpt_bound = book[i][s].bound;
+      rpt_kept = p.acted ? (LevelW + 1)'(book[i][s].kept) : '0;
+      rpt_beyond = p.acted && book[i][s].bcnt > 0;
+      rpt_bound = p.acted ? book[i][s].bound : '0;
       rpt_fill = p.fill;
       rpt_fill_done = p.appended;
     end
@@ -698,10 +711,12 @@ module tb_rescan;
     dec_valid = 0;
     bk_valid = 0;
     rpt_valid = 0;
+    rpt_acted = 0;
     rpt_request = 0;
     rpt_fill = 0;
     rpt_fill_done = 0;
     hrpt_valid = 0;
+    hrpt_acted = 0;
     hrpt_request = 0;
     hrpt_fill = 0;
     hrpt_fill_done = 0;
@@ -971,6 +986,24 @@ module tb_rescan;
         if (test == "abort_clear" && rescan_abort != 1) fail("CLEAR did not abort the scan");
       end
 
+      // messages of the instrument that act on no side, in the walk and
+      // in the fill phase, leave the scan open
+      "inert": begin
+        build_short(0, 0, ids);
+        wait_state(4'd5, 5000);
+        msg(`OB_T_DELETE, 0, 999_999);
+        msg(`OB_T_EPOCH, 0, 0);
+        msg(`OB_T_SNAP_END, 0, 0);
+        wait_state(4'd7, 5000);
+        msg(`OB_T_EXECUTE, 0, 999_998, 0, 1);
+        msg(`OB_T_SNAP_END, 0, 0);
+        drain(5000);
+        if (fills_made != 2) fail($sformatf("inert made %0d fills, expected 2", fills_made));
+        if (rescan_count != 1 || rescan_abort != 0)
+          fail($sformatf("inert counted %0d scans and %0d aborts, expected one scan", rescan_count,
+                         rescan_abort));
+      end
+
       // the side comes back to a full book during the walk
       "full_side": begin
         build_short(0, 0, ids);
@@ -1017,6 +1050,8 @@ module tb_rescan;
             kind = rnd(100);
             if (kind < 2) begin
               msg((rnd(2) != 0) ? `OB_T_CLEAR : `OB_T_SNAP_BEGIN, rnd(Insts), 0);
+            end else if (kind < 5) begin
+              msg((rnd(2) != 0) ? `OB_T_EPOCH : `OB_T_SNAP_END, rnd(Insts), 0);
             end else if (live_n == 0 || (grow ? kind < 70 : kind < 20)) begin
               if (rnd(3) == 0) next_id = (next_id + 3) & ~longint'(3);
               void'(add(rnd(Insts), bit'(rnd(5) == 0), 20 + rnd(8), 1 + rnd(3)));
@@ -1043,8 +1078,9 @@ module tb_rescan;
     $display("tb_rescan %s seed %0d: fills %0d, empty fills %0d, messages %0d, visits %0d, CAM orders %0d, scans %0d, aborts %0d, changes between fills %0d",
              test, seed, fills_made, fills_empty, msgs_done, visits_done, cam_orders, rescan_count,
              rescan_abort, between_fills);
-    $display("rejects by reason: dup %0d, unknown %0d, full %0d", rejects[`OB_R_DUP_ORDER],
-             rejects[`OB_R_UNKNOWN], rejects[`OB_R_TABLE_FULL]);
+    $display("rejects by reason: dup %0d, unknown %0d, full %0d, EPOCH and SNAP_END %0d",
+             rejects[`OB_R_DUP_ORDER], rejects[`OB_R_UNKNOWN], rejects[`OB_R_TABLE_FULL],
+             inert_done);
     if (errors == 0) $display("tb_rescan: PASS %s", test);
     else $display("tb_rescan: FAIL %s (%0d errors)", test, errors);
     $finish;
