@@ -87,8 +87,6 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ``rescan_cam_hot`` (changes to scanned and unscanned buckets and to
        CAM entries), ``rescan_modify64``, ``rescan_abort_full`` and
        ``rescan_abort_full_hot`` (push-out from a full side), ``rescan_random``
-       (``rescan_empty_p``, ``rescan_cam``, ``rescan_abort_full`` and their
-       ``_hot`` runs pass, the others are listed known)
    * - R8
      - A tick test with two dependent multiplies adds cycles to the hot
        path.
@@ -397,6 +395,18 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - None needed: the specification and ob_migr hold from the cycle the
        copy is written (``park_hold``).
      - ``migr_busy_inst``, ob_migr checker (``a_hold_window``)
+   * - R40
+     - A reject, an EPOCH or a SNAP_END of the instrument reports its header
+       with zero side fields. ob_rescan read such a report as a side without
+       beyond orders, ended the open scan of the side as an abort and loaded
+       its kept count with 0, so under random traffic nearly every scan
+       ended by an abort before its fills.
+     - serious
+     - The report bus carries ``rpt_acted``, and ob_rescan reads the kept
+       depth, the beyond flag and P only from a report that acted on the
+       side.
+     - ``rescan_inert``, ``rescan_inert_hot``, ``rescan_random``, ob_rescan
+       unit bench (``inert``, random)
 
 The review of the drain hold also left these questions that the Migration
 section does not yet settle, so a test cannot be written from it for them:

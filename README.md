@@ -299,13 +299,6 @@ Each line is a test listed as known in `dv/tb/tests.txt` or in a unit
 bench's script, a missed target, a feature not yet built, or a weakness
 found by a run or by reasoning.
 
-- `rescan_random` (seeds 1, 2 and 3) never fills: every scan it opens ends
-  by an abort. Before this release its random CLEARs and SNAP_BEGINs and its
-  adds ended every refill within a lap. The test now runs at one message
-  every four cycles, leaves CLEAR and SNAP_BEGIN to the abort tests and
-  deletes every third round, and seed 1 still ended all 21 of its scans by
-  an abort with no FILL record (`make test`). The report reading below may
-  be the cause; it has not been diagnosed.
 - `rescan_abort_fills` and `rescan_abort_fills_hot` stopped at their first
   trial: a refill whose side lost its last beyond order in its fills, before
   any FILL record, moved RESCAN_COUNT and not RESCAN_ABORT. The register
@@ -354,13 +347,6 @@ found by a run or by reasoning.
   waited 64 cycles still takes the frame of an operation of another
   instrument and moves it back, which the hot path has no cycle to absorb.
   Refill entries pin at the field limits without an integrity fault.
-- A report of a cold message that did not act on its side (a DELETE of
-  an unknown ID, an EPOCH or a SNAP_END of the instrument) reaches ob_rescan
-  valid with zero kept and beyond fields, and ob_rescan can read it as a side
-  without beyond orders, end an open scan of that side as an abort and load
-  its kept count with 0. Found by reading ob_rescan and the report stage,
-  not reached by a test. It may be one reason why `rescan_random` aborted
-  every scan.
 - A fill never goes ahead of a message of its own instrument, so an
   instrument that takes every message at the full rate, or whose messages
   wait in a FIFO backlog, gives its fills no slot. Its sides are refilled
