@@ -632,7 +632,10 @@ task automatic t_rescan_random();
   // CLEARs and SNAP_BEGINs (one message in 430) reached every instrument several times and the
   // random adds rebuilt the deleted levels, so every scan ended by an abort. At one message in
   // four cycles a lap is a few rounds, CLEAR and SNAP_BEGIN are left to the abort tests, and the
-  // deletes come every third round.
+  // deletes come every third round. Seed 1 opens 15 scans, of which 4 reach their fills (76 FILL
+  // records) and 11 end by an abort. Seed 2 fills 3 of its 17 (32 FILL records) and seed 3 fills
+  // 3 of its 16 (27 FILL records). The random adds still push levels out of full sides (48
+  // push-outs in seed 1), and the causes of the aborts were not traced one by one.
   stim.w_add = 400;
   stim.w_modify = 120;
   stim.w_execute = 120;
