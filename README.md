@@ -343,9 +343,17 @@ found by a run or by reasoning.
   could hold the next message of its instrument one cycle. A fill now waits
   behind every operation of its instrument from C1 to issue, and the worst
   hot latency came down to 15 cycles (4 of 10,042 hot records), still one
-  over. The likely cause, not confirmed by a trace, is that a fill that has
-  waited 64 cycles still takes the frame of an operation of another
-  instrument and moves it back, which the hot path has no cycle to absorb.
+  over. The cause is not known. A fill that has waited 64 cycles taking the
+  frame of an operation of another instrument was suspected, but a trace of
+  the issue stage over the first 349,000 cycles of the run, on the RTL with
+  the report fix, found no such cycle. In that part every hot message that
+  waited at issue waited exactly one cycle, nearly always because the frame
+  rules or an older operation of its instrument held it (five times an
+  older queued cold message went first). The run was stopped there, before
+  it reached its latency figures, so the 15-cycle records were not traced.
+  Their extra cycle may come after issue, for example in the result merge
+  of ob_pub, where a hot record waits behind the skid entry and fills in
+  free frames make results arrive in more cycles. This is not confirmed.
   Refill entries pin at the field limits without an integrity fault.
 - A fill never goes ahead of a message of its own instrument, so an
   instrument that takes every message at the full rate, or whose messages
