@@ -305,7 +305,13 @@ found by a run or by reasoning.
   section now counts a served request in RESCAN_COUNT only when one of its
   fills appended a level, and ob_rescan counts on the report of the fill
   that appended (the rescan unit bench passes with that rule). The two
-  tests have not been run on it, so they stay listed known.
+  tests were started on that rule with the report fix of this release, and
+  neither had ended after 22 and 13 minutes of CPU time, so no result of
+  theirs is known and they stay listed known. Each sweep opens 26 scans,
+  one per trial, so both are well over 5 minutes of CPU time. A shorter
+  ci-tier line (fewer trials) with the full run in the regress tier is
+  still to be made, once a run shows how many trials reach a change after
+  the first FILL record.
 - Target (c) at full length (`make test-migr`, run as its binary with
   `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
   change to the MIGR_WORST count, which moves no operation. It has not been
