@@ -307,8 +307,9 @@ found by a run or by reasoning.
   that appended (the rescan unit bench passes with that rule). The two
   tests were started on that rule with the report fix of this release, and
   neither had ended after 22 and 13 minutes of CPU time, so no result of
-  theirs is known and they stay listed known. Each sweep opens 26 scans,
-  one per trial, so both are well over 5 minutes of CPU time. A shorter
+  theirs is known and they stay listed known. Each test opens 26 scans (two
+  sweeps of a calibration and 12 trials), so both are well over 5 minutes
+  of CPU time. A shorter
   ci-tier line (fewer trials) with the full run in the regress tier is
   still to be made, once a run shows how many trials reach a change after
   the first FILL record.
