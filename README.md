@@ -299,16 +299,14 @@ Each line is a test listed as known in `dv/tb/tests.txt` or in a unit
 bench's script, a missed target, a feature not yet built, or a weakness
 found by a run or by reasoning.
 
-- `rescan_abort_fills_hot` has not yet ended a run on the RESCAN_COUNT rule
-  of this release (a served request counts in RESCAN_COUNT only when one of
-  its fills appended a level). Its run with the report fix had not ended
-  after 19 minutes of CPU time. Its cold twin `rescan_abort_fills` passes on
-  that RTL (1,098,207 cycles, 1,442 s of CPU time, every trial counted as
-  its FILL records require) and is no longer listed. Each of the two opens
-  26 scans of about 41,000 cycles (two sweeps of a calibration and 12
-  trials). A ci-tier line with fewer trials and the full run in the regress
-  tier would keep both outcomes, because only the first trial of each sweep
-  lands before the first FILL record, but it is not yet made.
+- `rescan_abort_fills` and `rescan_abort_fills_hot` pass on the RESCAN_COUNT
+  rule of this release with the report fix (1,098,207 and 1,098,108 cycles,
+  1,442 s and 1,537 s of CPU time) and are no longer listed, but they are
+  far over 5 minutes of CPU time. Each opens 26 scans of about 41,000
+  cycles (two sweeps of a calibration and 12 trials). A ci-tier line with
+  fewer trials and the full run in the regress tier would keep both
+  outcomes, because only the first trial of each sweep lands before the
+  first FILL record, but it is not yet made.
 - Target (c) at full length (`make test-migr`, run as its binary with
   `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
   change to the MIGR_WORST count, which moves no operation. It has not been
