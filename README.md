@@ -435,20 +435,6 @@ found by a run or by reasoning.
   that the APPLY freeze must be stated to act at the FIFO output, and that
   FAULT captures the first fault in book order. R41 and R44 were checked
   against the RTL by reading only. None of them has a test yet.
-- `rescan_random` (seeds 1, 2 and 3) never fills: every scan it opens ends
-  by an abort. Before this release its random CLEARs and SNAP_BEGINs and its
-  adds ended every refill within a lap. The test now runs at one message
-  every four cycles, leaves CLEAR and SNAP_BEGIN to the abort tests and
-  deletes every third round, and seed 1 still ended all 21 of its scans by
-  an abort with no FILL record (`make test`). The report reading below may
-  be the cause; it has not been diagnosed.
-- `rescan_abort_fills` and `rescan_abort_fills_hot` stopped at their first
-  trial: a refill whose side lost its last beyond order in its fills, before
-  any FILL record, moved RESCAN_COUNT and not RESCAN_ABORT. The register
-  section now counts a served request in RESCAN_COUNT only when one of its
-  fills appended a level, and ob_rescan counts on the report of the fill
-  that appended (the rescan unit bench passes with that rule). The two
-  tests have not been run on it, so they stay listed known.
 - The two migration models were timed only on the shared machine under a
   load near 28 on 8 cores: the message model took 393 s on one thread for
   3,135,872 states and the cycle model 537 s on two threads for 2,689,827
@@ -467,6 +453,14 @@ found by a run or by reasoning.
   the CAM can disagree with the model there with no fault in the design.
   The race in the issue queue was found by reading ob_hzd, and no test
   reaches it.
+- `rescan_abort_fills` and `rescan_abort_fills_hot` pass on the RESCAN_COUNT
+  rule of this release with the report fix (1,098,207 and 1,098,108 cycles,
+  1,442 s and 1,537 s of CPU time) and are no longer listed, but they are
+  far over 5 minutes of CPU time. Each opens 26 scans of about 41,000
+  cycles (two sweeps of a calibration and 12 trials). A ci-tier line with
+  fewer trials and the full run in the regress tier would keep both
+  outcomes, because only the first trial of each sweep lands before the
+  first FILL record, but it is not yet made.
 - The migration bounds are run only with the input FIFO empty at the
   marker, where the specification states them (`migr_busy_inst` empties it
   before each marker). A FIFO backlog of the migrating instrument can fill
@@ -484,17 +478,18 @@ found by a run or by reasoning.
   could hold the next message of its instrument one cycle. A fill now waits
   behind every operation of its instrument from C1 to issue, and the worst
   hot latency came down to 15 cycles (4 of 10,042 hot records), still one
-  over. The likely cause, not confirmed by a trace, is that a fill that has
-  waited 64 cycles still takes the frame of an operation of another
-  instrument and moves it back, which the hot path has no cycle to absorb.
+  over. The cause is not known. A fill that has waited 64 cycles taking the
+  frame of an operation of another instrument was suspected, but a trace of
+  the issue stage over the first 349,000 cycles of the run, on the RTL with
+  the report fix, found no such cycle. In that part every hot message that
+  waited at issue waited exactly one cycle, nearly always because the frame
+  rules or an older operation of its instrument held it (five times an
+  older queued cold message went first). The run was stopped there, before
+  it reached its latency figures, so the 15-cycle records were not traced.
+  Their extra cycle may come after issue, for example in the result merge
+  of ob_pub, where a hot record waits behind the skid entry and fills in
+  free frames make results arrive in more cycles. This is not confirmed.
   Refill entries pin at the field limits without an integrity fault.
-- A report of a cold message that did not act on its side (a DELETE of
-  an unknown ID, an EPOCH or a SNAP_END of the instrument) reaches ob_rescan
-  valid with zero kept and beyond fields, and ob_rescan can read it as a side
-  without beyond orders, end an open scan of that side as an abort and load
-  its kept count with 0. Found by reading ob_rescan and the report stage,
-  not reached by a test. It may be one reason why `rescan_random` aborted
-  every scan.
 - A fill never goes ahead of a message of its own instrument, so an
   instrument that takes every message at the full rate, or whose messages
   wait in a FIFO backlog, gives its fills no slot. Its sides are refilled
