@@ -1228,14 +1228,18 @@ task automatic abort_sweep(int inst, int variant, int trials, output int hits);
   end
 endtask
 
+// +TRIALS sets the trials of each sweep. The first trial lands before the first FILL record and
+// the last after it, so three already give both outcomes.
 task automatic t_rescan_abort_fills();
   int inst = 7;
   int hits;
+  int trials = 12;
+  void'($value$plusargs("TRIALS=%d", trials));
   use_hot('{inst});
   bringup(16);
   rd_on = 1;
   for (int variant = 0; variant < 2; variant++) begin
-    abort_sweep(inst, variant, 12, hits);
+    abort_sweep(inst, variant, trials, hits);
     $display("NOTE abort sweep %0d: %0d trials with the change after the first FILL record", variant, hits);
     if (hits == 0) error($sformatf("abort sweep %0d: the change never came after a FILL record", variant));
   end
