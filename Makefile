@@ -56,10 +56,10 @@ elab: | $(BUILD)
 
 # SYNTHESIS (outside CI)
 synth: | $(BUILD)
-	$(MAKE) -C syn full BUILD=$(abspath $(BUILD))/syn
+	$(MAKE) -C syn full BUILD=$(abspath $(BUILD))/syn $(if $(RESUME),RESUME=1)
 
 synth-pnr: | $(BUILD)
-	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/syn
+	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/syn $(if $(RESUME),RESUME=1)
 
 synth-hot: | $(BUILD)
 	$(MAKE) -C syn hot BUILD=$(abspath $(BUILD))/syn

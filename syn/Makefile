@@ -4,59 +4,121 @@ CORES ?= 2
 SYN := $(abspath .)
 RTL ?= $(abspath ../rtl)
 
-# TARGETS
-# Each target names its configuration, its top module and whether units are
-# kept as separate modules through synthesis.
-cfg_full := full
-cfg_pnr := pnr
-cfg_hot := pnr
-top_full := ob_top
-top_pnr := ob_top
-top_hot := ob_hot_engine
-hier_full := 1
-hier_pnr := 1
-hier_hot := 1
-
-# ABC SCRIPT
-# The full size is mapped with the flow's area script, because the speed
-# script spent over 27 minutes on the 256-entry CAM alone without finishing.
-abc_area_full := 1
-abc_area_pnr := 0
-abc_area_hot := 0
-
-# UNIT RUNS
-# make unit UNIT=ob_cam CFG=full synthesizes one module alone with the same
-# config and SDC, for a size that does not fit in one run. AREA=0 or 1
-# overrides the ABC script of the configuration.
+# SINGLE RUNS
+# make hot synthesizes one hot engine of the layout configuration, and
+# make unit UNIT=ob_cam CFG=full one module alone at the chosen size, each
+# with the same config and SDC. AREA=0 or 1 overrides the ABC script.
 UNIT ?=
 CFG ?= full
-AREA ?= $(abc_area_$(CFG))
+AREA ?= $(if $(filter $(UNIT),$(area_parts_$(CFG))),1,0)
+cfg_hot := pnr
+top_hot := ob_hot_engine
+abc_area_hot := 0
+name_hot := hot
 cfg_unit := $(CFG)
 top_unit := $(UNIT)
-hier_unit := 1
 abc_area_unit := $(AREA)
 name_unit := unit_$(CFG)_$(UNIT)
-name_full := full
-name_pnr := pnr
-name_hot := hot
 
-.PHONY: full pnr hot unit layout layout-unit
+# The flow's synth target goes on to load the netlist into OpenROAD, which
+# fails on a black box and is not needed for the report, so every run stops
+# at the Yosys netlist.
+netlist = $(BUILD)/$(1)/results/asap7/$(2)_$(3)/base/1_2_yosys.v
+commit_of = { git -C $(RTL) log -1 --format=%H -- . 2>/dev/null || echo unknown; \
+              git -C $(RTL) status --porcelain -- . 2>/dev/null; }
 
-full pnr hot unit:
+.PHONY: full pnr part parts-report hot unit layout layout-unit
+
+hot unit:
 	test -n "$(top_$@)" || { echo "ERROR: UNIT is not set"; exit 1; }
 	test -f $(RTL)/$(top_$@).v || { echo "ERROR: no $(top_$@).v in $(RTL)"; exit 1; }
-	rm -rf $(BUILD)/$(name_$@)/rtl
+	rm -rf $(BUILD)/$(name_$@)
 	mkdir -p $(BUILD)/$(name_$@)
 	cp -r $(RTL) $(BUILD)/$(name_$@)/rtl
+	$(commit_of) > $(BUILD)/$(name_$@)/commit.txt
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk OB_CFG=$(cfg_$@) \
 	  OB_TOP=$(top_$@) OB_RTL=$(BUILD)/$(name_$@)/rtl WORK_HOME=$(BUILD)/$(name_$@) \
-	  NUM_CORES=$(CORES) SYNTH_HIERARCHICAL=$(hier_$@) ABC_AREA=$(abc_area_$@) \
-	  TMPDIR=/tmp synth
+	  NUM_CORES=$(CORES) SYNTH_HIERARCHICAL=1 ABC_AREA=$(abc_area_$@) \
+	  TMPDIR=/tmp $(call netlist,$(name_$@),$(top_$@),$(cfg_$@))
 	OB_WORK=$(BUILD)/$(name_$@) OB_CFG=$(cfg_$@) OB_TOP=$(top_$@) \
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SDC_FILE=$(SYN)/ob_top.sdc \
 	  sta -no_init -no_splash -exit $(SYN)/report.tcl > $(BUILD)/$(name_$@)/synth_report.txt \
 	  || { cat $(BUILD)/$(name_$@)/synth_report.txt; exit 1; }
-	cat $(BUILD)/$(name_$@)/synth_report.txt
+	cat $(BUILD)/$(name_$@)/commit.txt $(BUILD)/$(name_$@)/synth_report.txt
+
+# WHOLE BLOCK IN PARTS
+# slang gives every instance a module of its own, so one run of ob_top would
+# map the eight engines eight times. make full and make pnr synthesize the
+# block as the parts below instead, each once and with the same config and
+# SDC, with the modules of bb_<part> kept as black boxes. Yosys writes the
+# parameters of a black-box instance, which OpenSTA cannot read, so they are
+# stripped from the netlist of each part (part.v). OpenSTA then links
+# the parts into the whole block and times it as one design, so paths
+# between units are timed as in a single run. RESUME=1 keeps a finished
+# part whose RTL commit and status match the current ones.
+PARTS := ob_rebuild ob_rescan ob_hot_engine ob_hot ob_cam ob_otab ob_cold \
+         ob_idir ob_hzd ob_ingress ob_pub ob_csr ob_migr ob_top
+bb_ob_hot := ob_hot_engine
+bb_ob_otab := ob_cam
+bb_ob_top := ob_hot ob_otab ob_cold ob_rescan ob_rebuild ob_idir ob_hzd \
+             ob_ingress ob_pub ob_csr ob_migr
+
+# ABC SCRIPT
+# Parts are mapped with the flow's speed script except these, which take
+# its area script: the speed script spent over 27 minutes on the 256-entry
+# CAM and over 40 minutes of CPU time on the refill array of ob_rescan
+# without finishing.
+area_parts_full := ob_cam ob_rescan
+area_parts_pnr := ob_rescan
+
+PART ?=
+PART_CFG ?= full
+part_dir = $(BUILD)/$(PART_CFG)/$(PART)
+
+full pnr:
+	@for part in $(PARTS); do \
+	  $(MAKE) --no-print-directory part PART=$$part PART_CFG=$@ || exit 1; \
+	done
+	$(MAKE) --no-print-directory parts-report PART_CFG=$@
+
+part:
+	test -n "$(PART)" || { echo "ERROR: PART is not set"; exit 1; }
+	test -f $(RTL)/$(PART).v || { echo "ERROR: no $(PART).v in $(RTL)"; exit 1; }
+	@mkdir -p $(BUILD)/$(PART_CFG)
+	@$(commit_of) > $(BUILD)/$(PART_CFG)/commit_now.txt
+	@if [ -n "$(RESUME)" ] && [ -f $(part_dir)/done ] && \
+	    cmp -s $(part_dir)/commit.txt $(BUILD)/$(PART_CFG)/commit_now.txt; then \
+	  echo "Part $(PART) kept from its finished run"; \
+	else \
+	  rm -rf $(part_dir) && mkdir -p $(part_dir) && \
+	  cp -r $(RTL) $(part_dir)/rtl && \
+	  cp $(BUILD)/$(PART_CFG)/commit_now.txt $(part_dir)/commit.txt && \
+	  /usr/bin/time -v -o $(part_dir)/time.txt \
+	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk OB_CFG=$(PART_CFG) \
+	    OB_TOP=$(PART) OB_RTL=$(part_dir)/rtl WORK_HOME=$(part_dir) \
+	    OB_BLACKBOX="$(bb_$(PART))" NUM_CORES=$(CORES) SYNTH_HIERARCHICAL=1 \
+	    ABC_AREA=$(if $(filter $(PART),$(area_parts_$(PART_CFG))),1,0) TMPDIR=/tmp \
+	    $(call netlist,$(PART_CFG)/$(PART),$(PART),$(PART_CFG)) && \
+	  perl -0pe 's/^(\s*\S+) #\(\n(?:\s*\..*\n)*?\s*\) (\S+ \()/$$1 $$2/mg' \
+	    $(call netlist,$(PART_CFG)/$(PART),$(PART),$(PART_CFG)) > $(part_dir)/part.v && \
+	  touch $(part_dir)/done; \
+	fi
+
+parts-report:
+	@for part in $(PARTS); do \
+	  test -f $(BUILD)/$(PART_CFG)/$$part/done \
+	    || { echo "ERROR: part $$part has no netlist"; exit 1; }; \
+	  cmp -s $(BUILD)/$(PART_CFG)/$$part/commit.txt $(BUILD)/$(PART_CFG)/ob_top/commit.txt \
+	    || { echo "ERROR: part $$part was synthesized from other RTL than ob_top"; exit 1; }; \
+	done
+	OB_WORK=$(BUILD)/$(PART_CFG)/ob_top OB_CFG=$(PART_CFG) OB_TOP=ob_top \
+	  OB_NETLIST=$(BUILD)/$(PART_CFG)/ob_top/part.v \
+	  OB_PARTS="$(foreach p,$(filter-out ob_top,$(PARTS)),$(BUILD)/$(PART_CFG)/$(p)/part.v)" \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SDC_FILE=$(SYN)/ob_top.sdc \
+	  /usr/bin/time -v -o $(BUILD)/$(PART_CFG)/sta_time.txt \
+	  sta -no_init -no_splash -exit $(SYN)/report.tcl > $(BUILD)/$(PART_CFG)/synth_report.txt \
+	  || { cat $(BUILD)/$(PART_CFG)/synth_report.txt; exit 1; }
+	cat $(BUILD)/$(PART_CFG)/ob_top/commit.txt $(BUILD)/$(PART_CFG)/synth_report.txt
 
 # LAYOUT
 # The layout configuration is laid out one module at a time, each through the

@@ -1,6 +1,7 @@
 # CONFIGURATION SELECT
 # OB_CFG=full (default) or OB_CFG=pnr, OB_TOP names the synthesized module,
-# OB_RTL points at the RTL snapshot.
+# OB_RTL points at the RTL snapshot and OB_BLACKBOX lists modules kept as
+# black boxes.
 OB_SYN := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 OB_CFG ?= full
 OB_TOP ?= ob_top
@@ -36,6 +37,10 @@ export TMPDIR = /tmp
 ifeq ($(OB_CFG),full)
 export SYNTH_MEMORY_MAX_BITS = 36864
 endif
+
+# Parts synthesized on their own are black boxes in the modules above them.
+OB_BLACKBOX ?=
+export SYNTH_BLACKBOXES = $(OB_BLACKBOX)
 
 # Hierarchical synthesis keeps every unit for the per-unit cell counts.
 export SYNTH_HIERARCHICAL ?= 0

@@ -4,6 +4,9 @@ set top $::env(OB_TOP)
 set platform $::env(PLATFORM_DIR)
 set results $work/results/asap7/${top}_$cfg/base
 set netlist $results/1_2_yosys.v
+if {[info exists ::env(OB_NETLIST)]} {
+  set netlist $::env(OB_NETLIST)
+}
 if {![file exists $netlist]} {
   puts "ERROR: no netlist at $netlist"
   exit 1
@@ -19,8 +22,24 @@ foreach group {AO INVBUF OA SEQ SIMPLE} {
 foreach lib [glob $platform/lib/NLDM/fake*.lib] {
   read_liberty $lib
 }
+# Netlists of parts synthesized on their own, which the main netlist holds
+# as black boxes, are read ahead of it and linked into one design.
+set part_netlists {}
+if {[info exists ::env(OB_PARTS)]} {
+  set part_netlists $::env(OB_PARTS)
+}
+foreach part_netlist $part_netlists {
+  if {![file exists $part_netlist]} {
+    puts "ERROR: no part netlist at $part_netlist"
+    exit 1
+  }
+  read_verilog $part_netlist
+}
 read_verilog $netlist
-link_design $top
+if {[catch {link_design $top} message]} {
+  puts "ERROR: $top did not link: $message"
+  exit 1
+}
 read_sdc $::env(SDC_FILE)
 
 # CELL COUNTS
@@ -36,9 +55,15 @@ set macros 0
 set nested 0
 set cell_area 0.0
 set macro_area 0.0
+set black_boxes 0
 foreach inst [get_cells -hierarchical *] {
   set ref [get_property $inst ref_name]
   if {![dict exists $leaf $ref]} {
+    # A leaf without a Liberty cell is a module no netlist defined.
+    if {![get_property $inst is_hierarchical]} {
+      puts "ERROR: [get_full_name $inst] of $ref is a black box"
+      incr black_boxes
+    }
     continue
   }
   set name [get_full_name $inst]
@@ -75,12 +100,18 @@ foreach inst [get_cells -hierarchical *] {
   }
 }
 
+if {$black_boxes > 0} {
+  exit 1
+}
 if {$cells == 0} {
   puts "ERROR: netlist has no standard cells"
   exit 1
 }
 
 puts "Module $top, configuration $cfg, netlist $netlist"
+foreach part_netlist $part_netlists {
+  puts "Part netlist $part_netlist"
+}
 puts ""
 puts [format "%-28s %12s" "standard cells" $cells]
 puts [format "%-28s %12s" "macros" $macros]
@@ -137,6 +168,56 @@ foreach path_end $path_ends {
     }
   }
   puts [format "%9.1f %6d  %-60s %s" [get_property $path_end slack] $levels $start $end]
+}
+puts ""
+
+# WORST PATH PER UNIT
+# Each unit's row is its worst path ending at a register or macro input
+# inside it, and the top row takes the output ports.
+set unit_ends [dict create]
+foreach pin [all_registers -data_pins] {
+  set unit [lindex [split [get_full_name $pin] "/."] 0]
+  if {![regexp {^u_} $unit]} {
+    set unit $top
+  }
+  dict lappend unit_ends $unit $pin
+}
+foreach inst [get_cells -hierarchical *] {
+  if {![string match fake* [get_property $inst ref_name]]} {
+    continue
+  }
+  set unit [lindex [split [get_full_name $inst] "/."] 0]
+  if {![regexp {^u_} $unit]} {
+    set unit $top
+  }
+  foreach pin [get_pins -of_objects $inst -filter "direction==input"] {
+    if {[get_property $pin is_clock] == 0} {
+      dict lappend unit_ends $unit $pin
+    }
+  }
+}
+foreach port [all_outputs] {
+  dict lappend unit_ends $top $port
+}
+puts "Worst setup path ending in each unit, slow corner (ps)"
+puts [format "%-16s %9s %6s  %-60s %s" unit slack levels startpoint endpoint]
+foreach unit [lsort [dict keys $unit_ends]] {
+  set path_end [lindex [find_timing_paths -path_delay max \
+                          -to [dict get $unit_ends $unit] \
+                          -group_path_count 1 -endpoint_path_count 1] 0]
+  if {$path_end == ""} {
+    puts [format "%-16s %9s" $unit "no path"]
+    continue
+  }
+  set levels -1
+  foreach point [get_property $path_end points] {
+    if {[get_property [get_property $point pin] direction] == "output"} {
+      incr levels
+    }
+  }
+  puts [format "%-16s %9.1f %6d  %-60s %s" $unit [get_property $path_end slack] $levels \
+          [get_full_name [get_property $path_end startpoint]] \
+          [get_full_name [get_property $path_end endpoint]]]
 }
 puts ""
 report_tns
