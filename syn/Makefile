@@ -52,7 +52,8 @@ hot unit:
 # block as the parts below instead, each once and with the same config and
 # SDC, with the modules of bb_<part> kept as black boxes. Yosys writes the
 # parameters of a black-box instance, which OpenSTA cannot read, so they are
-# stripped from the netlist of each part (part.v). OpenSTA then links
+# stripped from the netlist of each part (part.v, by strip_params.awk).
+# OpenSTA then links
 # the parts into the whole block and times it as one design, so paths
 # between units are timed as in a single run. RESUME=1 keeps a finished
 # part whose RTL commit and status match the current ones.
@@ -99,7 +100,7 @@ part:
 	    OB_BLACKBOX="$(bb_$(PART))" NUM_CORES=$(CORES) SYNTH_HIERARCHICAL=1 \
 	    ABC_AREA=$(if $(filter $(PART),$(area_parts_$(PART_CFG))),1,0) TMPDIR=/tmp \
 	    $(call netlist,$(PART_CFG)/$(PART),$(PART),$(PART_CFG)) && \
-	  perl -0pe 's/^(\s*\S+) #\(\n(?:\s*\..*\n)*?\s*\) (\S+ \()/$$1 $$2/mg' \
+	  awk -f $(SYN)/strip_params.awk \
 	    $(call netlist,$(PART_CFG)/$(PART),$(PART),$(PART_CFG)) > $(part_dir)/part.v && \
 	  touch $(part_dir)/done; \
 	fi
