@@ -91,7 +91,7 @@ module ob_side_update (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [KEPT_W-1:0] sub_index;
   wire [KEPT_W-1:0] add_post_index;
-  wire [KEPT_W-1:0] kept_after;
+  wire [KEPT_W-1:0] kept_before;
 
   ob_rank #(
       .N(LEVELS)
@@ -115,10 +115,17 @@ module ob_side_update (
       .N(LEVELS)
   ) u_rank_kept (
       .clk      (1'b0),
-      .in_bits  (valid_after),
+      .in_bits  (in_cell_valid),
       .out_rank (kept_rank),
-      .out_total(kept_after)
+      .out_total(kept_before)
   );
+
+  // The kept depth is ranked from the registered valid vector and then
+  // stepped by the shift, so the rank tree does not wait for the insert
+  // decision. The step counts the bit that the shift moves out.
+  wire [KEPT_W-1:0] kept_less = kept_before - {{(KEPT_W - 1) {1'b0}}, in_cell_valid[0]};
+  wire [KEPT_W-1:0] kept_more = kept_before + {{(KEPT_W - 1) {1'b0}}, ~in_cell_valid[LEVELS-1]};
+  wire [KEPT_W-1:0] kept_after = kept_down ? kept_less : kept_up ? kept_more : kept_before;
 
   // SUB UNIT
   // A same-price change adds the new quantity in this unit, so the add unit stays idle.
