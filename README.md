@@ -131,7 +131,7 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make mutants-unit` | the same for the lines tested by a unit bench or by an eqy proof, each bench in its ci tier and stopped at its first failing test. `make ci` runs it after the unit benches, whose pass stands for its bench baselines |
 | `make test-migr` | target (c) at full length, 1,000 migrations in each traffic mix (outside CI) |
 | `make model` | the Murphi models of migration and of the rebuild rescan with rumur, each under five minutes (outside CI) |
-| `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 and an OpenSTA report (outside CI) |
+| `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 in parts, linked and timed as one design by OpenSTA (outside CI, see Synthesis) |
 | `make synth-pnr` | the same for the layout configuration (outside CI) |
 | `make synth-hot` | the same for one hot engine (`ob_hot_engine`) of the layout configuration alone (outside CI) |
 | `make synth-unit UNIT=m CFG=full\|pnr` | the same for one module alone at the chosen size (outside CI) |
@@ -153,8 +153,8 @@ and one SDC (`syn/ob_top.sdc`) serve both synthesized configurations.
 | `OB_CFG_FORMAL` | 2 | 4 | 4 x 4 | 2 | 2 | proofs and unit benches |
 
 The pnr configuration scales the CAM and the lap table of the purge state
-with the bucket count. It is synthesized whole by `make synth-pnr` and laid
-out unit by unit by `make pnr` (below), because its netlist is far above the
+with the bucket count. `make synth-pnr` synthesizes it in parts and times it
+whole (see Synthesis), and `make pnr` lays it out unit by unit (below), because its netlist is far above the
 40,000 cells that one layout run can take.
 
 RAM arrays over 4,096 bits are mapped onto the PDK's fakeram7 and
@@ -172,19 +172,6 @@ arrays stay in flops.
 | cold path, the 40% of `rate_hot` not on the engine | at most 24 cycles | mean 14.59, 99th percentile 16, worst 16 cycles | `make test` (`rate_hot_latency`) |
 | hot path, last beat to `m_bbo_tvalid`, the 60% of `rate_hot` on the engine | at most 14 cycles | mean 13.64, 99th percentile 14, worst 14 cycles | `make test` (`rate_hot_latency`) |
 | hot and cold path, 20,000 messages | at most 14 and 24 cycles | worst 13 hot, 14 cold | `make test` (`latency_hot`, `latency_cold`) |
-| standard cells and macros, layout configuration with its two engines | | 877,626 cells, 401 macros (224,964 um2) | `make synth-pnr` |
-| worst setup slack, layout configuration, slow corner, before placement | 0 ps or more | -160.9 ps (TNS -157,529 ps), from the tick product of C2 through the issue pick to the walk cursor | `make synth-pnr` |
-| worst setup slack of the engines within the layout configuration | 0 ps or more | +155.3 ps (`insert_reg` of the ask lane to `res_bbo_valid`) | `make synth-pnr` |
-| worst setup slack of the cold side datapath within the layout configuration | 0 ps or more | +378.4 ps | `make synth-pnr` |
-| standard cells and slack, full configuration | | not measured, `make synth` has not been run. On the RTL before the banked CAM, ABC ran 23 minutes on the 256-entry CAM alone with the speed script without finishing | `make synth`, `make synth-unit UNIT=ob_cam CFG=full AREA=0` |
-| standard cells and worst setup slack of ob_cam alone, full configuration, slow corner, before placement, mapped with the area script, on the banked CAM | 0 ps or more | 473,358 cells, no macros (55,529 um2), +80.4 ps from `wr_index` to `hit_slot` (29 levels), +511.1 ps between registers (valid bits to the occupancy count) | `make synth-unit UNIT=ob_cam CFG=full` |
-| worst setup slack of ob_check alone, layout configuration, slow corner, before placement | 0 ps or more | +173.5 ps (directory entry to the C2 partial-product registers), +246.5 ps from the C2 tick product to the reject field of `chk_op`, 6,913 cells | `make synth-unit UNIT=ob_check CFG=pnr` |
-| worst setup slack of ob_hzd alone, layout configuration, as above | 0 ps or more | +426.0 ps (instrument bits of `chk_op` to `walk_req_ready`), 39,795 cells | `make synth-unit UNIT=ob_hzd CFG=pnr` |
-| worst setup slack of ob_migr alone, layout configuration, as above | 0 ps or more | +885.6 ps (`hot_inst` to `migr_pending`), 768 cells | `make synth-unit UNIT=ob_migr CFG=pnr` |
-| worst setup slack of ob_rebuild alone, full configuration, as above, on the RTL before the staged allocation | 0 ps or more | +81.3 ps (pending-search pointer through the chunk select, the first-free chain and the live-incarnation read to the purge masks, 46 levels), 109,000 cells | `make synth-unit UNIT=ob_rebuild CFG=full` |
-| worst setup slack of ob_rebuild alone, layout configuration, as above, on the RTL before the staged allocation | 0 ps or more | +397.7 ps (the same allocation path, 31 levels), 14,870 cells | `make synth-unit UNIT=ob_rebuild CFG=pnr` |
-| worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script, on the RTL in which the collect queue registers the next slot's pick, key and quantity and the pop of a fill acts at the array registers, before this release's change of the RESCAN_COUNT rule in ob_rescan | 0 ps or more | +184.9 ps, from the visit count of the collect queue through the array update to the quantity registers of the refill array (37 levels), 134,268 cells and 2 macros | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
-| the same with the speed script of the layout configuration, and ob_rescan at full size | 0 ps or more | not measured, the speed-script run was stopped after ABC had spent over 40 minutes of CPU time on the refill array, and the full-size run was not started | `make synth-unit UNIT=ob_rescan CFG=pnr`, `CFG=full` |
 | lap of a scan with the input quiet, last message of the trigger to the first and the last of 40 FILL records | at most 2,239,376 cycles | 41,054 and 41,288 cycles | `make test` (`rescan_full_side`) |
 | lap of a scan at the `rate_hot_latency` traffic, BUSY rising to BUSY falling, 6 scans | at most (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles | mean 62,818, worst 64,222 cycles, `s_msg_tready` low in 0 cycles | `make test` (`rate_rescan_latency`) |
 | hot and cold path latency at the `rate_hot_latency` traffic with refills open | at most 14 and 24 cycles | hot mean 13.52, 99th percentile 14, worst 15 (missed, 4 of 10,042 records); cold mean 14.46, 99th percentile 16, worst 17 | `make test` (`rate_rescan_latency`) |
@@ -199,66 +186,85 @@ arrays stay in flops.
 | mutants with a unit bench or a proof, 20 of the 30 lines | every mutant killed or proved equivalent, at most two waived | killed 18, proved 1 (m11), survived 1 (m29) in the run of the whole set; m29 is killed by the rescan bench since `inc_after_clear` also counts aborts (that one line run alone on the bench). m17 and m28 sit on the statements that replaced their lines (table header) | `make mutants-unit` |
 | mutants of the units without a unit bench, 10 lines on top-level tests | as above | m03 and m05 killed in `smoke`, whose baseline passed in the layout configuration (1,745 s on two cores). The other eight not run | `make mutants` |
 
-Every synthesis figure comes from the stock flow with the SDC of the block,
-timed by OpenSTA at the slow corner on data pins before placement, with paths
-from the reset ports left out. `make synth-pnr` was run on the RTL as it
-stood before this release's migration, rescan and purge changes, with both
-engines in. Its failing endpoints all start at the tick product registers of
-C2. This release keeps the tick reject out of the table and row use bits, so
-the product no longer reaches the issue pick. The layout configuration has
-not been synthesized again since.
+## Synthesis
 
-The unit rows above come from `make synth-unit` on this release's RTL, each
-module alone, mapped with the ABC script of its configuration in
-`syn/Makefile` (area at full size, speed in the layout configuration)
-unless the row names `AREA=1`. A unit
-run puts the SDC's port delay (a fifth of the period) on every port of the
-module, so a path that crosses units is timed there only in part. Adding the
-two unit runs gives the tick path across C2 and the issue stage: the reject
-field leaves ob_check 1,254 ps after the clock edge, and ob_hzd takes it
-through 170 ps of issue muxes into the issue register, which leaves about
-+440 ps. This sum was formed by hand from the two reports, not by a run of
-the whole block.
+`make synth-pnr` and `make synth` run the stock OpenROAD flow for ASAP7 from
+`syn/config.mk` and `syn/ob_top.sdc`, and OpenSTA times the netlist at the
+slow corner before placement, on data pins. Paths from the reset ports are
+left out, because a reset is one unbuffered net to every flop until
+placement.
 
-Cell counts of the layout configuration by unit (`make synth-pnr`,
-hierarchical, before this release's migration, rescan and purge changes):
+slang gives every instance a module of its own, so one run of ob_top would
+map each hot engine again. Both targets therefore synthesize the block in
+parts: every unit of ob_top alone, the engine once below ob_hot, the CAM once
+below ob_otab, and ob_top itself with its units as black boxes. OpenSTA links
+the part netlists into the whole block and times it as one design, so paths
+between units are timed as in a single run, and the report fails if a black
+box is left after the link. ABC maps every part against the clock period
+alone, as in a hierarchical run of the flow. Parts take the flow's speed
+script, except ob_rescan at both sizes and ob_cam at full size, which take
+its area script, because the speed script did not finish on the refill
+array (over 40 minutes of CPU time) or on the 256-entry CAM (over 27
+minutes). With `RESUME=1` a finished part whose RTL commit and status match
+the current ones is kept.
 
-| unit | cells | macros |
-|---|---|---|
-| ob_hot (two engines) | 413,421 | 0 |
-| ob_cold | 295,232 | 328 |
-| ob_otab | 62,269 | 36 |
-| ob_idir | 40,014 | 12 |
-| ob_ingress | 23,841 | 2 |
-| ob_hzd | 19,475 | 0 |
-| ob_pub | 15,196 | 23 |
-| ob_csr | 5,613 | 0 |
-| ob_rebuild | 1,962 | 0 |
-| ob_migr | 600 | 0 |
-
-Cells of single modules on this release's RTL (`make synth-unit`). ob_rebuild
-holds the dead-incarnation state of every instrument, the pending set and the
-lap table (16 entries at full size, 8 in the layout configuration). In the
-layout configuration it takes 14,870 cells, where the table above gives 1,962
-cells for ob_rebuild with the purge table it replaced.
-
-| module | configuration | cells | macros |
+| figure | target | `make synth-pnr` | `make synth` |
 |---|---|---|---|
-| ob_rebuild, before the staged allocation | full | 109,000 | 0 |
-| ob_rebuild, before the staged allocation | pnr | 14,870 | 0 |
-| ob_rescan (area script) | pnr | 134,268 | 2 |
-| of which the refill array | pnr | 86,047 | 0 |
-| of which ob_rescan_collect without the array | pnr | 29,836 | 0 |
-| of which ob_rescan_queue | pnr | 6,041 | 2 |
-| ob_hzd | pnr | 39,795 | 0 |
-| ob_check | pnr | 6,913 | 0 |
-| ob_migr | pnr | 768 | 0 |
+| RTL commit | | d2083fc | not run as a whole |
+| standard cells | | 1,066,760 | |
+| macros | | 403 | |
+| area of standard cells and macros (um2) | | 133,929 and 225,652 | |
+| worst setup slack (WNS) | 0 ps or more | +61.9 ps (within an engine, below) | |
+| total negative slack (TNS) | 0 ps | 0 ps | |
+| Yosys wall time of all parts, peak memory of the largest | | 108 minutes on the shared machine, 0.94 GB (ob_cold) | |
+| OpenSTA link and report, wall time and peak memory | | 10 minutes, 4.2 GB | |
+
+The worst path ending in each unit of the linked layout configuration
+(`make synth-pnr`, commit d2083fc) is given below. ob_hot holds both engines.
+
+| unit | cells | macros | slack (ps) | levels | worst path |
+|---|---|---|---|---|---|
+| ob_hot | 416,771 | 0 | +61.9 | 38 | `insert_reg` of an engine's ask lane through the kept-depth rank to `res_bbo_valid` |
+| ob_rescan | 134,624 | 2 | +158.8 | 44 | `visit_count` of the collect queue through the array update to the quantity registers of the refill array |
+| ob_ingress | 23,357 | 2 | +208.3 | 32 | directory copy B read data (ob_idir) to the C2 adder input `c2_add_a` of ob_check |
+| ob_cold | 297,217 | 328 | +307.7 | 32 | `insert_reg` of the side lane through the kept-depth rank to `out_kept` |
+| ob_csr | 13,524 | 0 | +358.6 | 29 | `res_valid` of an engine to the reject counters |
+| ob_idir | 39,840 | 12 | +439.5 | 28 | `c1_first_reg` of ob_check to the address of directory copy B |
+| ob_hzd | 40,181 | 0 | +478.7 | 32 | `park_inst` of ob_migr to the issue queue |
+| ob_rebuild | 15,394 | 0 | +506.6 | 33 | `park_inst` of ob_migr to the walk request row |
+| ob_otab | 68,369 | 36 | +656.9 | 5 | `t3_we_reg` to the enable of a bucket macro |
+| ob_migr | 1,443 | 0 | +977.8 | 19 | `park_inst` to the engine binding |
+| ob_pub | 16,037 | 23 | +1,012.0 | 6 | `m_depth_tready` to the depth queue count |
+| ob_top (ports) | 3 | 0 | +1,059.1 | 6 | `book_rst` of ob_csr to `s_msg_tready` |
+
+Only the engine path is below the 150 ps that layout is likely to take.
+The next engine endpoint (`res_bbo` bit 39, from the same start) has
++153.8 ps and the refill array +158.8 ps.
+
+The engines' worst path (insert decision through the kept-depth rank into
+`res_bbo_valid`) has been shortened since, in commit 4d5882b, which ranks the
+kept depth from the registered valid vector. That commit has not been
+synthesized.
+
+The full size has only been run unit by unit. Each row below is one module
+alone (`make synth-unit UNIT=m CFG=full`, the same as its part of `make
+synth`), with the SDC's port delay (a fifth of the period) on every port, so
+a path that crosses the module is timed there only in part.
+
+| module | commit | cells | macros | worst setup slack | make target |
+|---|---|---|---|---|---|
+| ob_cam, area script | a56266e, whose CAM RTL is unchanged at d2083fc | 473,358 | 0 | +80.4 ps from `wr_index` to `hit_slot` (29 levels), an input-to-output path of the unit run; +511.1 ps between registers | `make synth-unit UNIT=ob_cam CFG=full` |
+| ob_rebuild | 4d5882b | not finished | | the run (the ob_rebuild part of `make synth`) was still in ABC at the end of this session | `make synth-unit UNIT=ob_rebuild CFG=full` |
+
+The other units have not been synthesized at full size, ob_rescan among
+them, so `make synth` has no whole-block figure and the paths between
+units at full size are not timed.
 
 ## Layout
 
 The layout configuration (`OB_CFG_PNR`, two hot engines, 256 instruments and
-1,024 buckets) is synthesized whole by `make synth-pnr` and laid out unit by
-unit by `make pnr`. Each unit of ob_top goes alone through the stock
+1,024 buckets) is timed whole by `make synth-pnr` and laid out unit by unit
+by `make pnr`. Each unit of ob_top goes alone through the stock
 OpenROAD flow on ASAP7, from `syn/config.mk` and `syn/ob_top.sdc` and no
 other setting, at 1,876 ps. A unit laid out alone has the SDC's input and
 output delay (a fifth of the period) on every one of its ports. A unit under
@@ -377,38 +383,22 @@ found by a run or by reasoning.
   checks that the count is zero. `cam_hwm` and `cam_theorem` compare the
   CAM only where no new order shares a bucket with removed orders of
   another instrument, and do not check the count.
-- ob_rebuild at full size met timing by only +81.3 ps before placement
-  (`make synth-unit UNIT=ob_rebuild CFG=full`, on the RTL before the change
-  below), on the allocation path from the pending-search pointer through
-  the chunk select, the first-free chain and the live-incarnation read to
-  the purge masks (46 levels). The search now registers the instrument and
-  the free entry it found, and the entry is written in the next cycle, so
-  an allocation takes one cycle more and can still be made every cycle.
-  ob_rebuild has not been synthesized again since, so its new margin is not
-  measured.
-- The layout configuration (`make synth-pnr`) was last synthesized before
-  this release and failed by -160.9 ps from the C2 tick product through the
-  issue pick to the walk cursor. The tick reject has since been kept out of
-  the table and row use bits. ob_check (+173.5 ps), ob_hzd (+426.0 ps) and
-  ob_migr (+885.6 ps) meet timing alone on this release's RTL, and the sum
-  of the ob_check and ob_hzd runs leaves about +440 ps on the tick path,
-  but `make synth-pnr` has not been run again, so the paths between units
-  (among them the park compare of C2 into the ready of ob_hzd and back to
-  the check stage) have not been timed together. The engines meet timing
-  in place by +155.3 ps before placement only.
-- The full-size synthesis (`make synth`) has not been measured. ABC ran 23
-  minutes on the 256-entry CAM alone with the speed script without
-  finishing (`make synth-unit UNIT=ob_cam CFG=full AREA=0`), on the RTL
-  before ob_cam was built from banks of one read row (ob_cam_bank), which
-  gives synthesis one bank module of 16 entries and the reductions across
-  the 16 banks. The banked CAM now finishes alone at full size with the
-  area script (`make synth-unit UNIT=ob_cam CFG=full`, 19 minutes 44
-  seconds of wall time for Yosys on the shared machine, 620 s of CPU time,
-  1.2 GB peak) and meets timing by +80.4 ps with the SDC's port delays on
-  both ends, from `wr_index` through the write forwarding of the lookup to
-  `hit_slot` (29 levels). That is below the 150 ps that layout is likely to
-  take, but it is an input-to-output path of the unit run, timed in place
-  only by a run of the whole block. The whole full size has not been run.
+- `make synth-pnr` (commit d2083fc) meets timing before placement with
+  +61.9 ps at worst, inside an engine, from the insert decision of the ask
+  lane through the kept-depth rank to `res_bbo_valid`. That is below the
+  150 ps that layout is likely to take. Commit 4d5882b ranks the kept depth
+  from the registered valid vector instead, which takes the rank tree off
+  that path in the engines and the cold side, but it has not been
+  synthesized. The refill array of ob_rescan (+158.8 ps) and the directory
+  read into the C2 adder of ob_check (+208.3 ps) are next.
+- `make synth` has not been run as a whole. Of its parts, only ob_rebuild
+  has been started at full size in this release and it had not finished,
+  and ob_cam ran before it
+  (+80.4 ps, an input-to-output path of the unit run, timed in place only
+  by the whole run). ob_rescan and the engine have not been synthesized at
+  full size. The layout configuration's parts took 108 minutes of Yosys
+  wall time with 0.94 GB at most. The memory and time of the full size
+  have not been measured.
 - Every register of the register map is built. ACC_COUNT, GAP_COUNT,
   FAULT_COUNT, COUNT_CLEAR, COUNT_HIGH, ORDER_COUNT, STALE_COUNT and
   FAULT.CAUSE are compared with the reference model by `counters` and the
