@@ -259,7 +259,7 @@ a path that crosses the module is timed there only in part.
 | module | commit | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|---|
 | ob_cam, area script | a56266e, whose CAM RTL is unchanged at d2083fc | 473,358 | 0 | +80.4 ps from `wr_index` to `hit_slot` (29 levels), an input-to-output path of the unit run; +511.1 ps between registers | `make synth-unit UNIT=ob_cam CFG=full` |
-| ob_rebuild | 4d5882b | not finished | | the run (the ob_rebuild part of `make synth`) was still in ABC at the end of this session | `make synth-unit UNIT=ob_rebuild CFG=full` |
+| ob_rebuild, with the staged allocation | 4d5882b, before the vector form of its per-instrument state | 107,432 | 0 | +706.1 ps from `dec_op` to the pending set (15 levels), an input path of the unit run; +784.5 ps between registers (`alloc_go` to the search pointer, 20 levels) | `make synth-unit UNIT=ob_rebuild CFG=full` |
 
 The other units have not been synthesized at full size, ob_rescan among
 them, so `make synth` has no whole-block figure and the paths between
@@ -397,8 +397,8 @@ found by a run or by reasoning.
   synthesized. The refill array of ob_rescan (+158.8 ps) and the directory
   read into the C2 adder of ob_check (+208.3 ps) are next.
 - `make synth` has not been run as a whole. Of its parts, only ob_rebuild
-  has been started at full size in this release and it had not finished,
-  and ob_cam ran before it
+  has run at full size in this release (+706.1 ps, 21 minutes of Yosys
+  wall time, 0.5 GB), and ob_cam before it
   (+80.4 ps, an input-to-output path of the unit run, timed in place only
   by the whole run). ob_rescan and the engine have not been synthesized at
   full size. The layout configuration's parts took 108 minutes of Yosys
