@@ -246,10 +246,10 @@ Only the engine path is below the 150 ps that layout is likely to take.
 The next engine endpoint (`res_bbo` bit 39, from the same start) has
 +153.8 ps and the refill array +158.8 ps.
 
-The engines' worst path (insert decision through the kept-depth rank into
-`res_bbo_valid`) has been shortened since, in commit 4d5882b, which ranks the
-kept depth from the registered valid vector. That commit has not been
-synthesized.
+Commit 4d5882b ranks the kept depth from the registered valid vector and
+steps it by the shift, which takes the rank tree off the engines' worst path
+(insert decision through the kept-depth rank into `res_bbo_valid`). That
+commit has not been synthesized, so its slack is not measured.
 
 The full size has only been run unit by unit. Each row below is one module
 alone (`make synth-unit UNIT=m CFG=full`, the same as its part of `make
