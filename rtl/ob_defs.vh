@@ -33,10 +33,18 @@
 `define OB_INST_W      8
 `define OB_ENGINES     2
 `define OB_ENGINE_W    1
+`ifdef OB_CFG_PNR_REDUCED
+// Reduced size for laying out the units past 40,000 cells alone
+`define OB_LEVELS      4
+`define OB_LEVEL_W     2
+`define OB_PUB         2
+`define OB_PUB_W       1
+`else
 `define OB_LEVELS      64
 `define OB_LEVEL_W     6
 `define OB_PUB         32
 `define OB_PUB_W       5
+`endif
 `define OB_BUCKETS     1024
 `define OB_BUCKET_W    10
 `define OB_WAYS        16

@@ -1,5 +1,5 @@
 # CONFIGURATION SELECT
-# OB_CFG=full (default) or OB_CFG=pnr, OB_TOP names the synthesized module,
+# OB_CFG=full (default), pnr or pnr_reduced, OB_TOP names the synthesized module,
 # OB_RTL points at the RTL snapshot.
 OB_SYN := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 OB_CFG ?= full
@@ -21,6 +21,8 @@ export SDC_FILE = $(OB_SYN)/ob_top.sdc
 
 ifeq ($(OB_CFG),pnr)
 export VERILOG_DEFINES = -D OB_CFG_PNR
+else ifeq ($(OB_CFG),pnr_reduced)
+export VERILOG_DEFINES = -D OB_CFG_PNR -D OB_CFG_PNR_REDUCED
 else
 export VERILOG_DEFINES =
 endif
