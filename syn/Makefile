@@ -23,6 +23,7 @@ hier_hot := 1
 abc_area_full := 1
 abc_area_pnr := 0
 abc_area_hot := 0
+abc_area_pnr_reduced := 0
 
 # UNIT RUNS
 # make unit UNIT=ob_cam CFG=full synthesizes one module alone with the same
@@ -62,17 +63,24 @@ full pnr hot unit:
 # The layout configuration is laid out one module at a time, each through the
 # whole stock flow with the same config and SDC, so every port of the module
 # carries the SDC's delays. make layout-unit UNIT=ob_csr runs one module and
-# make layout runs the list below, one after another. RESUME=1 keeps the
-# folder of an unfinished run and goes on from its last finished step.
-LAYOUT_UNITS ?= ob_migr ob_csr ob_rebuild ob_pub ob_ingress ob_hzd
+# make layout runs the list below, one after another. A unit past 40,000 cells
+# is listed as unit:pnr_reduced and laid out at the reduced size that
+# OB_CFG_PNR_REDUCED sets. RESUME=1 keeps the folder of an unfinished run and
+# goes on from its last finished step.
+LAYOUT_UNITS ?= ob_migr ob_csr ob_check ob_rebuild ob_pub ob_ingress ob_hzd \
+                ob_hot_engine:pnr_reduced
 LAYOUT_CFG ?= pnr
 layout_dir = $(BUILD)/layout_$(LAYOUT_CFG)_$(UNIT)
+layout_unit = $(word 1,$(subst :, ,$(1)))
+layout_cfg = $(or $(word 2,$(subst :, ,$(1))),pnr)
 
 layout:
-	@fail=0; for unit in $(LAYOUT_UNITS); do \
-	  $(MAKE) --no-print-directory layout-unit UNIT=$$unit LAYOUT_CFG=$(LAYOUT_CFG) || fail=1; \
+	@fail=0; for run in $(LAYOUT_UNITS); do \
+	  unit=$${run%%:*}; cfg=pnr; case $$run in *:*) cfg=$${run#*:};; esac; \
+	  $(MAKE) --no-print-directory layout-unit UNIT=$$unit LAYOUT_CFG=$$cfg || fail=1; \
 	done; \
-	python3 $(SYN)/layout_report.py $(foreach u,$(LAYOUT_UNITS),$(BUILD)/layout_$(LAYOUT_CFG)_$(u)) \
+	python3 $(SYN)/layout_report.py \
+	  $(foreach r,$(LAYOUT_UNITS),$(BUILD)/layout_$(call layout_cfg,$(r))_$(call layout_unit,$(r))) \
 	  || fail=1; \
 	exit $$fail
 

@@ -111,7 +111,11 @@ def summarize(run):
     figures["seconds"], figures["peak_kb"] = run_time(log_dir)
     commit = read(os.path.join(run, "commit.txt")).split("\n")
     figures["commit"] = commit[0][:10] + ("+" if any(commit[1:]) else "")
-    figures["unit"] = os.path.basename(os.path.dirname(log_dir)).rsplit("_", 1)[0]
+    nickname = os.path.basename(os.path.dirname(log_dir))
+    match = re.match(r"^(\w+?)_(pnr_reduced|pnr|full)$", nickname)
+    if not match:
+        raise ReportError(f"{log_dir}: cannot tell the unit and configuration")
+    figures["unit"], figures["config"] = match.groups()
 
     misses = []
     if figures["unrouted"]:
@@ -131,7 +135,7 @@ def main(runs):
         print(__doc__.strip())
         return 1
     # A commit marked + had changes to the RTL beside it.
-    header = ("unit", "cells", "macros", "area um2", "util %", "nets", "unrouted", "DRC",
+    header = ("unit", "config", "cells", "macros", "area um2", "util %", "nets", "unrouted", "DRC",
               "WC setup WNS/TNS", "WC hold WNS/TNS", "BC setup WNS/TNS", "BC hold WNS/TNS",
               "min", "peak GB", "commit")
     print(" | ".join(header))
@@ -145,7 +149,7 @@ def main(runs):
             continue
         slacks = [f"{figures[(c, k)][0]:.1f} / {figures[(c, k)][1]:.1f}"
                   for c in CORNERS for k in CHECKS]
-        row = [figures["unit"], str(figures["cells"]), str(figures["macros"]),
+        row = [figures["unit"], figures["config"], str(figures["cells"]), str(figures["macros"]),
                f"{figures['cell_area'] + figures['macro_area']:.0f}",
                f"{figures['utilization']:.1f}", str(figures["routed"]),
                str(figures["unrouted"]), str(figures["drc"])] + slacks
