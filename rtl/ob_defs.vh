@@ -34,7 +34,8 @@
 `define OB_ENGINES     2
 `define OB_ENGINE_W    1
 `ifdef OB_CFG_PNR_REDUCED
-// Reduced size for laying out the units past 40,000 cells alone
+// Reduced size for laying out the units past 40,000 cells alone, with one
+// row bank so that the cold rows stay in macros
 `define OB_LEVELS      4
 `define OB_LEVEL_W     2
 `define OB_PUB         2
@@ -56,7 +57,11 @@
 `define OB_FIFO        512
 `define OB_FIFO_W      9
 `define OB_REPLAY      16
+`ifdef OB_CFG_PNR_REDUCED
+`define OB_ROW_BANKS   1
+`else
 `define OB_ROW_BANKS   16
+`endif
 `define OB_CHANNELS    16
 `define OB_CHAN_W      4
 `define OB_ROW_DEPTH_W 7
