@@ -134,9 +134,9 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 and an OpenSTA report (outside CI) |
 | `make synth-pnr` | the same for the layout configuration (outside CI) |
 | `make synth-hot` | the same for one hot engine (`ob_hot_engine`) of the layout configuration alone (outside CI) |
-| `make synth-unit UNIT=m CFG=full\|pnr` | the same for one module alone at the chosen size (outside CI) |
+| `make synth-unit UNIT=m CFG=full\|pnr\|pnr_reduced` | the same for one module alone at the chosen size (outside CI) |
 | `make pnr` | stock OpenROAD-flow layout of the units of the layout configuration, one after another, and the table of their reports (outside CI) |
-| `make pnr-unit UNIT=m` | the same for one unit (outside CI) |
+| `make pnr-unit UNIT=m` | the same for one unit, with `CFG=pnr_reduced` at the reduced layout size (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, a C++ compiler, and for
 synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform.
@@ -150,6 +150,7 @@ and one SDC (`syn/ob_top.sdc`) serve both synthesized configurations.
 |---|---|---|---|---|---|---|
 | none | 2,048 | 64 | 16,384 x 16 | 256 | 16 | product, `make synth`, top-level tests |
 | `OB_CFG_PNR` | 256 | 64 | 1,024 x 16 | 16 | 8 | layout (two hot engines), `make synth-pnr` |
+| `OB_CFG_PNR` and `OB_CFG_PNR_REDUCED` | 256 | 4 (2 published) | 1,024 x 16 | 16 | 8 | layout of the units past 40,000 cells, `CFG=pnr_reduced` |
 | `OB_CFG_FORMAL` | 2 | 4 | 4 x 4 | 2 | 2 | proofs and unit benches |
 
 The pnr configuration scales the CAM and the lap table of the purge state
@@ -262,12 +263,14 @@ unit by `make pnr`. Each unit of ob_top goes alone through the stock
 OpenROAD flow on ASAP7, from `syn/config.mk` and `syn/ob_top.sdc` and no
 other setting, at 1,876 ps. A unit laid out alone has the SDC's input and
 output delay (a fifth of the period) on every one of its ports. A unit under
-40,000 cells is laid out at the layout configuration, and a larger one must
-be laid out at a reduced size, which this section will state.
+40,000 cells is laid out at the layout configuration, and a larger one at
+the reduced size below.
 
 `make pnr-unit UNIT=ob_csr` lays out one unit in `build/syn/layout_pnr_ob_csr`,
-and `make pnr` lays out the units listed in `syn/Makefile` one after another
-and fails if any of them fails. With `RESUME=1`, `make pnr-unit` keeps the
+`make pnr-unit UNIT=ob_hot_engine CFG=pnr_reduced` lays out one at the
+reduced size in `build/syn/layout_pnr_reduced_ob_hot_engine`, and `make pnr`
+lays out the units listed in `syn/Makefile` one after another and fails if
+any of them fails. With `RESUME=1`, `make pnr-unit` keeps the
 folder of a run that was stopped and goes on from its last finished step.
 After the flow, `syn/layout_timing.tcl` times
 the final database with its extracted parasitics at both corners and counts
@@ -289,9 +292,37 @@ the RTL of commit d8aeac1.
 | ob_migr | layout configuration | 1,449 | 183 | 30.2% | 1,459, 0 | 0 | +700.2 / 0 | +98.6 / 0 | +930.8 / 0 | +50.7 / 0 | 15 min, 1.4 GB | `make pnr-unit UNIT=ob_migr` |
 
 A path between two units is timed in each run only up to the port delay of
-its unit, so these runs do not time the sum across units. The units past
-40,000 cells (ob_hot with its two engines, ob_cold, ob_otab, ob_idir and
-ob_rescan) have no reduced size yet, and `make pnr` does not list them.
+its unit, so these runs do not time the sum across units.
+
+### Reduced size
+
+The reduced size is the layout configuration with `OB_CFG_PNR_REDUCED`
+defined beside `OB_CFG_PNR` (`CFG=pnr_reduced` in `make synth-unit` and
+`make pnr-unit`). It changes three defines and keeps every other one:
+
+| define | layout configuration | reduced size |
+|---|---|---|
+| `OB_LEVELS` (`OB_LEVEL_W`) | 64 (6) | 4 (2) |
+| `OB_PUB` (`OB_PUB_W`) | 32 (5) | 2 (1) |
+| `OB_ROW_BANKS` | 16 | 1 |
+
+Four levels with two published is the side of the formal configuration.
+The row banks go down to one because sixteen banks of four levels would be
+20 bits wide, and each array of 2,560 bits would be mapped onto flops
+instead of macros. The hot engine, ob_cold and ob_rescan scale with the
+levels. ob_otab and ob_idir do not, and no reduced size is defined for them
+yet. A first trial with 8 levels, 8 published and sixteen row banks gave
+40,902 cells for ob_hot_engine, still past the limit.
+
+| module | size | cells | macros | worst setup slack before placement | make target |
+|---|---|---|---|---|---|
+| ob_hot_engine (one engine) | reduced | 28,329 | 0 | +398.3 ps (`add_level_count_reg` of the bid lane to `res_bbo_valid`, 33 levels) | `make synth-unit UNIT=ob_hot_engine CFG=pnr_reduced` |
+| ob_cold | reduced | 33,433 | 28 | +583.5 ps (`bk_info` to `add_beyond_reg` of the lane, 19 levels) | `make synth-unit UNIT=ob_cold CFG=pnr_reduced` |
+
+These are unit runs as in the synthesis section, at the slow corner on data
+pins. The ob_hot_engine run was made before the row-bank define was added,
+which that module does not read. `make pnr` lists ob_hot_engine at the
+reduced size. Neither module has been laid out at it yet.
 
 ## Known issues
 
@@ -424,16 +455,26 @@ found by a run or by reasoning.
   the CAM only through a fault of the order table, so the path of that
   cause from the decision to FAULT has not been run.
 - Of the units of ob_top, only ob_migr has been laid out (`make pnr-unit
-  UNIT=ob_migr`). The ob_csr run (`make pnr-unit UNIT=ob_csr`, 6,008 cells
-  after synthesis) came through placement and clock-tree synthesis, but its
-  detailed route was stopped twice by the out-of-memory killer of the shared
-  machine, at 2.3 and 2.5 GB, with its first pass 40% and 60% done, so it has
-  no figures. ob_rebuild, ob_pub, ob_ingress and ob_hzd are in the list of
-  `make pnr` and have not been run. ob_hot, ob_cold,
-  ob_otab, ob_idir and ob_rescan are past 40,000 cells, and the reduced
-  sizes they need (fewer levels for the engines and the cold path, fewer
-  entries for ob_otab and ob_rescan) are not defined yet, so they are not
-  laid out.
+  UNIT=ob_migr`). ob_csr has grown to 13,577 cells after synthesis on this
+  release's RTL. Its run (`make pnr-unit UNIT=ob_csr`, two cores, a 6 GB
+  limit of virtual memory) came through placement, clock-tree synthesis and
+  global routing with no overflow, but the detailed route was still in its
+  second pass when it was stopped for time, with 1,697 violations left and
+  5.8 GB of virtual memory taken. Its first pass alone took about 50 minutes
+  on the loaded machine. Earlier runs on a smaller ob_csr were stopped by
+  the out-of-memory killer at 2.3 and 2.5 GB. So ob_csr has no layout
+  figures, and ob_check, ob_rebuild, ob_pub, ob_ingress, ob_hzd and the
+  reduced hot engine in the list of `make pnr` have not been run. At the
+  memory that ob_csr took, a unit of 15,000 cells or more is unlikely to
+  route within 6 GB.
+- ob_hot and ob_cold have a reduced layout size (four levels, see Layout),
+  at which ob_hot_engine and ob_cold are synthesized under 40,000 cells but
+  not laid out. ob_otab (62,269 cells) and ob_idir (40,014 cells) do not
+  scale with the levels, and their reduced sizes (fewer ways and CAM
+  entries, fewer instruments) are not defined yet, so they are not laid
+  out.
+- The gate-level check of the synthesized netlist (`make gls`) is not in
+  the project yet.
 - Of the 50 lines of the planted-fault table (`dv/checkers/faults.tsv`,
   `dv/checkers/run_faults.sh --pnr`, outside CI), 16 have been run on this
   RTL in the layout configuration and all fired. The other 34 have not been
