@@ -309,15 +309,17 @@ defined beside `OB_CFG_PNR` (`CFG=pnr_reduced` in `make synth-unit` and
 Four levels with two published is the side of the formal configuration.
 The row banks go down to one because sixteen banks of four levels would be
 20 bits wide, and each array of 2,560 bits would be mapped onto flops
-instead of macros. The hot engine, ob_cold and ob_rescan scale with the
-levels. ob_otab and ob_idir do not, and no reduced size is defined for them
-yet. A first trial with 8 levels, 8 published and sixteen row banks gave
+instead of macros. The hot engine and ob_cold scale with the levels.
+ob_rescan shrinks with them only in its refill array and stays past the
+limit, and ob_otab and ob_idir do not scale with the levels. No reduced size
+is defined for these three yet. A first trial with 8 levels, 8 published and sixteen row banks gave
 40,902 cells for ob_hot_engine, still past the limit.
 
 | module | size | cells | macros | worst setup slack before placement | make target |
 |---|---|---|---|---|---|
 | ob_hot_engine (one engine) | reduced | 28,329 | 0 | +398.3 ps (`add_level_count_reg` of the bid lane to `res_bbo_valid`, 33 levels) | `make synth-unit UNIT=ob_hot_engine CFG=pnr_reduced` |
 | ob_cold | reduced | 33,433 | 28 | +583.5 ps (`bk_info` to `add_beyond_reg` of the lane, 19 levels) | `make synth-unit UNIT=ob_cold CFG=pnr_reduced` |
+| ob_rescan | reduced | 56,058, of which the refill array 5,755 | 2 | not read | `make synth-unit UNIT=ob_rescan CFG=pnr_reduced` |
 
 These are unit runs as in the synthesis section, at the slow corner on data
 pins. The ob_hot_engine run was made before the row-bank define was added,
@@ -469,10 +471,10 @@ found by a run or by reasoning.
   route within 6 GB.
 - ob_hot and ob_cold have a reduced layout size (four levels, see Layout),
   at which ob_hot_engine and ob_cold are synthesized under 40,000 cells but
-  not laid out. ob_otab (62,269 cells) and ob_idir (40,014 cells) do not
-  scale with the levels, and their reduced sizes (fewer ways and CAM
-  entries, fewer instruments) are not defined yet, so they are not laid
-  out.
+  not laid out. ob_rescan takes 56,058 cells at that size. It, ob_otab
+  (62,269 cells) and ob_idir (40,014 cells) need fewer entries (ways and
+  CAM entries, instruments), which are not defined yet, so they are not
+  laid out.
 - The gate-level check of the synthesized netlist (`make gls`) is not in
   the project yet.
 - Of the 50 lines of the planted-fault table (`dv/checkers/faults.tsv`,
