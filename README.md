@@ -319,7 +319,7 @@ is defined for these three yet. A first trial with 8 levels, 8 published and six
 |---|---|---|---|---|---|
 | ob_hot_engine (one engine) | reduced | 28,329 | 0 | +398.3 ps (`add_level_count_reg` of the bid lane to `res_bbo_valid`, 33 levels) | `make synth-unit UNIT=ob_hot_engine CFG=pnr_reduced` |
 | ob_cold | reduced | 33,433 | 28 | +583.5 ps (`bk_info` to `add_beyond_reg` of the lane, 19 levels) | `make synth-unit UNIT=ob_cold CFG=pnr_reduced` |
-| ob_rescan | reduced | 56,058, of which the refill array 5,755 | 2 | not read | `make synth-unit UNIT=ob_rescan CFG=pnr_reduced` |
+| ob_rescan | reduced | 56,058, of which the refill array 5,755 | 2 | +148.2 ps (`state_reg` to `slot_key_reg` of the collect queue, 39 levels) | `make synth-unit UNIT=ob_rescan CFG=pnr_reduced` |
 
 These are unit runs as in the synthesis section, at the slow corner on data
 pins. The ob_hot_engine run was made before the row-bank define was added,
