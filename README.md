@@ -284,12 +284,14 @@ parasitics that OpenRCX extracted, at the slow (WC) and fast (BC) corners.
 Cells are the standard cells placed, with the buffers, tie cells and clock
 buffers that the flow adds and without fill and tap cells. Area is their area
 and utilization is that area over the core. Run time is the flow's wall time
-on two cores of a shared machine, so it is not stable. The runs were made on
-the RTL of commit d8aeac1.
+on two cores of a shared machine, so it is not stable. The ob_migr run was
+made on the RTL of commit d8aeac1 and the ob_csr run on the RTL of commit
+d2083fc.
 
 | unit | size laid out | cells | area (um2) | utilization | nets routed, unrouted | DRC violations | setup WNS / TNS at WC (ps) | hold WNS / TNS at WC (ps) | setup WNS / TNS at BC (ps) | hold WNS / TNS at BC (ps) | run time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | ob_migr | layout configuration | 1,449 | 183 | 30.2% | 1,459, 0 | 0 | +700.2 / 0 | +98.6 / 0 | +930.8 / 0 | +50.7 / 0 | 15 min, 1.4 GB | `make pnr-unit UNIT=ob_migr` |
+| ob_csr | layout configuration | 14,649 | 2,001 | 32.3% | 15,781, 0 | 0 | +478.0 / 0 | +96.6 / 0 | +1,019.9 / 0 | +48.2 / 0 | 158 min, 5.5 GB | `make pnr-unit UNIT=ob_csr` |
 
 A path between two units is timed in each run only up to the port delay of
 its unit, so these runs do not time the sum across units.
@@ -456,19 +458,14 @@ found by a run or by reasoning.
 - No test reaches the DUP_KEY cause, because a key lands in a bucket and in
   the CAM only through a fault of the order table, so the path of that
   cause from the decision to FAULT has not been run.
-- Of the units of ob_top, only ob_migr has been laid out (`make pnr-unit
-  UNIT=ob_migr`). ob_csr has grown to 13,577 cells after synthesis on this
-  release's RTL. Its run (`make pnr-unit UNIT=ob_csr`, two cores, a 6 GB
-  limit of virtual memory) came through placement, clock-tree synthesis and
-  global routing with no overflow, but the detailed route was still in its
-  second pass when it was stopped for time, with 1,697 violations left and
-  5.8 GB of virtual memory taken. Its first pass alone took about 50 minutes
-  on the loaded machine. Earlier runs on a smaller ob_csr were stopped by
-  the out-of-memory killer at 2.3 and 2.5 GB. So ob_csr has no layout
-  figures, and ob_check, ob_rebuild, ob_pub, ob_ingress, ob_hzd and the
-  reduced hot engine in the list of `make pnr` have not been run. At the
-  memory that ob_csr took, a unit of 15,000 cells or more is unlikely to
-  route within 6 GB.
+- Of the units of ob_top, only ob_migr and ob_csr have been laid out
+  (`make pnr-unit`). The detailed route of ob_csr (13,577 cells after
+  synthesis) took four passes and 5.5 GB, close to the 6 GB limit of
+  virtual memory that the runs on this shared machine are held to, and its
+  first pass took about 50 minutes. ob_check, ob_rebuild, ob_pub,
+  ob_ingress, ob_hzd and the reduced hot engine in the list of `make pnr`
+  have not been run. At the memory that ob_csr took, a unit of 15,000 cells
+  or more is unlikely to route within 6 GB.
 - ob_hot and ob_cold have a reduced layout size (four levels, see Layout),
   at which ob_hot_engine and ob_cold are synthesized under 40,000 cells but
   not laid out. ob_rescan takes 56,058 cells at that size. It, ob_otab
