@@ -422,14 +422,17 @@ endtask
 
 // The fill race of the protocol model: a DELETE at the first appended price, and in a second
 // sweep a MODIFY to it, between the two FILL records
+// +TRIALS sets the trials of each sweep after its calibration.
 task automatic t_rescan_fill_race();
   int inst = 6;
   int hits;
+  int trials = 14;
+  void'($value$plusargs("TRIALS=%d", trials));
   use_hot('{inst});
   bringup(16);
   rd_on = 1;
   for (int variant = 0; variant < 2; variant++) begin
-    race_sweep(inst, variant, 14, hits);
+    race_sweep(inst, variant, trials, hits);
     $display("NOTE race variant %0d: %0d trials between the two FILL records", variant, hits);
     if (hits == 0) error($sformatf("race variant %0d never landed between the FILL records", variant));
   end
