@@ -412,9 +412,9 @@ found by a run or by reasoning.
 - Every register of the register map is built. ACC_COUNT, GAP_COUNT,
   FAULT_COUNT, COUNT_CLEAR, COUNT_HIGH, ORDER_COUNT, STALE_COUNT and
   FAULT.CAUSE are compared with the reference model by `counters` and the
-  fault tests, which pass except `fault_irq_count` and its `_hot` run,
-  not yet run. The checker of the register
-  file asserts the FAULT_COUNT steps, the COUNT_HIGH snapshot, the W1C and
+  fault tests (`fault_irq_count` and its `_hot` run among them, seed 1,
+  144,014 and 144,031 cycles), which pass. The checker of the register file
+  asserts the FAULT_COUNT steps, the COUNT_HIGH snapshot, the W1C and
   capture rules and the limits of ORDER_COUNT and STALE_COUNT.
 - ORDER_COUNT counts the ways that hold an order, so after a CLEAR or
   SNAP_BEGIN it also counts the removed orders until the walk frees their
@@ -456,10 +456,6 @@ found by a run or by reasoning.
   whose address is taken after the write response returns the new one, and
   any read between returns one of the two. No write response comes before
   both halves are taken (`a_csr_b_owed`).
-- `fault_irq_count` and `fault_irq_count_hot` are listed known until a run
-  gives their result: they were written before the registers they test
-  were built and have not been run. `counters`, `counters_hot`,
-  `fault_irq`, `fault_irq_hot` and `regs_header` pass.
 - No test carries an ACC_COUNT into bits 47:32, which takes 2^32 messages of
   one type, so the COUNT_HIGH snapshot is only seen holding zero. A
   COUNT_CLEAR under traffic is checked against bounds a few cycles wide
