@@ -17,15 +17,16 @@ build="$(cd "$build" && pwd)"
 table="$root/dv/checkers/faults.tsv"
 
 # SCRATCH TREE
-# Each run gets its own copy of rtl/ and dv/. The copy's test list lets an
-# assertion failure continue, so every checker that fires is logged and not
-# only the first one. With --pnr the copy builds the layout configuration
-# (256 instruments, two engines) instead of the full one.
+# Each run gets its own copy of rtl/, dv/ and sw/, whose register header the
+# testbench includes. The copy's test list lets an assertion failure
+# continue, so every checker that fires is logged and not only the first one.
+# With --pnr the copy builds the layout configuration (256 instruments, two
+# engines) instead of the full one.
 prepare() {
   local work="$1"
   rm -rf "$work"
   mkdir -p "$work"
-  cp -r "$root/rtl" "$root/dv" "$work/"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$work/"
   awk 'BEGIN { OFS = "  " }
        /^#/ || NF < 4 { print; next }
        { $3 = ($3 == "-") ? "+verilator+error+limit+100000" : $3 ",+verilator+error+limit+100000"; print }' \
