@@ -434,21 +434,25 @@ found by a run or by reasoning.
   sizes they need (fewer levels for the engines and the cold path, fewer
   entries for ob_otab and ob_rescan) are not defined yet, so they are not
   laid out.
-- Of the 50 lines of the planted-fault table (`dv/checkers/faults.tsv`,
-  `dv/checkers/run_faults.sh --pnr`, outside CI), 16 have been run on this
-  RTL in the layout configuration and all fired. The other 34 have not been
-  run, 178 assertions have no planted fault yet, and the register-bus hold
-  rules cannot be shown because the testbench's register master never holds
-  a ready low or overlaps requests. The order-table checker is bound at the
+- The planted-fault table (`dv/checkers/faults.tsv`, run by
+  `dv/checkers/run_faults.sh --pnr`, outside CI) has 59 lines, one
+  testbench build each. On this release's RTL in the layout configuration
+  16 lines have been run (f1, f2, f3, l1, l2, r2, b1, b3 and x1 to x8), and
+  every one fired. The baseline, the 14 runs of the table's tests on the
+  unchanged tree, passed with no assertion fired. The other 43 lines have
+  not been run on this RTL, among them h2 (the issue order check, new in
+  this release) and the 12 lines that fired on an earlier RTL. The table
+  lists 243 assertions with no planted fault yet and three that no RTL line
+  can show, each with its reason. The order-table checker is bound at the
   top level, and has been run there in the full-size tests of `make test`.
-- The register master of the testbench now draws the order of AW and W, the
-  gap between them, BREADY and RREADY holds, and a read or write beside each
-  request from its own generator seeded by `+SEED`. The five hold rules of
-  the register bus have planted faults (x1 to x5 in the planted-fault
-  table). x1 to x3 break the master's own rules. x4 and x5 force the
-  response at the ports of ob_top to change while it waits for its ready,
-  because no line of ob_csr was read to plant them there. These five lines
-  have not yet been run by `dv/checkers/run_faults.sh`.
+- The register master of the testbench draws the order of AW and W, the gap
+  between them, BREADY and RREADY holds, and a read or write beside each
+  request from its own generator seeded by `+SEED`. The hold rules of the
+  register bus have planted faults. x1 to x3 break the master's own rules,
+  and x4 and x5 force the response at the ports of ob_top to change while
+  it waits for its ready. x6 to x8 break the slave's rules in ob_csr (a
+  write address taken while a response is held, a read taken while one is
+  held, and BVALID dropped before BREADY).
 - The specification does not say how a read and a write that overlap are
   ordered, or what the slave does with W before AW. The testbench checks
   only what the AXI4-Lite handshake fixes: a read whose data is presented
