@@ -442,7 +442,7 @@ found by a run or by reasoning.
   unchanged tree, passed with no assertion fired. The other 43 lines have
   not been run on this RTL, among them h2 (the issue order check, new in
   this release) and the 12 lines that fired on an earlier RTL. The table
-  lists 243 assertions with no planted fault yet and three that no RTL line
+  lists 242 assertions with no planted fault yet and three that no RTL line
   can show, each with its reason. The order-table checker is bound at the
   top level, and has been run there in the full-size tests of `make test`.
 - The register master of the testbench draws the order of AW and W, the gap
