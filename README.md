@@ -104,7 +104,12 @@ longer grows with the number of engines.
 
 Every test task of the top-level testbench is inlined into the coroutines
 of its test process, about 11 MB of C++ in one file. That file is compiled
-without optimization and every other file at `-O1` (`BUILD_OPT`). Every
+without optimization and every other file at `-O1` (`BUILD_OPT`). Verilator
+also writes into that file functions that run every cycle, among them the
+calls into the engine library, so the runner moves every function of it that
+is not a coroutine into a file of its own, which compiles at `BUILD_OPT`.
+At `-O1` the coroutine file compiled for over 11 minutes of CPU time without
+finishing. Every
 Verilator build of one build folder shares one ccache, so a bench mutant
 compiles only the files that its changed line touches. For the same reason
 the builds keep Verilator's C++ files apart (`--output-groups 0`) and the
@@ -130,6 +135,7 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make mutants` | the 30 one-line faults of the mutant table (`dv/mutants/mutants.tsv`), each in its own copy of `rtl/` and `dv/` against the test of its line, after that test has passed unchanged, then the counts of killed, proved, waived and surviving mutants |
 | `make mutants-unit` | the same for the lines tested by a unit bench or by an eqy proof, each bench in its ci tier and stopped at its first failing test. `make ci` runs it after the unit benches, whose pass stands for its bench baselines |
 | `make test-migr` | target (c) at full length, 1,000 migrations in each traffic mix (outside CI) |
+| `make formal` | the SymbiYosys proofs of `formal/` in the formal configuration, two at a time (below) |
 | `make model` | the Murphi models of migration and of the rebuild rescan with rumur, each under five minutes (outside CI) |
 | `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 and an OpenSTA report (outside CI) |
 | `make synth-pnr` | the same for the layout configuration (outside CI) |
@@ -138,7 +144,7 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make pnr` | stock OpenROAD-flow layout of the units of the layout configuration, one after another, and the table of their reports (outside CI) |
 | `make pnr-unit UNIT=m` | the same for one unit (outside CI) |
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, a C++ compiler, and for
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices, a C++ compiler, and for
 synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform.
 
 ## Configurations
@@ -178,9 +184,9 @@ arrays stay in flops.
 | worst setup slack of the cold side datapath within the layout configuration | 0 ps or more | +378.4 ps | `make synth-pnr` |
 | standard cells and slack, full configuration | | not measured, `make synth` has not been run. On the RTL before the banked CAM, ABC ran 23 minutes on the 256-entry CAM alone with the speed script without finishing | `make synth`, `make synth-unit UNIT=ob_cam CFG=full AREA=0` |
 | standard cells and worst setup slack of ob_cam alone, full configuration, slow corner, before placement, mapped with the area script, on the banked CAM | 0 ps or more | 473,358 cells, no macros (55,529 um2), +80.4 ps from `wr_index` to `hit_slot` (29 levels), +511.1 ps between registers (valid bits to the occupancy count) | `make synth-unit UNIT=ob_cam CFG=full` |
-| worst setup slack of ob_check alone, layout configuration, slow corner, before placement | 0 ps or more | +173.5 ps (directory entry to the C2 partial-product registers), +246.5 ps from the C2 tick product to the reject field of `chk_op`, 6,913 cells | `make synth-unit UNIT=ob_check CFG=pnr` |
+| worst setup slack of ob_check alone, layout configuration, slow corner, before placement, on the RTL with the start rule of the migration | 0 ps or more | +192.8 ps (directory entry to the C2 partial-product registers), +318.7 ps from the C2 partial products to `chk_op`, 7,002 cells, and no path to `chk_wait_valid` or `chk_wait_inst` among the worst of each start and end group | `make synth-unit UNIT=ob_check CFG=pnr` |
 | worst setup slack of ob_hzd alone, layout configuration, as above | 0 ps or more | +426.0 ps (instrument bits of `chk_op` to `walk_req_ready`), 39,795 cells | `make synth-unit UNIT=ob_hzd CFG=pnr` |
-| worst setup slack of ob_migr alone, layout configuration, as above | 0 ps or more | +885.6 ps (`hot_inst` to `migr_pending`), 768 cells | `make synth-unit UNIT=ob_migr CFG=pnr` |
+| worst setup slack of ob_migr alone, layout configuration, as above, on the RTL with the start rule of the migration | 0 ps or more | +790.7 ps (`hot_inst` to `migr_pending`), 1,424 cells, and no path from `chk_wait_valid` or `chk_wait_inst` among the worst of each start and end group | `make synth-unit UNIT=ob_migr CFG=pnr` |
 | worst setup slack of ob_rebuild alone, full configuration, as above, on the RTL before the staged allocation | 0 ps or more | +81.3 ps (pending-search pointer through the chunk select, the first-free chain and the live-incarnation read to the purge masks, 46 levels), 109,000 cells | `make synth-unit UNIT=ob_rebuild CFG=full` |
 | worst setup slack of ob_rebuild alone, layout configuration, as above, on the RTL before the staged allocation | 0 ps or more | +397.7 ps (the same allocation path, 31 levels), 14,870 cells | `make synth-unit UNIT=ob_rebuild CFG=pnr` |
 | worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script, on the RTL in which the collect queue registers the next slot's pick, key and quantity and the pop of a fill acts at the array registers, before this release's change of the RESCAN_COUNT rule in ob_rescan | 0 ps or more | +184.9 ps, from the visit count of the collect queue through the array update to the quantity registers of the refill array (37 levels), 134,268 cells and 2 macros | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
@@ -192,7 +198,7 @@ arrays stay in flops.
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
 | target (c) at CI length: 204 migrations at 68 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 67 cycles, worst stall 14 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
 | migration of an instrument that takes every message, then 90% of them, 8 migrations each, FIFO empty at each marker | each done within 4,096 cycles, each stall at most 32 cycles | worst duration 64 cycles, worst stall 29 cycles (MIGR_WORST), FIFO high-water mark 13 after a marker, `s_msg_tready` low in 0 cycles | `make test` (`migr_busy_inst`) |
-| target (c) at full length, 1,000 migrations in each mix (371 markers uniform, 343 markers 60%-hot), on the RTL before the change to the MIGR_WORST count | as above | worst duration 69 cycles uniform and 111 cycles 60%-hot, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch, 696,413 cycles in all | `make test-migr` |
+| target (c) at full length, 1,000 migrations uniform (373 markers) and 1,003 at 60% on one instrument (330 markers), on the RTL with the start rule of the migration (commit 8b3ec16) | as above | worst duration 67 cycles uniform and 92 cycles 60%-hot, worst stall 0 and 15 cycles, `s_msg_tready` low in 0 cycles, no mismatch, 743,116 cycles in all | `make test-migr` (its command run as the testbench binary with `+MIGRATIONS=1000`) |
 | target (d): 65,536 live orders with IDs that collide under the hash with its key at zero, random key | within Theorem 1's bound, (eh/d)^d e^-h = 3.789e-5 at h = 4, d = 16, so 2.48 entries expected | mean CAM occupancy 0.000 over 979 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
 | lint of the full configuration, Verilator part | | 62 s of CPU time | `make lint-full` |
@@ -254,6 +260,129 @@ cells for ob_rebuild with the purge table it replaced.
 | ob_check | pnr | 6,913 | 0 |
 | ob_migr | pnr | 768 | 0 |
 
+## Formal proofs
+
+`make formal` runs the SymbiYosys proofs in `formal/`, one `.sby` file per
+proof, in the formal configuration (`OB_CFG_FORMAL`). Each proof reads the
+RTL through the slang front end of Yosys into a wrapper that instantiates
+the unit, drives every input freely within the input rules listed below,
+and states its properties as clocked assertions of one expression over
+registered state. Every proof is unbounded, by k-induction in smtbmc, and
+the depth given is the induction length. A proof passes only
+when sby ends with PASS, so a counterexample, an undecided induction step,
+an error or a time-out (`FORMAL_TIME`, 1,800 s of wall time) fails the target. Two proofs
+run at a time (`FORMAL_JOBS`).
+
+| proof | unit | property | depth | CPU time | SVA twin |
+|---|---|---|---|---|---|
+| `side_shape` | ob_side | every result row is packed from level 0, strictly sorted best first with no price twice, with every empty level all zero, and `out_kept` counts its valid levels | 6 | 25 s | `a_side_sorted`, `a_side_contiguous`, `a_side_empty_zero`, `a_side_kept` (ob_book_chk) |
+| `hot_shape` | ob_hot_engine | both sides of a bound engine stay in that shape through every message, fill and load | 6 | 12 s | `a_hot_bid_sorted`, `a_hot_ask_sorted` (ob_hot_chk) |
+| `side_orders` | ob_side | the orders of the side after an operation (kept counts and beyond count) are those before it, plus the order the decision adds, less the one it removes, unless the side faults | 5 | 21 s | `a_side_conserve` (ob_book_chk) |
+| `side_qty_fill` | ob_side | the same for the quantity, on fills | 5 | 3 s | `a_side_conserve` |
+| `side_qty_add` | ob_side | the same, on decisions that only add | 5 | 69 s | `a_side_conserve` |
+| `side_qty_sub` | ob_side | the same, on decisions that only remove or reduce | 5 | 13 s | `a_side_conserve` |
+| `side_qty_same` | ob_side | the same, on a MODIFY that keeps its price, for quantities below 4 | 5 | 9 s |  `a_side_conserve` |
+| `side_qty_move` | ob_side | the same, on a MODIFY to another price, for quantities below 4 | 5 | 612 s |  `a_side_conserve` |
+| `path_retire` | ob_otab, ob_cold, ob_hot | a message or fill issued to the cold path gets exactly one result (a record, or for a fill a record or none) 7 cycles after issue, one issued to an engine 6 cycles after, and no result comes in any other cycle, so every result comes far inside the 39 cycles after issue that ob_retire_chk allows | 12 | 33 s | `a_res_timing` (ob_flow_chk), `a_cold_retire` and `a_hot_retire` (ob_retire_chk), `a_hot_res_timing` (ob_hot_chk) |
+
+CPU times are the process times that sby reports, from one run of `make
+formal`, 797 s in all and 17.5 minutes of wall time on a shared machine
+whose load stood near 20 on its eight cores. `side_qty_move` took 612 s of
+that and ran alone for most of the wall time, so `FORMAL_TIME` is 1,800 s.
+Every proof runs yices, except the base cases of the two MODIFY classes,
+which run bitwuzla because in yices they did not end within 15 minutes at
+quantities below 16.
+
+Each proof but the two MODIFY classes was also run once by hand on a copy
+of the RTL with one planted fault, and failed there:
+
+| proof | planted fault | result |
+|---|---|---|
+| `path_retire` | none result of a fill inverted in ob_hot_engine | counterexample 10 steps from reset |
+| `side_orders` | count of a pushed level left out of the beyond count | counterexample |
+| `side_qty_add` | quantity of a pushed level replaced by the added quantity | counterexample |
+| `side_qty_fill` | beyond quantity reduced by the sub quantity in place of the fill's | counterexample |
+| `side_qty_sub` | beyond sub quantity left out | counterexample |
+| `side_shape` | insert position of ob_side_update taken from one compare vector bit | counterexample |
+| `hot_shape` | the same fault | induction step fails (the base case ends before a load and a fill reach the storage) |
+
+No proof found a fault in the RTL.
+
+### Input rules
+
+Each wrapper assumes what the units around it guarantee. Where an assertion
+checks a rule in simulation, it is named beside the rule.
+
+- `ob_side_props`: a row in shape at A1 (the side's own earlier results,
+  `a_side_sorted` and its neighbours at the cold path's output), no order
+  change on a fill, one order on every adding decision (read from the
+  decisions of ob_otab, not asserted), and an appending fill into a side
+  with a free level that brings at least one order at a price behind every
+  kept level (`a_side_fill_behind`, ob_book_chk). The quantity proofs also
+  take a sub that removes the last order of a level to carry the whole
+  quantity of that level (`a_level_value`, ob_level_chk), and the MODIFY
+  classes take a decision with both a sub and an add to move exactly one
+  order, as the MODIFY of ob_otab does (read from its code, not asserted).
+- `ob_hot_props`: the bus rules of ob_hot_chk (`a_hot_spacing`,
+  `a_hot_load_alone`, `a_hot_bind_free`, `a_hot_op_bound`), loads in shape,
+  one order on every adding decision and the fill rule above
+  (`a_hot_fill_behind`, ob_hot_chk). Engine 0 is taken, because an engine
+  uses its number only to match the path field and the load engine.
+- `ob_path_props`: the frame rules of ob_hzd (`a_iss_read_once`,
+  `a_iss_bank_once`, `a_iss_row` and `a_iss_inst_spacing` of ob_flow_chk),
+  no issue before both init walks end, a path field that names the cold path
+  or an engine, and the operation formats of ob_hzd, ob_migr, ob_rescan and
+  ob_check (walk visits on the table only, copies on the rows only, a fill
+  on the rows exactly when it is cold, no row use by a message on an engine).
+  `a_walk_format` of ob_hzd_chk and `a_hot_no_row` of ob_ingress_chk check
+  the first and the last of these, and the others are read from the code.
+  The phase is driven as ob_hzd drives it. One helper assertion
+  (`p_late_frame`) ties the late frame of the rules to the one ob_otab
+  holds.
+
+### Small values in the sums
+
+The side only compares and moves prices. A run with prices of any width
+therefore has a twin with the same order and equalities among its at most
+nine prices (four levels, sub, add, fill, boundary and the zero of empty
+levels) below 16, so the conservation proofs take prices below 16 without
+loss. Counts and quantities are added, so that argument does not hold for
+them, and at full width the solvers did not finish the sums:
+
+- `side_orders` at full width was stopped unfinished after about 10
+  minutes in yices, and again with counts below 64 after 400 s.
+- The quantity proof of every operation at once was stopped unfinished
+  after 10 minutes in yices and about 7 minutes in bitwuzla, and with the
+  small values below after about 10 minutes in bitwuzla.
+
+The conservation proofs therefore hold for counts below 4 per level (beyond
+count below 16) and quantities below 16 per level (beyond quantity below
+64), and the two MODIFY classes for quantities below 4 (beyond quantity
+below 16), because at 16 neither base case ended within 15 minutes. Carries into the upper bits of the level and beyond adders are checked
+only in simulation, by `a_side_conserve`. The side keeps no state from one
+operation to the next, so the quantity proof is split by operation class,
+and a proof of one class covers that class in any mix.
+
+### Not proved
+
+- Quantity conservation between the order table and the levels of a book is
+  proved only per operation on one side, from the decision of ob_otab to the
+  levels. That the levels of every book equal the live orders of the order
+  table, across both paths, migrations and rescans, is checked in
+  simulation by ob_level_chk and not proved.
+- The cold path's row RAMs and row forwarding are not in any proof, so the
+  shape proof of the cold side assumes that the row it is given is the last
+  one written.
+- No proof covers migration or the rebuild (walk, purge table, rescan and
+  fills). That they lose or duplicate no update is argued by the Murphi
+  models of `make model` and checked in simulation by ob_migr_chk,
+  ob_rebuild_chk, ob_rescan_chk and ob_refill_chk. ob_rescan is not shown to
+  meet the fill rule that the side and engine proofs assume.
+- `path_retire` covers the issue bus to the result buses. The step from a
+  result bus into the output queues (ob_pub's one-entry skid) is checked by
+  ob_pub_chk in simulation, and the time a message waits in the FIFO before
+  issue is not bounded by any proof.
+
 ## Layout
 
 The layout configuration (`OB_CFG_PNR`, two hot engines, 256 instruments and
@@ -313,26 +442,24 @@ found by a run or by reasoning.
   fills appended a level, and ob_rescan counts on the report of the fill
   that appended (the rescan unit bench passes with that rule). The two
   tests have not been run on it, so they stay listed known.
-- Target (c) at full length (`make test-migr`, run as its binary with
-  `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
-  change to the MIGR_WORST count, which moves no operation. It has not been
-  run again on the final RTL.
-- `migr_rebind` fails on this release's RTL and is listed known. The
-  handshake checker of ob_hzd (`a_chk_hold`) finds the operation that the
-  check stage presents changed while it is stalled. The check stage takes
-  the path of an operation from the binding table in the cycle the
-  operation leaves (see the microarchitecture notes), so the path and the
-  row-use bit can change while the drain hold stalls it. Whether this
-  only breaks the checker's rule or can also send an operation down the
-  path of the old binding has not been diagnosed, so it counts as a
-  possible wrong-path fault of a rebind.
-- The review of the drain hold (design review R36 and R37, and the open
-  questions under that table) found that a held operation of the migrating
-  instrument and a later operation of another instrument can meet on a full
-  bucket with the CAM full and take the other outcome than in stream order,
-  and that the specification does not say whether the copy waits for a fill
-  of the instrument still in flight. Neither is fixed or tested yet, and
-  nine questions of the Migration section are still to be made exact.
+- The two migration models were timed only on the shared machine under a
+  load near 28 on 8 cores: the message model took 393 s on one thread for
+  3,135,872 states and the cycle model 537 s on two threads for 2,689,827
+  states. Whether each stays under the five minutes of `make model` on two
+  free threads is not measured, and `make model` itself was not run.
+- Seven questions of the Migration section that the review of the drain
+  hold left open (listed under the design review table) are still to be
+  made exact, so no test is written from them.
+- Where held messages of a migrating instrument and later messages of
+  other instruments compete for the places of one bucket or of the overflow
+  CAM, and for the CAM between messages of different instruments that pass
+  each other in the issue queue, the specification leaves the outcome to
+  the order in which they reach the table (Meeting points). The reference
+  model follows stream order, so only `migr_table_order`, which tells the
+  model the table's order, checks such a case. A random test that fills
+  the CAM can disagree with the model there with no fault in the design.
+  The race in the issue queue was found by reading ob_hzd, and no test
+  reaches it.
 - The migration bounds are run only with the input FIFO empty at the
   marker, where the specification states them (`migr_busy_inst` empties it
   before each marker). A FIFO backlog of the migrating instrument can fill
@@ -389,12 +516,13 @@ found by a run or by reasoning.
 - The layout configuration (`make synth-pnr`) was last synthesized before
   this release and failed by -160.9 ps from the C2 tick product through the
   issue pick to the walk cursor. The tick reject has since been kept out of
-  the table and row use bits. ob_check (+173.5 ps), ob_hzd (+426.0 ps) and
-  ob_migr (+885.6 ps) meet timing alone on this release's RTL, and the sum
-  of the ob_check and ob_hzd runs leaves about +440 ps on the tick path,
-  but `make synth-pnr` has not been run again, so the paths between units
-  (among them the park compare of C2 into the ready of ob_hzd and back to
-  the check stage) have not been timed together. The engines meet timing
+  the table and row use bits. ob_check (+192.8 ps) and ob_migr (+790.7 ps)
+  meet timing alone on the RTL with the start rule of the migration, and
+  ob_hzd (+426.0 ps) on the RTL before it, but `make synth-pnr` has not
+  been run again, so the paths between units (among them the park compare
+  of C2 into the ready of ob_hzd and back to the check stage, and on
+  through `chk_wait_valid` to the start of ob_migr) have not been timed
+  together. The engines meet timing
   in place by +155.3 ps before placement only.
 - The full-size synthesis (`make synth`) has not been measured. ABC ran 23
   minutes on the 256-entry CAM alone with the speed script without
@@ -551,4 +679,19 @@ found by a run or by reasoning.
   also on the banked CAM (`dv/mutants/run_mutants.sh --benches` with m11),
   and not at full size, where a trial was stopped unfinished after 8
   minutes.
-- Coverage and SymbiYosys proofs are not yet in the project.
+- Coverage is not yet in the project. Of the proofs that the requirements
+  ask for, `make formal` proves the shape of a side on ob_side and on an
+  engine, the conservation of orders and quantity per operation on ob_side
+  for small counts and quantities only (Formal proofs, Small values in the
+  sums), and the fixed result latency of the book paths from issue.
+  Conservation between the order table and the levels of a whole book, and
+  that migration and the rebuild lose or duplicate no update, are not
+  proved (Formal proofs, Not proved).
+- A sub that removes the last order of a kept level with less than the
+  level's quantity deletes the level and drops the rest of its quantity
+  without an integrity fault. A decision that adds a quantity without an
+  order, at the price of a level whose last order its sub removes, drops
+  the added quantity the same way. The order table makes neither decision
+  while it agrees with the levels, so the conservation proofs of ob_side
+  take both as input rules. Found by counterexamples of those proofs before
+  the rules were added, and not reached by a test.
