@@ -564,18 +564,18 @@ found by a run or by reasoning.
   laid out.
 - The planted-fault table (`dv/checkers/faults.tsv`, run by
   `dv/checkers/run_faults.sh --pnr`, outside CI) has 59 lines, one testbench
-  build each. In the layout configuration 16 lines have been run (f1, f2,
-  f3, l1, l2, r2, b1, b3 and x1 to x8), and every one fired. They ran on the
-  RTL before the changes to ob_idir, ob_rebuild, ob_migr, ob_check,
-  ob_ingress and ob_top that came with ob_plane_pick, which touch none of
-  their lines, and have not been run again since. The baseline, the 14 runs
-  of the table's tests on the unchanged tree, passed with no assertion
-  fired. The other 43 lines have not been run on the current RTL, among them
-  h2 (the issue order check, new in this release) and the 12 lines that
-  fired on an earlier RTL. The table lists 242 assertions with no planted
-  fault yet and three that no RTL line can show, each with its reason. The
-  order-table checker is bound at the top level, and has been run there in
-  the full-size tests of `make test`.
+  build each. In the layout configuration 17 lines have been run (f1, f2,
+  f3, l1, l2, r2, b1, b3, x1 to x8, and h2 for the issue order check), and
+  every one fired. They ran on the RTL before the changes to ob_idir,
+  ob_rebuild, ob_migr, ob_check, ob_ingress and ob_top that came with
+  ob_plane_pick, which touch none of their lines, and have not been run
+  again since. The baseline, the 14 runs of the table's tests on the
+  unchanged tree, passed with no assertion fired. The other 42 lines have
+  not been run on the current RTL, among them the 12 lines that fired on an
+  earlier RTL. The table lists 242 assertions with no planted fault yet and
+  three that no RTL line can show, each with its reason. The order-table
+  checker is bound at the top level, and has been run there in the full-size
+  tests of `make test`.
 - The register master of the testbench draws the order of AW and W, the gap
   between them, BREADY and RREADY holds, and a read or write beside each
   request from its own generator seeded by `+SEED`. The hold rules of the
