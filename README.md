@@ -571,9 +571,9 @@ found by a run or by reasoning.
 - Every register of the register map is built. ACC_COUNT, GAP_COUNT,
   FAULT_COUNT, COUNT_CLEAR, COUNT_HIGH, ORDER_COUNT, STALE_COUNT and
   FAULT.CAUSE are compared with the reference model by `counters` and the
-  fault tests, which pass except `fault_irq_count` and its `_hot` run,
-  not yet run. The checker of the register
-  file asserts the FAULT_COUNT steps, the COUNT_HIGH snapshot, the W1C and
+  fault tests (`fault_irq_count` and its `_hot` run among them, seed 1,
+  144,014 and 144,031 cycles), which pass. The checker of the register file
+  asserts the FAULT_COUNT steps, the COUNT_HIGH snapshot, the W1C and
   capture rules and the limits of ORDER_COUNT and STALE_COUNT.
 - ORDER_COUNT counts the ways that hold an order, so after a CLEAR or
   SNAP_BEGIN it also counts the removed orders until the walk frees their
@@ -598,21 +598,28 @@ found by a run or by reasoning.
   laid out.
 - The gate-level check of the synthesized netlist (`make gls`) is not in
   the project yet.
-- Of the 50 lines of the planted-fault table (`dv/checkers/faults.tsv`,
-  `dv/checkers/run_faults.sh --pnr`, outside CI), 16 have been run on this
-  RTL in the layout configuration and all fired. The other 34 have not been
-  run, 178 assertions have no planted fault yet, and the register-bus hold
-  rules cannot be shown because the testbench's register master never holds
-  a ready low or overlaps requests. The order-table checker is bound at the
-  top level, and has been run there in the full-size tests of `make test`.
-- The register master of the testbench now draws the order of AW and W, the
-  gap between them, BREADY and RREADY holds, and a read or write beside each
-  request from its own generator seeded by `+SEED`. The five hold rules of
-  the register bus have planted faults (x1 to x5 in the planted-fault
-  table). x1 to x3 break the master's own rules. x4 and x5 force the
-  response at the ports of ob_top to change while it waits for its ready,
-  because no line of ob_csr was read to plant them there. These five lines
-  have not yet been run by `dv/checkers/run_faults.sh`.
+- The planted-fault table (`dv/checkers/faults.tsv`, run by
+  `dv/checkers/run_faults.sh --pnr`, outside CI) has 59 lines, one testbench
+  build each. In the layout configuration 17 lines have been run (f1, f2,
+  f3, l1, l2, r2, b1, b3, x1 to x8, and h2 for the issue order check), and
+  every one fired. They ran on the RTL before the changes to ob_idir,
+  ob_rebuild, ob_migr, ob_check, ob_ingress and ob_top that came with
+  ob_plane_pick, which touch none of their lines, and have not been run
+  again since. The baseline, the 14 runs of the table's tests on the
+  unchanged tree, passed with no assertion fired. The other 42 lines have
+  not been run on the current RTL, among them the 12 lines that fired on an
+  earlier RTL. The table lists 242 assertions with no planted fault yet and
+  three that no RTL line can show, each with its reason. The order-table
+  checker is bound at the top level, and has been run there in the full-size
+  tests of `make test`.
+- The register master of the testbench draws the order of AW and W, the gap
+  between them, BREADY and RREADY holds, and a read or write beside each
+  request from its own generator seeded by `+SEED`. The hold rules of the
+  register bus have planted faults. x1 to x3 break the master's own rules,
+  and x4 and x5 force the response at the ports of ob_top to change while
+  it waits for its ready. x6 to x8 break the slave's rules in ob_csr (a
+  write address taken while a response is held, a read taken while one is
+  held, and BVALID dropped before BREADY).
 - The specification does not say how a read and a write that overlap are
   ordered, or what the slave does with W before AW. The testbench checks
   only what the AXI4-Lite handshake fixes: a read whose data is presented
@@ -620,10 +627,6 @@ found by a run or by reasoning.
   whose address is taken after the write response returns the new one, and
   any read between returns one of the two. No write response comes before
   both halves are taken (`a_csr_b_owed`).
-- `fault_irq_count` and `fault_irq_count_hot` are listed known until a run
-  gives their result: they were written before the registers they test
-  were built and have not been run. `counters`, `counters_hot`,
-  `fault_irq`, `fault_irq_hot` and `regs_header` pass.
 - No test carries an ACC_COUNT into bits 47:32, which takes 2^32 messages of
   one type, so the COUNT_HIGH snapshot is only seen holding zero. A
   COUNT_CLEAR under traffic is checked against bounds a few cycles wide
