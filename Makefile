@@ -23,7 +23,7 @@ export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-.PHONY: all ci unit-mutants regress lint elab test test-unit test-top test-migr mutants mutants-unit coverage synth synth-pnr synth-hot synth-unit pnr pnr-unit model clean
+.PHONY: all ci unit-mutants regress lint elab test test-unit test-top test-migr mutants mutants-unit coverage synth synth-pnr synth-hot synth-unit pnr pnr-unit model formal clean
 
 all: ci
 
@@ -56,10 +56,10 @@ elab: | $(BUILD)
 
 # SYNTHESIS (outside CI)
 synth: | $(BUILD)
-	$(MAKE) -C syn full BUILD=$(abspath $(BUILD))/syn
+	$(MAKE) -C syn full BUILD=$(abspath $(BUILD))/syn $(if $(RESUME),RESUME=1)
 
 synth-pnr: | $(BUILD)
-	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/syn
+	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/syn $(if $(RESUME),RESUME=1)
 
 synth-hot: | $(BUILD)
 	$(MAKE) -C syn hot BUILD=$(abspath $(BUILD))/syn
@@ -70,11 +70,12 @@ synth-unit: | $(BUILD)
 
 # LAYOUT (outside CI)
 # The layout configuration, unit by unit, for example make pnr-unit UNIT=ob_csr
+# or make pnr-unit UNIT=ob_hot_engine CFG=pnr_reduced
 pnr: | $(BUILD)
 	$(MAKE) -C syn layout BUILD=$(abspath $(BUILD))/syn $(if $(UNITS),LAYOUT_UNITS="$(UNITS)")
 
 pnr-unit: | $(BUILD)
-	$(MAKE) -C syn layout-unit BUILD=$(abspath $(BUILD))/syn UNIT=$(UNIT) $(if $(RESUME),RESUME=1)
+	$(MAKE) -C syn layout-unit BUILD=$(abspath $(BUILD))/syn UNIT=$(UNIT) $(if $(CFG),LAYOUT_CFG=$(CFG)) $(if $(RESUME),RESUME=1)
 
 # TESTS
 test: test-unit test-top
@@ -156,19 +157,29 @@ MODELS := migration migration_pipe rescan
 # Each variant sets one rule constant of a model to false and must end with
 # the counterexample that the rule prevents.
 MODEL_VARIANTS := rescan_old_fill rescan_modify_emptied migration_purge_at_check \
-  migration_no_drain_hold migration_pipe_no_copy_hold migration_pipe_no_drain_hold
+  migration_no_drain_hold migration_no_start_wait migration_no_fill_wait \
+  migration_pipe_no_copy_hold migration_pipe_no_drain_hold migration_pipe_no_start_wait \
+  migration_pipe_no_fill_wait
 variant_rescan_old_fill := rescan FILL_MOVES_BOUNDARY
 variant_rescan_modify_emptied := rescan STOP_ON_EMPTIED
 variant_migration_purge_at_check := migration PURGE_AT_TABLE
 variant_migration_no_drain_hold := migration DRAIN_HOLD
+variant_migration_no_start_wait := migration START_WAITS_CHECK
+variant_migration_no_fill_wait := migration COPY_WAITS_FILL
 variant_migration_pipe_no_copy_hold := migration_pipe COPY_HOLD
 variant_migration_pipe_no_drain_hold := migration_pipe DRAIN_HOLD
+variant_migration_pipe_no_start_wait := migration_pipe START_WAITS_C2
+variant_migration_pipe_no_fill_wait := migration_pipe COPY_WAITS_FILL
 expect_rescan_old_fill := rescan unit placed a new order in the wrong region
 expect_rescan_modify_emptied := fill is not the best beyond level
 expect_migration_purge_at_check := order table outcome differs from stream order
 expect_migration_no_drain_hold := liveness property .every operation retires.* violated
+expect_migration_no_start_wait := held message changed its path
+expect_migration_no_fill_wait := copy issued before the old path drained
 expect_migration_pipe_no_copy_hold := cold operation saw a stale row
 expect_migration_pipe_no_drain_hold := did not reach its marked point within its bound|input stall above its bound
+expect_migration_pipe_no_start_wait := operation held in C2 changed its path
+expect_migration_pipe_no_fill_wait := copy took a book that had not drained
 model_rparen := )
 
 model: | $(BUILD)
@@ -207,6 +218,34 @@ model: | $(BUILD)
 	  case "$$verdict" in FAIL*) fail=1;; esac; \
 	done; \
 	if [ $$fail -ne 0 ]; then echo "model: FAILED, see $(BUILD)/model/*.txt"; exit 1; fi
+
+# FORMAL
+# One SymbiYosys proof per file in formal/, at the formal configuration. A
+# proof passes only when sby reports PASS. A counterexample, an undecided
+# induction step, an error, a missing tool and a time-out all fail. The move
+# class of the quantity proof takes far the longest, so it starts first.
+SBY ?= sby
+FORMAL_PROOFS := side_qty_move side_shape hot_shape side_orders side_qty_fill side_qty_add \
+  side_qty_sub side_qty_same path_retire
+FORMAL_JOBS ?= 2
+FORMAL_TIME ?= 1800
+
+formal: | $(BUILD)
+	@command -v $(SBY) > /dev/null 2>&1 || { echo "formal: $(SBY) not found"; exit 1; }
+	mkdir -p $(BUILD)/formal
+	$(MAKE) -j $(FORMAL_JOBS) --output-sync=target $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%: | $(BUILD)
+	@mkdir -p $(BUILD)/formal
+	@rc=0; cd formal && TMPDIR=/tmp timeout $(FORMAL_TIME) $(SBY) -f -d $(abspath $(BUILD))/formal/$* \
+	  $*.sby > $(abspath $(BUILD))/formal/$*.txt 2>&1 || rc=$$?; \
+	  log=$(abspath $(BUILD))/formal/$*.txt; \
+	  secs=$$(sed -n 's/.*Elapsed process time .*(\([0-9]*\)).*/\1/p' $$log | tail -1); \
+	  if [ $$rc -eq 124 ]; then verdict="FAIL (time-out after $(FORMAL_TIME) s)"; \
+	  elif [ $$rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $$log; then verdict=pass; \
+	  else verdict="FAIL ($$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-), exit $$rc)"; fi; \
+	  printf '%-14s %6s s of CPU  %s\n' $* "$${secs:-?}" "$$verdict"; \
+	  case "$$verdict" in pass) ;; *) echo "formal: $* failed, see $$log"; exit 1;; esac
 
 clean:
 	rm -rf $(BUILD)

@@ -87,8 +87,6 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ``rescan_cam_hot`` (changes to scanned and unscanned buckets and to
        CAM entries), ``rescan_modify64``, ``rescan_abort_full`` and
        ``rescan_abort_full_hot`` (push-out from a full side), ``rescan_random``
-       (``rescan_empty_p``, ``rescan_cam``, ``rescan_abort_full`` and their
-       ``_hot`` runs pass, the others are listed known)
    * - R8
      - A tick test with two dependent multiplies adds cycles to the hot
        path.
@@ -369,18 +367,33 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ADD of i against a later DELETE of j, and for two full buckets that
        compete for the last CAM entry.
      - minor (needs a full bucket and a full CAM)
-     - Not fixed yet. The meeting-point rules must name this outcome, or
-       table capacity must be reserved for held operations.
-     - none yet (known issue)
+     - The specification names the outcome (Meeting points): held messages
+       and later messages of other instruments that compete for the places
+       of one bucket or of the CAM take them in the order they reach the
+       table, and so do OCCUPANCY, CAM_HWM and ORDER_COUNT. Reserving
+       places for held messages would not give stream order either,
+       because whether an ADD needs the CAM is known only at the table. The
+       same review found the CAM race without a migration, between
+       messages of different instruments on different buckets that pass
+       each other in the issue queue, and the same rule names it.
+     - ``migr_table_order`` (all three cases, with the model taking the
+       two messages in the table's order and an issue watch that requires
+       the later message to issue first)
    * - R37
      - Drain hold review. The copy waits for every earlier message of i, but
        the specification does not say that it also waits for a fill of i
        issued before the migration started and still in flight, without
        which the new path's book would lack the appended level.
      - minor
-     - Not settled yet. Whether the drain test of ob_hzd counts fills has not
-       been checked against the specification.
-     - none yet (known issue)
+     - None needed in the design: the copy waits until no operation of its
+       instrument is on the issue bus or in F+1 to F+7, and the owner bits
+       of ob_hzd count a fill as such an operation. No fill issues from the
+       start to the marked point, so a fill can only be in flight at the
+       start. The specification now says that the copy waits for it
+       (Migration, step 2, and the refill events).
+     - ``migr_fill_copy`` (migrations started with a fill in flight and
+       the copy waiting for it), ``make model`` (``COPY_WAITS_FILL`` false
+       gives the counterexample in both models)
    * - R38
      - Drain hold review. The plan puts the old and new path split at the
        marked point, but replayed messages run on the new path before it.
@@ -397,22 +410,109 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - None needed: the specification and ob_migr hold from the cycle the
        copy is written (``park_hold``).
      - ``migr_busy_inst``, ob_migr checker (``a_hold_window``)
+   * - R40
+     - ``migr_rebind`` failed on the handshake rule of the issue stage
+       (``a_chk_hold``). At the marked point of an unbind of i, a bind of i
+       owed from a later marker started in the same cycle while the drain
+       hold kept the next message of i in C2. That message was then parked
+       for the bind and showed the engine's path instead of the cold one
+       while it waited. The same happened to a message of i stalled in C2
+       on a full issue queue when a migration of i started. The message
+       did not go down the old path: it was replayed after the second
+       copy, and both models with the start rule turned off and the
+       path check left out find no error of book, order or path.
+     - minor (a broken handshake rule, no wrong path)
+     - A migration does not start in a cycle in which C2 holds an operation
+       of its instrument that cannot leave (``chk_wait_valid``), and starts
+       in the cycle it leaves, so that operation goes on the path it
+       shows. The specification states the start rule (Migration, step 1).
+     - ``migr_rebind``, ob_migr checker (``a_start_not_held``), ob_hzd
+       checker (``a_chk_hold``), ob_migr unit bench (C2 holds driven at
+       random), ``make model`` (``START_WAITS_CHECK`` and ``START_WAITS_C2``
+       false give the counterexample)
+   * - R41
+     - A review of the start rule of R40, given only the specification and
+       the plan: an eighth CLEAR of i that waits for its incarnation range
+       at the check stage after an unbind of i is owed would hold the start
+       for a walk pass (at least 8,192 cycles), past the 4,096-cycle bound,
+       if the start rule counted that wait. The specification does not say
+       which stage the rule looks at.
+     - serious in the specification
+     - Not changed yet. In the RTL the incarnation wait is in C1
+       (``c1_wrap_wait``) and the start rule looks only at C2 waiting on
+       the issue stage (``chk_wait_valid``), so the case does not arise
+       there. Read in the RTL, not run. The specification must name C2 and
+       state the longest start delay.
+     - none yet
+   * - R42
+     - The same review: a bind of i owed from a second marker during an
+       unbind of i starts when the held message leaves, and a FIFO backlog
+       of i can fill the replay queue before the bind's copy is written, so
+       the hold passes 32 cycles although the FIFO was empty at the first
+       marker.
+     - serious
+     - Not fixed. Admitting one message of i to the replay queue every two
+       cycles would make the hold equal the time to the copy. Listed in the
+       known issues with the backlog case.
+     - none yet
+   * - R43
+     - The same review: the APPLY freeze holds the FIFO head while
+       DIR_BUSY is high. If a message of i held in C2 could not leave
+       during it, the migration of i would never start and DIR_BUSY would
+       never fall.
+     - serious if built that way
+     - The freeze acts at the FIFO output and messages past it drain, which
+       the specification must state. Not run.
+     - none yet
+   * - R44
+     - The same review: the plan advances the incarnation at the check stage
+       while the specification kills the orders of i only when the CLEAR
+       reaches the order table, so a held EXECUTE ahead of a held CLEAR
+       could miss its order.
+     - serious in the plan
+     - Each operation carries the incarnation read at its own C1, so a held
+       EXECUTE looks for its order with the incarnation before the CLEAR.
+       Read in the RTL. ``migr_clear`` runs CLEARs during migrations; no
+       test places a held EXECUTE right ahead of a held CLEAR.
+     - ``migr_clear`` (in part)
+   * - R45
+     - The same review: FAULT captures the first fault in book order, not
+       in stream order, so a held ADD of i and a later ADD of j that both
+       overflow a level can capture j. The same happens between the hot and
+       the cold path without a migration.
+     - minor
+     - The register section must state that FAULT holds the first fault in
+       book order. Not changed yet.
+     - none yet
+   * - R46
+     - A reject, an EPOCH or a SNAP_END of the instrument reports its header
+       with zero side fields. ob_rescan read such a report as a side without
+       beyond orders, ended the open scan of the side as an abort and loaded
+       its kept count with 0, so under random traffic nearly every scan
+       ended by an abort before its fills.
+     - serious
+     - The report bus carries ``rpt_acted``, and ob_rescan reads the kept
+       depth, the beyond flag and P only from a report that acted on the
+       side.
+     - ``rescan_inert``, ``rescan_inert_hot``, ``rescan_random``, ob_rescan
+       unit bench (``inert``, random)
 
 The review of the drain hold also left these questions that the Migration
 section does not yet settle, so a test cannot be written from it for them:
 
-- whether a message of i still in the input FIFO at the start goes on the old
-  path or is held;
 - whether "FIFO empty at the marker" is required at the marker or at each
   migration's start, which matters for a second migration from one marker;
 - the longest time from the start to the copy, on which the 32-cycle hold
   rests;
 - whether BAD_TYPE or SEQ_STALE messages that name i are held;
 - whether a stale bit set between the start and the copy survives the copy;
-- which path the held message takes when a second migration of i starts in
-  the cycle the first ends;
 - whether the 4,096 cycles count from the handshake of the marker or from
   its check stage;
 - whether the 4,096-cycle bound holds under markers in quick succession,
   since the order of moves has no ageing;
 - whether the refill bound includes fills blocked by migrations.
+
+Two more questions of that review are now settled by the start rule of R40
+(Migration, step 1): a message of i still in the input FIFO at the start is
+held back, and when a second migration of i is owed at a marked point, the
+held message goes on the path of the first one.

@@ -103,6 +103,8 @@ module ob_top (
   wire [            `OB_OP_W-1:0] chk_op;
   wire                            chk_next_valid;
   wire [                    15:0] chk_next_inst;
+  wire                            chk_wait_valid;
+  wire [          `OB_INST_W-1:0] chk_wait_inst;
   wire                            chk_ready;
   wire [               16*32-1:0] seq_last;
   wire [                    15:0] seq_sync;
@@ -239,6 +241,7 @@ module ob_top (
   wire                              rpt_valid;
   wire [            `OB_INST_W-1:0] rpt_inst;
   wire                              rpt_side;
+  wire                              rpt_acted;
   wire                              rpt_request;
   wire [             `OB_LEVEL_W:0] rpt_kept;
   wire                              rpt_beyond;
@@ -248,6 +251,7 @@ module ob_top (
   wire                              hrpt_valid;
   wire [            `OB_INST_W-1:0] hrpt_inst;
   wire                              hrpt_side;
+  wire                              hrpt_acted;
   wire                              hrpt_request;
   wire [             `OB_LEVEL_W:0] hrpt_kept;
   wire                              hrpt_beyond;
@@ -376,6 +380,8 @@ module ob_top (
       .chk_ready     (chk_ready),
       .chk_next_valid(chk_next_valid),
       .chk_next_inst (chk_next_inst),
+      .chk_wait_valid(chk_wait_valid),
+      .chk_wait_inst (chk_wait_inst),
       .seq_last      (seq_last),
       .seq_sync      (seq_sync),
       .epoch_cur     (epoch_cur),
@@ -514,6 +520,7 @@ module ob_top (
       .rpt_valid     (rpt_valid),
       .rpt_inst      (rpt_inst),
       .rpt_side      (rpt_side),
+      .rpt_acted     (rpt_acted),
       .rpt_request   (rpt_request),
       .rpt_kept      (rpt_kept),
       .rpt_beyond    (rpt_beyond),
@@ -523,6 +530,7 @@ module ob_top (
       .hrpt_valid    (hrpt_valid),
       .hrpt_inst     (hrpt_inst),
       .hrpt_side     (hrpt_side),
+      .hrpt_acted    (hrpt_acted),
       .hrpt_request  (hrpt_request),
       .hrpt_kept     (hrpt_kept),
       .hrpt_beyond   (hrpt_beyond),
@@ -586,6 +594,7 @@ module ob_top (
       .rpt_valid       (rpt_valid),
       .rpt_inst        (rpt_inst),
       .rpt_side        (rpt_side),
+      .rpt_acted       (rpt_acted),
       .rpt_request     (rpt_request),
       .rpt_kept        (rpt_kept),
       .rpt_beyond      (rpt_beyond),
@@ -640,6 +649,7 @@ module ob_top (
       .hrpt_valid      (hrpt_valid),
       .hrpt_inst       (hrpt_inst),
       .hrpt_side       (hrpt_side),
+      .hrpt_acted      (hrpt_acted),
       .hrpt_request    (hrpt_request),
       .hrpt_kept       (hrpt_kept),
       .hrpt_beyond     (hrpt_beyond),
@@ -668,6 +678,8 @@ module ob_top (
       .park_hold     (park_hold),
       .replay_idle   (replay_idle),
       .park_stall    (park_stall),
+      .chk_wait_valid(chk_wait_valid),
+      .chk_wait_inst (chk_wait_inst),
       .migr_busy     (migr_busy),
       .migr_inst     (migr_inst),
       .migr_pending  (migr_pending),

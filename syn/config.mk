@@ -1,6 +1,7 @@
 # CONFIGURATION SELECT
-# OB_CFG=full (default) or OB_CFG=pnr, OB_TOP names the synthesized module,
-# OB_RTL points at the RTL snapshot.
+# OB_CFG=full (default), pnr or pnr_reduced, OB_TOP names the synthesized
+# module, OB_RTL points at the RTL snapshot and OB_BLACKBOX lists modules
+# kept as black boxes.
 OB_SYN := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 OB_CFG ?= full
 OB_TOP ?= ob_top
@@ -21,6 +22,8 @@ export SDC_FILE = $(OB_SYN)/ob_top.sdc
 
 ifeq ($(OB_CFG),pnr)
 export VERILOG_DEFINES = -D OB_CFG_PNR
+else ifeq ($(OB_CFG),pnr_reduced)
+export VERILOG_DEFINES = -D OB_CFG_PNR -D OB_CFG_PNR_REDUCED
 else
 export VERILOG_DEFINES =
 endif
@@ -36,6 +39,10 @@ export TMPDIR = /tmp
 ifeq ($(OB_CFG),full)
 export SYNTH_MEMORY_MAX_BITS = 36864
 endif
+
+# Parts synthesized on their own are black boxes in the modules above them.
+OB_BLACKBOX ?=
+export SYNTH_BLACKBOXES = $(OB_BLACKBOX)
 
 # Hierarchical synthesis keeps every unit for the per-unit cell counts.
 export SYNTH_HIERARCHICAL ?= 0

@@ -2462,6 +2462,7 @@ task automatic run_test(string name);
       "rescan_empty_p",
       "rescan_cam",
       "rescan_abort_fills",
+      "rescan_inert",
       "counters",
       "fault_irq",
       "fault_irq_count",
@@ -2533,6 +2534,8 @@ task automatic run_test(string name);
     "migr_worst": t_migr_worst();
     "migr_fault_side": t_migr_fault_side();
     "migr_rescan": t_migr_rescan();
+    "migr_table_order": t_migr_table_order();
+    "migr_fill_copy": t_migr_fill_copy();
     "migr_book_reset": t_migr_book_reset();
     // Rebuild rescan and target (d)
     "rescan_basic": t_rescan_basic();
@@ -2552,6 +2555,7 @@ task automatic run_test(string name);
     "rescan_queue": t_rescan_queue();
     "rescan_cam": t_rescan_cam();
     "rescan_abort_fills": t_rescan_abort_fills();
+    "rescan_inert": t_rescan_inert();
     "cam_theorem": t_cam_theorem();
     "cam_theorem_zero": t_cam_theorem_zero();
     // Counters, interrupt, register bus and header

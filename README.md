@@ -136,15 +136,16 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make mutants-unit` | the same for the lines tested by a unit bench or by an eqy proof, each bench in its ci tier and stopped at its first failing test. `make ci` runs it after the unit benches, whose pass stands for its bench baselines |
 | `make coverage` | the ci tier of `dv/tb/tests.txt` once in a coverage build, then the merged line and branch figures of `rtl/` and the test plan's cover points, gated (outside CI) |
 | `make test-migr` | target (c) at full length, 1,000 migrations in each traffic mix (outside CI) |
+| `make formal` | the SymbiYosys proofs of `formal/` in the formal configuration, two at a time (below) |
 | `make model` | the Murphi models of migration and of the rebuild rescan with rumur, each under five minutes (outside CI) |
-| `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 and an OpenSTA report (outside CI) |
+| `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 in parts, linked and timed as one design by OpenSTA (outside CI, see Synthesis) |
 | `make synth-pnr` | the same for the layout configuration (outside CI) |
 | `make synth-hot` | the same for one hot engine (`ob_hot_engine`) of the layout configuration alone (outside CI) |
-| `make synth-unit UNIT=m CFG=full\|pnr` | the same for one module alone at the chosen size (outside CI) |
+| `make synth-unit UNIT=m CFG=full\|pnr\|pnr_reduced` | the same for one module alone at the chosen size (outside CI) |
 | `make pnr` | stock OpenROAD-flow layout of the units of the layout configuration, one after another, and the table of their reports (outside CI) |
-| `make pnr-unit UNIT=m` | the same for one unit (outside CI) |
+| `make pnr-unit UNIT=m` | the same for one unit, with `CFG=pnr_reduced` at the reduced layout size (outside CI) |
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, a C++ compiler, and for
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices, a C++ compiler, and for
 synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform.
 
 ## Coverage
@@ -225,11 +226,12 @@ and one SDC (`syn/ob_top.sdc`) serve both synthesized configurations.
 |---|---|---|---|---|---|---|
 | none | 2,048 | 64 | 16,384 x 16 | 256 | 16 | product, `make synth`, top-level tests |
 | `OB_CFG_PNR` | 256 | 64 | 1,024 x 16 | 16 | 8 | layout (two hot engines), `make synth-pnr` |
+| `OB_CFG_PNR` and `OB_CFG_PNR_REDUCED` | 256 | 4 (2 published) | 1,024 x 16 | 16 | 8 | layout of the units past 40,000 cells, `CFG=pnr_reduced` |
 | `OB_CFG_FORMAL` | 2 | 4 | 4 x 4 | 2 | 2 | proofs and unit benches |
 
 The pnr configuration scales the CAM and the lap table of the purge state
-with the bucket count. It is synthesized whole by `make synth-pnr` and laid
-out unit by unit by `make pnr` (below), because its netlist is far above the
+with the bucket count. `make synth-pnr` synthesizes it in parts and times it
+whole (see Synthesis), and `make pnr` lays it out unit by unit (below), because its netlist is far above the
 40,000 cells that one layout run can take.
 
 RAM arrays over 4,096 bits are mapped onto the PDK's fakeram7 and
@@ -247,19 +249,8 @@ arrays stay in flops.
 | cold path, the 40% of `rate_hot` not on the engine | at most 24 cycles | mean 14.59, 99th percentile 16, worst 16 cycles | `make test` (`rate_hot_latency`) |
 | hot path, last beat to `m_bbo_tvalid`, the 60% of `rate_hot` on the engine | at most 14 cycles | mean 13.64, 99th percentile 14, worst 14 cycles | `make test` (`rate_hot_latency`) |
 | hot and cold path, 20,000 messages | at most 14 and 24 cycles | worst 13 hot, 14 cold | `make test` (`latency_hot`, `latency_cold`) |
-| standard cells and macros, layout configuration with its two engines | | 877,626 cells, 401 macros (224,964 um2) | `make synth-pnr` |
-| worst setup slack, layout configuration, slow corner, before placement | 0 ps or more | -160.9 ps (TNS -157,529 ps), from the tick product of C2 through the issue pick to the walk cursor | `make synth-pnr` |
-| worst setup slack of the engines within the layout configuration | 0 ps or more | +155.3 ps (`insert_reg` of the ask lane to `res_bbo_valid`) | `make synth-pnr` |
-| worst setup slack of the cold side datapath within the layout configuration | 0 ps or more | +378.4 ps | `make synth-pnr` |
-| standard cells and slack, full configuration | | not measured, `make synth` has not been run. On the RTL before the banked CAM, ABC ran 23 minutes on the 256-entry CAM alone with the speed script without finishing | `make synth`, `make synth-unit UNIT=ob_cam CFG=full AREA=0` |
-| standard cells and worst setup slack of ob_cam alone, full configuration, slow corner, before placement, mapped with the area script, on the banked CAM | 0 ps or more | 473,358 cells, no macros (55,529 um2), +80.4 ps from `wr_index` to `hit_slot` (29 levels), +511.1 ps between registers (valid bits to the occupancy count) | `make synth-unit UNIT=ob_cam CFG=full` |
-| worst setup slack of ob_check alone, layout configuration, slow corner, before placement | 0 ps or more | +173.5 ps (directory entry to the C2 partial-product registers), +246.5 ps from the C2 tick product to the reject field of `chk_op`, 6,913 cells | `make synth-unit UNIT=ob_check CFG=pnr` |
-| worst setup slack of ob_hzd alone, layout configuration, as above | 0 ps or more | +426.0 ps (instrument bits of `chk_op` to `walk_req_ready`), 39,795 cells | `make synth-unit UNIT=ob_hzd CFG=pnr` |
-| worst setup slack of ob_migr alone, layout configuration, as above | 0 ps or more | +885.6 ps (`hot_inst` to `migr_pending`), 768 cells | `make synth-unit UNIT=ob_migr CFG=pnr` |
-| worst setup slack of ob_rebuild alone, full configuration, as above, on the RTL before the staged allocation | 0 ps or more | +81.3 ps (pending-search pointer through the chunk select, the first-free chain and the live-incarnation read to the purge masks, 46 levels), 109,000 cells | `make synth-unit UNIT=ob_rebuild CFG=full` |
-| worst setup slack of ob_rebuild alone, layout configuration, as above, on the RTL before the staged allocation | 0 ps or more | +397.7 ps (the same allocation path, 31 levels), 14,870 cells | `make synth-unit UNIT=ob_rebuild CFG=pnr` |
-| worst setup slack of ob_rescan alone, layout configuration, as above, mapped with the area script, on the RTL in which the collect queue registers the next slot's pick, key and quantity and the pop of a fill acts at the array registers, before this release's change of the RESCAN_COUNT rule in ob_rescan | 0 ps or more | +184.9 ps, from the visit count of the collect queue through the array update to the quantity registers of the refill array (37 levels), 134,268 cells and 2 macros | `make synth-unit UNIT=ob_rescan CFG=pnr AREA=1` |
-| the same with the speed script of the layout configuration, and ob_rescan at full size | 0 ps or more | not measured, the speed-script run was stopped after ABC had spent over 40 minutes of CPU time on the refill array, and the full-size run was not started | `make synth-unit UNIT=ob_rescan CFG=pnr`, `CFG=full` |
+| worst setup slack of ob_check alone, layout configuration, slow corner, before placement, on the RTL with the start rule of the migration | 0 ps or more | +192.8 ps (directory entry to the C2 partial-product registers), +318.7 ps from the C2 partial products to `chk_op`, 7,002 cells, and no path to `chk_wait_valid` or `chk_wait_inst` among the worst of each start and end group | `make synth-unit UNIT=ob_check CFG=pnr` |
+| worst setup slack of ob_migr alone, layout configuration, as above, on the RTL with the start rule of the migration | 0 ps or more | +790.7 ps (`hot_inst` to `migr_pending`), 1,424 cells, and no path from `chk_wait_valid` or `chk_wait_inst` among the worst of each start and end group | `make synth-unit UNIT=ob_migr CFG=pnr` |
 | lap of a scan with the input quiet, last message of the trigger to the first and the last of 40 FILL records | at most 2,239,376 cycles | 41,054 and 41,288 cycles | `make test` (`rescan_full_side`) |
 | lap of a scan at the `rate_hot_latency` traffic, BUSY rising to BUSY falling, 6 scans | at most (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles | mean 62,818, worst 64,222 cycles, `s_msg_tready` low in 0 cycles | `make test` (`rate_rescan_latency`) |
 | hot and cold path latency at the `rate_hot_latency` traffic with refills open | at most 14 and 24 cycles | hot mean 13.52, 99th percentile 14, worst 15 (missed, 4 of 10,042 records); cold mean 14.46, 99th percentile 16, worst 17 | `make test` (`rate_rescan_latency`) |
@@ -267,82 +258,226 @@ arrays stay in flops.
 | gap recovery | no wait for table space | input stall 0 cycles | `make test` (`gap_recovery`) |
 | target (c) at CI length: 204 migrations at 68 EPOCH markers on random instruments, uniform and 60%-hot mixes at one message every two cycles | each done within 4,096 cycles, each stall at most 32 cycles, no mismatch | worst duration 67 cycles, worst stall 14 cycles, `s_msg_tready` low in 0 cycles, no mismatch | `make test` (`migr_target`) |
 | migration of an instrument that takes every message, then 90% of them, 8 migrations each, FIFO empty at each marker | each done within 4,096 cycles, each stall at most 32 cycles | worst duration 64 cycles, worst stall 29 cycles (MIGR_WORST), FIFO high-water mark 13 after a marker, `s_msg_tready` low in 0 cycles | `make test` (`migr_busy_inst`) |
-| target (c) at full length, 1,000 migrations in each mix (371 markers uniform, 343 markers 60%-hot), on the RTL before the change to the MIGR_WORST count | as above | worst duration 69 cycles uniform and 111 cycles 60%-hot, worst stall 0 cycles, `s_msg_tready` low in 0 cycles, no mismatch, 696,413 cycles in all | `make test-migr` |
+| target (c) at full length, 1,000 migrations uniform (373 markers) and 1,003 at 60% on one instrument (330 markers), on the RTL with the start rule of the migration (commit 8b3ec16) | as above | worst duration 67 cycles uniform and 92 cycles 60%-hot, worst stall 0 and 15 cycles, `s_msg_tready` low in 0 cycles, no mismatch, 743,116 cycles in all | `make test-migr` (its command run as the testbench binary with `+MIGRATIONS=1000`) |
 | target (d): 65,536 live orders with IDs that collide under the hash with its key at zero, random key | within Theorem 1's bound, (eh/d)^d e^-h = 3.789e-5 at h = 4, d = 16, so 2.48 entries expected | mean CAM occupancy 0.000 over 979 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
 | lint of the full configuration, Verilator part | | 62 s of CPU time | `make lint-full` |
 | mutants with a unit bench or a proof, 20 of the 30 lines | every mutant killed or proved equivalent, at most two waived | killed 18, proved 1 (m11), survived 1 (m29) in the run of the whole set; m29 is killed by the rescan bench since `inc_after_clear` also counts aborts (that one line run alone on the bench). m17 and m28 sit on the statements that replaced their lines (table header) | `make mutants-unit` |
 | mutants of the units without a unit bench, 10 lines on top-level tests | as above | m03 and m05 killed in `smoke`, whose baseline passed in the layout configuration (1,745 s on two cores). The other eight not run | `make mutants` |
 
-Every synthesis figure comes from the stock flow with the SDC of the block,
-timed by OpenSTA at the slow corner on data pins before placement, with paths
-from the reset ports left out. `make synth-pnr` was run on the RTL as it
-stood before this release's migration, rescan and purge changes, with both
-engines in. Its failing endpoints all start at the tick product registers of
-C2. This release keeps the tick reject out of the table and row use bits, so
-the product no longer reaches the issue pick. The layout configuration has
-not been synthesized again since.
+## Synthesis
 
-The unit rows above come from `make synth-unit` on this release's RTL, each
-module alone, mapped with the ABC script of its configuration in
-`syn/Makefile` (area at full size, speed in the layout configuration)
-unless the row names `AREA=1`. A unit
-run puts the SDC's port delay (a fifth of the period) on every port of the
-module, so a path that crosses units is timed there only in part. Adding the
-two unit runs gives the tick path across C2 and the issue stage: the reject
-field leaves ob_check 1,254 ps after the clock edge, and ob_hzd takes it
-through 170 ps of issue muxes into the issue register, which leaves about
-+440 ps. This sum was formed by hand from the two reports, not by a run of
-the whole block.
+`make synth-pnr` and `make synth` run the stock OpenROAD flow for ASAP7 from
+`syn/config.mk` and `syn/ob_top.sdc`, and OpenSTA times the netlist at the
+slow corner before placement, on data pins. Paths from the reset ports are
+left out, because a reset is one unbuffered net to every flop until
+placement.
 
-Cell counts of the layout configuration by unit (`make synth-pnr`,
-hierarchical, before this release's migration, rescan and purge changes):
+slang gives every instance a module of its own, so one run of ob_top would
+map each hot engine again. Both targets therefore synthesize the block in
+parts: every unit of ob_top alone, the engine once below ob_hot, the CAM once
+below ob_otab, and ob_top itself with its units as black boxes. OpenSTA links
+the part netlists into the whole block and times it as one design, so paths
+between units are timed as in a single run, and the report fails if a black
+box is left after the link. ABC maps every part against the clock period
+alone, as in a hierarchical run of the flow. Parts take the flow's speed
+script, except ob_rescan at both sizes and ob_cam at full size, which take
+its area script, because the speed script did not finish on the refill
+array (over 40 minutes of CPU time) or on the 256-entry CAM (over 27
+minutes). With `RESUME=1` a finished part whose RTL commit and status match
+the current ones is kept.
 
-| unit | cells | macros |
-|---|---|---|
-| ob_hot (two engines) | 413,421 | 0 |
-| ob_cold | 295,232 | 328 |
-| ob_otab | 62,269 | 36 |
-| ob_idir | 40,014 | 12 |
-| ob_ingress | 23,841 | 2 |
-| ob_hzd | 19,475 | 0 |
-| ob_pub | 15,196 | 23 |
-| ob_csr | 5,613 | 0 |
-| ob_rebuild | 1,962 | 0 |
-| ob_migr | 600 | 0 |
-
-Cells of single modules on this release's RTL (`make synth-unit`). ob_rebuild
-holds the dead-incarnation state of every instrument, the pending set and the
-lap table (16 entries at full size, 8 in the layout configuration). In the
-layout configuration it takes 14,870 cells, where the table above gives 1,962
-cells for ob_rebuild with the purge table it replaced.
-
-| module | configuration | cells | macros |
+| figure | target | `make synth-pnr` | `make synth` |
 |---|---|---|---|
-| ob_rebuild, before the staged allocation | full | 109,000 | 0 |
-| ob_rebuild, before the staged allocation | pnr | 14,870 | 0 |
-| ob_rescan (area script) | pnr | 134,268 | 2 |
-| of which the refill array | pnr | 86,047 | 0 |
-| of which ob_rescan_collect without the array | pnr | 29,836 | 0 |
-| of which ob_rescan_queue | pnr | 6,041 | 2 |
-| ob_hzd | pnr | 39,795 | 0 |
-| ob_check | pnr | 6,913 | 0 |
-| ob_migr | pnr | 768 | 0 |
+| RTL commit | | d2083fc | not run as a whole |
+| standard cells | | 1,066,760 | |
+| macros | | 403 | |
+| area of standard cells and macros (um2) | | 133,929 and 225,652 | |
+| worst setup slack (WNS) | 0 ps or more | +61.9 ps (within an engine, below) | |
+| total negative slack (TNS) | 0 ps | 0 ps | |
+| Yosys wall time of all parts, peak memory of the largest | | 108 minutes on the shared machine, 0.94 GB (ob_cold) | |
+| OpenSTA link and report, wall time and peak memory | | 10 minutes, 4.2 GB | |
+
+The worst path ending in each unit of the linked layout configuration
+(`make synth-pnr`, commit d2083fc) is given below. ob_hot holds both engines.
+
+| unit | cells | macros | slack (ps) | levels | worst path |
+|---|---|---|---|---|---|
+| ob_hot | 416,771 | 0 | +61.9 | 38 | `insert_reg` of an engine's ask lane through the kept-depth rank to `res_bbo_valid` |
+| ob_rescan | 134,624 | 2 | +158.8 | 44 | `visit_count` of the collect queue through the array update to the quantity registers of the refill array |
+| ob_ingress | 23,357 | 2 | +208.3 | 32 | directory copy B read data (ob_idir) to the C2 adder input `c2_add_a` of ob_check |
+| ob_cold | 297,217 | 328 | +307.7 | 32 | `insert_reg` of the side lane through the kept-depth rank to `out_kept` |
+| ob_csr | 13,524 | 0 | +358.6 | 29 | `res_valid` of an engine to the reject counters |
+| ob_idir | 39,840 | 12 | +439.5 | 28 | `c1_first_reg` of ob_check to the address of directory copy B |
+| ob_hzd | 40,181 | 0 | +478.7 | 32 | `park_inst` of ob_migr to the issue queue |
+| ob_rebuild | 15,394 | 0 | +506.6 | 33 | `park_inst` of ob_migr to the walk request row |
+| ob_otab | 68,369 | 36 | +656.9 | 5 | `t3_we_reg` to the enable of a bucket macro |
+| ob_migr | 1,443 | 0 | +977.8 | 19 | `park_inst` to the engine binding |
+| ob_pub | 16,037 | 23 | +1,012.0 | 6 | `m_depth_tready` to the depth queue count |
+| ob_top (ports) | 3 | 0 | +1,059.1 | 6 | `book_rst` of ob_csr to `s_msg_tready` |
+
+Only the engine path is below the 150 ps that layout is likely to take.
+The next engine endpoint (`res_bbo` bit 39, from the same start) has
++153.8 ps and the refill array +158.8 ps.
+
+Commit 4d5882b ranks the kept depth from the registered valid vector and
+steps it by the shift, which takes the rank tree off the engines' worst path
+(insert decision through the kept-depth rank into `res_bbo_valid`). That
+commit has not been synthesized, so its slack is not measured.
+
+The full size has only been run unit by unit. Each row below is one module
+alone (`make synth-unit UNIT=m CFG=full`, the same as its part of `make
+synth`), with the SDC's port delay (a fifth of the period) on every port, so
+a path that crosses the module is timed there only in part.
+
+| module | commit | cells | macros | worst setup slack | make target |
+|---|---|---|---|---|---|
+| ob_cam, area script | a56266e, whose CAM RTL is unchanged at d2083fc | 473,358 | 0 | +80.4 ps from `wr_index` to `hit_slot` (29 levels), an input-to-output path of the unit run; +511.1 ps between registers | `make synth-unit UNIT=ob_cam CFG=full` |
+| ob_rebuild, with the staged allocation | 4d5882b, before the vector form of its per-instrument state | 107,432 | 0 | +706.1 ps from `dec_op` to the pending set (15 levels), an input path of the unit run; +784.5 ps between registers (`alloc_go` to the search pointer, 20 levels) | `make synth-unit UNIT=ob_rebuild CFG=full` |
+
+The other units have not been synthesized at full size, ob_rescan among
+them, so `make synth` has no whole-block figure and the paths between
+units at full size are not timed.
+
+## Formal proofs
+
+`make formal` runs the SymbiYosys proofs in `formal/`, one `.sby` file per
+proof, in the formal configuration (`OB_CFG_FORMAL`). Each proof reads the
+RTL through the slang front end of Yosys into a wrapper that instantiates
+the unit, drives every input freely within the input rules listed below,
+and states its properties as clocked assertions of one expression over
+registered state. Every proof is unbounded, by k-induction in smtbmc, and
+the depth given is the induction length. A proof passes only
+when sby ends with PASS, so a counterexample, an undecided induction step,
+an error or a time-out (`FORMAL_TIME`, 1,800 s of wall time) fails the target. Two proofs
+run at a time (`FORMAL_JOBS`).
+
+| proof | unit | property | depth | CPU time | SVA twin |
+|---|---|---|---|---|---|
+| `side_shape` | ob_side | every result row is packed from level 0, strictly sorted best first with no price twice, with every empty level all zero, and `out_kept` counts its valid levels | 6 | 25 s | `a_side_sorted`, `a_side_contiguous`, `a_side_empty_zero`, `a_side_kept` (ob_book_chk) |
+| `hot_shape` | ob_hot_engine | both sides of a bound engine stay in that shape through every message, fill and load | 6 | 12 s | `a_hot_bid_sorted`, `a_hot_ask_sorted` (ob_hot_chk) |
+| `side_orders` | ob_side | the orders of the side after an operation (kept counts and beyond count) are those before it, plus the order the decision adds, less the one it removes, unless the side faults | 5 | 21 s | `a_side_conserve` (ob_book_chk) |
+| `side_qty_fill` | ob_side | the same for the quantity, on fills | 5 | 3 s | `a_side_conserve` |
+| `side_qty_add` | ob_side | the same, on decisions that only add | 5 | 69 s | `a_side_conserve` |
+| `side_qty_sub` | ob_side | the same, on decisions that only remove or reduce | 5 | 13 s | `a_side_conserve` |
+| `side_qty_same` | ob_side | the same, on a MODIFY that keeps its price, for quantities below 4 | 5 | 9 s |  `a_side_conserve` |
+| `side_qty_move` | ob_side | the same, on a MODIFY to another price, for quantities below 4 | 5 | 612 s |  `a_side_conserve` |
+| `path_retire` | ob_otab, ob_cold, ob_hot | a message or fill issued to the cold path gets exactly one result (a record, or for a fill a record or none) 7 cycles after issue, one issued to an engine 6 cycles after, and no result comes in any other cycle, so every result comes far inside the 39 cycles after issue that ob_retire_chk allows | 12 | 33 s | `a_res_timing` (ob_flow_chk), `a_cold_retire` and `a_hot_retire` (ob_retire_chk), `a_hot_res_timing` (ob_hot_chk) |
+
+CPU times are the process times that sby reports, from one run of `make
+formal`, 797 s in all and 17.5 minutes of wall time on a shared machine
+whose load stood near 20 on its eight cores. `side_qty_move` took 612 s of
+that and ran alone for most of the wall time, so `FORMAL_TIME` is 1,800 s.
+Every proof runs yices, except the base cases of the two MODIFY classes,
+which run bitwuzla because in yices they did not end within 15 minutes at
+quantities below 16.
+
+Each proof but the two MODIFY classes was also run once by hand on a copy
+of the RTL with one planted fault, and failed there:
+
+| proof | planted fault | result |
+|---|---|---|
+| `path_retire` | none result of a fill inverted in ob_hot_engine | counterexample 10 steps from reset |
+| `side_orders` | count of a pushed level left out of the beyond count | counterexample |
+| `side_qty_add` | quantity of a pushed level replaced by the added quantity | counterexample |
+| `side_qty_fill` | beyond quantity reduced by the sub quantity in place of the fill's | counterexample |
+| `side_qty_sub` | beyond sub quantity left out | counterexample |
+| `side_shape` | insert position of ob_side_update taken from one compare vector bit | counterexample |
+| `hot_shape` | the same fault | induction step fails (the base case ends before a load and a fill reach the storage) |
+
+No proof found a fault in the RTL.
+
+### Input rules
+
+Each wrapper assumes what the units around it guarantee. Where an assertion
+checks a rule in simulation, it is named beside the rule.
+
+- `ob_side_props`: a row in shape at A1 (the side's own earlier results,
+  `a_side_sorted` and its neighbours at the cold path's output), no order
+  change on a fill, one order on every adding decision (read from the
+  decisions of ob_otab, not asserted), and an appending fill into a side
+  with a free level that brings at least one order at a price behind every
+  kept level (`a_side_fill_behind`, ob_book_chk). The quantity proofs also
+  take a sub that removes the last order of a level to carry the whole
+  quantity of that level (`a_level_value`, ob_level_chk), and the MODIFY
+  classes take a decision with both a sub and an add to move exactly one
+  order, as the MODIFY of ob_otab does (read from its code, not asserted).
+- `ob_hot_props`: the bus rules of ob_hot_chk (`a_hot_spacing`,
+  `a_hot_load_alone`, `a_hot_bind_free`, `a_hot_op_bound`), loads in shape,
+  one order on every adding decision and the fill rule above
+  (`a_hot_fill_behind`, ob_hot_chk). Engine 0 is taken, because an engine
+  uses its number only to match the path field and the load engine.
+- `ob_path_props`: the frame rules of ob_hzd (`a_iss_read_once`,
+  `a_iss_bank_once`, `a_iss_row` and `a_iss_inst_spacing` of ob_flow_chk),
+  no issue before both init walks end, a path field that names the cold path
+  or an engine, and the operation formats of ob_hzd, ob_migr, ob_rescan and
+  ob_check (walk visits on the table only, copies on the rows only, a fill
+  on the rows exactly when it is cold, no row use by a message on an engine).
+  `a_walk_format` of ob_hzd_chk and `a_hot_no_row` of ob_ingress_chk check
+  the first and the last of these, and the others are read from the code.
+  The phase is driven as ob_hzd drives it. One helper assertion
+  (`p_late_frame`) ties the late frame of the rules to the one ob_otab
+  holds.
+
+### Small values in the sums
+
+The side only compares and moves prices. A run with prices of any width
+therefore has a twin with the same order and equalities among its at most
+nine prices (four levels, sub, add, fill, boundary and the zero of empty
+levels) below 16, so the conservation proofs take prices below 16 without
+loss. Counts and quantities are added, so that argument does not hold for
+them, and at full width the solvers did not finish the sums:
+
+- `side_orders` at full width was stopped unfinished after about 10
+  minutes in yices, and again with counts below 64 after 400 s.
+- The quantity proof of every operation at once was stopped unfinished
+  after 10 minutes in yices and about 7 minutes in bitwuzla, and with the
+  small values below after about 10 minutes in bitwuzla.
+
+The conservation proofs therefore hold for counts below 4 per level (beyond
+count below 16) and quantities below 16 per level (beyond quantity below
+64), and the two MODIFY classes for quantities below 4 (beyond quantity
+below 16), because at 16 neither base case ended within 15 minutes. Carries into the upper bits of the level and beyond adders are checked
+only in simulation, by `a_side_conserve`. The side keeps no state from one
+operation to the next, so the quantity proof is split by operation class,
+and a proof of one class covers that class in any mix.
+
+### Not proved
+
+- Quantity conservation between the order table and the levels of a book is
+  proved only per operation on one side, from the decision of ob_otab to the
+  levels. That the levels of every book equal the live orders of the order
+  table, across both paths, migrations and rescans, is checked in
+  simulation by ob_level_chk and not proved.
+- The cold path's row RAMs and row forwarding are not in any proof, so the
+  shape proof of the cold side assumes that the row it is given is the last
+  one written.
+- No proof covers migration or the rebuild (walk, purge table, rescan and
+  fills). That they lose or duplicate no update is argued by the Murphi
+  models of `make model` and checked in simulation by ob_migr_chk,
+  ob_rebuild_chk, ob_rescan_chk and ob_refill_chk. ob_rescan is not shown to
+  meet the fill rule that the side and engine proofs assume.
+- `path_retire` covers the issue bus to the result buses. The step from a
+  result bus into the output queues (ob_pub's one-entry skid) is checked by
+  ob_pub_chk in simulation, and the time a message waits in the FIFO before
+  issue is not bounded by any proof.
 
 ## Layout
 
 The layout configuration (`OB_CFG_PNR`, two hot engines, 256 instruments and
-1,024 buckets) is synthesized whole by `make synth-pnr` and laid out unit by
-unit by `make pnr`. Each unit of ob_top goes alone through the stock
+1,024 buckets) is timed whole by `make synth-pnr` and laid out unit by unit
+by `make pnr`. Each unit of ob_top goes alone through the stock
 OpenROAD flow on ASAP7, from `syn/config.mk` and `syn/ob_top.sdc` and no
 other setting, at 1,876 ps. A unit laid out alone has the SDC's input and
 output delay (a fifth of the period) on every one of its ports. A unit under
-40,000 cells is laid out at the layout configuration, and a larger one must
-be laid out at a reduced size, which this section will state.
+40,000 cells is laid out at the layout configuration, and a larger one at
+the reduced size below.
 
 `make pnr-unit UNIT=ob_csr` lays out one unit in `build/syn/layout_pnr_ob_csr`,
-and `make pnr` lays out the units listed in `syn/Makefile` one after another
-and fails if any of them fails. With `RESUME=1`, `make pnr-unit` keeps the
+`make pnr-unit UNIT=ob_hot_engine CFG=pnr_reduced` lays out one at the
+reduced size in `build/syn/layout_pnr_reduced_ob_hot_engine`, and `make pnr`
+lays out the units listed in `syn/Makefile` one after another and fails if
+any of them fails. With `RESUME=1`, `make pnr-unit` keeps the
 folder of a run that was stopped and goes on from its last finished step.
 After the flow, `syn/layout_timing.tcl` times
 the final database with its extracted parasitics at both corners and counts
@@ -356,17 +491,49 @@ parasitics that OpenRCX extracted, at the slow (WC) and fast (BC) corners.
 Cells are the standard cells placed, with the buffers, tie cells and clock
 buffers that the flow adds and without fill and tap cells. Area is their area
 and utilization is that area over the core. Run time is the flow's wall time
-on two cores of a shared machine, so it is not stable. The runs were made on
-the RTL of commit d8aeac1.
+on two cores of a shared machine, so it is not stable. The ob_migr run was
+made on the RTL of commit d8aeac1 and the ob_csr run on the RTL of commit
+d2083fc.
 
 | unit | size laid out | cells | area (um2) | utilization | nets routed, unrouted | DRC violations | setup WNS / TNS at WC (ps) | hold WNS / TNS at WC (ps) | setup WNS / TNS at BC (ps) | hold WNS / TNS at BC (ps) | run time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | ob_migr | layout configuration | 1,449 | 183 | 30.2% | 1,459, 0 | 0 | +700.2 / 0 | +98.6 / 0 | +930.8 / 0 | +50.7 / 0 | 15 min, 1.4 GB | `make pnr-unit UNIT=ob_migr` |
+| ob_csr | layout configuration | 14,649 | 2,001 | 32.3% | 15,781, 0 | 0 | +478.0 / 0 | +96.6 / 0 | +1,019.9 / 0 | +48.2 / 0 | 158 min, 5.5 GB | `make pnr-unit UNIT=ob_csr` |
 
 A path between two units is timed in each run only up to the port delay of
-its unit, so these runs do not time the sum across units. The units past
-40,000 cells (ob_hot with its two engines, ob_cold, ob_otab, ob_idir and
-ob_rescan) have no reduced size yet, and `make pnr` does not list them.
+its unit, so these runs do not time the sum across units.
+
+### Reduced size
+
+The reduced size is the layout configuration with `OB_CFG_PNR_REDUCED`
+defined beside `OB_CFG_PNR` (`CFG=pnr_reduced` in `make synth-unit` and
+`make pnr-unit`). It changes three defines and keeps every other one:
+
+| define | layout configuration | reduced size |
+|---|---|---|
+| `OB_LEVELS` (`OB_LEVEL_W`) | 64 (6) | 4 (2) |
+| `OB_PUB` (`OB_PUB_W`) | 32 (5) | 2 (1) |
+| `OB_ROW_BANKS` | 16 | 1 |
+
+Four levels with two published is the side of the formal configuration.
+The row banks go down to one because sixteen banks of four levels would be
+20 bits wide, and each array of 2,560 bits would be mapped onto flops
+instead of macros. The hot engine and ob_cold scale with the levels.
+ob_rescan shrinks with them only in its refill array and stays past the
+limit, and ob_otab and ob_idir do not scale with the levels. No reduced size
+is defined for these three yet. A first trial with 8 levels, 8 published and sixteen row banks gave
+40,902 cells for ob_hot_engine, still past the limit.
+
+| module | size | cells | macros | worst setup slack before placement | make target |
+|---|---|---|---|---|---|
+| ob_hot_engine (one engine) | reduced | 28,329 | 0 | +398.3 ps (`add_level_count_reg` of the bid lane to `res_bbo_valid`, 33 levels) | `make synth-unit UNIT=ob_hot_engine CFG=pnr_reduced` |
+| ob_cold | reduced | 33,433 | 28 | +583.5 ps (`bk_info` to `add_beyond_reg` of the lane, 19 levels) | `make synth-unit UNIT=ob_cold CFG=pnr_reduced` |
+| ob_rescan | reduced | 56,058, of which the refill array 5,755 | 2 | +148.2 ps (`state_reg` to `slot_key_reg` of the collect queue, 39 levels) | `make synth-unit UNIT=ob_rescan CFG=pnr_reduced` |
+
+These are unit runs as in the synthesis section, at the slow corner on data
+pins. The ob_hot_engine run was made before the row-bank define was added,
+which that module does not read. `make pnr` lists ob_hot_engine at the
+reduced size. Neither module has been laid out at it yet.
 
 ## Known issues
 
@@ -390,40 +557,39 @@ found by a run or by reasoning.
   With coverage, the engine library gave counts in the billions for a test
   of 14,000 cycles, which a small library build did not reproduce, so the
   library is built without coverage. Not diagnosed.
-- `rescan_random` (seeds 1, 2 and 3) never fills: every scan it opens ends
-  by an abort. Before this release its random CLEARs and SNAP_BEGINs and its
-  adds ended every refill within a lap. The test now runs at one message
-  every four cycles, leaves CLEAR and SNAP_BEGIN to the abort tests and
-  deletes every third round, and seed 1 still ended all 21 of its scans by
-  an abort with no FILL record (`make test`). The report reading below may
-  be the cause; it has not been diagnosed.
-- `rescan_abort_fills` and `rescan_abort_fills_hot` stopped at their first
-  trial: a refill whose side lost its last beyond order in its fills, before
-  any FILL record, moved RESCAN_COUNT and not RESCAN_ABORT. The register
-  section now counts a served request in RESCAN_COUNT only when one of its
-  fills appended a level, and ob_rescan counts on the report of the fill
-  that appended (the rescan unit bench passes with that rule). The two
-  tests have not been run on it, so they stay listed known.
-- Target (c) at full length (`make test-migr`, run as its binary with
-  `+MIGRATIONS=1000`) passed on the RTL as it stood before this release's
-  change to the MIGR_WORST count, which moves no operation. It has not been
-  run again on the final RTL.
-- `migr_rebind` fails on this release's RTL and is listed known. The
-  handshake checker of ob_hzd (`a_chk_hold`) finds the operation that the
-  check stage presents changed while it is stalled. The check stage takes
-  the path of an operation from the binding table in the cycle the
-  operation leaves (see the microarchitecture notes), so the path and the
-  row-use bit can change while the drain hold stalls it. Whether this
-  only breaks the checker's rule or can also send an operation down the
-  path of the old binding has not been diagnosed, so it counts as a
-  possible wrong-path fault of a rebind.
-- The review of the drain hold (design review R36 and R37, and the open
-  questions under that table) found that a held operation of the migrating
-  instrument and a later operation of another instrument can meet on a full
-  bucket with the CAM full and take the other outcome than in stream order,
-  and that the specification does not say whether the copy waits for a fill
-  of the instrument still in flight. Neither is fixed or tested yet, and
-  nine questions of the Migration section are still to be made exact.
+- A review of the migration start rule (design review R41 to R45) found
+  that the specification does not name the stage the rule looks at or the
+  longest start delay, that a bind owed from a second marker can hold the
+  input for more than 32 cycles behind a FIFO backlog of its instrument,
+  that the APPLY freeze must be stated to act at the FIFO output, and that
+  FAULT captures the first fault in book order. R41 and R44 were checked
+  against the RTL by reading only. None of them has a test yet.
+- The two migration models were timed only on the shared machine under a
+  load near 28 on 8 cores: the message model took 393 s on one thread for
+  3,135,872 states and the cycle model 537 s on two threads for 2,689,827
+  states. Whether each stays under the five minutes of `make model` on two
+  free threads is not measured, and `make model` itself was not run.
+- Seven questions of the Migration section that the review of the drain
+  hold left open (listed under the design review table) are still to be
+  made exact, so no test is written from them.
+- Where held messages of a migrating instrument and later messages of
+  other instruments compete for the places of one bucket or of the overflow
+  CAM, and for the CAM between messages of different instruments that pass
+  each other in the issue queue, the specification leaves the outcome to
+  the order in which they reach the table (Meeting points). The reference
+  model follows stream order, so only `migr_table_order`, which tells the
+  model the table's order, checks such a case. A random test that fills
+  the CAM can disagree with the model there with no fault in the design.
+  The race in the issue queue was found by reading ob_hzd, and no test
+  reaches it.
+- `rescan_abort_fills` and `rescan_abort_fills_hot` pass on the RESCAN_COUNT
+  rule of this release with the report fix (1,098,207 and 1,098,108 cycles,
+  1,442 s and 1,537 s of CPU time) and are no longer listed, but they are
+  far over 5 minutes of CPU time. Each opens 26 scans of about 41,000
+  cycles (two sweeps of a calibration and 12 trials). A ci-tier line with
+  fewer trials and the full run in the regress tier would keep both
+  outcomes, because only the first trial of each sweep lands before the
+  first FILL record, but it is not yet made.
 - The migration bounds are run only with the input FIFO empty at the
   marker, where the specification states them (`migr_busy_inst` empties it
   before each marker). A FIFO backlog of the migrating instrument can fill
@@ -441,17 +607,18 @@ found by a run or by reasoning.
   could hold the next message of its instrument one cycle. A fill now waits
   behind every operation of its instrument from C1 to issue, and the worst
   hot latency came down to 15 cycles (4 of 10,042 hot records), still one
-  over. The likely cause, not confirmed by a trace, is that a fill that has
-  waited 64 cycles still takes the frame of an operation of another
-  instrument and moves it back, which the hot path has no cycle to absorb.
+  over. The cause is not known. A fill that has waited 64 cycles taking the
+  frame of an operation of another instrument was suspected, but a trace of
+  the issue stage over the first 349,000 cycles of the run, on the RTL with
+  the report fix, found no such cycle. In that part every hot message that
+  waited at issue waited exactly one cycle, nearly always because the frame
+  rules or an older operation of its instrument held it (five times an
+  older queued cold message went first). The run was stopped there, before
+  it reached its latency figures, so the 15-cycle records were not traced.
+  Their extra cycle may come after issue, for example in the result merge
+  of ob_pub, where a hot record waits behind the skid entry and fills in
+  free frames make results arrive in more cycles. This is not confirmed.
   Refill entries pin at the field limits without an integrity fault.
-- A report of a cold message that did not act on its side (a DELETE of
-  an unknown ID, an EPOCH or a SNAP_END of the instrument) reaches ob_rescan
-  valid with zero kept and beyond fields, and ob_rescan can read it as a side
-  without beyond orders, end an open scan of that side as an abort and load
-  its kept count with 0. Found by reading ob_rescan and the report stage,
-  not reached by a test. It may be one reason why `rescan_random` aborted
-  every scan.
 - A fill never goes ahead of a message of its own instrument, so an
   instrument that takes every message at the full rate, or whose messages
   wait in a FIFO backlog, gives its fills no slot. Its sides are refilled
@@ -468,44 +635,31 @@ found by a run or by reasoning.
   checks that the count is zero. `cam_hwm` and `cam_theorem` compare the
   CAM only where no new order shares a bucket with removed orders of
   another instrument, and do not check the count.
-- ob_rebuild at full size met timing by only +81.3 ps before placement
-  (`make synth-unit UNIT=ob_rebuild CFG=full`, on the RTL before the change
-  below), on the allocation path from the pending-search pointer through
-  the chunk select, the first-free chain and the live-incarnation read to
-  the purge masks (46 levels). The search now registers the instrument and
-  the free entry it found, and the entry is written in the next cycle, so
-  an allocation takes one cycle more and can still be made every cycle.
-  ob_rebuild has not been synthesized again since, so its new margin is not
-  measured.
-- The layout configuration (`make synth-pnr`) was last synthesized before
-  this release and failed by -160.9 ps from the C2 tick product through the
-  issue pick to the walk cursor. The tick reject has since been kept out of
-  the table and row use bits. ob_check (+173.5 ps), ob_hzd (+426.0 ps) and
-  ob_migr (+885.6 ps) meet timing alone on this release's RTL, and the sum
-  of the ob_check and ob_hzd runs leaves about +440 ps on the tick path,
-  but `make synth-pnr` has not been run again, so the paths between units
-  (among them the park compare of C2 into the ready of ob_hzd and back to
-  the check stage) have not been timed together. The engines meet timing
-  in place by +155.3 ps before placement only.
-- The full-size synthesis (`make synth`) has not been measured. ABC ran 23
-  minutes on the 256-entry CAM alone with the speed script without
-  finishing (`make synth-unit UNIT=ob_cam CFG=full AREA=0`), on the RTL
-  before ob_cam was built from banks of one read row (ob_cam_bank), which
-  gives synthesis one bank module of 16 entries and the reductions across
-  the 16 banks. The banked CAM now finishes alone at full size with the
-  area script (`make synth-unit UNIT=ob_cam CFG=full`, 19 minutes 44
-  seconds of wall time for Yosys on the shared machine, 620 s of CPU time,
-  1.2 GB peak) and meets timing by +80.4 ps with the SDC's port delays on
-  both ends, from `wr_index` through the write forwarding of the lookup to
-  `hit_slot` (29 levels). That is below the 150 ps that layout is likely to
-  take, but it is an input-to-output path of the unit run, timed in place
-  only by a run of the whole block. The whole full size has not been run.
+- `make synth-pnr` (commit d2083fc) meets timing before placement with
+  +61.9 ps at worst, inside an engine, from the insert decision of the ask
+  lane through the kept-depth rank to `res_bbo_valid`. That is below the
+  150 ps that layout is likely to take. Commit 4d5882b ranks the kept depth
+  from the registered valid vector instead, which takes the rank tree off
+  that path in the engines and the cold side, but it has not been
+  synthesized. The refill array of ob_rescan (+158.8 ps) and the directory
+  read into the C2 adder of ob_check (+208.3 ps) are next. That run came
+  before the start rule of the migration (`chk_wait_valid` from the check
+  stage to ob_migr) and before the per-instrument state was written as
+  vector operations, so neither change has been timed in the whole block.
+- `make synth` has not been run as a whole. Of its parts, only ob_rebuild
+  has run at full size in this release (+706.1 ps, 21 minutes of Yosys
+  wall time, 0.5 GB), and ob_cam before it
+  (+80.4 ps, an input-to-output path of the unit run, timed in place only
+  by the whole run). ob_rescan and the engine have not been synthesized at
+  full size. The layout configuration's parts took 108 minutes of Yosys
+  wall time with 0.94 GB at most. The memory and time of the full size
+  have not been measured.
 - Every register of the register map is built. ACC_COUNT, GAP_COUNT,
   FAULT_COUNT, COUNT_CLEAR, COUNT_HIGH, ORDER_COUNT, STALE_COUNT and
   FAULT.CAUSE are compared with the reference model by `counters` and the
-  fault tests, which pass except `fault_irq_count` and its `_hot` run,
-  not yet run. The checker of the register
-  file asserts the FAULT_COUNT steps, the COUNT_HIGH snapshot, the W1C and
+  fault tests (`fault_irq_count` and its `_hot` run among them, seed 1,
+  144,014 and 144,031 cycles), which pass. The checker of the register file
+  asserts the FAULT_COUNT steps, the COUNT_HIGH snapshot, the W1C and
   capture rules and the limits of ORDER_COUNT and STALE_COUNT.
 - ORDER_COUNT counts the ways that hold an order, so after a CLEAR or
   SNAP_BEGIN it also counts the removed orders until the walk frees their
@@ -514,32 +668,44 @@ found by a run or by reasoning.
 - No test reaches the DUP_KEY cause, because a key lands in a bucket and in
   the CAM only through a fault of the order table, so the path of that
   cause from the decision to FAULT has not been run.
-- Of the units of ob_top, only ob_migr has been laid out (`make pnr-unit
-  UNIT=ob_migr`). The ob_csr run (`make pnr-unit UNIT=ob_csr`, 6,008 cells
-  after synthesis) came through placement and clock-tree synthesis, but its
-  detailed route was stopped twice by the out-of-memory killer of the shared
-  machine, at 2.3 and 2.5 GB, with its first pass 40% and 60% done, so it has
-  no figures. ob_rebuild, ob_pub, ob_ingress and ob_hzd are in the list of
-  `make pnr` and have not been run. ob_hot, ob_cold,
-  ob_otab, ob_idir and ob_rescan are past 40,000 cells, and the reduced
-  sizes they need (fewer levels for the engines and the cold path, fewer
-  entries for ob_otab and ob_rescan) are not defined yet, so they are not
+- Of the units of ob_top, only ob_migr and ob_csr have been laid out
+  (`make pnr-unit`). The detailed route of ob_csr (13,577 cells after
+  synthesis) took four passes and 5.5 GB, close to the 6 GB limit of
+  virtual memory that the runs on this shared machine are held to, and its
+  first pass took about 50 minutes. ob_check, ob_rebuild, ob_pub,
+  ob_ingress, ob_hzd and the reduced hot engine in the list of `make pnr`
+  have not been run. At the memory that ob_csr took, a unit of 15,000 cells
+  or more is unlikely to route within 6 GB.
+- ob_hot and ob_cold have a reduced layout size (four levels, see Layout),
+  at which ob_hot_engine and ob_cold are synthesized under 40,000 cells but
+  not laid out. ob_rescan takes 56,058 cells at that size. It, ob_otab
+  (62,269 cells) and ob_idir (40,014 cells) need fewer entries (ways and
+  CAM entries, instruments), which are not defined yet, so they are not
   laid out.
-- Of the 50 lines of the planted-fault table (`dv/checkers/faults.tsv`,
-  `dv/checkers/run_faults.sh --pnr`, outside CI), 16 have been run on this
-  RTL in the layout configuration and all fired. The other 34 have not been
-  run, 178 assertions have no planted fault yet, and the register-bus hold
-  rules cannot be shown because the testbench's register master never holds
-  a ready low or overlaps requests. The order-table checker is bound at the
-  top level, and has been run there in the full-size tests of `make test`.
-- The register master of the testbench now draws the order of AW and W, the
-  gap between them, BREADY and RREADY holds, and a read or write beside each
-  request from its own generator seeded by `+SEED`. The five hold rules of
-  the register bus have planted faults (x1 to x5 in the planted-fault
-  table). x1 to x3 break the master's own rules. x4 and x5 force the
-  response at the ports of ob_top to change while it waits for its ready,
-  because no line of ob_csr was read to plant them there. These five lines
-  have not yet been run by `dv/checkers/run_faults.sh`.
+- The gate-level check of the synthesized netlist (`make gls`) is not in
+  the project yet.
+- The planted-fault table (`dv/checkers/faults.tsv`, run by
+  `dv/checkers/run_faults.sh --pnr`, outside CI) has 59 lines, one testbench
+  build each. In the layout configuration 17 lines have been run (f1, f2,
+  f3, l1, l2, r2, b1, b3, x1 to x8, and h2 for the issue order check), and
+  every one fired. They ran on the RTL before the changes to ob_idir,
+  ob_rebuild, ob_migr, ob_check, ob_ingress and ob_top that came with
+  ob_plane_pick, which touch none of their lines, and have not been run
+  again since. The baseline, the 14 runs of the table's tests on the
+  unchanged tree, passed with no assertion fired. The other 42 lines have
+  not been run on the current RTL, among them the 12 lines that fired on an
+  earlier RTL. The table lists 242 assertions with no planted fault yet and
+  three that no RTL line can show, each with its reason. The order-table
+  checker is bound at the top level, and has been run there in the full-size
+  tests of `make test`.
+- The register master of the testbench draws the order of AW and W, the gap
+  between them, BREADY and RREADY holds, and a read or write beside each
+  request from its own generator seeded by `+SEED`. The hold rules of the
+  register bus have planted faults. x1 to x3 break the master's own rules,
+  and x4 and x5 force the response at the ports of ob_top to change while
+  it waits for its ready. x6 to x8 break the slave's rules in ob_csr (a
+  write address taken while a response is held, a read taken while one is
+  held, and BVALID dropped before BREADY).
 - The specification does not say how a read and a write that overlap are
   ordered, or what the slave does with W before AW. The testbench checks
   only what the AXI4-Lite handshake fixes: a read whose data is presented
@@ -547,10 +713,6 @@ found by a run or by reasoning.
   whose address is taken after the write response returns the new one, and
   any read between returns one of the two. No write response comes before
   both halves are taken (`a_csr_b_owed`).
-- `fault_irq_count` and `fault_irq_count_hot` are listed known until a run
-  gives their result: they were written before the registers they test
-  were built and have not been run. `counters`, `counters_hot`,
-  `fault_irq`, `fault_irq_hot` and `regs_header` pass.
 - No test carries an ACC_COUNT into bits 47:32, which takes 2^32 messages of
   one type, so the COUNT_HIGH snapshot is only seen holding zero. A
   COUNT_CLEAR under traffic is checked against bounds a few cycles wide
@@ -642,4 +804,19 @@ found by a run or by reasoning.
   also on the banked CAM (`dv/mutants/run_mutants.sh --benches` with m11),
   and not at full size, where a trial was stopped unfinished after 8
   minutes.
-- Coverage and SymbiYosys proofs are not yet in the project.
+- Coverage is not yet in the project. Of the proofs that the requirements
+  ask for, `make formal` proves the shape of a side on ob_side and on an
+  engine, the conservation of orders and quantity per operation on ob_side
+  for small counts and quantities only (Formal proofs, Small values in the
+  sums), and the fixed result latency of the book paths from issue.
+  Conservation between the order table and the levels of a whole book, and
+  that migration and the rebuild lose or duplicate no update, are not
+  proved (Formal proofs, Not proved).
+- A sub that removes the last order of a kept level with less than the
+  level's quantity deletes the level and drops the rest of its quantity
+  without an integrity fault. A decision that adds a quantity without an
+  order, at the price of a level whose last order its sub removes, drops
+  the added quantity the same way. The order table makes neither decision
+  while it agrees with the levels, so the conservation proofs of ob_side
+  take both as input rules. Found by counterexamples of those proofs before
+  the rules were added, and not reached by a test.
