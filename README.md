@@ -215,7 +215,9 @@ coverage, so the figures of the whole tier are still to come.
 
 The runs without coverage were those of another `make test-top` run of the
 same sources on other cores of the shared machine, so the ratio (about 1.2)
-is only a guide. Toggle coverage has not been measured.
+is only a guide. Toggle coverage has not been measured. These runs were
+made before the latest changes to `rtl/` were merged, and the coverage
+build has not been run on them.
 
 ## Configurations
 
