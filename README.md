@@ -120,9 +120,11 @@ The ci tier holds every directed test, every target measurement and the
 first seed of each random test, and `make ci` runs it, with each unit bench
 in its smallest configuration (the top-level tests run every unit at full
 size). The regress tier
-holds the further seeds of the random tests and `rate_uniform` and
+holds the further seeds of the random tests, `rate_uniform` and
 `rate_hot`, which are the runs of `rate_uniform_latency` and
-`rate_hot_latency` without their latency check. `make regress` runs both
+`rate_hot_latency` without their latency check, and the full sweeps of
+`rescan_fill_race` and `rescan_abort_fills` (the ci tier runs fewer steered
+trials of each, `+TRIALS`). `make regress` runs both
 tiers and every seed of the unit benches. The runners size themselves with
 `nproc`, and `BUILD_JOBS` caps the jobs of one runner.
 
@@ -464,6 +466,41 @@ and a proof of one class covers that class in any mix.
   ob_pub_chk in simulation, and the time a message waits in the FIFO before
   issue is not bounded by any proof.
 
+## CI cost
+
+`.ci/run` was run on a clean clone with an empty HOME, pinned to two cores
+(`taskset -c 0,1`), on commit 24a8af5 (2026-12-20), while other builds ran
+on the remaining six cores of the machine. It passed in 5,569 s (92.8
+minutes) against the limit of 100. Its parts, from the logs of that run:
+
+| part | CPU seconds | wall time |
+|---|---|---|
+| unit benches, ci tier, without optimization (`make test-unit`) | 854 | 11.4 minutes, beside the top-level build |
+| bench mutants after the unit benches, 20 lines (`make mutants-unit`) | | 21.9 minutes, beside the top-level build and tests |
+| top-level testbench build, verilation of the engine library and of the rest | 84 and 34 | 29 minutes from the start of `.ci/run` to the testbench binary |
+| top-level tests of the ci tier, 111 runs (`make test-top`) | 6,916 | |
+
+The longest runs of that commit were `rescan_fill_race` (646 s of CPU
+time), `rescan_abort_fills_hot` (495 s), `rescan_abort_fills` (477 s),
+`rate_rescan_latency` (310 s) and the two rate targets (283 and 277 s).
+Since that run, `rescan_fill_race` steers five trials per race in the ci
+tier and `rescan_abort_fills` three per sweep, with the full sweeps on a
+regress-tier line (about 200 s and 150 s each on the same binary, run
+alone), and the later merges added `rescan_inert`, `rescan_inert_hot`,
+`migr_table_order`, `migr_fill_copy` and the cover points of
+`ob_plan_chk`. The two-core time of the final commit has not been measured.
+No run of `.ci/run` on eight free cores was made in this release, so the
+eight-core aim of 30 minutes is not measured either.
+
+Against the release before, the simulation is about twice as fast. The
+per-instrument state of ob_idir and ob_rebuild is written as vector
+operations, and the functions of the test-process file that are not
+coroutines, the DPI calls into the engine library among them, compile at
+`-O1` instead of `-O0` (`smoke` 6 s of CPU time against 13.6 s,
+`rand_mix_hot` 146 s against 273 s, `counters` 214 s against 464 s). A
+build of every file at `-O2` (`BUILD_OPT=-O2`) was no faster on the loaded
+machine (`rand_mix_hot` 165 s).
+
 ## Layout
 
 The layout configuration (`OB_CFG_PNR`, two hot engines, 256 instruments and
@@ -585,13 +622,13 @@ found by a run or by reasoning.
   The race in the issue queue was found by reading ob_hzd, and no test
   reaches it.
 - `rescan_abort_fills` and `rescan_abort_fills_hot` pass on the RESCAN_COUNT
-  rule of this release with the report fix (1,098,207 and 1,098,108 cycles,
-  1,442 s and 1,537 s of CPU time) and are no longer listed, but they are
-  far over 5 minutes of CPU time. Each opens 26 scans of about 41,000
-  cycles (two sweeps of a calibration and 12 trials). A ci-tier line with
-  fewer trials and the full run in the regress tier would keep both
-  outcomes, because only the first trial of each sweep lands before the
-  first FILL record, but it is not yet made.
+  rule of this release with the report fix and are no longer listed. With
+  twelve trials per sweep each runs about 1,098,000 cycles (477 s and 495 s
+  of CPU time in the two-core CI run), so the ci tier runs three trials per
+  sweep (the first lands before the first FILL record and the others after
+  it, 345,321 cycles), and the regress tier the twelve on seed 2. The
+  regress lines of these tests and of `rescan_fill_race` were started on
+  the final RTL but their results are not in this release.
 - The migration bounds are run only with the input FIFO empty at the
   marker, where the specification states them (`migr_busy_inst` empties it
   before each marker). A FIFO backlog of the migrating instrument can fill
@@ -752,41 +789,22 @@ found by a run or by reasoning.
   hold its read data between reads. The PDK's Verilog model of the fakeram
   macros drives X instead, so the gate-level test of the synthesized netlist
   needs its own macro models. That test has not been run.
+- `make elab` stopped once with a segmentation fault of Yosys in its
+  `opt_clean` pass, run beside the lint targets (`make -j3 lint-full
+  lint-pnr lint-formal elab`) on the final RTL. Three runs of it after that,
+  alone and beside the lint targets, passed with 2.8 GB of memory at most.
+  The cause has not been found.
 - `make lint` checks the simulation view. The synthesis view of the RAM
   wrappers is read only by `make elab`.
 - With hot and cold records meeting at the publisher, a hot record waits
   one cycle behind a cold record already held in the one-entry skid.
-- `.ci/run` does not yet meet its limits of 30 minutes on eight cores and
-  100 minutes on two. No run of `.ci/run` on the final RTL has finished on
-  two cores. The figures below are the CPU seconds that each part took in
-  runs of its make target on a clean copy of this release, on a machine
-  shared with other builds (2026-12-20), and wall times there are only
-  upper bounds.
-
-  | part | CPU seconds | wall time | run |
-  |---|---|---|---|
-  | top-level testbench build, verilation of the engine library and of the rest (Verilator's report) | 90 and 89 | | `make test-top` |
-  | the same build, C++ of the rest, measured once before the last merges | 599 | | `make test-top` |
-  | the whole top-level build | | 12.5 minutes on 6 loaded cores | `make test-top` |
-  | top-level tests of the ci tier, 109 of 111 runs (the two `rescan_abort_fills` runs had not ended) | 10,784 | | `make test-top` |
-  | unit benches, ci tier, without optimization | 899 | 10.8 minutes pinned to 2 cores | `make test-unit` |
-  | bench mutants with their baselines, 20 lines | | 17.0 minutes pinned to 2 cores | `make mutants-unit` |
-
-  The top-level tests alone need about three hours of one core, so two
-  cores take about an hour and a half for them, and the longest runs
-  (`rescan_fill_race` 1,111 s, `rate_rescan_latency` 542 s, the rate,
-  counter and long rescan tests about 450 to 500 s each) set the eight-core
-  time. Before this release one C++ file of the top-level build
-  compiled at `-Os` alone for about half an hour, the unit benches took
-  3,676 s of CPU time (`make test-unit`, its ob_cold build in the layout
-  configuration not included), and `.ci/run` took 4,277 s on 8 cores.
-  Shortening the longest tests or making the simulation faster is the work
-  left.
 - The engine library costs simulation time, because every engine exchanges
-  its ports, rows included, with the rest through DPI calls. Run side by
-  side, `rate_hot` took 393 s of CPU time against 327 s flat, `smoke` 11.4 s
-  against 8.5 s and `msg_types_hot` 9.5 s against 7.4 s, with the same
-  cycle counts and latency figures.
+  its ports, rows included, with the rest through DPI calls on both clock
+  edges. In a profile of `rand_mix_hot` the eight engines take about half
+  of the run time, their DPI wrappers and input checks about a fifth. A
+  library of ob_hot with its eight engines would cross one set of ports
+  instead of eight, but Verilator ran over ten minutes on that library
+  without finishing, against about 90 s for one engine, so it is not used.
 - The mutants of ob_ingress, ob_idir, ob_hzd and ob_csr (10 of the 30
   lines) are left out of `make ci`, so those units' share is still to come
   there. Each of them needs a top-level testbench build of its own in the
