@@ -306,7 +306,8 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        operations of other instruments, and the epoch in force at C0 is the
        one of its place in the instrument's order.
      - ``rescan_epoch``, ``rescan_epoch_hot``, and the latency of
-       ``rate_rescan_latency``, which has not yet been run on the fix
+       ``rate_rescan_latency``, which still misses the hot limit with the
+       fix (worst 15 cycles, 4 of 10,042 hot records), cause not found
    * - R32
      - One instrument takes every message while it migrates. Its replays
        and its new messages share its one operation every two cycles, so
@@ -496,6 +497,19 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        side.
      - ``rescan_inert``, ``rescan_inert_hot``, ``rescan_random``, ob_rescan
        unit bench (``inert``, random)
+   * - R47
+     - The register master of the testbench never held BREADY or RREADY
+       low, never sent W and AW apart or a read beside a write, so the
+       register-bus rules of the specification were never exercised. The
+       hot-engine bench's stream on one seed never pinned a beyond counter
+       at zero, and ob_level_chk built its decision record twice.
+     - minor (test gaps)
+     - The master draws the order and gap of AW and W, the ready holds and
+       a request beside each one from its own seeded generator. The hot
+       bench stream pins both beyond counters on every seed, and one book
+       stage block of ob_level_chk serves both paths.
+     - ``csr_bus`` (seeds 1 and 2) and every test that uses the register
+       bus, planted faults x1 to x8, ob_hot unit bench seeds 1 to 3
 
 The review of the drain hold also left these questions that the Migration
 section does not yet settle, so a test cannot be written from it for them:
