@@ -824,8 +824,10 @@ found by a run or by reasoning.
   also on the banked CAM (`dv/mutants/run_mutants.sh --benches` with m11),
   and not at full size, where a trial was stopped unfinished after 8
   minutes.
-- Coverage is not yet in the project. Of the proofs that the requirements
-  ask for, `make formal` proves the shape of a side on ob_side and on an
+- Neither `make coverage` nor `make formal` is in `make ci` yet. A
+  coverage run adds about a fifth to the CPU time of the tests (Coverage),
+  and `make formal` took 797 s of CPU time. Of the proofs that the
+  requirements ask for, `make formal` proves the shape of a side on ob_side and on an
   engine, the conservation of orders and quantity per operation on ob_side
   for small counts and quantities only (Formal proofs, Small values in the
   sums), and the fixed result latency of the book paths from issue.
