@@ -439,11 +439,11 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        if the start rule counted that wait. The specification does not say
        which stage the rule looks at.
      - serious in the specification
-     - Not changed yet. In the RTL the incarnation wait is in C1
-       (``c1_wrap_wait``) and the start rule looks only at C2 waiting on
-       the issue stage (``chk_wait_valid``), so the case does not arise
-       there. Read in the RTL, not run. The specification must name C2 and
-       state the longest start delay.
+     - The specification now names C2 and says that the incarnation wait
+       lies in the stage before it and does not delay the start, as in the
+       RTL (``c1_wrap_wait`` in C1, ``chk_wait_valid`` from C2), read there
+       and not run. The longest start delay is not stated, because a C2
+       message waits on the output credits too.
      - none yet
    * - R42
      - The same review: a bind of i owed from a second marker during an
@@ -482,8 +482,8 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        overflow a level can capture j. The same happens between the hot and
        the cold path without a migration.
      - minor
-     - The register section must state that FAULT holds the first fault in
-       book order. Not changed yet.
+     - The specification states that FAULT captures the first fault at
+       the book stage.
      - none yet
    * - R46
      - A reject, an EPOCH or a SNAP_END of the instrument reports its header

@@ -475,7 +475,10 @@ lookup of the key raises no fault.
 The faulting side is marked faulted until the next CLEAR or SNAP_BEGIN of
 its instrument, and a faulted side shows stale on every record of its
 instrument. The first fault after the fault register is cleared captures
-its instrument in ``FAULT`` and sets ``IRQ_STATUS.INTEGRITY``.
+its instrument in ``FAULT`` and sets ``IRQ_STATUS.INTEGRITY``. First means
+first at the book stage, which for messages of different instruments on
+different paths, or for a message held by a migration, need not be their
+order in the stream.
 
 Stale and snapshots
 ~~~~~~~~~~~~~~~~~~~
@@ -543,10 +546,12 @@ during that migration.
 A migration of instrument i runs as follows:
 
 1. It starts at most four cycles after the marker or APPLY, or in the cycle
-   the previous migration ends, but never in a cycle in which the check
-   stage holds a message of i that cannot leave. The start then comes in
-   the cycle that message leaves, and that message goes on along the old
-   path. Messages of i that leave the check stage after the start are held
+   the previous migration ends, but never in a cycle in which the last
+   check stage (C2) holds a message of i that the issue stage cannot take.
+   The start then comes in the cycle that message leaves, and that message
+   goes on along the old path. A CLEAR or SNAP_BEGIN of i that waits for
+   its incarnation range waits in the stage before C2 and does not delay
+   the start. Messages of i that leave the check stage after the start are held
    back in a replay queue of 16 entries, so a message of i still in the
    input FIFO at the start is held back, and every message of i that left
    before the start goes on along the old path. Other instruments are not

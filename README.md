@@ -597,12 +597,13 @@ found by a run or by reasoning.
   of 14,000 cycles, which a small library build did not reproduce, so the
   library is built without coverage. Not diagnosed.
 - A review of the migration start rule (design review R41 to R45) found
-  that the specification does not name the stage the rule looks at or the
-  longest start delay, that a bind owed from a second marker can hold the
-  input for more than 32 cycles behind a FIFO backlog of its instrument,
-  that the APPLY freeze must be stated to act at the FIFO output, and that
-  FAULT captures the first fault in book order. R41 and R44 were checked
-  against the RTL by reading only. None of them has a test yet.
+  that the specification did not name the stage the rule looks at (now
+  C2) and gives no longest start delay, that a bind owed from a second
+  marker can hold the input for more than 32 cycles behind a FIFO backlog
+  of its instrument, that the APPLY freeze must be stated to act at the
+  FIFO output, and that FAULT captures the first fault at the book stage
+  (now stated). R41 and R44 were checked against the RTL by reading only.
+  None of them has a test yet.
 - The two migration models were timed only on the shared machine under a
   load near 28 on 8 cores: the message model took 393 s on one thread for
   3,135,872 states and the cycle model 537 s on two threads for 2,689,827
