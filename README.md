@@ -488,9 +488,14 @@ tier and `rescan_abort_fills` three per sweep, with the full sweeps on a
 regress-tier line (about 200 s and 150 s each on the same binary, run
 alone), and the later merges added `rescan_inert`, `rescan_inert_hot`,
 `migr_table_order`, `migr_fill_copy` and the cover points of
-`ob_plan_chk`. The two-core time of the final commit has not been measured.
-No run of `.ci/run` on eight free cores was made in this release, so the
-eight-core aim of 30 minutes is not measured either.
+`ob_plan_chk`.
+
+On commit cf526c7 (2026-12-20), `.ci/run` on a clean clone with an empty
+HOME, pinned to six cores (`taskset -c 2-7`) while a two-core run used the
+other two, passed in 1,684 s (28.1 minutes) against the eight-core aim of
+30. Its 115 top-level runs took 5,531 s of CPU time, the unit benches
+788 s, and the bench mutants 783 s of wall time. No run on eight free cores
+was made in this release.
 
 Against the release before, the simulation is about twice as fast. The
 per-instrument state of ob_idir and ob_rebuild is written as vector
