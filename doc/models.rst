@@ -88,10 +88,8 @@ field, and order-table buckets shared by two instruments (each instrument
 has its own slot, so the TABLE_FULL race of the specification's meeting
 points cannot occur). Five messages gave 13,084,039 states in 632 s on one
 thread, so the run was cut to four. With the start rule and the fill, the
-four-message run visits 3,135,872 states. It took 393 s on one thread of
-the shared machine while other builds ran, against 130 s on two threads for
-the 1,504,172 states before them, so its time under ``make model`` on two free
-threads has not been measured.
+four-message run visits 3,135,872 states. Under ``make model`` it took 84 s
+(Runs, below).
 
 With ``START_WAITS_CHECK`` false the model stops at a held message that
 changes its path. With that check also left out, it finds no error of
@@ -158,9 +156,8 @@ failing at 20 and 23 before the start rule and the fill, and the runs at 20
 and 23 have not been made since.
 
 With the start rule, a start at the marked point and the runs with a fill,
-the model visits 2,689,827 states. It took 537 s on two threads of the
-shared machine while other builds ran (load near 28 on 8 cores), so its
-time under ``make model`` on two free threads has not been measured. With
+the model visits 2,689,827 states. Under ``make model`` it took
+151 s (Runs, below). With
 ``START_WAITS_C2`` false it stops at an operation held in C2 that changes
 its path. With that check also left out, it finds no error of book, order,
 path or stall in 2,682,059 states, and only the cover of a start that
@@ -410,15 +407,11 @@ Counterexamples and tests
 Runs
 ----
 
-Figures from ``make model`` with the model checker using two threads. The
-seconds are wall-clock time on a shared machine, and the state counts of
-the runs that stop at a counterexample vary with thread timing. The
-migration rows come from a run on cores 2 to 7 of this release's models
-while the machine carried a load of about 50. In that run migration_pipe
-and the unchanged rescan model passed the 300 s limit and were cut, so
-make model failed. The migration_pipe row gives a run of the same model
-binary alone, and the rescan rows are from the earlier run on two cores
-(``taskset -c 2-3``), before this release.
+Figures from one run of ``make model`` on this release's models, on three
+cores (``taskset -c 5-7``) while a two-core CI run and a synthesis ran on
+the other cores. It passed in 566 s of wall time, compilation included.
+The seconds are wall-clock time of each check, and the state counts of the
+runs that stop at a counterexample vary with thread timing.
 
 .. list-table::
    :header-rows: 1
@@ -428,42 +421,55 @@ binary alone, and the rescan rows are from the earlier run on two cores
      - seconds
      - result
    * - migration
-     - 1,504,172
-     - 171
+     - 3,135,872
+     - 84
      - no error, every cover hit
    * - migration_pipe
-     - 2,502,796
-     - 233 and 316 alone (loads of about 30 and 40, 110 s of CPU time), over 300 under ``make model``
+     - 2,689,827
+     - 151
      - no error, every cover hit
    * - rescan
      - 1,033,056
-     - 131
+     - 73
      - no error, every cover hit
    * - rescan, ``FILL_MOVES_BOUNDARY`` false
-     - 334,000
-     - 30
+     - 308,925
+     - 14
      - counterexample, new order placed in the wrong region
    * - rescan, ``STOP_ON_EMPTIED`` false
-     - 364,558
-     - 42
+     - 367,542
+     - 20
      - counterexample, fill is not the best beyond level
    * - migration, ``PURGE_AT_TABLE`` false
-     - 30,574
-     - 2
+     - 26,883
+     - 0
      - counterexample, order-table outcome differs from stream order
    * - migration, ``DRAIN_HOLD`` false
-     - 1,510,620
-     - 215
+     - 2,995,489
+     - 71
      - counterexample, the liveness property fails
+   * - migration, ``START_WAITS_CHECK`` false
+     - 740
+     - 0
+     - counterexample, a held message changes its path
+   * - migration, ``COPY_WAITS_FILL`` false
+     - 5,055
+     - 0
+     - counterexample, copy issued before the old path drained
    * - migration_pipe, ``COPY_HOLD`` false
-     - 20,657
-     - 1
+     - 564,090
+     - 4
      - counterexample, cold operation saw a stale row
    * - migration_pipe, ``DRAIN_HOLD`` false
-     - 22,769
+     - 1,246,313
+     - 10
+     - counterexample, marked point or input stall past its bound
+   * - migration_pipe, ``START_WAITS_C2`` false
+     - 262,518
+     - 2
+     - counterexample, an operation held in C2 changes its path
+   * - migration_pipe, ``COPY_WAITS_FILL`` false
+     - 101,331
      - 1
-     - counterexample, migration still open at 24 cycles
-   * - migration_pipe, ``MARK_WAITS_C2`` false
-     - 2,502,796
-     - 594 (alone)
-     - no error, so the variant is no longer run (above)
+     - counterexample, copy took a book that had not drained
+

@@ -609,11 +609,6 @@ found by a run or by reasoning.
   FIFO output, and that FAULT captures the first fault at the book stage
   (now stated). R41 and R44 were checked against the RTL by reading only.
   None of them has a test yet.
-- The two migration models were timed only on the shared machine under a
-  load near 28 on 8 cores: the message model took 393 s on one thread for
-  3,135,872 states and the cycle model 537 s on two threads for 2,689,827
-  states. Whether each stays under the five minutes of `make model` on two
-  free threads is not measured, and `make model` itself was not run.
 - Seven questions of the Migration section that the review of the drain
   hold left open (listed under the design review table) are still to be
   made exact, so no test is written from them.
