@@ -320,14 +320,20 @@ The worst path ending in each unit of the linked layout configuration
 | ob_pub | 16,037 | 23 | +1,012.0 | 6 | `m_depth_tready` to the depth queue count |
 | ob_top (ports) | 3 | 0 | +1,059.1 | 6 | `book_rst` of ob_csr to `s_msg_tready` |
 
-Only the engine path is below the 150 ps that layout is likely to take.
+In that run only the engine path is below the 150 ps that layout is
+likely to take.
 The next engine endpoint (`res_bbo` bit 39, from the same start) has
 +153.8 ps and the refill array +158.8 ps.
 
 Commit 4d5882b ranks the kept depth from the registered valid vector and
 steps it by the shift, which takes the rank tree off the engines' worst path
-(insert decision through the kept-depth rank into `res_bbo_valid`). That
-commit has not been synthesized, so its slack is not measured.
+(insert decision through the kept-depth rank into `res_bbo_valid`). One
+engine of the layout configuration alone on the final RTL (`make
+synth-hot`, commit cf526c7) has 201,121 cells and +245.2 ps at worst (34
+levels, the ask lane's `index_shift_reg` to `res_depth`), with +264.9 ps
+on the old path into `res_bbo_valid`. That run puts the SDC's port delay on
+the engine's own ports, and the whole layout configuration has not been
+synthesized again on this RTL.
 
 The full size has only been run unit by unit. Each row below is one module
 alone (`make synth-unit UNIT=m CFG=full`, the same as its part of `make
