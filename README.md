@@ -474,10 +474,11 @@ and a proof of one class covers that class in any mix.
 
 ## CI cost
 
-`.ci/run` was run on a clean clone with an empty HOME, pinned to two cores
-(`taskset -c 0,1`), on commit 24a8af5 (2026-12-20), while other builds ran
-on the remaining six cores of the machine. It passed in 5,569 s (92.8
-minutes) against the limit of 100. Its parts, from the logs of that run:
+`.ci/run` was first run on a clean clone with an empty HOME, pinned to two
+cores (`taskset -c 0,1`), on commit 24a8af5 (2026-12-20), while other
+builds ran on the remaining six cores of the machine. It passed in 5,569 s
+(92.8 minutes) against the limit of 100. Its parts, from the logs of that
+run:
 
 | part | CPU seconds | wall time |
 |---|---|---|
@@ -496,12 +497,24 @@ alone), and the later merges added `rescan_inert`, `rescan_inert_hot`,
 `migr_table_order`, `migr_fill_copy` and the cover points of
 `ob_plan_chk`.
 
-On commit cf526c7 (2026-12-20), `.ci/run` on a clean clone with an empty
-HOME, pinned to six cores (`taskset -c 2-7`) while a two-core run used the
-other two, passed in 1,684 s (28.1 minutes) against the eight-core aim of
-30. Its 115 top-level runs took 5,531 s of CPU time, the unit benches
-788 s, and the bench mutants 783 s of wall time. No run on eight free cores
-was made in this release.
+On commit cf526c7 (2026-12-20), the RTL and tests of this release, two
+runs of `.ci/run` were made side by side, each on a clean clone with an
+empty HOME:
+
+| cores | wall time | limit | top-level runs, CPU seconds | unit benches, CPU seconds | bench mutants, wall time |
+|---|---|---|---|---|---|
+| two (`taskset -c 0,1`) | 4,487 s (74.8 minutes) | 100 minutes | 115 runs, 5,674 | 845 | 1,091 s |
+| six (`taskset -c 2-7`) | 1,684 s (28.1 minutes) | 30 minutes on eight | 115 runs, 5,531 | 788 | 783 s |
+
+Both passed, with every top-level run passing except `rate_rescan_latency`,
+which is listed known. No run on eight free cores was made in this release.
+
+Two releases ago, before the build changes, one C++ file of the top-level
+build compiled at `-Os` alone for about half an hour, the unit benches
+took 3,676 s of CPU time and `.ci/run` took 4,277 s on eight cores. The
+release before this one split and cached the build (above) and gave 2,406 s
+on eight cores, and the top-level tests of its ci tier took 10,784 s of CPU
+time for 109 of their 111 runs.
 
 Against the release before, the simulation is about twice as fast. The
 per-instrument state of ob_idir and ob_rebuild is written as vector
