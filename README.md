@@ -659,7 +659,9 @@ found by a run or by reasoning.
   bound of 32 cycles of low `s_msg_tready` per migration once the FIFO is
   full is argued, not run. The 32-cycle stall bound at 16 entries is
   argued too, because the models run a replay queue of 2.
-- Target (b) is missed on the hot path while refills run. In
+- Target (b) is missed on the hot path while refills run, and the miss
+  stands after two attempts (the fill rule, then a trace of the issue
+  stage), with the best figure below. In
   `rate_rescan_latency` (the `rate_hot_latency` traffic with refills kept
   open, listed known) a hot message reached `m_bbo` after 16 cycles against
   the limit of 14 on the RTL before this release, because a fill that had
