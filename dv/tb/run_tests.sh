@@ -174,7 +174,7 @@ verilator --cc --exe --main -j "$jobs" --output-groups 0 --top-module tb_top "${
   -o Vtb_top "${top_lists[@]}" "$lib/lib$engine.a" >"$build/build.log" 2>&1 || top_ok=0
 wait "$lib_pid" || build_failed "$build/build_engine.log"
 [ "$top_ok" = 1 ] || build_failed "$build/build.log"
-opt_makefile "$obj" Vtb_top
+opt_makefile "$obj" Vtb_top || build_failed "$build/build.log"
 make -C "$obj" -f Vtb_top.mk -f opt.mk -j "$jobs" "${cache[@]}" >>"$build/build.log" 2>&1 ||
   build_failed "$build/build.log"
 sed -n 's/: OPT_FAST = .*//p' "$obj/opt.mk" | sed 's/^/BUILD without optimization: /'
