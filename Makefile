@@ -23,14 +23,14 @@ export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-.PHONY: all ci unit-mutants regress lint elab test test-unit test-top test-migr mutants mutants-unit coverage synth synth-pnr synth-hot synth-unit pnr pnr-unit model formal clean
+.PHONY: all ci ci-mutants regress lint elab test test-unit test-top test-migr mutants mutants-unit coverage synth synth-pnr synth-hot synth-unit pnr pnr-unit model formal clean
 
 all: ci
 
 # The checks are independent, so they run side by side with their output
 # kept together per target.
 ci:
-	$(MAKE) -j 6 --output-sync=target lint-full lint-pnr lint-formal elab test-top unit-mutants
+	$(MAKE) -j 6 --output-sync=target lint-full lint-pnr lint-formal elab test-top formal ci-mutants
 
 # LINT
 lint: $(addprefix lint-,$(CONFIGS))
@@ -117,8 +117,7 @@ coverage: | $(BUILD)
 
 # MUTANTS
 # Every line of the mutant table is applied to its own copy of rtl/ and dv/
-# and run against its test. CI runs the lines whose test is a unit bench or
-# a proof, because each top-level line needs a testbench build of its own.
+# and run against its test, after that test has passed on the unchanged tree.
 mutants: | $(BUILD)
 	dv/mutants/run_mutants.sh $(BUILD)/mutants
 
@@ -129,12 +128,12 @@ MUTANT_JOBS ?= 4
 mutants-unit: | $(BUILD)
 	MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run_mutants.sh --benches $(BUILD)/mutants-unit
 
-# In CI the bench mutants follow the unit benches, whose ci tier has then
-# passed every bench test of the mutant table on the unchanged tree, so the
-# mutant run skips those baselines.
-unit-mutants: test-unit
-	MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run_mutants.sh --benches --bench-baselines-passed \
-	  $(BUILD)/mutants-unit
+# In CI the mutants follow the unit benches, whose ci tier has then passed
+# every bench test of the mutant table on the unchanged tree, so the mutant
+# run skips those baselines. The top-level lines build their own baseline in
+# the layout configuration.
+ci-mutants: test-unit
+	MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run_mutants.sh --bench-baselines-passed $(BUILD)/mutants
 
 # MIGRATION TARGET (outside CI)
 # Target (c) at full length, 1,000 migrations in each mix. The run fails on its own log, so a

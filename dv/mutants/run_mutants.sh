@@ -54,13 +54,14 @@ if [ "${#ids[@]}" -eq 0 ]; then
 fi
 
 # SCRATCH TREE
-# Every run gets its own copy of rtl/ and dv/. Top-level tests build the
+# Every run gets its own copy of rtl/, dv/ and sw/, whose register header
+# the testbench includes. Top-level tests build the
 # layout configuration, whose build is much faster than the full one.
 prepare() {
   local work="$1"
   rm -rf "$work"
   mkdir -p "$work"
-  cp -r "$root/rtl" "$root/dv" "$work/"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$work/"
   {
     echo "+define+OB_CFG_PNR"
     cat "$root/dv/checkers/checkers.f"
@@ -80,8 +81,12 @@ run_test() {
   case "$kind" in
     top)
       arg="${test#top:}"
-      (cd "$work" && timeout "$limit" bash dv/tb/run_tests.sh "$work/build" dv/mutants/pnr.f "$arg") \
-        >"$log" 2>&1
+      local reuse=()
+      if [ -f "$engine_lib/libob_hot_engine.a" ] && ! engine_reads "$3"; then
+        reuse=(ENGINE_LIB="$engine_lib")
+      fi
+      (cd "$work" && env "${reuse[@]}" timeout "$limit" bash dv/tb/run_tests.sh "$work/build" \
+        dv/mutants/pnr.f "$arg") >"$log" 2>&1
       rc=$?
       local test_log
       test_log=$(ls "$work/build/$arg".*.log 2>/dev/null | head -1)
@@ -185,7 +190,30 @@ run_top_baseline() {
       echo "fail" >"$work/result.$name"
     fi
   done
-  rm -rf "$work/build/obj"
+  find "$work/build/obj" -mindepth 1 -maxdepth 1 ! -name engine -exec rm -rf {} +
+}
+
+# A top-level line outside the sources of the engine links the library of
+# the baseline build, because its verilation is most of a build. The
+# engine's sources are its file, every include, and every rtl/ file named by
+# a word of them, followed down (one module per file, named after it).
+engine_lib="$build/base-top/build/obj/engine"
+engine_sources=$(cd "$root" && python3 - <<'PY'
+import os, re
+todo, seen = ["rtl/ob_hot_engine.v"], set()
+while todo:
+    path = todo.pop()
+    if path in seen or not os.path.exists(path):
+        continue
+    seen.add(path)
+    text = open(path).read()
+    todo += ["rtl/" + name for name in re.findall(r'`include\s+"([^"]+)"', text)]
+    todo += ["rtl/" + word + ".v" for word in set(re.findall(r"\b(ob_\w+)\b", text))]
+print(" ".join(sorted(seen)))
+PY
+)
+engine_reads() {
+  [[ " $engine_sources " == *" $1 "* ]] || [[ "$1" != rtl/*.v ]]
 }
 
 wait_slot() {
@@ -199,9 +227,11 @@ pin() {
 }
 
 start=$(date +%s)
+top_base_pid=""
 if [ "${#top_tests[@]}" -gt 0 ]; then
   wait_slot
   (pin && run_top_baseline "${top_tests[@]}") &
+  top_base_pid=$!
 fi
 for test in "${bench_tests[@]}"; do
   work="$build/base-${test//[:,]/_}"
@@ -215,7 +245,16 @@ for test in "${bench_tests[@]}"; do
 done
 
 # MUTANTS
-for id in "${ids[@]}"; do
+# Bench and proof lines first, then the top-level lines once the top
+# baseline has built the library and filled the compiler cache.
+ordered=()
+for id in "${ids[@]}"; do [[ "${test_of[$id]}" == top:* ]] || ordered+=("$id"); done
+for id in "${ids[@]}"; do [[ "${test_of[$id]}" == top:* ]] && ordered+=("$id"); done
+for id in "${ordered[@]}"; do
+  if [[ "${test_of[$id]}" == top:* ]] && [ -n "$top_base_pid" ]; then
+    wait "$top_base_pid"
+    top_base_pid=""
+  fi
   wait_slot
   (
     pin
@@ -224,7 +263,7 @@ for id in "${ids[@]}"; do
     if ! patch_line "$work/${file_of[$id]}" "${old_of[$id]}" "${new_of[$id]}" >"$work/patch.log" 2>&1; then
       echo "defect $(cat "$work/patch.log")" >"$work/result"
     else
-      run_test "$work" "${test_of[$id]}"
+      run_test "$work" "${test_of[$id]}" "${file_of[$id]}"
     fi
   ) &
 done

@@ -143,15 +143,29 @@ opt_makefile() {
 engine=ob_hot_engine
 engine_src=rtl/$engine.v
 engine_binds=dv/checkers/ob_hot_binds.sv
-if ! verilator --cc --lib-create "$engine" --prefix "V$engine" --top-module "$engine" -j "$jobs" \
-    "${common[@]}" -Mdir "$lib" -f rtl/ob.f "${extra_args[@]}" >"$build/build_engine.log" 2>&1; then
-  build_failed "$build/build_engine.log"
+# ENGINE_LIB names the library folder of an earlier build of the same
+# engine sources and flags, which is linked as it stands. The mutant runner
+# passes it for a line outside the engine's sources.
+if [ -n "${ENGINE_LIB:-}" ]; then
+  if [ ! -f "$ENGINE_LIB/lib$engine.a" ] || [ ! -f "$ENGINE_LIB/$engine.sv" ]; then
+    echo "ENGINE_LIB $ENGINE_LIB holds no built library" >"$build/build_engine.log"
+    build_failed "$build/build_engine.log"
+  fi
+  cp "$ENGINE_LIB/lib$engine.a" "$ENGINE_LIB/$engine.sv" "$lib/"
+  echo "BUILD engine library taken from $ENGINE_LIB"
+  true &
+  lib_pid=$!
+else
+  if ! verilator --cc --lib-create "$engine" --prefix "V$engine" --top-module "$engine" -j "$jobs" \
+      "${common[@]}" -Mdir "$lib" -f rtl/ob.f "${extra_args[@]}" >"$build/build_engine.log" 2>&1; then
+    build_failed "$build/build_engine.log"
+  fi
+  if [ "$(cat "$lib/opt.stamp" 2>/dev/null)" != "$opt" ]; then rm -f "$lib"/*.o "$lib"/*.gch "$lib"/*.a; fi
+  echo "$opt" >"$lib/opt.stamp"
+  make -C "$lib" -f "V$engine.mk" -j "$jobs" VM_PREFIX="V$engine" OPT_FAST="$opt" "${cache[@]}" \
+    >>"$build/build_engine.log" 2>&1 &
+  lib_pid=$!
 fi
-if [ "$(cat "$lib/opt.stamp" 2>/dev/null)" != "$opt" ]; then rm -f "$lib"/*.o "$lib"/*.gch "$lib"/*.a; fi
-echo "$opt" >"$lib/opt.stamp"
-make -C "$lib" -f "V$engine.mk" -j "$jobs" VM_PREFIX="V$engine" OPT_FAST="$opt" "${cache[@]}" \
-  >>"$build/build_engine.log" 2>&1 &
-lib_pid=$!
 
 # TESTBENCH
 # The file lists of the rest take the wrapper in place of the engine source,
