@@ -165,16 +165,56 @@ module ob_hzd (
   wire replay_reserve = park_hold && iss_valid_reg && iss_replay_reg && replay_any;
 
   // FRAME RULES
-  // The rules read a few fields of whole operations.
+  // The rules read a few fields of whole operations and the frame state
+  // below. The state goes in as an argument, because a function call in
+  // always @* or in an assignment is only sensitive to its arguments.
+  localparam integer FS_RESERVE = 0;
+  localparam integer FS_REPLAY_OTAB = 1;  // replay reads the table in its phase
+  localparam integer FS_REPLAY_ROW = 2;
+  localparam integer FS_REPLAY_BANK = 3;
+  localparam integer FS_PHASE = 4;
+  localparam integer FS_HELD = 5;
+  localparam integer FS_ROW_BUSY = 6;
+  localparam integer FS_ROW_BANK = 7;
+  localparam integer FS_OWNER = 8;
+  localparam integer FS_COPY_BUSY = 9;
+  localparam integer FS_CREDIT = 10;
+  localparam integer FS_LAST_INST = 11;
+  localparam integer FS_COPY_INST = FS_LAST_INST + `OB_INST_W;
+  localparam integer FRAME_W = FS_COPY_INST + `OB_INST_W;
+
+  wire [FRAME_W-1:0] frame_state = {
+    copy_inst,
+    last_inst,
+    credit_any,
+    copy_busy,
+    last_owner,
+    last_row_bank,
+    last_row_busy,
+    slot_held,
+    issue_phase,
+    replay_op[INST_LSB],
+    replay_op[`OB_OP_USE_ROW],
+    replay_op[`OB_OP_USE_OTAB] && (replay_op[`OB_OP_BANK] == phase_reg),
+    replay_reserve
+  };
+
   /* verilator lint_off UNUSEDSIGNAL */
+
+  function frame_late;
+    input [`OB_OP_W-1:0] op;
+    input [FRAME_W-1:0] frame;
+    begin
+      frame_late = op[`OB_OP_USE_OTAB] ? (op[`OB_OP_BANK] != frame[FS_PHASE]) : frame[FS_HELD];
+    end
+  endfunction
 
   function replay_blocked;
     input [`OB_OP_W-1:0] op;
+    input [FRAME_W-1:0] frame;
     begin
-      replay_blocked = ((op[`OB_OP_USE_OTAB] ? (op[`OB_OP_BANK] != issue_phase) : slot_held) &&
-                        replay_op[`OB_OP_USE_OTAB] && (replay_op[`OB_OP_BANK] == phase_reg)) ||
-          (op[`OB_OP_USE_ROW] && replay_op[`OB_OP_USE_ROW] &&
-           (op[INST_LSB] == replay_op[INST_LSB]));
+      replay_blocked = (frame_late(op, frame) && frame[FS_REPLAY_OTAB]) ||
+          (op[`OB_OP_USE_ROW] && frame[FS_REPLAY_ROW] && (op[INST_LSB] == frame[FS_REPLAY_BANK]));
     end
   endfunction
 
@@ -184,20 +224,14 @@ module ob_hzd (
   // frame, and one row bank never in two frames in a row.
   function frame_ok;
     input [`OB_OP_W-1:0] op;
+    input [FRAME_W-1:0] frame;
     begin
-      frame_ok = !(replay_reserve && replay_blocked(op)) &&
-          !(op[`OB_OP_USE_OTAB] && (op[`OB_OP_BANK] == issue_phase) && slot_held) &&
-          !(op[`OB_OP_USE_ROW] && last_row_busy && (op[INST_LSB] == last_row_bank)) &&
-          !(last_owner && (op[INST_LSB+:`OB_INST_W] == last_inst)) &&
-          !(copy_busy && (op[INST_LSB+:`OB_INST_W] == copy_inst)) &&
-          ((!op[`OB_OP_IS_MSG] && (op[`OB_OP_KIND] != `OB_K_FILL)) || credit_any);
-    end
-  endfunction
-
-  function frame_late;
-    input [`OB_OP_W-1:0] op;
-    begin
-      frame_late = op[`OB_OP_USE_OTAB] ? (op[`OB_OP_BANK] != issue_phase) : slot_held;
+      frame_ok = !(frame[FS_RESERVE] && replay_blocked(op, frame)) &&
+          !(op[`OB_OP_USE_OTAB] && (op[`OB_OP_BANK] == frame[FS_PHASE]) && frame[FS_HELD]) &&
+          !(op[`OB_OP_USE_ROW] && frame[FS_ROW_BUSY] && (op[INST_LSB] == frame[FS_ROW_BANK])) &&
+          !(frame[FS_OWNER] && (op[INST_LSB+:`OB_INST_W] == frame[FS_LAST_INST+:`OB_INST_W])) &&
+          !(frame[FS_COPY_BUSY] && (op[INST_LSB+:`OB_INST_W] == frame[FS_COPY_INST+:`OB_INST_W])) &&
+          ((!op[`OB_OP_IS_MSG] && (op[`OB_OP_KIND] != `OB_K_FILL)) || frame[FS_CREDIT]);
     end
   endfunction
 
@@ -224,7 +258,7 @@ module ob_hzd (
 
   always @* begin
     for (young = 0; young < CANDIDATES; young = young + 1) begin
-      cand_ok[young] = cand_valid[young] && frame_ok(cand_op[young]);
+      cand_ok[young] = cand_valid[young] && frame_ok(cand_op[young], frame_state);
       for (old = 0; old < young; old = old + 1) begin
         if (cand_valid[old] && conflict(cand_op[old], cand_op[young])) begin
           cand_ok[young] = 1'b0;
@@ -323,12 +357,12 @@ module ob_hzd (
   end
 
   wire copy_ok = copy_req_valid && !copy_busy && (copy_inst_busy == {(TRACK_LAST + 1) {1'b0}}) &&
-      (copy_inst_queued == {CANDIDATES{1'b0}}) && frame_ok(copy_req_op);
+      (copy_inst_queued == {CANDIDATES{1'b0}}) && frame_ok(copy_req_op, frame_state);
 
   // REPLAY CANDIDATE
   // Parked operations go in order once the binding has switched. The frame
   // rules also hold them back until the copy has passed F+7.
-  wire replay_ok = park_release && replay_any && frame_ok(replay_op);
+  wire replay_ok = park_release && replay_any && frame_ok(replay_op, frame_state);
 
   // FILL CANDIDATE
   // A rescan fill needs both output credits like a message. It waits while
@@ -352,7 +386,7 @@ module ob_hzd (
     end
   end
 
-  wire fill_ok = fill_req_valid && !fill_behind && frame_ok(fill_req_op);
+  wire fill_ok = fill_req_valid && !fill_behind && frame_ok(fill_req_op, frame_state);
   wire fill_urgent = fill_ok && (wait_fill_reg == STARVE_LIMIT);
 
   // SELECTION
@@ -472,7 +506,7 @@ module ob_hzd (
       iss_op_reg    <= {`OB_OP_W{1'b0}};
     end else begin
       iss_valid_reg <= take_any;
-      iss_late_reg  <= take_any && frame_late(take_op);
+      iss_late_reg  <= take_any && frame_late(take_op, frame_state);
       if (take_any) begin
         iss_op_reg <= take_op;
       end
