@@ -1,5 +1,5 @@
 # CONFIGURATION SELECT
-# OB_CFG=full (default), pnr or pnr_reduced, OB_TOP names the synthesized
+# OB_CFG=full (default), pnr, pnr_reduced or formal, OB_TOP names the synthesized
 # module, OB_RTL points at the RTL snapshot and OB_BLACKBOX lists modules
 # kept as black boxes.
 OB_SYN := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
@@ -24,6 +24,8 @@ ifeq ($(OB_CFG),pnr)
 export VERILOG_DEFINES = -D OB_CFG_PNR
 else ifeq ($(OB_CFG),pnr_reduced)
 export VERILOG_DEFINES = -D OB_CFG_PNR -D OB_CFG_PNR_REDUCED
+else ifeq ($(OB_CFG),formal)
+export VERILOG_DEFINES = -D OB_CFG_FORMAL
 else
 export VERILOG_DEFINES =
 endif
