@@ -18,6 +18,7 @@ module ob_ram_1r1w #(
   // The flow refuses behavioral arrays above this size.
   localparam integer FLOP_BITS = 4096;
 
+  // The macro must hold its read data from one read to the next.
   generate
     if (DEPTH * WIDTH > FLOP_BITS) begin : g_macro
       wire [WIDTH-1:0] tile_rd_data;

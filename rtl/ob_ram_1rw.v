@@ -17,6 +17,8 @@ module ob_ram_1rw #(
   // The flow refuses behavioral arrays above this size.
   localparam integer FLOP_BITS = 4096;
 
+  // The macro must hold its read data from one read to the next, through
+  // writes and idle cycles.
   generate
     if (DEPTH * WIDTH > FLOP_BITS) begin : g_macro
       wire [WIDTH-1:0] tile_rdata;
