@@ -23,7 +23,7 @@ export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-.PHONY: all ci unit-mutants regress lint elab test test-unit test-top test-migr mutants mutants-unit coverage synth synth-pnr synth-hot synth-unit pnr pnr-unit model formal clean
+.PHONY: all ci unit-mutants regress lint elab test test-unit test-top test-migr mutants mutants-unit coverage synth synth-pnr synth-hot synth-unit pnr pnr-unit gls gls-models gls-rtl gls-netlist model formal clean
 
 all: ci
 
@@ -76,6 +76,62 @@ pnr: | $(BUILD)
 
 pnr-unit: | $(BUILD)
 	$(MAKE) -C syn layout-unit BUILD=$(abspath $(BUILD))/syn UNIT=$(UNIT) $(if $(CFG),LAYOUT_CFG=$(CFG)) $(if $(RESUME),RESUME=1)
+
+# GATE-LEVEL CHECK (outside CI)
+# The whole block in the formal configuration, synthesized by the flow as
+# make synth-unit runs it, takes the directed test of dv/gls in Icarus with
+# every flop starting at X. The same test runs first on the RTL, and the
+# macro models first run against the RAM wrappers in their synthesis view.
+FLOW_HOME ?= /opt/orfs/flow
+IVERILOG ?= iverilog
+VVP ?= vvp
+GLS_TIME ?= 3600
+GLS_DIR = $(abspath $(BUILD))/gls
+GLS_NETLIST = $(abspath $(BUILD))/syn/unit_formal_ob_top/results/asap7/ob_top_formal/base/1_2_yosys.v
+GLS_CELLS = $(foreach lib,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 \
+  SEQ_RVT_TT_220101 SIMPLE_RVT_TT_201020,$(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_$(lib).v)
+GLS_RAMS := rtl/ob_ram_1rw.v rtl/ob_ram_1r1w.v $(wildcard rtl/ob_ram_tile_*.v)
+
+gls: gls-models gls-rtl gls-netlist
+
+$(GLS_NETLIST): $(RTL_FILES) syn/config.mk syn/ob_top.sdc
+	$(MAKE) -C syn unit BUILD=$(abspath $(BUILD))/syn UNIT=ob_top CFG=formal CORES=1
+
+gls-models: | $(BUILD)
+	mkdir -p $(GLS_DIR)
+	$(IVERILOG) -g2012 -DSYNTHESIS -I rtl -s ob_gls_ram_tb -o $(GLS_DIR)/models.vvp \
+	  $(GLS_RAMS) dv/gls/ob_gls_macros.v dv/gls/ob_gls_ram_tb.sv
+	timeout $(GLS_TIME) $(VVP) -n $(GLS_DIR)/models.vvp > $(GLS_DIR)/models.txt 2>&1 || true
+	tail -3 $(GLS_DIR)/models.txt
+	@grep -qx 'MACRO MODELS PASS' $(GLS_DIR)/models.txt || { echo "gls: macro models failed"; exit 1; }
+
+# Icarus takes always @* by the Verilog-2005 rule, which leaves out signals
+# read only inside a called function, so the issue choice of ob_hzd would
+# miss changes of its frame state. The RTL is therefore read from a copy with
+# always_comb, which is how Verilator and Yosys read @* blocks.
+gls-rtl: | $(BUILD)
+	rm -rf $(GLS_DIR)/rtl
+	mkdir -p $(GLS_DIR)
+	cp -r rtl $(GLS_DIR)/rtl
+	sed -i 's/always @\*/always_comb/' $(GLS_DIR)/rtl/*.v
+	$(IVERILOG) -g2012 -DOB_CFG_FORMAL -I $(GLS_DIR)/rtl -s ob_gls_tb -o $(GLS_DIR)/rtl.vvp \
+	  $(addprefix $(GLS_DIR)/,$(RTL_FILES)) dv/gls/ob_gls_tb.sv > $(GLS_DIR)/rtl_build.txt 2>&1 || \
+	  { grep -v sorry $(GLS_DIR)/rtl_build.txt | tail -20; exit 1; }
+	timeout $(GLS_TIME) $(VVP) -n $(GLS_DIR)/rtl.vvp > $(GLS_DIR)/rtl.txt 2>&1 || true
+	tail -4 $(GLS_DIR)/rtl.txt
+	@grep -qx 'GLS PASS' $(GLS_DIR)/rtl.txt || { echo "gls: the RTL run failed"; exit 1; }
+
+gls-netlist: $(GLS_NETLIST) | $(BUILD)
+	@test -f $(GLS_NETLIST) || { echo "gls: no netlist at $(GLS_NETLIST)"; exit 1; }
+	@for model in $(GLS_CELLS); do \
+	  test -f $$model || { echo "gls: no cell model $$model"; exit 1; }; done
+	mkdir -p $(GLS_DIR)
+	$(IVERILOG) -g2012 -DOB_CFG_FORMAL -I rtl -s ob_gls_tb -o $(GLS_DIR)/netlist.vvp \
+	  $(GLS_CELLS) dv/gls/ob_gls_macros.v $(GLS_NETLIST) dv/gls/ob_gls_tb.sv \
+	  > $(GLS_DIR)/netlist_build.txt 2>&1 || { tail -20 $(GLS_DIR)/netlist_build.txt; exit 1; }
+	timeout $(GLS_TIME) $(VVP) -n $(GLS_DIR)/netlist.vvp > $(GLS_DIR)/netlist.txt 2>&1 || true
+	tail -4 $(GLS_DIR)/netlist.txt
+	@grep -qx 'GLS PASS' $(GLS_DIR)/netlist.txt || { echo "gls: the netlist run failed"; exit 1; }
 
 # TESTS
 test: test-unit test-top
