@@ -146,9 +146,11 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make synth-unit UNIT=m CFG=full\|pnr\|pnr_reduced` | the same for one module alone at the chosen size (outside CI) |
 | `make pnr` | stock OpenROAD-flow layout of the units of the layout configuration, one after another, and the table of their reports (outside CI) |
 | `make pnr-unit UNIT=m` | the same for one unit, with `CFG=pnr_reduced` at the reduced layout size (outside CI) |
+| `make gls` | the whole block in the formal configuration synthesized by the same flow, and a directed top-level test of its netlist in Icarus from X, run first on the RTL (outside CI, see Gate-level check) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices, a C++ compiler, and for
-synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform.
+synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform. `make gls` also takes
+Icarus Verilog 13.
 
 ## Coverage
 
@@ -231,7 +233,7 @@ and one SDC (`syn/ob_top.sdc`) serve both synthesized configurations.
 | none | 2,048 | 64 | 16,384 x 16 | 256 | 16 | product, `make synth`, top-level tests |
 | `OB_CFG_PNR` | 256 | 64 | 1,024 x 16 | 16 | 8 | layout (two hot engines), `make synth-pnr` |
 | `OB_CFG_PNR` and `OB_CFG_PNR_REDUCED` | 256 | 4 (2 published) | 1,024 x 16 | 16 | 8 | layout of the units past 40,000 cells, `CFG=pnr_reduced` |
-| `OB_CFG_FORMAL` | 2 | 4 | 4 x 4 | 2 | 2 | proofs and unit benches |
+| `OB_CFG_FORMAL` | 2 | 4 | 4 x 4 | 2 | 2 | proofs, unit benches and `make gls` |
 
 The pnr configuration scales the CAM and the lap table of the purge state
 with the bucket count. `make synth-pnr` synthesizes it in parts and times it
@@ -598,6 +600,85 @@ pins. The ob_hot_engine run was made before the row-bank define was added,
 which that module does not read. `make pnr` lists ob_hot_engine at the
 reduced size. Neither module has been laid out at it yet.
 
+## Gate-level check
+
+`make gls` synthesizes the whole block in the formal configuration and runs
+one directed top-level test on its netlist in Icarus Verilog. The formal
+configuration (`OB_CFG_FORMAL`, two instruments, four levels, two engines,
+four buckets of four ways) is the smallest one, and both synthesis and the
+test take it. The class-based testbench of `dv/tb` needs Verilator, so the
+test is a directed one of its own. The netlist comes from the stock flow's
+Yosys synthesis with `syn/config.mk` and `syn/ob_top.sdc`, in one
+hierarchical run as `make synth-unit UNIT=ob_top CFG=formal` makes it, so
+the STA report of that run comes with it. The cells are simulated with the RVT Verilog models of the
+ASAP7 platform, read from `$FLOW_HOME`. Nothing in the netlist is
+initialized, so every flop starts at X.
+
+At this size every array stays in flops except the two output queues of
+ob_pub, which map onto 15 `fakeregfile_32x46` macros. The PDK's Verilog
+models of the macros drive X on a port that is not enabled and OR the write
+data into the old word, and some of them are empty stubs, so the netlist
+is simulated with the models in `dv/gls/ob_gls_macros.v` instead. They hold
+their read data until the next read, through writes and idle cycles, read X
+from a word never written, and corrupt the array on an unknown enable or
+address. Every
+fakeram7 and fakeregfile macro that the wrappers can choose has a model.
+
+The test (`dv/gls/ob_gls_tb.sv`) drives every input from time zero and
+holds `rst_n` low for 10 cycles. It then waits for INIT_DONE, commits
+instrument 0 for the cold path and instrument 1 with a hot request, applies
+them and checks that instrument 1 is bound to one engine, and opens intake.
+It sends 14 messages, one per cycle, while `m_depth` and `m_bbo` are ready
+two cycles of three:
+
+- on instrument 0, ADDs on both sides, a better bid, an EXECUTE and a
+  DELETE of it, a second order at an existing level, and an ask below the
+  best bid that crosses the book;
+- rejects for UNKNOWN_ORDER, PRICE_BAND and TICK;
+- on the engine of instrument 1, two ADDs, a CANCEL behind the best ask
+  (which makes no `m_bbo` record) and a DELETE of the best ask.
+
+Each `m_depth` and `m_bbo` record is compared field by field, in order per
+instrument, with values worked out from the interface specification for
+this configuration, and a record held without `tready` must keep its data.
+Both instruments are then read through the BBO read port, and the reject
+and accepted-message counters, IRQ_STATUS and ORDER_COUNT are read. From
+the tenth cycle of reset to the end, the control outputs (`s_msg_tready`,
+`m_depth_tvalid`, `m_depth_tlast`, `m_bbo_tvalid`, `m_bbo_tlast`,
+`m_bbo_rd_valid`, `s_csr_awready`, `s_csr_wready`, `s_csr_bvalid`,
+`s_csr_arready`, `s_csr_rvalid` and `irq`) must be 0 or 1 in every cycle.
+The run fails on a mismatch, a missing or extra record, an unknown control
+output, or its watchdog at 20,000 cycles. The target also fails when the
+netlist or a model file is missing.
+
+Before the netlist, `make gls` runs the same test on the RTL (read as
+`always_comb`, Known issues), so a failure of the netlist run points at the
+netlist and not at the test, and it runs the macro models
+against the synthesis view of the RAM wrappers (`dv/gls/ob_gls_ram_tb.sv`).
+That bench drives each macro kind behind the tile modules, and a wrapper of
+each type that spans several macro rows, with 4,000 cycles of random traffic
+against a reference array. It checks the held read data and the X of a word
+never written. Two copies of the models with a planted fault, one that
+takes new read data on a write and one that drives X on an idle read port,
+were run once by hand and each failed it.
+
+| figure | result | make target |
+|---|---|---|
+| netlist, formal configuration, RTL commit feeff40 | 241,333 standard cells and 15 macros (`fakeregfile_32x46`) | `make gls` |
+| worst setup slack before placement, slow corner | +100.4 ps, `change_count_reg` of the rescan collect queue to the quantity registers of the refill array (35 levels) | `make gls` |
+| Yosys wall time and peak memory, one core | 11 minutes, 0.56 GB | `make gls` |
+| control outputs known | from cycle 2 of the 10 reset cycles to the end of the run (423 cycles) | `make gls` |
+| netlist run | 14 `m_depth` and 10 `m_bbo` records and 2 read-port answers, all as expected, counters as expected, no error | `make gls` |
+| RTL run | the same | `make gls` |
+| macro models against the wrappers | 14 arrays, no error | `make gls` |
+| whole target, one core of the shared machine | 803 s, 2.5 GB at most | `make gls` |
+
+The output queues take their read data only in the cycle after a read, so
+this netlist does not depend on the read hold. A run of it by hand with
+the second of those faulty models passed too. The RAMs that need the hold
+(Known issues) stay in flops at this size, and their macros run only in the
+model bench.
+
 ## Known issues
 
 Each line is a test listed as known in `dv/tb/tests.txt` or in a unit
@@ -744,8 +825,16 @@ found by a run or by reasoning.
   (62,269 cells) and ob_idir (40,014 cells) need fewer entries (ways and
   CAM entries, instruments), which are not defined yet, so they are not
   laid out.
-- The gate-level check of the synthesized netlist (`make gls`) is not in
-  the project yet.
+- `make gls` reads the RTL from a copy in which every `always @*` is
+  written `always_comb`. The issue choice of ob_hzd (`cand_ok`) is an
+  `always @*` block that calls `frame_ok`, which reads frame state that is
+  not passed to it (`issue_phase`, `slot_held`, `credit_any` and
+  others). Verilator and Yosys take those reads into the block, but Icarus
+  follows the Verilog-2005 rule for `@*`, which leaves them out, and on the
+  unchanged RTL the issue stage stopped after seven operations and the test
+  ran into its watchdog. A simulator with that rule can therefore disagree
+  with the netlist. Passing the state as function inputs would remove the
+  dependence. Other modules were not searched for the same pattern.
 - The planted-fault table (`dv/checkers/faults.tsv`, run by
   `dv/checkers/run_faults.sh --pnr`, outside CI) has 59 lines, one testbench
   build each. In the layout configuration 17 lines have been run (f1, f2,
@@ -809,9 +898,12 @@ found by a run or by reasoning.
 - A key found both in a bucket and in the CAM is reported in FAULT and the
   interrupt, but it marks no side faulted, on either path.
 - The row and side-state RAMs are read ahead of their use, so a macro must
-  hold its read data between reads. The PDK's Verilog model of the fakeram
-  macros drives X instead, so the gate-level test of the synthesized netlist
-  needs its own macro models. That test has not been run.
+  hold its read data between reads. The PDK's Verilog models drive X
+  instead, so `make gls` simulates its own models, which hold it. At the
+  formal size those RAMs stay in flops, so the hold is run only in the
+  model bench of `make gls`, and no netlist with fakeram7 macros has been
+  simulated. Whether the real macros hold their read data is an assumption
+  of the wrappers, not a fact taken from the PDK.
 - `make elab` stopped once with a segmentation fault of Yosys in its
   `opt_clean` pass, run beside the lint targets (`make -j3 lint-full
   lint-pnr lint-formal elab`) on the final RTL. Three runs of it after that,
