@@ -143,7 +143,7 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make synth` | stock OpenROAD-flow synthesis of the full configuration for ASAP7 in parts, linked and timed as one design by OpenSTA (outside CI, see Synthesis) |
 | `make synth-pnr` | the same for the layout configuration (outside CI) |
 | `make synth-hot` | the same for one hot engine (`ob_hot_engine`) of the layout configuration alone (outside CI) |
-| `make synth-unit UNIT=m CFG=full\|pnr\|pnr_reduced` | the same for one module alone at the chosen size (outside CI) |
+| `make synth-unit UNIT=m CFG=full\|pnr\|pnr_reduced\|formal` | the same for one module alone at the chosen size (outside CI) |
 | `make pnr` | stock OpenROAD-flow layout of the units of the layout configuration, one after another, and the table of their reports (outside CI) |
 | `make pnr-unit UNIT=m` | the same for one unit, with `CFG=pnr_reduced` at the reduced layout size (outside CI) |
 | `make gls` | the whole block in the formal configuration synthesized by the same flow, and a directed top-level test of its netlist in Icarus from X, run first on the RTL (outside CI, see Gate-level check) |
