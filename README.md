@@ -651,8 +651,7 @@ The run fails on a mismatch, a missing or extra record, an unknown control
 output, or its watchdog at 20,000 cycles. The target also fails when the
 netlist or a model file is missing.
 
-Before the netlist, `make gls` runs the same test on the RTL (read as
-`always_comb`, Known issues), so a failure of the netlist run points at the
+Before the netlist, `make gls` runs the same test on the RTL, so a failure of the netlist run points at the
 netlist and not at the test, and it runs the macro models
 against the synthesis view of the RAM wrappers (`dv/gls/ob_gls_ram_tb.sv`).
 That bench drives each macro kind behind the tile modules, and a wrapper of
@@ -825,16 +824,13 @@ found by a run or by reasoning.
   (62,269 cells) and ob_idir (40,014 cells) need fewer entries (ways and
   CAM entries, instruments), which are not defined yet, so they are not
   laid out.
-- `make gls` reads the RTL from a copy in which every `always @*` is
-  written `always_comb`. The issue choice of ob_hzd (`cand_ok`) is an
-  `always @*` block that calls `frame_ok`, which reads frame state that is
-  not passed to it (`issue_phase`, `slot_held`, `credit_any` and
-  others). Verilator and Yosys take those reads into the block, but Icarus
-  follows the Verilog-2005 rule for `@*`, which leaves them out, and on the
-  unchanged RTL the issue stage stopped after seven operations and the test
-  ran into its watchdog. A simulator with that rule can therefore disagree
-  with the netlist. Passing the state as function inputs would remove the
-  dependence. Other modules were not searched for the same pattern.
+- The first RTL run of `make gls` stopped issuing after seven operations.
+  The issue rules of ob_hzd were functions that read frame state they were
+  not passed, called in `always @*` and in continuous assignments, and
+  Icarus follows the Verilog-2005 rule that such a call is sensitive only to
+  its arguments. The rules now take that state as an argument, and the RTL
+  run passes on the RTL as written. Every other function of `rtl/` was
+  read and uses only its arguments.
 - The planted-fault table (`dv/checkers/faults.tsv`, run by
   `dv/checkers/run_faults.sh --pnr`, outside CI) has 59 lines, one testbench
   build each. In the layout configuration 17 lines have been run (f1, f2,
