@@ -75,18 +75,27 @@ patch_line() {
 # One test in one tree. The result file holds pass, fail, or defect with
 # its reason. A build error and a wall-clock time-out are defects, never a
 # failing test.
+# A top-level line of the shared tree (SELECT set to its number) runs the
+# tree's testbench binary with +MUTANT.
 run_test() {
-  local work="$1" test="$2" kind="${2%%:*}" arg rc
+  local work="$1" test="$2" kind="${2%%:*}" arg rc select="${4:-}"
   local log="$work/test.log"
   case "$kind" in
     top)
       arg="${test#top:}"
-      local reuse=()
-      if [ -f "$engine_lib/libob_hot_engine.a" ] && ! engine_reads "$3"; then
-        reuse=(ENGINE_LIB="$engine_lib")
+      if [ -n "$select" ]; then
+        mkdir -p "$work/build"
+        ln -sfn "$top_tree/build/obj" "$work/build/obj"
+        (cd "$top_tree" && TEST_PREBUILT=1 TEST_PLUSARGS="+MUTANT=$select" timeout "$limit" \
+          bash dv/tb/run_tests.sh "$work/build" dv/mutants/pnr.f "$arg") >"$log" 2>&1
+      else
+        local reuse=()
+        if [ -f "$engine_lib/libob_hot_engine.a" ] && ! engine_reads "$3"; then
+          reuse=(ENGINE_LIB="$engine_lib")
+        fi
+        (cd "$work" && env "${reuse[@]}" timeout "$limit" bash dv/tb/run_tests.sh "$work/build" \
+          dv/mutants/pnr.f "$arg") >"$log" 2>&1
       fi
-      (cd "$work" && env "${reuse[@]}" timeout "$limit" bash dv/tb/run_tests.sh "$work/build" \
-        dv/mutants/pnr.f "$arg") >"$log" 2>&1
       rc=$?
       local test_log
       test_log=$(ls "$work/build/$arg".*.log 2>/dev/null | head -1)
@@ -177,9 +186,33 @@ for id in "${ids[@]}"; do
   esac
 done
 
+# TOP-LEVEL TREE
+# The top-level lines share one tree and one build. Each line takes its new
+# text only while the selector ob_mutant_pkg::sel (+MUTANT) holds its
+# number, so the tree run with no selector is their baseline. A line with
+# no selected form gets a tree and a build of its own.
+top_tree="$build/top"
+declare -A select_of
+prepare_top_tree() {
+  local id rc
+  prepare "$top_tree"
+  sed -i '1i dv/mutants/ob_mutant_pkg.sv' "$top_tree/rtl/ob.f"
+  for id in "${ids[@]}"; do
+    [[ "${test_of[$id]}" == top:* ]] || continue
+    mkdir -p "$build/$id"
+    patch_line --select "$((10#${id#m}))" "$top_tree/${file_of[$id]}" "${old_of[$id]}" \
+      "${new_of[$id]}" >"$build/$id/patch.log" 2>&1
+    rc=$?
+    if [ "$rc" -eq 0 ]; then
+      select_of[$id]=$((10#${id#m}))
+    elif [ "$rc" -ne 2 ]; then
+      echo "defect $(cat "$build/$id/patch.log")" >"$build/$id/result"
+    fi
+  done
+}
+
 run_top_baseline() {
-  local work="$build/base-top" name test_log
-  prepare "$work"
+  local work="$top_tree" name test_log
   (cd "$work" && timeout "$limit" bash dv/tb/run_tests.sh "$work/build" dv/mutants/pnr.f "$@") \
     >"$work/test.log" 2>&1
   for name in "$@"; do
@@ -190,14 +223,14 @@ run_top_baseline() {
       echo "fail" >"$work/result.$name"
     fi
   done
-  find "$work/build/obj" -mindepth 1 -maxdepth 1 ! -name engine -exec rm -rf {} +
 }
 
-# A top-level line outside the sources of the engine links the library of
-# the baseline build, because its verilation is most of a build. The
+# A top-level line with a tree of its own, outside the sources of the
+# engine, links the library of the shared tree, because its verilation is
+# most of a build. The
 # engine's sources are its file, every include, and every rtl/ file named by
 # a word of them, followed down (one module per file, named after it).
-engine_lib="$build/base-top/build/obj/engine"
+engine_lib="$top_tree/build/obj/engine"
 engine_sources=$(cd "$root" && python3 - <<'PY'
 import os, re
 todo, seen = ["rtl/ob_hot_engine.v"], set()
@@ -229,6 +262,7 @@ pin() {
 start=$(date +%s)
 top_base_pid=""
 if [ "${#top_tests[@]}" -gt 0 ]; then
+  prepare_top_tree
   wait_slot
   (pin && run_top_baseline "${top_tests[@]}") &
   top_base_pid=$!
@@ -245,8 +279,8 @@ for test in "${bench_tests[@]}"; do
 done
 
 # MUTANTS
-# Bench and proof lines first, then the top-level lines once the top
-# baseline has built the library and filled the compiler cache.
+# Bench and proof lines first, then the top-level lines once the shared
+# tree is built.
 ordered=()
 for id in "${ids[@]}"; do [[ "${test_of[$id]}" == top:* ]] || ordered+=("$id"); done
 for id in "${ids[@]}"; do [[ "${test_of[$id]}" == top:* ]] && ordered+=("$id"); done
@@ -255,7 +289,13 @@ for id in "${ordered[@]}"; do
     wait "$top_base_pid"
     top_base_pid=""
   fi
+  # a line of the shared tree whose selected form could not be written
+  [ -f "$build/$id/result" ] && continue
   wait_slot
+  if [ -n "${select_of[$id]:-}" ]; then
+    (pin && run_test "$build/$id" "${test_of[$id]}" "${file_of[$id]}" "${select_of[$id]}") &
+    continue
+  fi
   (
     pin
     work="$build/$id"
@@ -279,9 +319,9 @@ for test in "${bench_tests[@]}"; do
   fi
 done
 for test in "${top_tests[@]}"; do
-  result=$(cat "$build/base-top/result.$test" 2>/dev/null || echo "no result")
+  result=$(cat "$top_tree/result.$test" 2>/dev/null || echo "no result")
   if [ "$result" != pass ]; then
-    echo "BASELINE top:$test: $result, see $build/base-top"
+    echo "BASELINE top:$test: $result, see $top_tree"
     status=1
   fi
 done

@@ -31,8 +31,12 @@ if [ -n "${COVERAGE:-}" ]; then
 fi
 obj="$build/obj"
 lib="$obj/engine"
-mkdir -p "$lib"
-echo "BUILD verilator into $build ${extra_args[*]}"
+# TEST_PREBUILT=1 runs the testbench binary already in $build/obj.
+prebuilt="${TEST_PREBUILT:-}"
+if [ -z "$prebuilt" ]; then
+  mkdir -p "$lib"
+  echo "BUILD verilator into $build ${extra_args[*]}"
+fi
 
 build_failed() {
   tail -40 "$1"
@@ -134,65 +138,72 @@ opt_makefile() {
   rm -f "$dir/opt.mk.old"
 }
 
-# HOT ENGINE LIBRARY
-# The engine is verilated once, as a library with its bound checker inside,
-# and every engine of the design is an instance of its wrapper. This is the
-# hierarchical verilation of Verilator done in two steps, because its own
-# --hierarchical flow also binds ob_hot_chk into the wrapper, where the
-# engine registers that the checker reads do not exist.
-engine=ob_hot_engine
-engine_src=rtl/$engine.v
-engine_binds=dv/checkers/ob_hot_binds.sv
-# ENGINE_LIB names the library folder of an earlier build of the same
-# engine sources and flags, which is linked as it stands. The mutant runner
-# passes it for a line outside the engine's sources.
-if [ -n "${ENGINE_LIB:-}" ]; then
-  if [ ! -f "$ENGINE_LIB/lib$engine.a" ] || [ ! -f "$ENGINE_LIB/$engine.sv" ]; then
-    echo "ENGINE_LIB $ENGINE_LIB holds no built library" >"$build/build_engine.log"
-    build_failed "$build/build_engine.log"
+if [ -n "$prebuilt" ]; then
+  if [ ! -x "$obj/Vtb_top" ]; then
+    echo "TEST_PREBUILT: no testbench binary in $obj" >"$build/build.log"
+    build_failed "$build/build.log"
   fi
-  cp "$ENGINE_LIB/lib$engine.a" "$ENGINE_LIB/$engine.sv" "$lib/"
-  echo "BUILD engine library taken from $ENGINE_LIB"
-  true &
-  lib_pid=$!
 else
-  if ! verilator --cc --lib-create "$engine" --prefix "V$engine" --top-module "$engine" -j "$jobs" \
-      "${common[@]}" -Mdir "$lib" -f rtl/ob.f "${extra_args[@]}" >"$build/build_engine.log" 2>&1; then
-    build_failed "$build/build_engine.log"
+  # HOT ENGINE LIBRARY
+  # The engine is verilated once, as a library with its bound checker inside,
+  # and every engine of the design is an instance of its wrapper. This is the
+  # hierarchical verilation of Verilator done in two steps, because its own
+  # --hierarchical flow also binds ob_hot_chk into the wrapper, where the
+  # engine registers that the checker reads do not exist.
+  engine=ob_hot_engine
+  engine_src=rtl/$engine.v
+  engine_binds=dv/checkers/ob_hot_binds.sv
+  # ENGINE_LIB names the library folder of an earlier build of the same
+  # engine sources and flags, which is linked as it stands. The mutant runner
+  # passes it for a line outside the engine's sources.
+  if [ -n "${ENGINE_LIB:-}" ]; then
+    if [ ! -f "$ENGINE_LIB/lib$engine.a" ] || [ ! -f "$ENGINE_LIB/$engine.sv" ]; then
+      echo "ENGINE_LIB $ENGINE_LIB holds no built library" >"$build/build_engine.log"
+      build_failed "$build/build_engine.log"
+    fi
+    cp "$ENGINE_LIB/lib$engine.a" "$ENGINE_LIB/$engine.sv" "$lib/"
+    echo "BUILD engine library taken from $ENGINE_LIB"
+    true &
+    lib_pid=$!
+  else
+    if ! verilator --cc --lib-create "$engine" --prefix "V$engine" --top-module "$engine" -j "$jobs" \
+        "${common[@]}" -Mdir "$lib" -f rtl/ob.f "${extra_args[@]}" >"$build/build_engine.log" 2>&1; then
+      build_failed "$build/build_engine.log"
+    fi
+    if [ "$(cat "$lib/opt.stamp" 2>/dev/null)" != "$opt" ]; then rm -f "$lib"/*.o "$lib"/*.gch "$lib"/*.a; fi
+    echo "$opt" >"$lib/opt.stamp"
+    make -C "$lib" -f "V$engine.mk" -j "$jobs" VM_PREFIX="V$engine" OPT_FAST="$opt" "${cache[@]}" \
+      >>"$build/build_engine.log" 2>&1 &
+    lib_pid=$!
   fi
-  if [ "$(cat "$lib/opt.stamp" 2>/dev/null)" != "$opt" ]; then rm -f "$lib"/*.o "$lib"/*.gch "$lib"/*.a; fi
-  echo "$opt" >"$lib/opt.stamp"
-  make -C "$lib" -f "V$engine.mk" -j "$jobs" VM_PREFIX="V$engine" OPT_FAST="$opt" "${cache[@]}" \
-    >>"$build/build_engine.log" 2>&1 &
-  lib_pid=$!
-fi
 
-# TESTBENCH
-# The file lists of the rest take the wrapper in place of the engine source,
-# and leave out the engine binds, which are already in the library.
-top_lists=()
-top_files=()
-for arg in "${lists[@]}"; do
-  if [ "$arg" = -f ]; then continue; fi
-  out="$obj/$(echo "$arg" | tr / _)"
-  sed -e "s#^$engine_src\$#$lib/$engine.sv#" -e "\#^$engine_binds\$#d" "$arg" >"$out"
-  top_lists+=(-f "$out")
-  top_files+=("$out")
-done
-if ! grep -qx "$lib/$engine.sv" "${top_files[@]}"; then
-  echo "no file list names $engine_src" >"$build/build.log"
-  build_failed "$build/build.log"
+  # TESTBENCH
+  # The file lists of the rest take the wrapper in place of the engine source,
+  # and leave out the engine binds, which are already in the library.
+  top_lists=()
+  top_files=()
+  for arg in "${lists[@]}"; do
+    if [ "$arg" = -f ]; then continue; fi
+    out="$obj/$(echo "$arg" | tr / _)"
+    sed -e "s#^$engine_src\$#$lib/$engine.sv#" -e "\#^$engine_binds\$#d" "$arg" >"$out"
+    top_lists+=(-f "$out")
+    top_files+=("$out")
+  done
+  if ! grep -qx "$lib/$engine.sv" "${top_files[@]}"; then
+    echo "no file list names $engine_src" >"$build/build.log"
+    build_failed "$build/build.log"
+  fi
+  top_ok=1
+  verilator --cc --exe --main -j "$jobs" --output-groups 0 --top-module tb_top "${common[@]}" "${cov_flags[@]}" -Mdir "$obj" \
+    -o Vtb_top "${top_lists[@]}" "$lib/lib$engine.a" >"$build/build.log" 2>&1 || top_ok=0
+  wait "$lib_pid" || build_failed "$build/build_engine.log"
+  [ "$top_ok" = 1 ] || build_failed "$build/build.log"
+  opt_makefile "$obj" Vtb_top || build_failed "$build/build.log"
+  make -C "$obj" -f Vtb_top.mk -f opt.mk -j "$jobs" "${cache[@]}" >>"$build/build.log" 2>&1 ||
+    build_failed "$build/build.log"
+  sed -n 's/: OPT_FAST = .*//p' "$obj/opt.mk" | sed 's/^/BUILD without optimization: /'
+  if [ -n "${cache[*]}" ]; then ccache -s 2>/dev/null | grep -E '^(Hits|Misses|Cacheable calls)' | sed 's/^/BUILD ccache /'; fi
 fi
-top_ok=1
-verilator --cc --exe --main -j "$jobs" --output-groups 0 --top-module tb_top "${common[@]}" "${cov_flags[@]}" -Mdir "$obj" \
-  -o Vtb_top "${top_lists[@]}" "$lib/lib$engine.a" >"$build/build.log" 2>&1 || top_ok=0
-wait "$lib_pid" || build_failed "$build/build_engine.log"
-[ "$top_ok" = 1 ] || build_failed "$build/build.log"
-opt_makefile "$obj" Vtb_top || build_failed "$build/build.log"
-make -C "$obj" -f Vtb_top.mk -f opt.mk -j "$jobs" "${cache[@]}" >>"$build/build.log" 2>&1 ||
-  build_failed "$build/build.log"
-sed -n 's/: OPT_FAST = .*//p' "$obj/opt.mk" | sed 's/^/BUILD without optimization: /'
-if [ -n "${cache[*]}" ]; then ccache -s 2>/dev/null | grep -E '^(Hits|Misses|Cacheable calls)' | sed 's/^/BUILD ccache /'; fi
 
 # SELECTION, in file order
 # Named tests run whatever their tier. Otherwise TEST_TIER=ci keeps the ci
