@@ -95,7 +95,7 @@ as a stream and through a two-cycle read port.
 ## Running
 
 The test command is `make ci`, which runs the lint, elaboration, unit-bench,
-top-level and unit-bench mutant targets side by side. `.ci/run` calls it on
+top-level, formal and mutant targets side by side. `.ci/run` calls it on
 a clean clone, and installs make, g++, python3 and ccache from Debian's
 packages where they are missing. The top-level testbench verilates the hot
 engine once, as a library that holds its bound checker, and places that
@@ -134,8 +134,9 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make elab` | Yosys reads the whole design with the RAM macros as black boxes and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit benches of ob_otab (with ob_rebuild), ob_side, ob_cold, ob_hot, ob_migr, ob_pub and ob_rescan in their ci tier, then the ci tier of `dv/tb/tests.txt` with every bound checker, one simulation per core |
 | `make regress` | every configuration and seed of the unit benches and both tiers of `dv/tb/tests.txt` (outside CI) |
-| `make mutants` | the 30 one-line faults of the mutant table (`dv/mutants/mutants.tsv`), each in its own copy of `rtl/` and `dv/` against the test of its line, after that test has passed unchanged, then the counts of killed, proved, waived and surviving mutants |
-| `make mutants-unit` | the same for the lines tested by a unit bench or by an eqy proof, each bench in its ci tier and stopped at its first failing test. `make ci` runs it after the unit benches, whose pass stands for its bench baselines |
+| `make mutants` | the 30 one-line faults of the mutant table (`dv/mutants/mutants.tsv`) against the test of each line, after that test has passed unchanged, then the counts of killed, proved, waived and surviving mutants (below) |
+| `make mutants-unit` | the same for the lines tested by a unit bench or by an eqy proof, each bench in its ci tier and stopped at its first failing test |
+| `make ci-mutants` | `make mutants` after the unit benches, whose ci tier stands for the bench baselines (in `make ci`) |
 | `make coverage` | the ci tier of `dv/tb/tests.txt` once in a coverage build, then the merged line and branch figures of `rtl/` and the test plan's cover points, gated (outside CI) |
 | `make test-migr` | target (c) at full length, 1,000 migrations in each traffic mix (outside CI) |
 | `make formal` | the SymbiYosys proofs of `formal/` in the formal configuration, two at a time (below) |
@@ -148,7 +149,17 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make pnr-unit UNIT=m` | the same for one unit, with `CFG=pnr_reduced` at the reduced layout size (outside CI) |
 | `make gls` | the whole block in the formal configuration synthesized by the same flow, and a directed top-level test of its netlist in Icarus from X, run first on the RTL (outside CI, see Gate-level check) |
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices, a C++ compiler, and for
+A bench or proof line of the mutant table gets its own copy of `rtl/`,
+`dv/` and `sw/`, and its bench is built again there. The ten top-level
+lines share one copy and one testbench build in the layout configuration:
+in that copy each line is written so that it takes its new text only while
+the selector of `dv/mutants/ob_mutant_pkg.sv` holds the line's number
+(`+MUTANT`, `dv/patch_line.py --select`), and the copy with no selector is
+their baseline. A line that cannot be written that way gets a copy of its
+own, which links the engine library of the shared build when the line lies
+outside the engine's sources.
+
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and bitwuzla, eqy, a C++ compiler, and for
 synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform. `make gls` also takes
 Icarus Verilog 13.
 
@@ -269,7 +280,7 @@ arrays stay in flops.
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
 | lint of the full configuration, Verilator part | | 62 s of CPU time | `make lint-full` |
 | mutants with a unit bench or a proof, 20 of the 30 lines | every mutant killed or proved equivalent, at most two waived | killed 18, proved 1 (m11), survived 1 (m29) in the run of the whole set; m29 is killed by the rescan bench since `inc_after_clear` also counts aborts (that one line run alone on the bench). m17 and m28 sit on the statements that replaced their lines (table header) | `make mutants-unit` |
-| mutants of the units without a unit bench, 10 lines on top-level tests | as above | m03 and m05 killed in `smoke`, whose baseline passed in the layout configuration (1,745 s on two cores). The other eight not run | `make mutants` |
+| mutants of the units without a unit bench, 10 lines on top-level tests | as above | killed 9, waived 1 (m08, Known issues), each verdict the same as with a build of its own line (m30 first run to its end in this release), 552 s of CPU time for the shared build, its baseline and the ten runs on two cores | `dv/mutants/run_mutants.sh` with the ten lines, as `make mutants` runs them |
 
 ## Synthesis
 
@@ -916,15 +927,8 @@ found by a run or by reasoning.
   library of ob_hot with its eight engines would cross one set of ports
   instead of eight, but Verilator ran over ten minutes on that library
   without finishing, against about 90 s for one engine, so it is not used.
-- The mutants of ob_ingress, ob_idir, ob_hzd and ob_csr (10 of the 30
-  lines) are left out of `make ci`, so those units' share is still to come
-  there. Each of them needs a top-level testbench build of its own in the
-  layout configuration, and one such build with a `smoke` run took 764 s on
-  two cores of this shared machine, so the ten with their baseline would
-  add far more than 10 minutes. They run in `make mutants`, which has been
-  run on nine of them: m01, m02, m03, m04, m05, m06, m07 and m09 were
-  killed and m08 survived (below). m30 has not finished a run. ob_top draws no mutant, because it holds
-  only three statement lines beside its port connections.
+- ob_top draws no mutant, because it holds only three statement lines
+  beside its port connections.
 - Mutant m08 (ob_hzd, the reset value of the copy-owner bits) is waived.
   After `book_rst` those bits can only hold a copy request back for seven
   cycles, and no copy can be requested that soon, because a copy follows a
@@ -935,9 +939,9 @@ found by a run or by reasoning.
   also on the banked CAM (`dv/mutants/run_mutants.sh --benches` with m11),
   and not at full size, where a trial was stopped unfinished after 8
   minutes.
-- Neither `make coverage` nor `make formal` is in `make ci` yet. A
-  coverage run adds about a fifth to the CPU time of the tests (Coverage),
-  and `make formal` took 797 s of CPU time. Of the proofs that the
+- `make coverage` is not in `make ci`, because it fails (above). A
+  coverage run adds about a fifth to the CPU time of the tests (Coverage).
+  Of the proofs that the
   requirements ask for, `make formal` proves the shape of a side on ob_side and on an
   engine, the conservation of orders and quantity per operation on ob_side
   for small counts and quantities only (Formal proofs, Small values in the
