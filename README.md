@@ -280,7 +280,7 @@ arrays stay in flops.
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
 | lint of the full configuration, Verilator part | | 62 s of CPU time | `make lint-full` |
 | mutants with a unit bench or a proof, 20 of the 30 lines | every mutant killed or proved equivalent, at most two waived | killed 18, proved 1 (m11), survived 1 (m29) in the run of the whole set; m29 is killed by the rescan bench since `inc_after_clear` also counts aborts (that one line run alone on the bench). m17 and m28 sit on the statements that replaced their lines (table header) | `make mutants-unit` |
-| mutants of the units without a unit bench, 10 lines on top-level tests | as above | killed 9, waived 1 (m08, Known issues), each verdict the same as with a build of its own line (m30 first run to its end in this release), 552 s of CPU time for the shared build, its baseline and the ten runs on two cores | `dv/mutants/run_mutants.sh` with the ten lines, as `make mutants` runs them |
+| mutants of the units without a unit bench, 10 lines on top-level tests | as above | killed 9, waived 1 (m08, Known issues); m01 to m09, also run with a build of their own line, gave the same verdicts, and m30 ran to its end for the first time; 552 s of CPU time for the shared build, its baseline and the ten runs on two cores | `dv/mutants/run_mutants.sh` with the ten lines, as `make mutants` runs them |
 
 ## Synthesis
 
