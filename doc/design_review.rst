@@ -462,8 +462,10 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        during it, the migration of i would never start and DIR_BUSY would
        never fall.
      - serious if built that way
-     - The freeze acts at the FIFO output and messages past it drain, which
-       the specification must state. Not run.
+     - The specification now states that the freeze acts at the FIFO output
+       and that messages past it drain, as in the RTL (``head_ready`` of
+       ob_check is the only term that ``bind_busy`` holds), read there and
+       not run.
      - none yet
    * - R44
      - The same review: the plan advances the incarnation at the check stage

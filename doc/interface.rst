@@ -645,7 +645,10 @@ The special cases have these outcomes:
 
 An APPLY holds DIR_BUSY high from the command until the binding follows
 the hot requests it made active, and the FIFO head does not move while it
-is high, so messages wait in the FIFO as before. This takes at most 200
+is high, so messages wait in the FIFO as before. The hold acts at the FIFO
+output only. Messages already past it go on through the check stage, so a
+message of a moving instrument held there leaves and its migration can
+start. This takes at most 200
 cycles after the command at full size, where an APPLY can move 8
 instruments off the engines and 8 onto them. Commands written meanwhile
 are ignored with ERROR 5. Migrations started by an EPOCH marker raise

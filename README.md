@@ -716,9 +716,9 @@ found by a run or by reasoning.
   C2) and gives no longest start delay, that a bind owed from a second
   marker can hold the input for more than 32 cycles behind a FIFO backlog
   of its instrument, that the APPLY freeze must be stated to act at the
-  FIFO output, and that FAULT captures the first fault at the book stage
-  (now stated). R41 and R44 were checked against the RTL by reading only.
-  None of them has a test yet.
+  FIFO output (now stated), and that FAULT captures the first fault at the
+  book stage (now stated). R41, R43 and R44 were checked against the RTL by
+  reading only. None of them has a test yet.
 - Seven questions of the Migration section that the review of the drain
   hold left open (listed under the design review table) are still to be
   made exact, so no test is written from them.
