@@ -1,4 +1,6 @@
-// Mutant selector of the shared top-level mutant tree, set by +MUTANT=N.
+// Mutant selector of a shared mutant tree, set by +MUTANT=N.
+`ifndef OB_MUTANT_PKG
+`define OB_MUTANT_PKG
 package ob_mutant_pkg;
 
   function automatic int pick();
@@ -10,3 +12,4 @@ package ob_mutant_pkg;
   int sel = pick();
 
 endpackage
+`endif

@@ -75,18 +75,18 @@ patch_line() {
 # One test in one tree. The result file holds pass, fail, or defect with
 # its reason. A build error and a wall-clock time-out are defects, never a
 # failing test.
-# A top-level line of the shared tree (SELECT set to its number) runs the
-# tree's testbench binary with +MUTANT.
+# A line of a shared tree (SELECT set to its number, SHARED the tree) runs
+# the tree's testbench binary or bench there with +MUTANT.
 run_test() {
-  local work="$1" test="$2" kind="${2%%:*}" arg rc select="${4:-}"
+  local work="$1" test="$2" kind="${2%%:*}" arg rc select="${4:-}" shared="${5:-}"
   local log="$work/test.log"
   case "$kind" in
     top)
       arg="${test#top:}"
       if [ -n "$select" ]; then
         mkdir -p "$work/build"
-        ln -sfn "$top_tree/build/obj" "$work/build/obj"
-        (cd "$top_tree" && TEST_PREBUILT=1 TEST_PLUSARGS="+MUTANT=$select" timeout "$limit" \
+        ln -sfn "$shared/build/obj" "$work/build/obj"
+        (cd "$shared" && TEST_PREBUILT=1 TEST_PLUSARGS="+MUTANT=$select" timeout "$limit" \
           bash dv/tb/run_tests.sh "$work/build" dv/mutants/pnr.f "$arg") >"$log" 2>&1
       else
         local reuse=()
@@ -138,14 +138,19 @@ run_test() {
       # bench, bench:CONFIGS or bench:CONFIGS:SEEDS, lists separated by commas
       local bench configs seeds
       IFS=: read -r bench configs seeds <<<"$test"
-      if [ ! -x "$work/dv/unit/$bench/run.sh" ]; then
+      if [ ! -x "$root/dv/unit/$bench/run.sh" ]; then
         echo "defect no unit bench $bench" >"$work/result"
         return
       fi
-      # The bench runs its ci tier and stops at its first failing test.
+      # The bench runs its ci tier and stops at its first failing test. In a
+      # shared tree the bench is built by the first line and found built by
+      # the next ones.
+      local tree="$work" plusargs=""
+      if [ -n "$select" ]; then tree="$shared"; plusargs="+MUTANT=$select"; fi
       # shellcheck disable=SC2086
-      (cd "$work" && UNIT_CONFIGS="${configs//,/ }" UNIT_TIER=ci UNIT_STOP_ON_FAIL=1 \
-        timeout "$limit" sh "dv/unit/$bench/run.sh" "$work/build" ${seeds//,/ }) >"$log" 2>&1
+      (cd "$tree" && UNIT_CONFIGS="${configs//,/ }" UNIT_TIER=ci UNIT_STOP_ON_FAIL=1 \
+        UNIT_PLUSARGS="$plusargs" timeout "$limit" sh "dv/unit/$bench/run.sh" "$tree/build" \
+        ${seeds//,/ }) >"$log" 2>&1
       rc=$?
       if [ "$rc" -eq 124 ]; then
         echo "defect wall-clock time-out after ${limit}s" >"$work/result"
@@ -160,7 +165,7 @@ run_test() {
         # The scripts stop a hung run by wall clock, which leaves no error line.
         echo "defect failed without an error line, see $log" >"$work/result"
       fi
-      find "$work/build" -name obj -type d -prune -exec rm -rf {} + 2>/dev/null
+      [ -n "$select" ] || find "$work/build" -name obj -type d -prune -exec rm -rf {} + 2>/dev/null
       ;;
   esac
 }
@@ -186,25 +191,29 @@ for id in "${ids[@]}"; do
   esac
 done
 
-# TOP-LEVEL TREE
-# The top-level lines share one tree and one build. Each line takes its new
-# text only while the selector ob_mutant_pkg::sel (+MUTANT) holds its
-# number, so the tree run with no selector is their baseline. A line with
-# no selected form gets a tree and a build of its own.
+# SHARED TREES
+# The top-level lines share one tree and one build, and so do the lines of
+# one bench test. In a shared tree each line takes its new text only while
+# the selector ob_mutant_pkg::sel (+MUTANT) holds its number, so the
+# top-level tree run with no selector is the baseline of its lines. A line
+# with no such form gets a tree and a build of its own.
 top_tree="$build/top"
-declare -A select_of
-prepare_top_tree() {
-  local id rc
-  prepare "$top_tree"
-  sed -i '1i dv/mutants/ob_mutant_pkg.sv' "$top_tree/rtl/ob.f"
-  for id in "${ids[@]}"; do
-    [[ "${test_of[$id]}" == top:* ]] || continue
+declare -A select_of tree_of
+prepare_shared() {
+  local tree="$1" id rc file
+  shift
+  prepare "$tree"
+  cp "$root/dv/mutants/ob_mutant_pkg.sv" "$tree/rtl/ob_mutant_pkg.vh"
+  for id in "$@"; do
     mkdir -p "$build/$id"
-    patch_line --select "$((10#${id#m}))" "$top_tree/${file_of[$id]}" "${old_of[$id]}" \
-      "${new_of[$id]}" >"$build/$id/patch.log" 2>&1
+    file="$tree/${file_of[$id]}"
+    patch_line --select "$((10#${id#m}))" "$file" "${old_of[$id]}" "${new_of[$id]}" \
+      >"$build/$id/patch.log" 2>&1
     rc=$?
     if [ "$rc" -eq 0 ]; then
       select_of[$id]=$((10#${id#m}))
+      tree_of[$id]=$tree
+      grep -q '^`include "ob_mutant_pkg.vh"$' "$file" || sed -i '1i `include "ob_mutant_pkg.vh"' "$file"
     elif [ "$rc" -ne 2 ]; then
       echo "defect $(cat "$build/$id/patch.log")" >"$build/$id/result"
     fi
@@ -262,11 +271,18 @@ pin() {
 start=$(date +%s)
 top_base_pid=""
 if [ "${#top_tests[@]}" -gt 0 ]; then
-  prepare_top_tree
+  top_ids=()
+  for id in "${ids[@]}"; do [[ "${test_of[$id]}" == top:* ]] && top_ids+=("$id"); done
+  prepare_shared "$top_tree" "${top_ids[@]}"
   wait_slot
   (pin && run_top_baseline "${top_tests[@]}") &
   top_base_pid=$!
 fi
+for test in "${bench_tests[@]}"; do
+  bench_ids=()
+  for id in "${ids[@]}"; do [ "${test_of[$id]}" = "$test" ] && bench_ids+=("$id"); done
+  prepare_shared "$build/tree-${test//[:,]/_}" "${bench_ids[@]}"
+done
 for test in "${bench_tests[@]}"; do
   work="$build/base-${test//[:,]/_}"
   if [ "$bench_baselines" = 0 ]; then
@@ -279,33 +295,55 @@ for test in "${bench_tests[@]}"; do
 done
 
 # MUTANTS
-# Bench and proof lines first, then the top-level lines once the shared
-# tree is built.
-ordered=()
-for id in "${ids[@]}"; do [[ "${test_of[$id]}" == top:* ]] || ordered+=("$id"); done
-for id in "${ids[@]}"; do [[ "${test_of[$id]}" == top:* ]] && ordered+=("$id"); done
-for id in "${ordered[@]}"; do
-  if [[ "${test_of[$id]}" == top:* ]] && [ -n "$top_base_pid" ]; then
-    wait "$top_base_pid"
-    top_base_pid=""
+# Bench and proof lines first, one job for the lines of each shared bench
+# tree, then the top-level lines once the top-level tree is built.
+declare -A group_of
+for id in "${ids[@]}"; do
+  [[ "${test_of[$id]}" == top:* ]] && continue
+  if [ -n "${select_of[$id]:-}" ]; then
+    group_of[${tree_of[$id]}]+=" $id"
+  elif [ ! -f "$build/$id/result" ]; then
+    wait_slot
+    (
+      pin
+      work="$build/$id"
+      prepare "$work"
+      if ! patch_line "$work/${file_of[$id]}" "${old_of[$id]}" "${new_of[$id]}" >"$work/patch.log" 2>&1; then
+        echo "defect $(cat "$work/patch.log")" >"$work/result"
+      else
+        run_test "$work" "${test_of[$id]}" "${file_of[$id]}"
+      fi
+    ) &
   fi
-  # a line of the shared tree whose selected form could not be written
+done
+for tree in "${!group_of[@]}"; do
+  wait_slot
+  (
+    pin
+    for id in ${group_of[$tree]}; do
+      run_test "$build/$id" "${test_of[$id]}" "${file_of[$id]}" "${select_of[$id]}" "$tree"
+    done
+  ) &
+done
+if [ -n "$top_base_pid" ]; then wait "$top_base_pid"; fi
+for id in "${ids[@]}"; do
+  [[ "${test_of[$id]}" == top:* ]] || continue
   [ -f "$build/$id/result" ] && continue
   wait_slot
   if [ -n "${select_of[$id]:-}" ]; then
-    (pin && run_test "$build/$id" "${test_of[$id]}" "${file_of[$id]}" "${select_of[$id]}") &
-    continue
+    (pin && run_test "$build/$id" "${test_of[$id]}" "${file_of[$id]}" "${select_of[$id]}" "$top_tree") &
+  else
+    (
+      pin
+      work="$build/$id"
+      prepare "$work"
+      if ! patch_line "$work/${file_of[$id]}" "${old_of[$id]}" "${new_of[$id]}" >"$work/patch.log" 2>&1; then
+        echo "defect $(cat "$work/patch.log")" >"$work/result"
+      else
+        run_test "$work" "${test_of[$id]}" "${file_of[$id]}"
+      fi
+    ) &
   fi
-  (
-    pin
-    work="$build/$id"
-    prepare "$work"
-    if ! patch_line "$work/${file_of[$id]}" "${old_of[$id]}" "${new_of[$id]}" >"$work/patch.log" 2>&1; then
-      echo "defect $(cat "$work/patch.log")" >"$work/result"
-    else
-      run_test "$work" "${test_of[$id]}" "${file_of[$id]}"
-    fi
-  ) &
 done
 wait
 

@@ -22,7 +22,7 @@ for config in ${UNIT_CONFIGS:-FORMAL PNR}; do
     > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
   for seed in $seeds; do
     log="$dir/seed$seed.log"
-    if "$dir/obj/tb_cold" +seed="$seed" > "$log" 2>&1 && grep -q "^PASS tb_cold" "$log"; then
+    if "$dir/obj/tb_cold" +seed="$seed" ${UNIT_PLUSARGS:-} > "$log" 2>&1 && grep -q "^PASS tb_cold" "$log"; then
       echo "PASS $config seed $seed: $(grep 'records checked' "$log")"
     else
       tail -30 "$log"

@@ -26,7 +26,7 @@ for config in ${UNIT_CONFIGS:-FORMAL PNR}; do
     > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
   for seed in $seeds; do
     log="$dir/seed$seed.log"
-    if "$dir/obj/tb_hot" +seed="$seed" > "$log" 2>&1 && grep -q "^PASS tb_hot" "$log"; then
+    if "$dir/obj/tb_hot" +seed="$seed" ${UNIT_PLUSARGS:-} > "$log" 2>&1 && grep -q "^PASS tb_hot" "$log"; then
       echo "PASS $config seed $seed: $(grep 'records,' "$log")"
     else
       tail -30 "$log"

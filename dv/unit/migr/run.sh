@@ -24,7 +24,7 @@ for config in ${UNIT_CONFIGS:-FULL PNR FORMAL}; do
     "dv/unit/migr/tb_migr.sv" > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
   for seed in $seeds; do
     log="$dir/seed$seed.log"
-    if "$dir/obj/tb_migr" +seed="$seed" +migr_unit_bench > "$log" 2>&1 && grep -q "^PASS tb_migr" "$log"; then
+    if "$dir/obj/tb_migr" +seed="$seed" +migr_unit_bench ${UNIT_PLUSARGS:-} > "$log" 2>&1 && grep -q "^PASS tb_migr" "$log"; then
       echo "PASS $config seed $seed: $(grep '^PASS tb_migr' "$log")"
     else
       tail -30 "$log"
@@ -52,7 +52,7 @@ for run in $pair_runs; do
   seed=${run%:*}
   pct=${run#*:}
   log="$dir/seed$seed.enable$pct.log"
-  if (cd "$root" && "$dir/obj/tb_migr_pair" +seed="$seed" +enable_pct="$pct") > "$log" 2>&1 &&
+  if (cd "$root" && "$dir/obj/tb_migr_pair" +seed="$seed" +enable_pct="$pct" ${UNIT_PLUSARGS:-}) > "$log" 2>&1 &&
      grep -q "^PASS tb_migr_pair" "$log"; then
     echo "PASS PAIR seed $seed enable changes $pct%: $(grep '^PASS tb_migr_pair' "$log")"
   else

@@ -33,7 +33,7 @@ run() {
   shift
   wanted "$cfg" || return 0
   log="$build/$cfg.$(echo "$*" | tr ' +=' '_..').log"
-  if timeout 900 "$build/$cfg/tb_otab" "$@" >"$log" 2>&1 && grep -q "tb_otab: PASS" "$log"; then
+  if timeout 900 "$build/$cfg/tb_otab" "$@" ${UNIT_PLUSARGS:-} >"$log" 2>&1 && grep -q "tb_otab: PASS" "$log"; then
     echo "PASS $cfg $*"
   else
     echo "FAIL $cfg $* (log $log)"

@@ -24,7 +24,7 @@ for config in ${UNIT_CONFIGS:-FULL PNR}; do
     "dv/unit/pub/tb_pub.sv" > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; echo "FAIL build $config"; exit 1; }
   for seed in $seeds; do
     log="$dir/seed$seed.log"
-    if "$dir/obj/tb_pub" +seed="$seed" > "$log" 2>&1 && grep -q "^PASS tb_pub" "$log"; then
+    if "$dir/obj/tb_pub" +seed="$seed" ${UNIT_PLUSARGS:-} > "$log" 2>&1 && grep -q "^PASS tb_pub" "$log"; then
       echo "PASS $config seed $seed: $(grep '^PASS tb_pub' "$log")"
     else
       tail -30 "$log"

@@ -22,7 +22,7 @@ verilator --binary --output-groups 0 --assert --timing -Wno-fatal -j 2 -O2 \
 status=0
 run() {
   log="$build/$(echo "$*" | tr ' +=' '_..').log"
-  if timeout 600 "$build/FORMAL/tb_rescan" "$@" >"$log" 2>&1 && grep -q "tb_rescan: PASS" "$log" &&
+  if timeout 600 "$build/FORMAL/tb_rescan" "$@" ${UNIT_PLUSARGS:-} >"$log" 2>&1 && grep -q "tb_rescan: PASS" "$log" &&
     ! grep -q "%Error" "$log"; then
     echo "PASS $* : $(grep '^tb_rescan .* seed' "$log")"
   else

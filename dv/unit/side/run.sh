@@ -21,7 +21,7 @@ compile() {
 run() {
   out=$1
   name=$2
-  "$out/$name" +seed=1 > "$out.log" 2>&1 || { tail -40 "$out.log"; echo "$name $out: FAIL"; exit 1; }
+  "$out/$name" +seed=1 ${UNIT_PLUSARGS:-} > "$out.log" 2>&1 || { tail -40 "$out.log"; echo "$name $out: FAIL"; exit 1; }
   grep -q "$name: .*PASS" "$out.log" || { tail -40 "$out.log"; echo "$name $out: no pass line"; exit 1; }
   grep "$name:" "$out.log"
 }

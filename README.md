@@ -149,15 +149,17 @@ tiers and every seed of the unit benches. The runners size themselves with
 | `make pnr-unit UNIT=m` | the same for one unit, with `CFG=pnr_reduced` at the reduced layout size (outside CI) |
 | `make gls` | the whole block in the formal configuration synthesized by the same flow, and a directed top-level test of its netlist in Icarus from X, run first on the RTL (outside CI, see Gate-level check) |
 
-A bench or proof line of the mutant table gets its own copy of `rtl/`,
-`dv/` and `sw/`, and its bench is built again there. The ten top-level
-lines share one copy and one testbench build in the layout configuration:
-in that copy each line is written so that it takes its new text only while
-the selector of `dv/mutants/ob_mutant_pkg.sv` holds the line's number
-(`+MUTANT`, `dv/patch_line.py --select`), and the copy with no selector is
-their baseline. A line that cannot be written that way gets a copy of its
-own, which links the engine library of the shared build when the line lies
-outside the engine's sources.
+The mutant runs share their builds. The ten top-level lines share one copy
+of `rtl/`, `dv/` and `sw/` and one testbench build in the layout
+configuration, and the lines of one bench test share one copy and one
+build of that bench. In a shared copy each line is written so that it
+takes its new text only while the selector of `dv/mutants/ob_mutant_pkg.sv`
+holds the line's number (`+MUTANT`, `dv/patch_line.py --select`), and the
+top-level copy with no selector is the baseline of its lines. A line that
+cannot be written that way (a condition that opens a block, a case item)
+and the proof line get a copy and a build of their own, and a top-level one
+links the engine library of the shared build when the line lies outside
+the engine's sources.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and bitwuzla, eqy, a C++ compiler, and for
 synthesis OpenROAD-flow-scripts in `$FLOW_HOME` with its ASAP7 platform. `make gls` also takes
