@@ -213,7 +213,8 @@ module ob_hzd (
     input [`OB_OP_W-1:0] op;
     input [FRAME_W-1:0] frame;
     begin
-      replay_blocked = (frame_late(op, frame) && frame[FS_REPLAY_OTAB]) ||
+      replay_blocked = ((op[`OB_OP_USE_OTAB] ? (op[`OB_OP_BANK] != frame[FS_PHASE]) : frame[FS_HELD]) &&
+                        frame[FS_REPLAY_OTAB]) ||
           (op[`OB_OP_USE_ROW] && frame[FS_REPLAY_ROW] && (op[INST_LSB] == frame[FS_REPLAY_BANK]));
     end
   endfunction
