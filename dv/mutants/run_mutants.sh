@@ -236,9 +236,9 @@ run_top_baseline() {
 
 # A top-level line with a tree of its own, outside the sources of the
 # engine, links the library of the shared tree, because its verilation is
-# most of a build. The
-# engine's sources are its file, every include, and every rtl/ file named by
-# a word of them, followed down (one module per file, named after it).
+# most of a build. The engine's sources are its file, every include, and
+# every rtl/ file named by a word of them, followed down (one module per
+# file, named after it).
 engine_lib="$top_tree/build/obj/engine"
 engine_sources=$(cd "$root" && python3 - <<'PY'
 import os, re
@@ -294,6 +294,17 @@ for test in "${bench_tests[@]}"; do
   (pin && prepare "$work" && run_test "$work" "$test") &
 done
 
+# A line in a tree of its own
+run_own() {
+  local id="$1" work="$build/$1"
+  prepare "$work"
+  if ! patch_line "$work/${file_of[$id]}" "${old_of[$id]}" "${new_of[$id]}" >"$work/patch.log" 2>&1; then
+    echo "defect $(cat "$work/patch.log")" >"$work/result"
+  else
+    run_test "$work" "${test_of[$id]}" "${file_of[$id]}"
+  fi
+}
+
 # MUTANTS
 # Bench and proof lines first, one job for the lines of each shared bench
 # tree, then the top-level lines once the top-level tree is built.
@@ -304,16 +315,7 @@ for id in "${ids[@]}"; do
     group_of[${tree_of[$id]}]+=" $id"
   elif [ ! -f "$build/$id/result" ]; then
     wait_slot
-    (
-      pin
-      work="$build/$id"
-      prepare "$work"
-      if ! patch_line "$work/${file_of[$id]}" "${old_of[$id]}" "${new_of[$id]}" >"$work/patch.log" 2>&1; then
-        echo "defect $(cat "$work/patch.log")" >"$work/result"
-      else
-        run_test "$work" "${test_of[$id]}" "${file_of[$id]}"
-      fi
-    ) &
+    (pin && run_own "$id") &
   fi
 done
 for tree in "${!group_of[@]}"; do
@@ -333,16 +335,7 @@ for id in "${ids[@]}"; do
   if [ -n "${select_of[$id]:-}" ]; then
     (pin && run_test "$build/$id" "${test_of[$id]}" "${file_of[$id]}" "${select_of[$id]}" "$top_tree") &
   else
-    (
-      pin
-      work="$build/$id"
-      prepare "$work"
-      if ! patch_line "$work/${file_of[$id]}" "${old_of[$id]}" "${new_of[$id]}" >"$work/patch.log" 2>&1; then
-        echo "defect $(cat "$work/patch.log")" >"$work/result"
-      else
-        run_test "$work" "${test_of[$id]}" "${file_of[$id]}"
-      fi
-    ) &
+    (pin && run_own "$id") &
   fi
 done
 wait
