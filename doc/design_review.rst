@@ -510,21 +510,57 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        stage block of ob_level_chk serves both paths.
      - ``csr_bus`` (seeds 1 and 2) and every test that uses the register
        bus, planted faults x1 to x8, ob_hot unit bench seeds 1 to 3
+   * - R48
+     - Markers in quick succession. Instrument 1 is bound and requested
+       and takes every message, and instrument 100 is requested with an
+       engine free. Software toggles the hot request of 1 with one COMMIT
+       (about 37 cycles) and one EPOCH at a time. Each toggle makes a move
+       of 1 owed, an unbind, which goes first, or a bind of an instrument
+       below 100, and a migration of an instrument that takes every message
+       lasts up to about 60 cycles. When the toggles come faster than those
+       migrations end, a move of 1 is owed at every choice and the bind of
+       100 never starts, far past 4,096 cycles.
+     - serious (target (c) under a legal sequence of markers)
+     - Not fixed in the design. The specification now takes moves owed
+       from earlier markers first (Migration), which bounds every move at
+       about 1,100 cycles from its marker. ob_migr chooses unbinds first and then
+       the lowest instrument with no ageing, and ob_migr_chk
+       (``a_start_order``) and the ob_migr unit bench check that order.
+       The two orders differ only while a marker finds earlier moves still
+       owed. Found by reading, not run.
+     - none yet
+   * - R49
+     - Every message is on i at the rated input. A drain hold of i leaves
+       13 to 16 messages of i in the FIFO. The input then pauses until
+       ``FIFO_LEVEL`` reads 0, which happens while the issue queue still
+       holds eight messages of i and the check stages three more, and
+       resumes with a marker that moves i again. The copy waits for the
+       eight queued messages two cycles apart and comes 24 cycles after the
+       start, or 25 when a cold operation of the same row bank takes the
+       cycle before it, while the check stages hand their three messages to
+       the replay queue back to back. More than 16 messages of i then reach
+       the queue before the copy is written, and the check stage is held
+       for more than 32 cycles with the FIFO empty at the marker.
+     - minor (a few cycles over, needs an instrument whose messages lag
+       the input)
+     - Not fixed. The FIFO condition of the migration bounds does not see
+       a backlog held in the issue queue and the check stages. The
+       specification keeps the required bounds. Found by reading, not run.
+       ``migr_busy_inst`` resumes its input as soon as ``FIFO_LEVEL`` reads
+       0, so its markers can meet such a backlog, and its worst hold of 29
+       cycles may come from one (not traced).
+     - none yet
 
-The review of the drain hold also left these questions that the Migration
-section does not yet settle, so a test cannot be written from it for them:
-
-- whether "FIFO empty at the marker" is required at the marker or at each
-  migration's start, which matters for a second migration from one marker;
-- the longest time from the start to the copy, on which the 32-cycle hold
-  rests;
-- whether BAD_TYPE or SEQ_STALE messages that name i are held;
-- whether a stale bit set between the start and the copy survives the copy;
-- whether the 4,096 cycles count from the handshake of the marker or from
-  its check stage;
-- whether the 4,096-cycle bound holds under markers in quick succession,
-  since the order of moves has no ageing;
-- whether the refill bound includes fills blocked by migrations.
+The review of the drain hold also left seven questions that the Migration
+section did not settle. The specification now settles them: the conditions
+of the migration bounds are taken at the marker and cover every migration
+that it owes, the copy comes within 24 cycles of the start, BAD_TYPE and
+SEQ_STALE messages that name i are held, a change of stale state checked
+during a migration acts on the held messages in stream order, lengths count
+from the cycle the marker leaves C0, moves owed from earlier markers go
+first, and the scan bound leaves out the cycles in which a migration holds
+the fills of its instrument. R42, R48 and R49 are the cases in which the
+design does not meet these rules.
 
 Two more questions of that review are now settled by the start rule of R40
 (Migration, step 1): a message of i still in the input FIFO at the start is

@@ -527,26 +527,40 @@ Migration
 The binding (``BIND e``) follows the hot requests of the active entries.
 When an EPOCH marker or an APPLY changes them, the block moves instruments
 between the cold path and the engines one at a time, while messages flow.
-Each move is a migration. The next one is chosen from the binding and the
-active hot requests as they stand when the previous one ends:
+Each move is a migration, an unbind of an engine whose instrument has no
+active hot request or a bind of an instrument that has one and no engine.
 
-* first an unbind of the lowest engine whose instrument has no active hot
-  request;
-* when there is none, a bind of the lowest instrument that has an active
-  hot request and no engine, to the lowest free engine.
+A marker acts in the cycle it leaves the first check stage (C0), where it
+makes the pending entries active. With the input FIFO and the check stages
+empty at its handshake, this is the third cycle after the handshake, or
+the fourth when a COMMIT or READ takes the directory port in that cycle. An
+APPLY acts in the cycle its command is taken. Each move is owed from the
+marker or APPLY after which the binding and the active hot requests first
+differ on it, until its migration ends. A move whose difference goes away
+before its migration starts is no longer owed, and a later marker that
+brings it back makes it owed again from that marker. A bind of i is also
+owed while i is being unbound, and an unbind of i while i is being bound,
+when a later marker has changed the request of i during that migration.
+That move is owed from the later marker.
 
-Each such move is owed from the marker or APPLY after which the binding and
-the active hot requests first differ on it, until its migration ends. A
-move whose difference goes away before its migration starts is no longer
-owed, and a later marker that brings it back makes it owed again from that
-marker. A bind of i is also owed while i is being unbound, and an unbind of
-i while i is being bound, when a later marker has changed the request of i
-during that migration.
+While no migration runs, and in the cycle one ends, the next one is chosen
+from the moves owed as they stand then:
+
+* a move owed from an earlier marker or APPLY goes before one owed from a
+  later one;
+* among the moves owed from one marker or APPLY, the unbind of the lowest
+  engine goes first, and when there is none, the bind of the lowest
+  instrument, to the lowest free engine;
+* when the move chosen so is a bind and no engine is free, the first
+  unbind by these rules goes first instead.
+
+While every move owed comes from one marker or APPLY, this is the order of
+unbinds by engine and then binds by instrument.
 
 A migration of instrument i runs as follows:
 
-1. It starts at most four cycles after the marker or APPLY, or in the cycle
-   the previous migration ends, but never in a cycle in which the last
+1. It starts at most four cycles after the marker or APPLY acts, or in the
+   cycle the previous migration ends, but never in a cycle in which the last
    check stage (C2) holds a message of i that the issue stage cannot take.
    The start then comes in the cycle that message leaves, and that message
    goes on along the old path. A CLEAR or SNAP_BEGIN of i that waits for
@@ -555,7 +569,10 @@ A migration of instrument i runs as follows:
    back in a replay queue of 16 entries, so a message of i still in the
    input FIFO at the start is held back, and every message of i that left
    before the start goes on along the old path. Other instruments are not
-   affected.
+   affected. A message is of i when its instrument field is i and below
+   ``INST_COUNT`` and its type field is not EPOCH, whatever its reject
+   reason, so BAD_TYPE and SEQ_STALE messages that name i are held back
+   too and their REJECT records keep their place among the records of i.
 2. When the old path has finished with every earlier message of i and with
    every fill of i issued before the start (a probe included), both
    sides of the book are copied to the new path: levels, beyond counters,
@@ -569,9 +586,9 @@ A migration of instrument i runs as follows:
    the queue is empty. This is the drain hold. The migration ends at the
    marked point, the first cycle in which the copy has been written and the
    queue is empty. The held message and later messages of i take the new
-   path directly. When another migration of i is owed at the marked point,
-   it starts in the cycle the held message leaves (step 1), so that message
-   takes the new path of this migration.
+   path directly. When the next migration is another one of i, it starts
+   in the cycle the held message leaves (step 1), so that message takes
+   the new path of this migration.
 
 The drain hold is needed because one instrument issues at most one message
 every two cycles, which is the rated input. Its replays would otherwise
@@ -588,17 +605,40 @@ changes only the latency of the messages of i taken between its start and
 its marked point, and of the messages held behind them. These are not
 bound by the latency limits of the Latency and rate section.
 
-At the rated input with the outputs ready and the input FIFO empty at the
-marker, whatever share of the messages the migrating instrument takes, up
-to every message:
+The bounds below hold at the rated input with the outputs ready and the
+input FIFO empty at the handshake of the marker (``FIFO_LEVEL`` bits 9:0
+zero), whatever share of the messages the migrating instrument takes, up to
+every message, and however closely later markers follow. They hold for
+every migration owed from that marker, also for one that starts at the
+marked point of another and finds in the FIFO the messages that the drain
+hold of the other one kept back.
 
-* every migration ends within 4,096 cycles of the marker or APPLY from
-  which its move is owed (MIGR_WORST bits 15:0 give the longest);
-* the check stage is held for at most 32 cycles per migration, counting
+* The copy is taken within 24 cycles of the start.
+* The check stage is held for at most 32 cycles per migration, counting
   the cycles in which the replay queue is full and the drain hold
-  (MIGR_WORST bits 31:16);
-* every message reaches the output queues within 40 cycles of leaving the
+  (MIGR_WORST bits 31:16).
+* Every migration reaches its marked point within 64 cycles of its start,
+  and within 4,096 cycles of the marker or APPLY from which its move is
+  owed. Its length counts from the cycle after that marker or APPLY acts
+  to its marked point, both counted (MIGR_WORST bits 15:0 give the
+  longest).
+* Every message reaches the output queues within 40 cycles of leaving the
   replay queue or the check stage.
+
+The copy waits for the messages of i that left C2 by the start. They are
+at most the eight entries of the issue queue, which issue two cycles apart
+from the cycle after the start, and the copy comes nine cycles after the
+last of them, so within 1 + 14 + 9 = 24 cycles. The copy is written eight
+cycles after it is taken, and in those 32 cycles at most 16 messages of i
+reach C2 at the rated input, which the replay queue takes without filling.
+The drain hold then takes two cycles for each, so the marked point comes
+within 24 + 8 + 32 = 64 cycles of the start.
+
+At most 16 moves can be owed at once, one unbind per engine and one bind
+per hot request. A move therefore waits behind at most the 15 others owed
+when its marker acts and one unbind owed later (the last rule of the
+order), and it ends within 4 + 17 x 64 = 1,092 cycles of its marker, apart
+from the cycles a start waits for C2 (step 1).
 
 A message that is never held back follows the latency limits as usual.
 MIGR_STATUS.BUSY is 1 while the binding differs from the active hot
@@ -631,15 +671,29 @@ The special cases have these outcomes:
 * A side of i marked faulted keeps its fault and its stale records on the
   new path, because the side state travels with the copy. It raises no new
   FAULT or interrupt by moving.
+* A gap on the channel of i, a DISABLED reject of i, a SNAP_BEGIN or a
+  SNAP_END of i checked between the start and the marked point changes
+  the stale state of i in stream order, as without a migration. Each held
+  message carries the stale flag decided at its own check stage, and the
+  read port shows the change at once. The copy carries the stale flag of
+  the last ``m_bbo`` record of i with the side state, so every held
+  message produces an ``m_bbo`` record exactly when it would without the
+  migration, and with the same stale flag.
 * A side of i with a refill open keeps it. The scan goes on across the
   copy, the boundary price P travels with the side state, and the fills
-  issue after the marked point on the new path (Refill above).
+  issue after the marked point on the new path (Refill above). No fill of
+  i issues from the start to the marked point, and the scan bound of
+  Rebuild leaves those cycles out. Each migration of i during a scan adds
+  at most its own length from the start and one more starvation limit of
+  64 cycles to that bound, because a fill held by it waits the limit again
+  after the marked point.
 * A marker that changes the hot request of i again during its migration
   does not stop it. When it ends, the binding is compared with the
   requests again, and i migrates back as a migration of its own, whose
   length counts from that marker.
-* EPOCH and out-of-range messages belong to no instrument and are never
-  held back.
+* EPOCH messages, rejected ones included, and messages whose instrument is
+  at or above ``INST_COUNT`` belong to no instrument and are never held
+  back.
 * Book reset drops every migration and every held message. Every
   instrument is then on the cold path, and ``BIND e`` reads 0.
 

@@ -628,9 +628,18 @@ found by a run or by reasoning.
   FIFO output, and that FAULT captures the first fault at the book stage
   (now stated). R41 and R44 were checked against the RTL by reading only.
   None of them has a test yet.
-- Seven questions of the Migration section that the review of the drain
-  hold left open (listed under the design review table) are still to be
-  made exact, so no test is written from them.
+- The seven questions that the review of the drain hold left open are
+  settled in the Migration section of the specification, but no test has
+  been written from the new rules yet. Two of them are not met by the
+  RTL, by reading only. ob_migr chooses the next move with no ageing, so
+  markers that change hot requests faster than migrations end can hold a
+  move back with no limit (design review R48), where the specification
+  now takes moves owed from earlier markers first. ob_migr_chk
+  (`a_start_order`) and the ob_migr unit bench check the old order, which
+  differs only while a marker finds earlier moves still owed. The FIFO
+  condition of the migration bounds does not see a backlog of the
+  instrument in the issue queue and the check stages, and with such a
+  backlog the check stage can be held a few cycles over 32 (R49).
 - Where held messages of a migrating instrument and later messages of
   other instruments compete for the places of one bucket or of the overflow
   CAM, and for the CAM between messages of different instruments that pass
@@ -652,12 +661,15 @@ found by a run or by reasoning.
   1,260,244 cycles).
 - The migration bounds are run only with the input FIFO empty at the
   marker, where the specification states them (`migr_busy_inst` empties it
-  before each marker). A FIFO backlog of the migrating instrument can fill
-  the replay queue before the copy is written and hold the check stage for
-  more than 32 cycles. With every message on one instrument the backlog
-  that each drain hold leaves stays in the FIFO, and the specification's
-  bound of 32 cycles of low `s_msg_tready` per migration once the FIFO is
-  full is argued, not run. The 32-cycle stall bound at 16 entries is
+  before each marker). The specification's bounds cover every migration
+  that the marker owes, also the later ones that start behind the backlog
+  of an earlier hold (`migr_target` runs about three per marker). A
+  FIFO backlog of the migrating instrument can fill the replay queue before
+  the copy is written and hold the check stage for more than 32 cycles.
+  With every message on one instrument the backlog that each drain hold
+  leaves stays in the FIFO, and the specification's bound of 32 cycles of
+  low `s_msg_tready` per migration once the FIFO is full is argued, not
+  run. The 32-cycle stall bound at 16 entries is
   argued too, because the models run a replay queue of 2.
 - Target (b) is missed on the hot path while refills run, and the miss
   stands after two attempts (the fill rule, then a trace of the issue
