@@ -523,7 +523,7 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - serious (target (c) under a legal sequence of markers)
      - Not fixed in the design. The specification now takes moves owed
        from earlier markers first (Migration), which bounds every move at
-       about 1,100 cycles from its marker. ob_migr chooses unbinds first and then
+       1,540 cycles from its marker. ob_migr chooses unbinds first and then
        the lowest instrument with no ageing, and ob_migr_chk
        (``a_start_order``) and the ob_migr unit bench check that order.
        The two orders differ only while a marker finds earlier moves still

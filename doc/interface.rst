@@ -636,9 +636,10 @@ within 24 + 8 + 32 = 64 cycles of the start.
 
 At most 16 moves can be owed at once, one unbind per engine and one bind
 per hot request. A move therefore waits behind at most the 15 others owed
-when its marker acts and one unbind owed later (the last rule of the
-order), and it ends within 4 + 17 x 64 = 1,092 cycles of its marker, apart
-from the cycles a start waits for C2 (step 1).
+when its marker acts and, by the last rule of the order, one later unbind
+for each of the at most 8 binds among them and itself. It ends within
+4 + 24 x 64 = 1,540 cycles of its marker, apart from the cycles a start
+waits for C2 (step 1).
 
 A message that is never held back follows the latency limits as usual.
 MIGR_STATUS.BUSY is 1 while the binding differs from the active hot
