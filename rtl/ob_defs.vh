@@ -29,42 +29,50 @@
 `define OB_CHAN_W      1
 `define OB_ROW_DEPTH_W 1
 `elsif OB_CFG_PNR
-`define OB_INST        256
-`define OB_INST_W      8
 `define OB_ENGINES     2
 `define OB_ENGINE_W    1
 `ifdef OB_CFG_PNR_REDUCED
 // Reduced size for laying out the units past 40,000 cells alone, with one
 // row bank so that the cold rows stay in macros
+`define OB_INST        128
+`define OB_INST_W      7
 `define OB_LEVELS      4
 `define OB_LEVEL_W     2
 `define OB_PUB         2
 `define OB_PUB_W       1
+`define OB_WAYS        4
+`define OB_WAY_W       2
+`define OB_CAM         8
+`define OB_CAM_W       3
 `else
+`define OB_INST        256
+`define OB_INST_W      8
 `define OB_LEVELS      64
 `define OB_LEVEL_W     6
 `define OB_PUB         32
 `define OB_PUB_W       5
-`endif
-`define OB_BUCKETS     1024
-`define OB_BUCKET_W    10
 `define OB_WAYS        16
 `define OB_WAY_W       4
 `define OB_CAM         16
 `define OB_CAM_W       4
+`endif
+`define OB_BUCKETS     1024
+`define OB_BUCKET_W    10
 `define OB_PURGE       8
 `define OB_PURGE_W     3
 `define OB_FIFO        512
 `define OB_FIFO_W      9
-`define OB_REPLAY      16
 `ifdef OB_CFG_PNR_REDUCED
+`define OB_REPLAY      8
 `define OB_ROW_BANKS   1
+`define OB_ROW_DEPTH_W 6
 `else
+`define OB_REPLAY      16
 `define OB_ROW_BANKS   16
+`define OB_ROW_DEPTH_W 7
 `endif
 `define OB_CHANNELS    16
 `define OB_CHAN_W      4
-`define OB_ROW_DEPTH_W 7
 `else
 `define OB_INST        2048
 `define OB_INST_W      11
