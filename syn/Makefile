@@ -127,10 +127,12 @@ parts-report:
 # carries the SDC's delays. make layout-unit UNIT=ob_csr runs one module and
 # make layout runs the list below, one after another. A unit past 40,000 cells
 # is listed as unit:pnr_reduced and laid out at the reduced size that
-# OB_CFG_PNR_REDUCED sets. RESUME=1 keeps the folder of an unfinished run and
+# OB_CFG_PNR_REDUCED sets. ob_hot stands in the list as one of its two
+# engines, which are alike. RESUME=1 keeps the folder of an unfinished run and
 # goes on from its last finished step.
-LAYOUT_UNITS ?= ob_migr ob_csr ob_check ob_rebuild ob_pub ob_ingress ob_hzd \
-                ob_hot_engine:pnr_reduced
+LAYOUT_UNITS ?= ob_migr ob_csr ob_rebuild ob_pub ob_ingress \
+                ob_idir:pnr_reduced ob_hzd:pnr_reduced ob_otab:pnr_reduced \
+                ob_rescan:pnr_reduced ob_cold:pnr_reduced ob_hot_engine:pnr_reduced
 LAYOUT_CFG ?= pnr
 layout_dir = $(BUILD)/layout_$(LAYOUT_CFG)_$(UNIT)
 layout_unit = $(word 1,$(subst :, ,$(1)))
