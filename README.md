@@ -230,7 +230,7 @@ and one SDC (`syn/ob_top.sdc`) serve both synthesized configurations.
 |---|---|---|---|---|---|---|
 | none | 2,048 | 64 | 16,384 x 16 | 256 | 16 | product, `make synth`, top-level tests |
 | `OB_CFG_PNR` | 256 | 64 | 1,024 x 16 | 16 | 8 | layout (two hot engines), `make synth-pnr` |
-| `OB_CFG_PNR` and `OB_CFG_PNR_REDUCED` | 256 | 4 (2 published) | 1,024 x 16 | 16 | 8 | layout of the units past 40,000 cells, `CFG=pnr_reduced` |
+| `OB_CFG_PNR` and `OB_CFG_PNR_REDUCED` | 128 | 4 (2 published) | 1,024 x 4 | 8 | 8 | layout of the units past 40,000 cells, `CFG=pnr_reduced` |
 | `OB_CFG_FORMAL` | 2 | 4 | 4 x 4 | 2 | 2 | proofs and unit benches |
 
 The pnr configuration scales the CAM and the lap table of the purge state
@@ -570,33 +570,55 @@ its unit, so these runs do not time the sum across units.
 
 The reduced size is the layout configuration with `OB_CFG_PNR_REDUCED`
 defined beside `OB_CFG_PNR` (`CFG=pnr_reduced` in `make synth-unit` and
-`make pnr-unit`). It changes three defines and keeps every other one:
+`make pnr-unit`). It changes the defines below and keeps every other one.
 
 | define | layout configuration | reduced size |
 |---|---|---|
+| `OB_INST` (`OB_INST_W`) | 256 (8) | 128 (7) |
 | `OB_LEVELS` (`OB_LEVEL_W`) | 64 (6) | 4 (2) |
 | `OB_PUB` (`OB_PUB_W`) | 32 (5) | 2 (1) |
+| `OB_WAYS` (`OB_WAY_W`) | 16 (4) | 4 (2) |
+| `OB_CAM` (`OB_CAM_W`) | 16 (4) | 8 (3) |
+| `OB_REPLAY` | 16 | 8 |
 | `OB_ROW_BANKS` | 16 | 1 |
+| `OB_ROW_DEPTH_W` | 7 | 6 |
 
-Four levels with two published is the side of the formal configuration.
-The row banks go down to one because sixteen banks of four levels would be
-20 bits wide, and each array of 2,560 bits would be mapped onto flops
-instead of macros. The hot engine and ob_cold scale with the levels.
-ob_rescan shrinks with them only in its refill array and stays past the
-limit, and ob_otab and ob_idir do not scale with the levels. No reduced size
-is defined for these three yet. A first trial with 8 levels, 8 published and sixteen row banks gave
+Each define is cut where a unit past the limit holds its bulk:
+
+- The levels scale the hot engine, the side datapath of ob_cold and the
+  refill array of ob_rescan. Four levels with two published is the side of
+  the formal configuration.
+- The row banks go down to one because sixteen banks of four levels would be
+  20 bits wide, and each array of 2,560 bits would be mapped onto flops
+  instead of macros.
+- The ways set the width of every bucket image in ob_otab and in the collect
+  stage of ob_rescan. Four ways is the bucket of the formal configuration.
+  With four ways and 16 CAM entries ob_otab still had 40,789 cells, most of
+  them in the CAM, so the CAM goes down to 8 entries. It keeps two banks of
+  one bucket's size, as the full size keeps sixteen.
+- The instruments set the per-instrument state of ob_idir, and the row
+  depth of ob_cold follows them.
+- The replay queue and the issue queue of ob_hzd hold whole operations of
+  240 bits. With 128 instruments and 16 replay entries ob_hzd still had
+  40,098 cells, so the replay queue goes down to 8.
+
+A first trial with 8 levels, 8 published and sixteen row banks gave
 40,902 cells for ob_hot_engine, still past the limit.
 
-| module | size | cells | macros | worst setup slack before placement | make target |
-|---|---|---|---|---|---|
-| ob_hot_engine (one engine) | reduced | 28,329 | 0 | +398.3 ps (`add_level_count_reg` of the bid lane to `res_bbo_valid`, 33 levels) | `make synth-unit UNIT=ob_hot_engine CFG=pnr_reduced` |
-| ob_cold | reduced | 33,433 | 28 | +583.5 ps (`bk_info` to `add_beyond_reg` of the lane, 19 levels) | `make synth-unit UNIT=ob_cold CFG=pnr_reduced` |
-| ob_rescan | reduced | 56,058, of which the refill array 5,755 | 2 | +148.2 ps (`state_reg` to `slot_key_reg` of the collect queue, 39 levels) | `make synth-unit UNIT=ob_rescan CFG=pnr_reduced` |
+| module | cells | macros | worst setup slack before placement | make target |
+|---|---|---|---|---|
+| ob_hot_engine (one engine) | 28,480 | 0 | +418.9 ps (`add_level_count_reg` of the bid lane to `res_bbo_valid`, 33 levels) | `make synth-unit UNIT=ob_hot_engine CFG=pnr_reduced` |
+| ob_cold | 33,445 | 72 | +561.4 ps (`bk_info` to `add_beyond_reg` of the lane, 20 levels, an input path of the unit run) | `make synth-unit UNIT=ob_cold CFG=pnr_reduced` |
+| ob_otab | 27,947, of which the CAM 11,734 | 12 | +898.0 ps (`cam_rd_row` to `cam_rd_image`, 6 levels, an input-to-output path of the unit run), +916.2 ps between registers (`t1_op_reg` to `t2_hit_slot_reg`, 19 levels) | `make synth-unit UNIT=ob_otab CFG=pnr_reduced` |
+| ob_rescan | 25,486, of which the refill array 5,798 | 1 | +158.7 ps (`change_count_reg` of the collect stage to `qty_reg` of the refill array, 37 levels) | `make synth-unit UNIT=ob_rescan CFG=pnr_reduced` |
+| ob_idir | 21,698 | 6 | +591.4 ps (`stg_index` to `dir_pending_bit`, 13 levels, an input-to-output path of the unit run) | `make synth-unit UNIT=ob_idir CFG=pnr_reduced` |
+| ob_hzd | 28,903 | 0 | +269.9 ps (`chk_op` to `walk_req_ready`, 20 levels, an input-to-output path of the unit run) | `make synth-unit UNIT=ob_hzd CFG=pnr_reduced` |
 
 These are unit runs as in the synthesis section, at the slow corner on data
-pins. The ob_hot_engine run was made before the row-bank define was added,
-which that module does not read. `make pnr` lists ob_hot_engine at the
-reduced size. Neither module has been laid out at it yet.
+pins, on the defines of commit 537cde8. The ob_otab, ob_rescan and ob_idir
+runs were made before the replay queue was cut, which none of them reads.
+The 128 instruments put each cold row array onto 64-word macros, so ob_cold
+has 72 macros at the reduced size where it had 28 with 256 instruments.
 
 ## Known issues
 
