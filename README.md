@@ -534,7 +534,11 @@ OpenROAD flow on ASAP7, from `syn/config.mk` and `syn/ob_top.sdc` and no
 other setting, at 1,876 ps. A unit laid out alone has the SDC's input and
 output delay (a fifth of the period) on every one of its ports. A unit under
 40,000 cells is laid out at the layout configuration, and a larger one at
-the reduced size below.
+the reduced size below. ob_migr, ob_csr, ob_rebuild, ob_pub and ob_ingress
+(with ob_check inside it) are laid out at the layout configuration. ob_idir
+(39,840 cells in `make synth-pnr`, on the limit), ob_hzd, ob_otab,
+ob_rescan, ob_cold and one hot engine are laid out at the reduced size. The
+engine stands for ob_hot, whose two engines are alike.
 
 `make pnr-unit UNIT=ob_csr` lays out one unit in `build/syn/layout_pnr_ob_csr`,
 `make pnr-unit UNIT=ob_hot_engine CFG=pnr_reduced` lays out one at the
@@ -754,18 +758,25 @@ found by a run or by reasoning.
   cause from the decision to FAULT has not been run.
 - Of the units of ob_top, only ob_migr and ob_csr have been laid out
   (`make pnr-unit`). The detailed route of ob_csr (13,577 cells after
-  synthesis) took four passes and 5.5 GB, close to the 6 GB limit of
-  virtual memory that the runs on this shared machine are held to, and its
-  first pass took about 50 minutes. ob_check, ob_rebuild, ob_pub,
-  ob_ingress, ob_hzd and the reduced hot engine in the list of `make pnr`
-  have not been run. At the memory that ob_csr took, a unit of 15,000 cells
-  or more is unlikely to route within 6 GB.
-- ob_hot and ob_cold have a reduced layout size (four levels, see Layout),
-  at which ob_hot_engine and ob_cold are synthesized under 40,000 cells but
-  not laid out. ob_rescan takes 56,058 cells at that size. It, ob_otab
-  (62,269 cells) and ob_idir (40,014 cells) need fewer entries (ways and
-  CAM entries, instruments), which are not defined yet, so they are not
-  laid out.
+  synthesis) took four passes and 5.5 GB, and its first pass took about 50
+  minutes. ob_rebuild (15,268 cells after synthesis) was started on one
+  core and had not finished when these notes were written. Its detailed
+  route needed more than three passes (3,886, 2,071, 483 and 303
+  violations after the first four) and 4.7 GB. ob_pub, ob_ingress and the
+  six units at the reduced size in the list of `make pnr` have not been
+  run, for lack of time on the shared machine.
+- ob_idir, ob_hzd, ob_otab, ob_rescan, ob_cold and the hot engine have a
+  reduced layout size (see Layout), at which each is synthesized under
+  40,000 cells, but none of them has been laid out. ob_rescan has the least
+  slack before placement at that size (+158.7 ps, 37 levels, from the
+  collect stage into the refill array), so it is the likeliest to fail
+  timing in layout.
+- A unit laid out at the reduced size is timed there with 128 instruments,
+  four levels, four ways, 8 CAM entries and 8 replay entries. Logic whose
+  depth grows with these (the per-instrument muxes of ob_idir and ob_hzd,
+  the bucket images of ob_otab, the level arrays of the engines and
+  ob_cold) is timed at the layout configuration only before placement, by
+  `make synth-pnr`.
 - The gate-level check of the synthesized netlist (`make gls`) is not in
   the project yet.
 - The planted-fault table (`dv/checkers/faults.tsv`, run by
