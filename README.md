@@ -558,14 +558,16 @@ parasitics that OpenRCX extracted, at the slow (WC) and fast (BC) corners.
 Cells are the standard cells placed, with the buffers, tie cells and clock
 buffers that the flow adds and without fill and tap cells. Area is their area
 and utilization is that area over the core. Run time is the flow's wall time
-on two cores of a shared machine, so it is not stable. The ob_migr run was
-made on the RTL of commit d8aeac1 and the ob_csr run on the RTL of commit
-d2083fc.
+on a shared machine, so it is not stable. ob_migr and ob_csr ran on two
+cores, and ob_rebuild on one core that synthesis runs shared for about its
+first 40 minutes. The ob_migr run was made on the RTL of commit d8aeac1, the
+ob_csr run on commit d2083fc and the ob_rebuild run on commit e305060.
 
 | unit | size laid out | cells | area (um2) | utilization | nets routed, unrouted | DRC violations | setup WNS / TNS at WC (ps) | hold WNS / TNS at WC (ps) | setup WNS / TNS at BC (ps) | hold WNS / TNS at BC (ps) | run time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | ob_migr | layout configuration | 1,449 | 183 | 30.2% | 1,459, 0 | 0 | +700.2 / 0 | +98.6 / 0 | +930.8 / 0 | +50.7 / 0 | 15 min, 1.4 GB | `make pnr-unit UNIT=ob_migr` |
 | ob_csr | layout configuration | 14,649 | 2,001 | 32.3% | 15,781, 0 | 0 | +478.0 / 0 | +96.6 / 0 | +1,019.9 / 0 | +48.2 / 0 | 158 min, 5.5 GB | `make pnr-unit UNIT=ob_csr` |
+| ob_rebuild | layout configuration | 13,821 | 1,977 | 29.5% | 13,751, 0 | 0 | +546.3 / 0 | +99.7 / 0 | +1,083.2 / 0 | +48.4 / 0 | 158 min, 4.9 GB | `make pnr-unit UNIT=ob_rebuild` |
 
 A path between two units is timed in each run only up to the port delay of
 its unit, so these runs do not time the sum across units.
@@ -756,15 +758,12 @@ found by a run or by reasoning.
 - No test reaches the DUP_KEY cause, because a key lands in a bucket and in
   the CAM only through a fault of the order table, so the path of that
   cause from the decision to FAULT has not been run.
-- Of the units of ob_top, only ob_migr and ob_csr have been laid out
-  (`make pnr-unit`). The detailed route of ob_csr (13,577 cells after
-  synthesis) took four passes and 5.5 GB, and its first pass took about 50
-  minutes. ob_rebuild (15,268 cells after synthesis) was started on one
-  core and had not finished when these notes were written. Its detailed
-  route needed more than three passes (3,886, 2,071, 483 and 303
-  violations after the first four) and 4.7 GB. ob_pub, ob_ingress and the
-  six units at the reduced size in the list of `make pnr` have not been
-  run, for lack of time on the shared machine.
+- Of the units of ob_top, only ob_migr, ob_csr and ob_rebuild have been
+  laid out (`make pnr-unit`, see Layout). The detailed route of ob_csr took
+  four passes and 5.5 GB, and that of ob_rebuild five passes, 121 of its
+  158 minutes and 4.9 GB on one core. ob_pub, ob_ingress and the six units
+  at the reduced size in the list of `make pnr` have not been laid out to
+  the end, for lack of time on the shared machine.
 - ob_idir, ob_hzd, ob_otab, ob_rescan, ob_cold and the hot engine have a
   reduced layout size (see Layout), at which each is synthesized under
   40,000 cells, but none of them has been laid out. ob_rescan has the least
