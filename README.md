@@ -534,10 +534,10 @@ OpenROAD flow on ASAP7, from `syn/config.mk` and `syn/ob_top.sdc` and no
 other setting, at 1,876 ps. A unit laid out alone has the SDC's input and
 output delay (a fifth of the period) on every one of its ports. A unit under
 40,000 cells is laid out at the layout configuration, and a larger one at
-the reduced size below. ob_migr, ob_csr, ob_rebuild, ob_pub and ob_ingress
-(with ob_check inside it) are laid out at the layout configuration. ob_idir
-(39,840 cells in `make synth-pnr`, on the limit), ob_hzd, ob_otab,
-ob_rescan, ob_cold and one hot engine are laid out at the reduced size. The
+the reduced size below. `make pnr` lays out ob_migr, ob_csr, ob_rebuild,
+ob_pub and ob_ingress (with ob_check inside it) at the layout configuration,
+and ob_idir (39,840 cells in `make synth-pnr`, on the limit), ob_hzd,
+ob_otab, ob_rescan, ob_cold and one hot engine at the reduced size. The
 engine stands for ob_hot, whose two engines are alike.
 
 `make pnr-unit UNIT=ob_csr` lays out one unit in `build/syn/layout_pnr_ob_csr`,
