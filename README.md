@@ -245,7 +245,7 @@ and one SDC (`syn/ob_top.sdc`) serve both synthesized configurations.
 |---|---|---|---|---|---|---|
 | none | 2,048 | 64 | 16,384 x 16 | 256 | 16 | product, `make synth`, top-level tests |
 | `OB_CFG_PNR` | 256 | 64 | 1,024 x 16 | 16 | 8 | layout (two hot engines), `make synth-pnr` |
-| `OB_CFG_PNR` and `OB_CFG_PNR_REDUCED` | 256 | 4 (2 published) | 1,024 x 16 | 16 | 8 | layout of the units past 40,000 cells, `CFG=pnr_reduced` |
+| `OB_CFG_PNR` and `OB_CFG_PNR_REDUCED` | 128 | 4 (2 published) | 1,024 x 4 | 8 | 8 | layout of the units past 40,000 cells, `CFG=pnr_reduced` |
 | `OB_CFG_FORMAL` | 2 | 4 | 4 x 4 | 2 | 2 | proofs, unit benches and `make gls` |
 
 The pnr configuration scales the CAM and the lap table of the purge state
@@ -549,7 +549,11 @@ OpenROAD flow on ASAP7, from `syn/config.mk` and `syn/ob_top.sdc` and no
 other setting, at 1,876 ps. A unit laid out alone has the SDC's input and
 output delay (a fifth of the period) on every one of its ports. A unit under
 40,000 cells is laid out at the layout configuration, and a larger one at
-the reduced size below.
+the reduced size below. `make pnr` lays out ob_migr, ob_csr, ob_rebuild,
+ob_pub and ob_ingress (with ob_check inside it) at the layout configuration,
+and ob_idir (39,840 cells in `make synth-pnr`, on the limit), ob_hzd,
+ob_otab, ob_rescan, ob_cold and one hot engine at the reduced size. The
+engine stands for ob_hot, whose two engines are alike.
 
 `make pnr-unit UNIT=ob_csr` lays out one unit in `build/syn/layout_pnr_ob_csr`,
 `make pnr-unit UNIT=ob_hot_engine CFG=pnr_reduced` lays out one at the
@@ -569,14 +573,16 @@ parasitics that OpenRCX extracted, at the slow (WC) and fast (BC) corners.
 Cells are the standard cells placed, with the buffers, tie cells and clock
 buffers that the flow adds and without fill and tap cells. Area is their area
 and utilization is that area over the core. Run time is the flow's wall time
-on two cores of a shared machine, so it is not stable. The ob_migr run was
-made on the RTL of commit d8aeac1 and the ob_csr run on the RTL of commit
-d2083fc.
+on a shared machine, so it is not stable. ob_migr and ob_csr ran on two
+cores, and ob_rebuild on one core that synthesis runs shared for about its
+first 40 minutes. The ob_migr run was made on the RTL of commit d8aeac1, the
+ob_csr run on commit d2083fc and the ob_rebuild run on commit e305060.
 
 | unit | size laid out | cells | area (um2) | utilization | nets routed, unrouted | DRC violations | setup WNS / TNS at WC (ps) | hold WNS / TNS at WC (ps) | setup WNS / TNS at BC (ps) | hold WNS / TNS at BC (ps) | run time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | ob_migr | layout configuration | 1,449 | 183 | 30.2% | 1,459, 0 | 0 | +700.2 / 0 | +98.6 / 0 | +930.8 / 0 | +50.7 / 0 | 15 min, 1.4 GB | `make pnr-unit UNIT=ob_migr` |
 | ob_csr | layout configuration | 14,649 | 2,001 | 32.3% | 15,781, 0 | 0 | +478.0 / 0 | +96.6 / 0 | +1,019.9 / 0 | +48.2 / 0 | 158 min, 5.5 GB | `make pnr-unit UNIT=ob_csr` |
+| ob_rebuild | layout configuration | 13,821 | 1,977 | 29.5% | 13,751, 0 | 0 | +546.3 / 0 | +99.7 / 0 | +1,083.2 / 0 | +48.4 / 0 | 158 min, 4.9 GB | `make pnr-unit UNIT=ob_rebuild` |
 
 A path between two units is timed in each run only up to the port delay of
 its unit, so these runs do not time the sum across units.
@@ -585,33 +591,55 @@ its unit, so these runs do not time the sum across units.
 
 The reduced size is the layout configuration with `OB_CFG_PNR_REDUCED`
 defined beside `OB_CFG_PNR` (`CFG=pnr_reduced` in `make synth-unit` and
-`make pnr-unit`). It changes three defines and keeps every other one:
+`make pnr-unit`). It changes the defines below and keeps every other one.
 
 | define | layout configuration | reduced size |
 |---|---|---|
+| `OB_INST` (`OB_INST_W`) | 256 (8) | 128 (7) |
 | `OB_LEVELS` (`OB_LEVEL_W`) | 64 (6) | 4 (2) |
 | `OB_PUB` (`OB_PUB_W`) | 32 (5) | 2 (1) |
+| `OB_WAYS` (`OB_WAY_W`) | 16 (4) | 4 (2) |
+| `OB_CAM` (`OB_CAM_W`) | 16 (4) | 8 (3) |
+| `OB_REPLAY` | 16 | 8 |
 | `OB_ROW_BANKS` | 16 | 1 |
+| `OB_ROW_DEPTH_W` | 7 | 6 |
 
-Four levels with two published is the side of the formal configuration.
-The row banks go down to one because sixteen banks of four levels would be
-20 bits wide, and each array of 2,560 bits would be mapped onto flops
-instead of macros. The hot engine and ob_cold scale with the levels.
-ob_rescan shrinks with them only in its refill array and stays past the
-limit, and ob_otab and ob_idir do not scale with the levels. No reduced size
-is defined for these three yet. A first trial with 8 levels, 8 published and sixteen row banks gave
+Each define is cut where a unit past the limit holds its bulk:
+
+- The levels scale the hot engine, the side datapath of ob_cold and the
+  refill array of ob_rescan. Four levels with two published is the side of
+  the formal configuration.
+- The row banks go down to one because sixteen banks of four levels would be
+  20 bits wide, and each array of 2,560 bits would be mapped onto flops
+  instead of macros.
+- The ways set the width of every bucket image in ob_otab and in the collect
+  stage of ob_rescan. Four ways is the bucket of the formal configuration.
+  With four ways and 16 CAM entries ob_otab still had 40,789 cells, most of
+  them in the CAM, so the CAM goes down to 8 entries. It keeps two banks of
+  one bucket's size, as the full size keeps sixteen.
+- The instruments set the per-instrument state of ob_idir, and the row
+  depth of ob_cold follows them.
+- The replay queue and the issue queue of ob_hzd hold whole operations of
+  240 bits. With 128 instruments and 16 replay entries ob_hzd still had
+  40,098 cells, so the replay queue goes down to 8.
+
+A first trial with 8 levels, 8 published and sixteen row banks gave
 40,902 cells for ob_hot_engine, still past the limit.
 
-| module | size | cells | macros | worst setup slack before placement | make target |
-|---|---|---|---|---|---|
-| ob_hot_engine (one engine) | reduced | 28,329 | 0 | +398.3 ps (`add_level_count_reg` of the bid lane to `res_bbo_valid`, 33 levels) | `make synth-unit UNIT=ob_hot_engine CFG=pnr_reduced` |
-| ob_cold | reduced | 33,433 | 28 | +583.5 ps (`bk_info` to `add_beyond_reg` of the lane, 19 levels) | `make synth-unit UNIT=ob_cold CFG=pnr_reduced` |
-| ob_rescan | reduced | 56,058, of which the refill array 5,755 | 2 | +148.2 ps (`state_reg` to `slot_key_reg` of the collect queue, 39 levels) | `make synth-unit UNIT=ob_rescan CFG=pnr_reduced` |
+| module | cells | macros | worst setup slack before placement | make target |
+|---|---|---|---|---|
+| ob_hot_engine (one engine) | 28,480 | 0 | +418.9 ps (`add_level_count_reg` of the bid lane to `res_bbo_valid`, 33 levels) | `make synth-unit UNIT=ob_hot_engine CFG=pnr_reduced` |
+| ob_cold | 33,445 | 72 | +561.4 ps (`bk_info` to `add_beyond_reg` of the lane, 20 levels, an input path of the unit run) | `make synth-unit UNIT=ob_cold CFG=pnr_reduced` |
+| ob_otab | 27,947, of which the CAM 11,734 | 12 | +898.0 ps (`cam_rd_row` to `cam_rd_image`, 6 levels, an input-to-output path of the unit run), +916.2 ps between registers (`t1_op_reg` to `t2_hit_slot_reg`, 19 levels) | `make synth-unit UNIT=ob_otab CFG=pnr_reduced` |
+| ob_rescan | 25,486, of which the refill array 5,798 | 1 | +158.7 ps (`change_count_reg` of the collect stage to `qty_reg` of the refill array, 37 levels) | `make synth-unit UNIT=ob_rescan CFG=pnr_reduced` |
+| ob_idir | 21,698 | 6 | +591.4 ps (`stg_index` to `dir_pending_bit`, 13 levels, an input-to-output path of the unit run) | `make synth-unit UNIT=ob_idir CFG=pnr_reduced` |
+| ob_hzd | 28,903 | 0 | +269.9 ps (`chk_op` to `walk_req_ready`, 20 levels, an input-to-output path of the unit run) | `make synth-unit UNIT=ob_hzd CFG=pnr_reduced` |
 
 These are unit runs as in the synthesis section, at the slow corner on data
-pins. The ob_hot_engine run was made before the row-bank define was added,
-which that module does not read. `make pnr` lists ob_hot_engine at the
-reduced size. Neither module has been laid out at it yet.
+pins, on the defines of commit 537cde8. The ob_otab, ob_rescan and ob_idir
+runs were made before the replay queue was cut, which none of them reads.
+The 128 instruments put each cold row array onto 64-word macros, so ob_cold
+has 72 macros at the reduced size where it had 28 with 256 instruments.
 
 ## Gate-level check
 
@@ -835,20 +863,24 @@ found by a run or by reasoning.
 - No test reaches the DUP_KEY cause, because a key lands in a bucket and in
   the CAM only through a fault of the order table, so the path of that
   cause from the decision to FAULT has not been run.
-- Of the units of ob_top, only ob_migr and ob_csr have been laid out
-  (`make pnr-unit`). The detailed route of ob_csr (13,577 cells after
-  synthesis) took four passes and 5.5 GB, close to the 6 GB limit of
-  virtual memory that the runs on this shared machine are held to, and its
-  first pass took about 50 minutes. ob_check, ob_rebuild, ob_pub,
-  ob_ingress, ob_hzd and the reduced hot engine in the list of `make pnr`
-  have not been run. At the memory that ob_csr took, a unit of 15,000 cells
-  or more is unlikely to route within 6 GB.
-- ob_hot and ob_cold have a reduced layout size (four levels, see Layout),
-  at which ob_hot_engine and ob_cold are synthesized under 40,000 cells but
-  not laid out. ob_rescan takes 56,058 cells at that size. It, ob_otab
-  (62,269 cells) and ob_idir (40,014 cells) need fewer entries (ways and
-  CAM entries, instruments), which are not defined yet, so they are not
-  laid out.
+- Of the units of ob_top, only ob_migr, ob_csr and ob_rebuild have been
+  laid out (`make pnr-unit`, see Layout). The detailed route of ob_csr took
+  four passes and 5.5 GB, and that of ob_rebuild five passes, 121 of its
+  158 minutes and 4.9 GB on one core. ob_pub, ob_ingress and the six units
+  at the reduced size in the list of `make pnr` have not been laid out to
+  the end, for lack of time on the shared machine.
+- ob_idir, ob_hzd, ob_otab, ob_rescan, ob_cold and the hot engine have a
+  reduced layout size (see Layout), at which each is synthesized under
+  40,000 cells, but none of them has been laid out. ob_rescan has the least
+  slack before placement at that size (+158.7 ps, 37 levels, from the
+  collect stage into the refill array), so it is the likeliest to fail
+  timing in layout.
+- A unit laid out at the reduced size is timed there with 128 instruments,
+  four levels, four ways, 8 CAM entries and 8 replay entries. Logic whose
+  depth grows with these (the per-instrument muxes of ob_idir and ob_hzd,
+  the bucket images of ob_otab, the level arrays of the engines and
+  ob_cold) is timed at the layout configuration only before placement, by
+  `make synth-pnr`.
 - The first RTL run of `make gls` stopped issuing after seven operations.
   The issue rules of ob_hzd were functions that read frame state they were
   not passed, called in `always @*` and in continuous assignments, and
