@@ -2537,6 +2537,10 @@ task automatic run_test(string name);
     "migr_table_order": t_migr_table_order();
     "migr_fill_copy": t_migr_fill_copy();
     "migr_book_reset": t_migr_book_reset();
+    "migr_order_age": t_migr_order_age();
+    "migr_held_rejects": t_migr_held_rejects();
+    "migr_stale_copy": t_migr_stale_copy();
+    "migr_backlog_hold": t_migr_backlog_hold();
     // Rebuild rescan and target (d)
     "rescan_basic": t_rescan_basic();
     "rescan_changes": t_rescan_changes();

@@ -1401,3 +1401,544 @@ task automatic t_migr_fill_copy();
   fill_watch_inst = -1;
   migr_report("migr_fill_copy");
 endtask
+
+// MIGRATION WINDOWS
+// With the FIFO empty and the check stages moving at its handshake, a marker acts in the third
+// cycle after it and the move starts at most four cycles later. A message of the moving
+// instrument taken more than this many cycles after the marker's handshake leaves C0 three
+// cycles after its own handshake, so it leaves the check stage after the start.
+localparam int MIGR_START_MARGIN = 4;
+localparam int MIGR_IDLE_WAIT = 40;  // cycles for the issue queue to empty after the FIFO
+
+// Handshake cycles of directed messages of two instruments, by order ID, and of the latest
+// SNAP_END of the first
+int window_inst = -1;
+int window_other = -1;
+longint window_hs[bit [63:0]];
+longint window_snap_end = -1;
+
+always @(posedge clk) begin
+  if (window_inst >= 0 && s_msg_tvalid && s_msg_tready) begin
+    if (int'(s_msg_tdata[`OB_MSG_INST]) == window_inst &&
+        s_msg_tdata[`OB_MSG_TYPE] == `OB_T_SNAP_END)
+      window_snap_end = cyc;
+    else if (int'(s_msg_tdata[`OB_MSG_INST]) == window_inst ||
+             int'(s_msg_tdata[`OB_MSG_INST]) == window_other)
+      window_hs[s_msg_tdata[`OB_MSG_ID]] = cyc;
+  end
+end
+
+// Engine of the next move of inst with no other move owed: its own engine for an unbind, and
+// the lowest free one for a bind
+function automatic int move_engine(int inst);
+  int e = model.engine_of(inst);
+  if (e >= 0) return e;
+  for (int k = 0; k < ENGINES; k++) if (!model.bind_v[k]) return k;
+  return -1;
+endfunction
+
+// Reads BIND e until its BOUND bit differs from was_bound, and gives the cycle at which the last
+// read that still showed the old value was asked. The copy was taken after that cycle.
+task automatic copy_seen(int e, bit was_bound, output longint last_old, input string what);
+  bit [31:0] v;
+  longint asked;
+  int guard = 0;
+  last_old = -1;
+  forever begin
+    asked = cyc;
+    csr_read(12'(`OB_A_BIND_BASE + 4 * e), v);
+    if (v[31] != was_bound) break;
+    last_old = asked;
+    if (++guard > 5000) begin
+      error($sformatf("%s: BIND %0d never changed after the marker", what, e));
+      break;
+    end
+  end
+endtask
+
+// True when a watched message was taken after the start and before the copy was taken
+function automatic bit in_window(bit [63:0] id, longint marker, longint last_old);
+  if (!window_hs.exists(id)) return 0;
+  return window_hs[id] > marker + MIGR_START_MARGIN && window_hs[id] < last_old;
+endfunction
+
+// Reads FIFO_LEVEL until it is zero, with nothing entering meanwhile
+task automatic fifo_wait_empty(string what);
+  int now;
+  int high;
+  int guard = 0;
+  do begin
+    fifo_level(now, high);
+    if (++guard > 2000) begin
+      error($sformatf("%s: input FIFO never emptied, %0d entries", what, now));
+      break;
+    end
+  end while (now != 0);
+endtask
+
+// Waits until the queued messages have been sent, the FIFO reads empty and the issue queue has
+// had time to empty
+task automatic wait_idle(string what);
+  while (stim.inj_data.size() > 0 || s_msg_tvalid) @(posedge clk);
+  fifo_wait_empty(what);
+  wait_cycles(MIGR_IDLE_WAIT);
+endtask
+
+// ORDER BY MARKER AGE
+localparam int ORDER_AGE_SHARE = 60;  // percent of the messages on a in the second part
+localparam int ORDER_POLL = 128;  // cycles between the reads of BIND 0 and 1
+
+bit order_stop = 0;
+longint order_b_seen = -1;
+
+// Design review R48. First a deterministic case: with m_depth
+// held, the unbind of a, owed from a marker that also owes the bind of b, cannot end, and a
+// second marker requests a again. Once m_depth moves, the bind of b (the older marker) must
+// take engine 0 ahead of the bind of a, although a is the lower instrument. Then the case of
+// the review at the rated input with the outputs ready: a takes most messages and software
+// toggles its request as fast as COMMIT allows after a marker in which b is requested with an
+// engine free. The bind of b must be seen within MIGR_LIMIT cycles of its marker, and the
+// binding must end as the model has it, b on engine 0 and a on engine 1. Whether a toggle came
+// while a migration ran is only counted, because a COMMIT and its marker can take longer than
+// a migration of a.
+task automatic t_migr_order_age();
+  int a = 1;
+  int b = 100;
+  int z = 3;
+  bit [31:0] v;
+  bit [31:0] bind0;
+  bit [31:0] bind1;
+  bit [31:0] count0;
+  bit [31:0] mid;
+  bit [31:0] tick;
+  longint seen_hs;
+  longint m1_hs;
+  int guard;
+  int moved;
+  int toggles = 0;
+  int toggles_busy = 0;
+  longint toggle_first = 0;
+  hot_list = '{a};
+  bringup(128);
+  migr_start();
+  count0 = migr_count_seen;
+  rd_on = 1;
+  drv_period = 2;
+  drain();
+  migr_limits = 0;
+
+  // HELD UNBIND
+  // Every output credit taken, the last one by the marker
+  bp_depth_mode = 3;
+  mid = stim.mid_price(z);
+  tick = model.active[z].tick;
+  for (int k = 0; k < `OB_OUTQ - 1; k++)
+  send_add(z, k[0], 64'h6100_0000 + 64'(k), k[0] ? mid + tick * (1 + k % 8) : mid - tick * (k % 8),
+           32'(3 + k));
+  migr_request(b, 1);
+  migr_request(a, 0);
+  if (migr_moves() != 2) error($sformatf("%0d moves predicted at the first marker", migr_moves()));
+  // Messages of a right behind the marker, held with no credit to replay them
+  seen_hs = epoch_hs;
+  migr_marker();
+  mid = stim.mid_price(a);
+  tick = model.active[a].tick;
+  for (int k = 0; k < 3; k++) send_add(a, 0, 64'h6110_0000 + 64'(k), mid - tick * k, 32'(4 + k));
+  guard = 0;
+  while (epoch_hs == seen_hs && guard++ < 100000) @(posedge clk);
+  wait_cycles(300);
+  csr_read(`OB_A_MIGR_COUNT, v);
+  if (v != count0) error("the unbind of a ended with m_depth held");
+
+  // The second marker acts while that unbind runs
+  migr_request(a, 1);
+  seen_hs = epoch_hs;
+  migr_marker();
+  guard = 0;
+  while (epoch_hs == seen_hs && guard++ < 100000) @(posedge clk);
+  wait_cycles(300);
+  csr_read(`OB_A_EPOCH, v);
+  if (v[15:0] != 16'(migr_epoch - 1))
+    error($sformatf("EPOCH reads %0d with m_depth held, the second marker %0d has not acted",
+                    v[15:0], 16'(migr_epoch - 1)));
+  csr_read(`OB_A_MIGR_COUNT, v);
+  if (v != count0) error("the unbind of a ended before the second marker acted");
+
+  // m_depth moves again, and the first engine bound must be engine 0 with b
+  bp_depth_mode = 0;
+  guard = 0;
+  do begin
+    csr_read(`OB_A_BIND_BASE, bind0);
+    csr_read(`OB_A_BIND_BASE + 4, bind1);
+    if (++guard > 20000) begin
+      error("no engine was bound after m_depth moved");
+      break;
+    end
+  end while (!bind0[31] && !bind1[31]);
+  $display("NOTE migr_order_age: first binding seen after the held unbind, BIND 0 0x%08x, BIND 1 0x%08x",
+           bind0, bind1);
+  if (bind0 != {1'b1, 15'h0, 16'(b)})
+    error($sformatf(
+          "BIND 0 reads 0x%08x, expected inst %0d, whose bind is owed from the earlier marker",
+          bind0, b));
+  if (bind1[31] && !bind0[31])
+    error($sformatf("inst %0d bound to engine 1 ahead of inst %0d", int'(bind1[15:0]), b));
+  migr_settle(3, 3, "migr_order_age, held unbind", moved);
+
+  // TOGGLES AT THE RATED INPUT
+  migr_request(b, 0);
+  migr_marker();
+  migr_settle(1, 1, "migr_order_age, b released", moved);
+  stim.insts.delete();
+  for (int i = 0; i < 16; i++) if (i != a) stim.insts.push_back(i);
+  stim.hot_inst = a;
+  stim.hot_pct = ORDER_AGE_SHARE;
+  stim.clear_hot_ok = 0;
+  start_gen(64'd1 << 40);
+  wait_taken(2000);
+  migr_request(b, 1);
+  migr_request(a, 0);
+  pause_feed();
+  fifo_wait_empty("migr_order_age, first marker");
+  seen_hs = epoch_hs;
+  migr_marker();
+  drv_pause = 0;
+  guard = 0;
+  while (epoch_hs == seen_hs && guard++ < 100000) @(posedge clk);
+  m1_hs = epoch_hs;
+  order_stop = 0;
+  order_b_seen = -1;
+  fork
+    begin
+      while (!order_stop) begin
+        bit [31:0] r0;
+        bit [31:0] r1;
+        csr_read(`OB_A_BIND_BASE, r0);
+        csr_read(`OB_A_BIND_BASE + 4, r1);
+        if (order_b_seen < 0 && ((r0[31] && r0[15:0] == 16'(b)) || (r1[31] && r1[15:0] == 16'(b))))
+          order_b_seen = cyc;
+        wait_cycles(ORDER_POLL);
+      end
+    end
+    begin
+      toggle_first = cyc;
+      // Each toggle waits until its marker has acted (EPOCH), so that the commit lands after it
+      while (cyc < m1_hs + 3 * MIGR_LIMIT / 2 || !migr_hot_request(a)) begin
+        guard = 0;
+        do begin
+          csr_read(`OB_A_EPOCH, v);
+          if (++guard > 20000) begin
+            error("a marker never acted");
+            break;
+          end
+        end while (v[15:0] != 16'(migr_epoch - 1));
+        migr_request(a, !migr_hot_request(a));
+        csr_read(`OB_A_MIGR_STATUS, v);
+        if (v[0]) toggles_busy++;
+        migr_marker();
+        toggles++;
+      end
+      order_stop = 1;
+    end
+  join
+  $display(
+      "NOTE migr_order_age: %0d toggles of inst %0d, one every %0d cycles, %0d sent with MIGR_STATUS.BUSY high, bind of %0d first seen %0d cycles after its marker",
+      toggles, a, (cyc - toggle_first) / (toggles > 0 ? toggles : 1), toggles_busy, b,
+      (order_b_seen < 0) ? -1 : order_b_seen - m1_hs);
+  if (order_b_seen < 0) error($sformatf("bind of inst %0d never seen during the toggles", b));
+  else if (order_b_seen > m1_hs + MIGR_LIMIT + ORDER_POLL + MIGR_SLACK)
+    error($sformatf("bind of inst %0d first seen %0d cycles after its marker, limit %0d", b,
+                    order_b_seen - m1_hs, MIGR_LIMIT));
+  migr_settle(2, toggles + 2, "migr_order_age, toggles", moved);
+  gen_left = 0;
+  migr_report("migr_order_age");
+endtask
+
+// HELD REJECTS
+// BAD_TYPE and SEQ_STALE messages that name a migrating instrument are held with its other
+// messages, so their REJECT records keep their place among its records, which the scoreboard
+// checks in order. Each round waits until the FIFO and the issue queue are empty, then sends
+// the marker and messages of x at the rated input, a few accepted ones first and then rejects
+// among accepted ones, and counts the rejects taken between the start and the copy. The
+// migration bounds are measured by migr_backlog_hold and not checked here.
+task automatic t_migr_held_rejects();
+  int x = 5;
+  int held = 0;
+  int sent = 0;
+  hot_list = '{1};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  migr_limits = 0;
+  stim.insts = '{0, 1, 2, 3, 4, 6, 7, 8};
+  window_inst = x;
+  for (int round = 0; round < 8; round++) begin
+    string what = $sformatf("migr_held_rejects round %0d", round);
+    bit [63:0] base = 64'h6a00_0000 + (64'(round) << 12);
+    bit [31:0] mid = stim.mid_price(x);
+    bit [31:0] tick = model.active[x].tick;
+    int c = chan_of(x);
+    int e;
+    bit was_bound;
+    longint marker;
+    longint last_old;
+    longint seen_hs;
+    int moved;
+    int in_round = 0;
+    bit [63:0] tags[$];
+
+    // A book and background traffic, then the burst
+    for (int k = 0; k < 8; k++)
+    send_add(x, k[0], base + 64'(k), k[0] ? mid + tick * (1 + k) : mid - tick * k, 32'(5 + k));
+    for (int k = 0; k < 40; k++) begin
+      beat_t d;
+      bit last;
+      stim.next(d, last);
+      stim.inject(d, last);
+    end
+    wait_injected();
+    if (migr_hot_request(x)) migr_request(x, 0);
+    else migr_request(x, 1);
+    e = move_engine(x);
+    was_bound = model.engine_of(x) >= 0;
+    wait_idle(what);
+
+    // The marker, then messages of x with rejects among them
+    window_hs.delete();
+    seen_hs = epoch_hs;
+    migr_marker();
+    for (int k = 0; k < 24; k++) begin
+      bit [63:0] id = base + 64'h200 + 64'(k);
+      case ((k < 2) ? 0 : k % 3)
+        0: send_add(x, 0, id, mid - tick * 32'(30 + k), 2);
+        1: begin
+          bit [3:0] typ = (round % 3 == 0) ? 4'd0 : (round % 3 == 1) ? 4'(11 + k % 5) : `OB_T_ADD;
+          stim.inject(mk_beat(typ, 4'(c), peek_seq(c), 16'(x), 0, id, mid - tick * 40, 3, 0),
+                      typ != `OB_T_ADD);
+          tags.push_back(id);
+          if (k % 4 == 0) send_msg(`OB_T_EXECUTE, x, 0, base + 64'(k % 8), 0, 1);
+        end
+        default: begin
+          // A stale sequence on the channel of x, or on that of inst 0 once it is synchronized
+          int sc = (k % 4 == 3 && model.sync[chan_of(0)]) ? chan_of(0) : c;
+          stim.inject(mk_beat(`OB_T_ADD, 4'(sc), peek_seq(sc) - 1, 16'(x), 1, id, mid + tick * 40,
+                              3, 0), 1);
+          tags.push_back(id);
+        end
+      endcase
+    end
+    copy_seen(e, was_bound, last_old, what);
+    marker = epoch_hs;
+    if (marker == seen_hs) error($sformatf("%s: the marker was not taken before the copy", what));
+    migr_settle(1, 1, what, moved);
+    drain();
+    foreach (tags[k]) if (in_window(tags[k], marker, last_old)) in_round++;
+    sent += tags.size();
+    held += in_round;
+    $display("NOTE %s: %0d of %0d rejects of inst %0d taken between the start and the copy", what,
+             in_round, tags.size(), x);
+  end
+  window_inst = -1;
+  migr_report("migr_held_rejects");
+  $display("NOTE migr_held_rejects: %0d of %0d rejects taken between the start and the copy", held,
+           sent);
+  if (model.rej_count[`OB_R_BAD_TYPE] == 0 || model.rej_count[`OB_R_SEQ_STALE] == 0)
+    error("no BAD_TYPE or no SEQ_STALE reject was made");
+  if (held == 0) error("no reject was taken between the start of a migration and its copy");
+endtask
+
+// STALE ACROSS THE COPY
+// Changes of the stale state of x taken between the start of its migration and the copy: a gap
+// on its channel carried by another instrument, by a held ADD of x and by a held reject of x,
+// and snapshots, one of them with a gap inside it. Each held message carries the stale flag of
+// its own check stage, and the copy carries that of the last m_bbo record of x, so the first
+// held message after the change makes an m_bbo record although it changes no price. The
+// scoreboard checks every record against the model, and each round ends with the stale flag of
+// the model, of the last m_bbo record and of the read port against the rule.
+task automatic t_migr_stale_copy();
+  int x = 4;
+  int y = 20;  // on the channel of x
+  int landed = 0;
+  bit want[6] = '{1, 0, 1, 1, 0, 1};
+  hot_list = '{1};
+  bringup(32);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  migr_limits = 0;
+  stim.insts = '{0, 2, 3, 5, 6, 7, 8};
+  window_inst = x;
+  window_other = y;
+  for (int round = 0; round < 6; round++) begin
+    string what = $sformatf("migr_stale_copy round %0d", round);
+    bit [63:0] base = 64'h6c00_0000 + (64'(round) << 12);
+    bit [63:0] carrier = base + 64'h300;
+    bit [31:0] mid = stim.mid_price(x);
+    bit [31:0] tick = model.active[x].tick;
+    int c = chan_of(x);
+    bit snapshot = (round == 1 || round == 3 || round == 4);
+    int e;
+    bit was_bound;
+    longint marker;
+    longint last_old;
+    longint seen_hs;
+    longint at;
+    int moved;
+
+    // A book on the path x has now, background traffic, then the burst
+    if (round == 0)
+      for (int k = 0; k < 10; k++)
+      send_add(x, k[0], base + 64'(k), k[0] ? mid + tick * (1 + k) : mid - tick * k, 32'(5 + k));
+    for (int k = 0; k < 40; k++) begin
+      beat_t d;
+      bit last;
+      stim.next(d, last);
+      stim.inject(d, last);
+    end
+    wait_injected();
+    migr_request(x, !migr_hot_request(x));
+    e = move_engine(x);
+    was_bound = model.engine_of(x) >= 0;
+    wait_idle(what);
+
+    // The marker, deep ADDs of x, the change of stale state as the third message, and deep ADDs
+    // that change no price
+    window_hs.delete();
+    window_snap_end = -1;
+    seen_hs = epoch_hs;
+    migr_marker();
+    for (int k = 0; k < (snapshot ? 0 : 2); k++)
+    send_add(x, 0, base + 64'h200 + 64'(k), mid - tick * 32'(30 + k), 2);
+    case (round)
+      0: begin
+        skip_seq(c, 3);
+        send_add(y, 0, carrier, stim.mid_price(y) - model.active[y].tick * 5, 4);
+      end
+      2: begin
+        skip_seq(c, 2);
+        send_add(x, 0, carrier, mid - tick * 33, 4);
+      end
+      5: begin
+        // Rejected for its price band, reason 5, which still marks the gap
+        skip_seq(c, 4);
+        send_add(x, 1, carrier, model.active[x].hi + tick, 4);
+      end
+      default: begin
+        // The SNAP_END is the third message, and the book is filled again by ADDs after it
+        send_msg(`OB_T_SNAP_BEGIN, x, 0, 0, 0, 0);
+        if (round == 3) begin
+          skip_seq(c, 3);
+          send_add(y, 0, carrier, stim.mid_price(y) - model.active[y].tick * 5, 4);
+        end else send_msg(`OB_T_SNAP_LEVEL, x, 0, base + 64'h310, mid - tick, 7);
+        send_msg(`OB_T_SNAP_END, x, 0, 0, 0, 0);
+        send_add(x, 0, base + 64'h311, mid - 2 * tick, 3);
+        send_add(x, 1, base + 64'h312, mid + tick, 6);
+      end
+    endcase
+    for (int k = 0; k < 8; k++)
+    send_add(x, 0, base + 64'h400 + 64'(k), mid - tick * 32'(30 + k % 6), 1);
+    copy_seen(e, was_bound, last_old, what);
+    marker = epoch_hs;
+    if (marker == seen_hs) error($sformatf("%s: the marker was not taken before the copy", what));
+    migr_settle(1, 1, what, moved);
+    drain();
+
+    // Where the change landed against the start and the copy
+    at = snapshot ? window_snap_end : (window_hs.exists(carrier) ? window_hs[carrier] : -1);
+    if (at > marker + MIGR_START_MARGIN && at < last_old) landed++;
+    $display("NOTE %s: change taken %0d cycles after the marker, copy seen after %0d, stale %0d",
+             what, at - marker, last_old - marker, want[round]);
+    expect_stale(x, want[round], 1, what);
+  end
+  window_inst = -1;
+  window_other = -1;
+  migr_report("migr_stale_copy");
+  $display("NOTE migr_stale_copy: %0d of 6 changes taken between the start and the copy", landed);
+  if (landed == 0) error("no change of stale state was taken between the start and the copy");
+endtask
+
+// BACKLOG AT A MARKER WITH THE FIFO EMPTY
+// Design review R49. Every message is on x at the rated input, so each drain hold leaves a
+// backlog of x in the FIFO. The commit of the next move is made while a migration runs, and
+// once MIGR_COUNT shows its end the input stops until FIFO_LEVEL bits 9:0 read 0, and the next
+// marker is the first beat after that read. The FIFO is then empty at the marker's handshake, as
+// the migration bounds require, while the issue queue and the check stages can still hold
+// messages of x. For each migration the test reads MIGR_WORST and checks bits 31:16 (cycles in
+// which it held the check stage) against MIGR_STALL_LIMIT and bits 15:0 against MIGR_LIMIT,
+// and gives the FIFO level read right after its end.
+task automatic t_migr_backlog_hold();
+  int x = 6;
+  int rounds = 24;
+  int backlog_worst = 0;
+  int over = 0;
+  int moved;
+  bit [31:0] count;
+  hot_list = '{0};
+  bringup(16);
+  migr_start();
+  count = migr_count_seen;
+  rd_on = 1;
+  drv_period = 2;
+  stim.insts = '{x};
+  stim.live_target = 40;
+  stim.span = 60;
+  start_gen(64'd1 << 40);
+  wait_taken(2000);
+  migr_request(x, !migr_hot_request(x));
+  for (int round = 0; round < rounds; round++) begin
+    string what = $sformatf("migr_backlog_hold round %0d", round);
+    bit [31:0] v;
+    int now;
+    int high;
+    int guard = 0;
+    pause_feed();
+    fifo_wait_empty(what);
+    migr_marker();
+    drv_pause = 0;
+
+    // The next commit once the marker has acted, then the end of this migration
+    do begin
+      csr_read(`OB_A_EPOCH, v);
+      if (++guard > 20000) begin
+        error($sformatf("%s: the marker never acted", what));
+        break;
+      end
+    end while (v[15:0] != 16'(migr_epoch - 1));
+    if (round < rounds - 1) migr_request(x, !migr_hot_request(x));
+    guard = 0;
+    do begin
+      csr_read(`OB_A_MIGR_COUNT, v);
+      if (++guard > 20000) begin
+        error($sformatf("%s: the migration never ended", what));
+        break;
+      end
+    end while (v == count);
+    fifo_level(now, high);
+    if (v != count + 1) error($sformatf("%s: MIGR_COUNT rose by %0d, expected 1", what, v - count));
+    count = v;
+    csr_read(`OB_A_MIGR_WORST, v);
+    csr_write(`OB_A_MIGR_WORST, 0);
+    $display("NOTE %s: held the check stage %0d cycles, length %0d cycles, FIFO level %0d after the end",
+             what, v[31:16], v[15:0], now);
+    if (v[31:16] > MIGR_STALL_LIMIT) begin
+      error($sformatf("%s: migration held the check stage %0d cycles, limit %0d", what, v[31:16],
+                      MIGR_STALL_LIMIT));
+      over++;
+    end
+    if (v[15:0] > MIGR_LIMIT)
+      error($sformatf("%s: migration took %0d cycles, limit %0d", what, v[15:0], MIGR_LIMIT));
+    if (int'(v[31:16]) > migr_worst_stall) migr_worst_stall = int'(v[31:16]);
+    if (int'(v[15:0]) > migr_worst_time) migr_worst_time = int'(v[15:0]);
+    if (now > backlog_worst) backlog_worst = now;
+  end
+  migr_count_seen = count;
+  migr_limits = 0;
+  migr_settle(0, 0, "migr_backlog_hold, end", moved);
+  gen_left = 0;
+  migr_total += rounds;
+  migr_report("migr_backlog_hold");
+  $display("NOTE migr_backlog_hold: FIFO level after an end up to %0d, %0d of %0d holds over %0d cycles",
+           backlog_worst, over, rounds, MIGR_STALL_LIMIT);
+  if (backlog_worst == 0) error("no drain hold left a backlog in the FIFO");
+endtask
