@@ -629,17 +629,46 @@ found by a run or by reasoning.
   (now stated). R41 and R44 were checked against the RTL by reading only.
   None of them has a test yet.
 - The seven questions that the review of the drain hold left open are
-  settled in the Migration section of the specification, but no test has
-  been written from the new rules yet. Two of them are not met by the
-  RTL, by reading only. ob_migr chooses the next move with no ageing, so
-  markers that change hot requests faster than migrations end can hold a
-  move back with no limit (design review R48), where the specification
-  now takes moves owed from earlier markers first. ob_migr_chk
-  (`a_start_order`) and the ob_migr unit bench check the old order, which
-  differs only while a marker finds earlier moves still owed. The FIFO
-  condition of the migration bounds does not see a backlog of the
-  instrument in the issue queue and the check stages, and with such a
-  backlog the check stage can be held a few cycles over 32 (R49).
+  settled in the Migration section of the specification, and four
+  top-level tests now run the new rules (figures from
+  `dv/tb/run_tests.sh`, seed 1). The RTL does not meet the order rule.
+  ob_migr chooses the next move with no ageing (design review R48), where
+  the specification takes moves owed from earlier markers first, and
+  ob_migr_chk (`a_start_order`) and the ob_migr unit bench check the old
+  order. `migr_order_age` is listed known for this, because the ageing is
+  being built on another branch. In its first part m_depth is held, so the
+  unbind of instrument 1, owed from a marker that also owes the bind of
+  instrument 100, stays open while a second marker requests 1 again. Once
+  m_depth moves, BIND 0 reads 0x80000001, the bind of 1 ahead of the bind
+  of 100, and the binding ends with 1 on engine 0 and 100 on engine 1,
+  where the model has them the other way round.
+- The second part of `migr_order_age` runs the case of R48 at the rated
+  input with the outputs ready and 60% of the messages on instrument 1.
+  Software toggled the request of 1 every 74 cycles (a COMMIT, a read of
+  MIGR_STATUS and a marker, 85 toggles), no marker was sent while
+  MIGR_STATUS.BUSY read 1, and the bind of 100 was seen 163 cycles after
+  its marker. That part therefore did not reach the case of R48, which it
+  reaches only if a migration outlasts a COMMIT and its marker. A run of
+  it with 80% of the messages on instrument 1 was stopped by ob_migr_chk
+  `a_stall_bound`, a check stage held 33 cycles in one migration. Its
+  markers were not sent with the FIFO empty, where the specification
+  gives no bound, but the checker asserts 32 cycles whatever the FIFO
+  held at the marker. The migration was not traced, so whether this is
+  R42 or the checker is stricter than the specification is not known.
+- R49 was not reproduced. `migr_backlog_hold` puts every message on one
+  instrument, commits the next move while a migration runs, and sends the
+  next marker as the first beat after FIFO_LEVEL reads 0, right after the
+  migration has ended. In 24 migrations MIGR_WORST showed at most 28
+  cycles of check-stage hold and 61 cycles of length, with up to 11
+  messages in the FIFO after an end, where R49 expects 13 to 16. The test
+  reads the registers only, so whether the issue queue and the check
+  stages held the backlog of R49 at a marker is not known.
+- `migr_held_rejects` and `migr_stale_copy` pass. With the FIFO and the
+  issue queue empty at the marker the copy is seen in BIND within about
+  ten cycles of the marker, so only some of their messages are shown to
+  fall between the start and the copy: 12 of the 120 BAD_TYPE and
+  SEQ_STALE rejects, and 5 of the 6 changes of stale state. The records
+  of the others are checked in order against the model all the same.
 - Where held messages of a migrating instrument and later messages of
   other instruments compete for the places of one bucket or of the overflow
   CAM, and for the CAM between messages of different instruments that pass
