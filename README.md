@@ -650,11 +650,12 @@ found by a run or by reasoning.
   its marker. That part therefore did not reach the case of R48, which it
   reaches only if a migration outlasts a COMMIT and its marker. A run of
   it with 80% of the messages on instrument 1 was stopped by ob_migr_chk
-  `a_stall_bound`, a check stage held 33 cycles in one migration. Its
-  markers were not sent with the FIFO empty, where the specification
-  gives no bound, but the checker asserts 32 cycles whatever the FIFO
-  held at the marker. The migration was not traced, so whether this is
-  R42 or the checker is stricter than the specification is not known.
+  `a_stall_bound`, a check stage held 33 cycles in one migration. Only
+  the first marker of that part is sent with the FIFO empty, and the
+  specification bounds the hold only for moves owed from such a marker,
+  while the checker asserts 32 cycles whatever the FIFO held. The
+  migration was not traced, so whether this is R42 or a checker stricter
+  than the specification is not known.
 - R49 was not reproduced. `migr_backlog_hold` puts every message on one
   instrument, commits the next move while a migration runs, and sends the
   next marker as the first beat after FIFO_LEVEL reads 0, right after the
