@@ -46,31 +46,30 @@ module ob_plan_chk (
   localparam int Recent = 4;
   logic [Recent-1:0] recent_valid;
   logic [15:0] recent_inst[Recent];
-  logic [3:0] last_type;
-  logic [63:0] last_id;
-  logic [31:0] last_qty;
-  logic last_valid;
+  logic [Recent-1:0] recent_hot;
+  logic [Recent-1:0] recent_any;  // any operation, fills and copies included
 
   always_ff @(posedge clk) begin
     if (off) begin
       recent_valid <= '0;
-      last_valid   <= 1'b0;
+      recent_hot   <= '0;
+      recent_any   <= '0;
     end else begin
       recent_valid <= {recent_valid[Recent-2:0], iss_msg};
-      last_valid   <= iss_msg;
+      recent_hot   <= {recent_hot[Recent-2:0], iss_msg && !iss_cold};
+      recent_any   <= {recent_any[Recent-2:0], iss_valid};
     end
     recent_inst[0] <= iss_inst;
     for (int k = 1; k < Recent; k++) recent_inst[k] <= recent_inst[k-1];
-    last_type <= iss_type;
-    last_id   <= iss_op[`OB_OP_ID];
-    last_qty  <= iss_op[`OB_OP_QTY];
   end
 
   logic inflight_any;
+  logic inflight_hot;
   logic inflight_same;
 
   always_comb begin
     inflight_any  = |recent_valid;
+    inflight_hot  = |recent_hot;
     inflight_same = 1'b0;
     for (int k = 0; k < Recent; k++) begin
       if (recent_valid[k] && (recent_inst[k] == iss_inst)) inflight_same = 1'b1;
@@ -81,7 +80,7 @@ module ob_plan_chk (
   wire depth_take = m_depth_tvalid && m_depth_tready;
   wire depth_reject = depth_take && (m_depth_tdata[`OB_DREC_KIND] == `OB_KIND_REJECT);
   wire [3:0] reject_reason = m_depth_tdata[`OB_DREC_REASON];
-  wire [3:0] reject_type = m_depth_tdata[`OB_DREC_TYPE];
+  wire [3:0] record_type = m_depth_tdata[`OB_DREC_TYPE];
   wire bbo_take = m_bbo_tvalid && m_bbo_tready;
 
   // MESSAGE TYPES ON EACH PATH
@@ -123,8 +122,10 @@ module ob_plan_chk (
   cover property (@(posedge clk) disable iff (off) iss_msg && !iss_cold && iss_type == `OB_T_SNAP_LEVEL);
   p_hot_snap_end :
   cover property (@(posedge clk) disable iff (off) iss_msg && !iss_cold && iss_type == `OB_T_SNAP_END);
+  // An EPOCH belongs to no instrument and always takes the cold path, so its
+  // hot case is a marker issued while a message of an engine is in flight.
   p_hot_epoch :
-  cover property (@(posedge clk) disable iff (off) iss_msg && !iss_cold && iss_type == `OB_T_EPOCH);
+  cover property (@(posedge clk) disable iff (off) iss_msg && iss_type == `OB_T_EPOCH && inflight_hot);
 
   // REJECT REASONS
   p_reject_bad_type :
@@ -150,15 +151,88 @@ module ob_plan_chk (
   p_reject_snap_state :
   cover property (@(posedge clk) disable iff (off) depth_reject && reject_reason == `OB_R_SNAP_STATE);
 
+  // EXECUTE RIGHT AFTER THE INSERT
+  // One instrument issues at most every other cycle, so an EXECUTE two cycles
+  // after an ADD, with no operation of the instrument between, is its next
+  // operation. The pair is kept by channel and sequence until its records
+  // show that the ADD inserted the best level and the EXECUTE deleted it.
+  localparam int Pairs = 8;
+  logic        add_back_valid[2];  // accepted ADD one and two cycles ago
+  logic [63:0] add_back_id   [2];
+  logic [31:0] add_back_qty  [2];
+  logic [31:0] add_back_seq  [2];
+  logic        pair_valid    [Pairs];
+  logic        pair_inserted [Pairs];
+  logic [15:0] pair_inst     [Pairs];
+  logic [ 3:0] pair_chan     [Pairs];
+  logic [31:0] pair_add_seq  [Pairs];
+  logic [31:0] pair_exec_seq [Pairs];
+  logic [$clog2(Pairs)-1:0] pair_next;
+
+  wire pair_issue = iss_msg && iss_type == `OB_T_EXECUTE && add_back_valid[1] &&
+      recent_inst[1] == iss_inst && add_back_id[1] == iss_op[`OB_OP_ID] &&
+      add_back_qty[1] == iss_op[`OB_OP_QTY] && !(recent_any[0] && recent_inst[0] == iss_inst);
+
+  wire [`OB_CHG_W-1:0] depth_chg0 = m_depth_tdata[`OB_DREC_CHG0+:`OB_CHG_W];
+  wire [`OB_CHG_W-1:0] depth_chg1 = m_depth_tdata[`OB_DREC_CHG0+`OB_CHG_W+:`OB_CHG_W];
+  wire depth_level = depth_take && (m_depth_tdata[`OB_DREC_KIND] == `OB_KIND_LEVEL);
+  wire best_insert = depth_chg1[`OB_CHG_OP] == `OB_CHG_INSERT && depth_chg1[`OB_CHG_INDEX] == 0;
+  wire best_delete = depth_chg0[`OB_CHG_OP] == `OB_CHG_DELETE && depth_chg0[`OB_CHG_INDEX] == 0;
+
+  logic [Pairs-1:0] pair_add_rec;
+  logic [Pairs-1:0] pair_exec_rec;
+  logic pair_emptied;
+
+  always_comb begin
+    pair_emptied = 1'b0;
+    for (int k = 0; k < Pairs; k++) begin
+      logic mine;
+      mine = pair_valid[k] && depth_level && m_depth_tdata[`OB_DREC_INST] == pair_inst[k] &&
+          m_depth_tdata[`OB_DREC_CHAN] == pair_chan[k];
+      pair_add_rec[k] = mine && record_type == `OB_T_ADD &&
+          m_depth_tdata[`OB_DREC_SEQ] == pair_add_seq[k];
+      pair_exec_rec[k] = mine && record_type == `OB_T_EXECUTE &&
+          m_depth_tdata[`OB_DREC_SEQ] == pair_exec_seq[k];
+      if (pair_exec_rec[k] && pair_inserted[k] && best_delete) pair_emptied = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (off) begin
+      add_back_valid <= '{1'b0, 1'b0};
+      pair_valid     <= '{default: 1'b0};
+      pair_next      <= '0;
+    end else begin
+      add_back_valid[0] <= iss_msg && iss_type == `OB_T_ADD;
+      add_back_valid[1] <= add_back_valid[0];
+      for (int k = 0; k < Pairs; k++) begin
+        if (pair_add_rec[k]) pair_inserted[k] <= best_insert;
+        if (pair_exec_rec[k]) pair_valid[k] <= 1'b0;
+      end
+      if (pair_issue) begin
+        pair_valid[pair_next]    <= 1'b1;
+        pair_inserted[pair_next] <= 1'b0;
+        pair_inst[pair_next]     <= iss_inst;
+        pair_chan[pair_next]     <= iss_op[`OB_OP_CHAN];
+        pair_add_seq[pair_next]  <= add_back_seq[1];
+        pair_exec_seq[pair_next] <= iss_op[`OB_OP_SEQ];
+        pair_next                <= pair_next + 1'b1;
+      end
+    end
+    add_back_id[0]  <= iss_op[`OB_OP_ID];
+    add_back_qty[0] <= iss_op[`OB_OP_QTY];
+    add_back_seq[0] <= iss_op[`OB_OP_SEQ];
+    add_back_id[1]  <= add_back_id[0];
+    add_back_qty[1] <= add_back_qty[0];
+    add_back_seq[1] <= add_back_seq[0];
+  end
+
   // CORNER CASES
-  // An EXECUTE of the whole order that an ADD issued in the cycle before
   p_exec_after_insert :
-  cover property (@(posedge clk) disable iff (off)
-      iss_msg && iss_type == `OB_T_EXECUTE && last_valid && last_type == `OB_T_ADD &&
-      recent_inst[0] == iss_inst && last_id == iss_op[`OB_OP_ID] && last_qty == iss_op[`OB_OP_QTY]);
+  cover property (@(posedge clk) disable iff (off) pair_emptied);
   p_delete_unknown :
   cover property (@(posedge clk) disable iff (off)
-      depth_reject && reject_reason == `OB_R_UNKNOWN && reject_type == `OB_T_DELETE);
+      depth_reject && reject_reason == `OB_R_UNKNOWN && record_type == `OB_T_DELETE);
   p_snap_inflight :
   cover property (@(posedge clk) disable iff (off) iss_msg && iss_type == `OB_T_SNAP_BEGIN && inflight_same);
   p_clear_migrating :
@@ -173,7 +247,7 @@ module ob_plan_chk (
   // TABLE_FULL is given only when the bucket and the overflow CAM are both full
   p_bucket_cam_full :
   cover property (@(posedge clk) disable iff (off)
-      depth_reject && reject_reason == `OB_R_TABLE_FULL && reject_type == `OB_T_ADD);
+      depth_reject && reject_reason == `OB_R_TABLE_FULL && record_type == `OB_T_ADD);
 
   // REFILL ENDINGS
   localparam logic [3:0] RescanIdle = 4'd0;
