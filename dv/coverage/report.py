@@ -2,8 +2,9 @@
 """Gate of make coverage, read from the data file that verilator_coverage merged.
 
 Line and branch points of rtl/ are counted once per source point, hit when
-any instance hit them. Cover properties whose label starts with p_ are the
-test plan's and each must be hit, merged over the instances of one path.
+any instance hit them, and each unit (source file) and the total must reach
+the gate. Cover properties whose label starts with p_ are the test plan's and
+each must be hit, merged over the instances of one path.
 """
 import os
 import re
@@ -83,6 +84,8 @@ def main():
             totals[kind][0] += hit
             totals[kind][1] += total
             row.append(f"{hit:5}/{total:<5} {percent(hit, total):5.1f}%" if total else "-")
+            if kind != "toggle" and total and percent(hit, total) < GATE:
+                fail.append(f"{path} {kind} coverage {percent(hit, total):.1f}% is below {GATE:.0f}%")
         print(f"{path[4:]:28} {row[0]:>16} {row[1]:>16} {row[2]:>18}")
     listed = [text.strip() for text in open("rtl/ob.f") if re.match(r"rtl/.*\.v$", text.strip())]
     for path in listed:
