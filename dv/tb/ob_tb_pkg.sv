@@ -93,6 +93,8 @@ package ob_tb_pkg;
     bit [31:0] ord_qty;
     bit        bbo_rule;  // accepted message of an instrument
     bit        live;      // stale or snapshot open after the message
+    bit        dup_v;     // the lookup found the key in a way and in the CAM
+    bit        dup_side;  // side of the way copy, which faults
     drec_t     head;
     longint    pos;
   } bop_t;
@@ -431,6 +433,8 @@ package ob_tb_pkg;
     int dead_hi[int][int];
     bit dead_hold[int];  // set by a test that knows the walk has not taken the instrument up
     longint dead_undecided;  // placements that the walk's progress decides
+    // CAM copies of live keys that a test wrote through a backdoor, which no message can do
+    order_t dup_copy[bit [79:0]];
 
     // Committed books: the state after the last record taken from m_depth, with the book
     // actions of the records still due
@@ -970,6 +974,43 @@ package ob_tb_pkg;
         orders.delete(okey(inst, pool[inst][k]));
       end
       pool[inst].delete();
+      begin
+        bit [79:0] doubled[$];
+        foreach (dup_copy[key]) if (key[79:64] == inst) doubled.push_back(key);
+        foreach (doubled[k]) begin
+          cam_used--;
+          dup_copy.delete(doubled[k]);
+        end
+      end
+    endfunction
+
+    // A second copy of a live key placed in a free CAM entry. Lookups find both copies and
+    // use the way copy with a DUP_KEY fault on its side, until the way copy is removed and
+    // the CAM copy is the live order.
+    function void place_dup(bit [15:0] inst, bit [63:0] id, bit side, bit [31:0] price,
+                            bit [31:0] qty);
+      order_t o;
+      o.side = side;
+      o.price = price;
+      o.qty = qty;
+      o.in_cam = 1;
+      o.bucket = bucket_of(hash_key, inst, id);
+      o.pidx = 0;
+      dup_copy[okey(inst, id)] = o;
+      cam_used++;
+      if (cam_used > cam_high) cam_high = cam_used;
+    endfunction
+
+    // The way copy of a doubled key has gone, so the CAM copy is found alone from now on
+    function void dup_promote(bit [15:0] inst, bit [63:0] id);
+      bit [79:0] key = okey(inst, id);
+      order_t o;
+      if (!dup_copy.exists(key) || orders.exists(key)) return;
+      o = dup_copy[key];
+      o.pidx = pool[inst].size();
+      pool[inst].push_back(id);
+      orders[key] = o;
+      dup_copy.delete(key);
     endfunction
 
     function bit table_full(bit [15:0] inst, bit [63:0] id);
@@ -1200,6 +1241,16 @@ package ob_tb_pkg;
         end
       end
 
+      // A lookup that finds a key in a way and in the CAM faults the side of the way copy. Every
+      // type that reaches the order table looks up its key, rejected there or not.
+      if (typ != `OB_T_EPOCH && dup_copy.exists(okey(inst, id)) && orders.exists(okey(inst, id)) &&
+          (typ == `OB_T_ADD || typ == `OB_T_SNAP_LEVEL || typ == `OB_T_MODIFY ||
+           typ == `OB_T_EXECUTE || typ == `OB_T_CANCEL || typ == `OB_T_DELETE) &&
+          (rej == `OB_R_NONE || rej == `OB_R_DUP_ORDER || (rej == `OB_R_BAD_QTY && qty != 0))) begin
+        op.dup_v = 1;
+        op.dup_side = orders[okey(inst, id)].side;
+      end
+
       // A DISABLED reject marks its own instrument stale, because its book missed an update
       if (rej == `OB_R_DISABLED) begin
         bit was_live = live_stale(inst);
@@ -1213,6 +1264,11 @@ package ob_tb_pkg;
         rej_count[rej]++;
         total_rej[rej]++;
         rejected++;
+        if (op.dup_v) begin
+          raise_fault(int'(inst), book[inst][op.dup_side], CAUSE_DUP_KEY);
+          fault_count++;
+          total_fault++;
+        end
         if (typ != `OB_T_EPOCH && inst < INSTS) begin
           op.head = res.drec;
           pend_ops[inst].push_back(op);
@@ -1252,6 +1308,7 @@ package ob_tb_pkg;
           end
           default: begin
             table_level(typ, inst, id, d[`OB_MSG_SIDE], price, qty, op);
+            if (op.dup_v) dup_promote(inst, id);
             res.drec[`OB_DREC_KIND] = `OB_KIND_LEVEL;
           end
         endcase
@@ -1346,6 +1403,7 @@ package ob_tb_pkg;
         sides[0].clear();
         sides[1].clear();
       end
+      if (op.dup_v) raise_fault(inst, sides[op.dup_side], CAUSE_DUP_KEY);
       if (op.level) book_level(inst, sides[op.side], op, res);
       if (!op.bbo_rule) return;
       res.sig_v   = 1;

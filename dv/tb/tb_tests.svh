@@ -2340,6 +2340,8 @@ endtask
 `include "tests_migr.svh"
 // Counters, the integrity-fault interrupt, the register bus and the register header
 `include "tests_counters.svh"
+// Backdoor fault tests and the other tests that close coverage
+`include "tests_cover.svh"
 
 // The traffic of rate_hot_latency with refills kept open on deep books of the engine's
 // instrument and of cold instruments. The latency limits and the input rate must hold. The deep
@@ -2565,8 +2567,12 @@ task automatic run_test(string name);
     "csr_bus": t_csr_bus();
     "regs_header": t_regs_header();
     default: begin
-      $display("TEST FAIL %s: no such test", name);
-      $fatal(1, "no such test");
+      bit found;
+      run_cover_test(name, found);
+      if (!found) begin
+        $display("TEST FAIL %s: no such test", name);
+        $fatal(1, "no such test");
+      end
     end
   endcase
   end_test();

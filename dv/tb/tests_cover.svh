@@ -1,0 +1,254 @@
+// BACKDOOR WRITES
+// BEYOND_OVER and DUP_KEY cannot be raised from s_msg, so these tasks write the design state
+// that would raise them through hierarchical references into the RAM models and the CAM
+// registers, and tell the model. The instrument must be quiet, so that no row or bucket of it
+// is held in a pipeline.
+function automatic bit [`OB_SIDE_W-1:0] backdoor_side_read(int inst, int side);
+  int addr = inst / 2;
+  case (2 * (inst % 2) + side)
+    0: return dut.u_cold.u_rows.g_bank[0].u_bid_state.mem[addr];
+    1: return dut.u_cold.u_rows.g_bank[0].u_ask_state.mem[addr];
+    2: return dut.u_cold.u_rows.g_bank[1].u_bid_state.mem[addr];
+    default: return dut.u_cold.u_rows.g_bank[1].u_ask_state.mem[addr];
+  endcase
+endfunction
+
+function automatic void backdoor_side_write(int inst, int side, bit [`OB_SIDE_W-1:0] state);
+  int addr = inst / 2;
+  case (2 * (inst % 2) + side)
+    0: dut.u_cold.u_rows.g_bank[0].u_bid_state.mem[addr] = state;
+    1: dut.u_cold.u_rows.g_bank[0].u_ask_state.mem[addr] = state;
+    2: dut.u_cold.u_rows.g_bank[1].u_bid_state.mem[addr] = state;
+    default: dut.u_cold.u_rows.g_bank[1].u_ask_state.mem[addr] = state;
+  endcase
+endfunction
+
+// Sets the beyond counters of a cold side, after checking them against the model
+task automatic backdoor_beyond(int inst, int side, longint bcnt, longint bqty);
+  bit [`OB_SIDE_W-1:0] state;
+  ob_book_side s = model.book[inst][side];
+  if (model.engine_of(inst) >= 0) error($sformatf("backdoor: inst %0d is on an engine", inst));
+  wait_cycles(20);
+  state = backdoor_side_read(inst, side);
+  if (longint'(state[`OB_SIDE_BCNT]) != longint'(s.bcnt) ||
+      longint'(state[`OB_SIDE_BQTY]) != longint'(s.bqty))
+    error($sformatf("backdoor: side state of inst %0d side %0d holds %0d orders and %0d beyond, model %0d and %0d",
+                    inst, side, state[`OB_SIDE_BCNT], state[`OB_SIDE_BQTY], s.bcnt, s.bqty));
+  state[`OB_SIDE_BCNT] = `OB_BCNT_W'(bcnt);
+  state[`OB_SIDE_BQTY] = `OB_BQTY_W'(bqty);
+  backdoor_side_write(inst, side, state);
+  s.bcnt = `OB_BCNT_W'(bcnt);
+  s.bqty = `OB_BQTY_W'(bqty);
+  model.cbook[inst][side].bcnt = s.bcnt;
+  model.cbook[inst][side].bqty = s.bqty;
+  $display("NOTE backdoor: inst %0d side %0d beyond counters set to %0d orders, quantity %0d", inst,
+           side, bcnt, bqty);
+endtask
+
+// Copies the way slot of a live key into CAM entry 0 with another side, price and quantity
+task automatic backdoor_cam_copy(int inst, bit [63:0] id, bit side, bit [31:0] price,
+                                 bit [31:0] qty);
+  int b = bucket_of(model.hash_key, 16'(inst), id);
+  int row = b / 2;
+  bit [`OB_WAYS*`OB_SLOT_W-1:0] image;
+  bit [`OB_SLOT_W-1:0] slot;
+  bit found = 0;
+  wait_cycles(20);
+  if (b % 2 == 0) image = dut.u_otab.g_bank[0].u_ram.mem[row];
+  else image = dut.u_otab.g_bank[1].u_ram.mem[row];
+  for (int w = 0; w < `OB_WAYS; w++) begin
+    bit [`OB_SLOT_W-1:0] way_slot = image[w*`OB_SLOT_W+:`OB_SLOT_W];
+    if (way_slot[`OB_SLOT_VALID] && way_slot[`OB_SLOT_ID] == id &&
+        int'(way_slot[`OB_SLOT_INST]) == inst) begin
+      slot  = way_slot;
+      found = 1;
+    end
+  end
+  if (!found) begin
+    error($sformatf("backdoor: key %0h of inst %0d is in no way of bucket %0d", id, inst, b));
+    return;
+  end
+  if (dut.u_otab.u_cam.g_bank[0].u_bank.valid_reg[0] !== 1'b0) begin
+    error("backdoor: CAM entry 0 is taken");
+    return;
+  end
+  slot[`OB_SLOT_SIDE] = side;
+  slot[`OB_SLOT_PRICE] = price;
+  slot[`OB_SLOT_QTY] = qty;
+  dut.u_otab.u_cam.g_bank[0].u_bank.slot_reg[0] = slot;
+  dut.u_otab.u_cam.g_bank[0].u_bank.valid_reg[0] = 1'b1;
+  dut.u_otab.u_otab_chk.double_placed = 1'b1;
+  model.place_dup(16'(inst), id, side, price, qty);
+  $display("NOTE backdoor: key %0h of inst %0d copied from bucket %0d to CAM entry 0", id, inst, b);
+endtask
+
+// FAULT CHECKS
+// FAULT, IRQ_STATUS, FAULT_COUNT and irq as the model has them, and the stale rule on the
+// record and the read port
+task automatic expect_fault(int inst, bit [4:0] cause, bit on_record, string what);
+  if (!model.fault_valid || model.fault_inst != 16'(inst) || model.fault_cause != cause)
+    error($sformatf("model: %s: FAULT valid %0d inst %0d cause %05b, expected inst %0d cause %05b",
+                    what, model.fault_valid, model.fault_inst, model.fault_cause, inst, cause));
+  irq_status_check(what);
+  expect_stale(inst, 1, on_record, what);
+endtask
+
+// TESTS
+// The beyond order count of a full bid at its limit, then an order beyond it, and the beyond
+// quantity of a full ask at its limit, then a push-out into it. The hot run moves both
+// instruments to engines after the backdoor write, so the copy carries the counters.
+task automatic t_backdoor_beyond_over(bit hot);
+  int count_inst = 5;
+  int qty_inst = 6;
+  int moved;
+  bit [31:0] v;
+  ob_book_side s;
+  bringup(16);
+  rd_on = 1;
+  model.check_cause = 1;
+  csr_write(`OB_A_IRQ_ENABLE, 1);
+  if (hot) migr_start();
+  deep_side(count_inst, 0, 70);
+  deep_side(qty_inst, 1, 70);
+  send_add(count_inst, 1, 64'(rescan_id++), rescan_price(count_inst, 1, 5), 4);
+  send_add(qty_inst, 0, 64'(rescan_id++), rescan_price(qty_inst, 0, 5), 4);
+  drain();
+  for (int k = 0; k < 2; k++) begin
+    int inst = (k == 0) ? count_inst : qty_inst;
+    s = model.book[inst][k];
+    if (s.lv.size() != LEVELS || s.bcnt == 0)
+      error($sformatf("model: inst %0d side %0d keeps %0d levels with %0d beyond orders", inst,
+                      k, s.lv.size(), s.bcnt));
+  end
+  backdoor_beyond(count_inst, 0, BCNT_MAX, longint'(model.book[count_inst][0].bqty));
+  backdoor_beyond(qty_inst, 1, longint'(model.book[qty_inst][1].bcnt), BQTY_MAX);
+  if (hot) begin
+    migr_request(count_inst, 1);
+    migr_request(qty_inst, 1);
+    migr_marker();
+    migr_settle(2, 2, "moves after the backdoor write", moved);
+    if (model.engine_of(count_inst) < 0 || model.engine_of(qty_inst) < 0)
+      error("model: instruments not on engines after the moves");
+  end
+
+  // One more beyond order pins the count
+  send_add(count_inst, 0, 64'(rescan_id++), rescan_price(count_inst, 0, 80), 3);
+  drain();
+  if (model.book[count_inst][0].bcnt != BCNT_MAX) error("model: beyond count not pinned");
+  expect_fault(count_inst, CAUSE_BEYOND_OVER, 1, "beyond count over");
+  irq_clear("the beyond count fault");
+
+  // A new best ask pushes level 63 out, whose quantity passes the limit
+  send_add(qty_inst, 1, 64'(rescan_id++), rescan_price(qty_inst, 1, -1), 2);
+  drain();
+  if (model.book[qty_inst][1].bqty != BQTY_MAX) error("model: beyond quantity not pinned");
+  expect_fault(qty_inst, CAUSE_BEYOND_OVER, 1, "beyond quantity over by a push-out");
+  csr_read(`OB_A_FAULT_COUNT, v);
+  if (v != 2) error($sformatf("FAULT_COUNT read %0d, expected 2", v));
+
+  // Recovery by CLEAR, with the status cleared after it
+  send_msg(`OB_T_CLEAR, count_inst, 0, 0, 0, 0);
+  send_msg(`OB_T_CLEAR, qty_inst, 0, 0, 0, 0);
+  send_add(count_inst, 0, 64'(rescan_id++), rescan_price(count_inst, 0, 0), 5);
+  send_add(qty_inst, 1, 64'(rescan_id++), rescan_price(qty_inst, 1, 0), 5);
+  drain();
+  expect_stale(count_inst, 0, 1, "beyond count instrument after its CLEAR");
+  expect_stale(qty_inst, 0, 1, "beyond quantity instrument after its CLEAR");
+  if (irq !== 1'b1) error("irq fell without the clearing write");
+  irq_clear("the beyond quantity fault");
+  start_gen(1000);
+endtask
+
+// A key live in a way and in the CAM: every lookup of it faults the side of the way copy, also
+// when it is rejected, until the way copy goes and the CAM copy is found alone
+task automatic t_backdoor_dup_key();
+  int inst = 7;
+  bit [63:0] id = 64'h0D0B_0001;
+  bit [31:0] v;
+  bit [31:0] faults;
+  longint bbo_before;
+  brec_t ans;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  model.check_cause = 1;
+  csr_write(`OB_A_IRQ_ENABLE, 1);
+  send_add(inst, 0, id, 5000, 10);
+  send_add(inst, 0, 64'h0D0B_0002, 5010, 5);
+  send_add(inst, 1, 64'h0D0B_0003, 5100, 8);
+  drain();
+  backdoor_cam_copy(inst, id, 1, 5200, 77);
+  wait_cycles(4);
+  csr_read(`OB_A_OCCUPANCY, v);
+  if (v[8:0] != 1) error($sformatf("OCCUPANCY shows %0d CAM entries after the backdoor write", v[8:0]));
+
+  // A DUP_ORDER reject faults the bid and makes no m_bbo record, so the read port still shows
+  // the last record until the next record of the instrument
+  bbo_before = bbo_taken;
+  send_add(inst, 1, id, 5300, 4);
+  drain();
+  if (!model.fault_valid || model.fault_cause != CAUSE_DUP_KEY || model.fault_inst != 16'(inst))
+    error("model: no DUP_KEY fault for the DUP_ORDER reject");
+  irq_status_check("ADD rejected as DUP_ORDER");
+  if (bbo_taken != bbo_before) error("m_bbo record after a DUP_ORDER reject");
+  probe_read(inst, ans);
+  if (ans[`OB_BREC_STALE]) error("read port shows stale before any record after the reject");
+  irq_clear("the fault of the DUP_ORDER reject");
+
+  // An accepted EXECUTE of part of the way copy, whose record shows the faulted side
+  send_msg(`OB_T_EXECUTE, inst, 0, id, 0, 3);
+  drain();
+  expect_fault(inst, CAUSE_DUP_KEY, 1, "EXECUTE of a doubled key");
+  irq_clear("the fault of the EXECUTE");
+
+  // BAD_QTY above the remaining quantity also looks the key up
+  send_msg(`OB_T_CANCEL, inst, 0, id, 0, 100);
+  drain();
+  expect_fault(inst, CAUSE_DUP_KEY, 0, "CANCEL rejected as BAD_QTY");
+  irq_clear("the fault of the BAD_QTY reject");
+
+  // MODIFY and DELETE act on the way copy
+  send_msg(`OB_T_MODIFY, inst, 0, id, 4990, 4);
+  drain();
+  expect_fault(inst, CAUSE_DUP_KEY, 1, "MODIFY of a doubled key");
+  irq_clear("the fault of the MODIFY");
+  send_msg(`OB_T_DELETE, inst, 0, id, 0, 0);
+  drain();
+  expect_fault(inst, CAUSE_DUP_KEY, 1, "DELETE of a doubled key");
+  irq_clear("the fault of the DELETE");
+
+  // The CAM copy alone is live, so an ADD of the key is a DUP_ORDER reject without a fault
+  csr_read(`OB_A_FAULT_COUNT, faults);
+  if (faults != 5) error($sformatf("FAULT_COUNT read %0d after five faulting lookups", faults));
+  send_add(inst, 0, id, 5020, 6);
+  drain();
+  irq_status_check("ADD of the key found in the CAM alone");
+  csr_read(`OB_A_FAULT_COUNT, v);
+  if (v != faults) error($sformatf("FAULT_COUNT rose from %0d to %0d without a doubled key", faults, v));
+
+  // CLEAR takes the CAM copy and the fault marks
+  send_msg(`OB_T_CLEAR, inst, 0, 0, 0, 0);
+  send_add(inst, 0, id, 5000, 3);
+  drain();
+  dut.u_otab.u_otab_chk.double_placed = 1'b0;
+  csr_read(`OB_A_OCCUPANCY, v);
+  if (v[8:0] != 0) error($sformatf("OCCUPANCY shows %0d CAM entries after the CLEAR", v[8:0]));
+  expect_stale(inst, 0, 1, "after the CLEAR");
+  irq_status_check("after the CLEAR");
+  start_gen(1000);
+endtask
+
+// Dispatch of the tests of this file
+task automatic run_cover_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "backdoor_beyond_over": t_backdoor_beyond_over(0);
+    "backdoor_beyond_over_hot": t_backdoor_beyond_over(1);
+    "backdoor_dup_key": t_backdoor_dup_key();
+    "backdoor_dup_key_hot": begin
+      hot_mode = 1;
+      t_backdoor_dup_key();
+    end
+    default: found = 0;
+  endcase
+endtask
