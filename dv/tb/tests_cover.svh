@@ -238,6 +238,117 @@ task automatic t_backdoor_dup_key();
   start_gen(1000);
 endtask
 
+// A MODIFY of one of two orders at the worst of 64 kept levels to a price between kept levels.
+// The insert pushes out the worst level after the sub has taken the order from it, on a bid
+// without beyond orders and on an ask with them.
+task automatic t_modify_push_sub();
+  int inst = 9;
+  bit found;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  deep_side(inst, 0, 64, 2);
+  deep_side(inst, 1, 70, 2);
+  for (int side = 0; side < 2; side++)
+    send_add(inst, side[0], 64'(rescan_id++), rescan_price(inst, side, 63, 2), 11);
+  drain();
+  for (int side = 0; side < 2; side++) begin
+    ob_book_side s = model.book[inst][side];
+    bit [31:0] worst = s.lv[LEVELS-1].price;
+    bit [63:0] id = order_priced(inst, side, worst, found);
+    longint bcnt = longint'(s.bcnt);
+    int left = int'(s.lv[LEVELS-1].count) - 1;
+    if (s.lv.size() != LEVELS || left < 1 || !found) begin
+      error($sformatf("model: side %0d keeps %0d levels, %0d orders at the worst", side,
+                      s.lv.size(), s.lv[LEVELS-1].count));
+      continue;
+    end
+    send_msg(`OB_T_MODIFY, inst, 0, id, rescan_price(inst, side, 21), 5);
+    drain();
+    if (s.lv.size() != LEVELS || longint'(s.bcnt) != bcnt + left || s.find(worst) >= 0)
+      error($sformatf("model: side %0d keeps %0d levels and %0d beyond orders after the move",
+                      side, s.lv.size(), s.bcnt));
+  end
+  start_gen(1000);
+endtask
+
+// Beyond orders packed into one range of buckets, about two in each, so that walk visits
+// with several slots to collect follow each other. Orders of the range change while the scan
+// runs: quantity changes at one beyond price, and single orders moved to new beyond prices
+// worse and better than their own.
+task automatic t_rescan_dense();
+  int inst = 10;
+  int first = int'($urandom() % (BUCKETS - 1024));
+  bit [63:0] dense[$];
+  bit [63:0] single[$];
+  bit [31:0] done;
+  bit [31:0] aborted;
+  int f0;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  deep_side(inst, 0, 64);
+  for (int n = 0; n < 2048; n++) begin
+    bit [63:0] id = id_in_buckets(inst, first, first + 1024);
+    dense.push_back(id);
+    send_add(inst, 0, id, rescan_price(inst, 0, 64 + n % 8), 32'(1 + n % 40));
+  end
+  for (int n = 0; n < 8; n++) begin
+    bit [63:0] id = id_in_buckets(inst, first, first + 1024);
+    single.push_back(id);
+    send_add(inst, 0, id, rescan_price(inst, 0, 80 + 4 * n), 6);
+  end
+  drain();
+
+  rescan_counts(done, aborted);
+  f0 = fills_of(inst, 0);
+  delete_best(inst, 0, 40);
+  wait_sent();
+  for (int n = 0; n < 160; n++) begin
+    if (n % 4 == 3) begin
+      bit [63:0] id = single[(n/4)%single.size()];
+      order_t o = model.orders[model.okey(16'(inst), id)];
+      int step = ((n / 4) % 2) ? 1 : -1;
+      send_msg(`OB_T_MODIFY, inst, 0, id, 32'(longint'(o.price) + step * longint'(model.active[inst].tick)),
+               o.qty);
+    end else begin
+      bit [63:0] id = dense[int'($urandom() % dense.size())];
+      order_t o = model.orders[model.okey(16'(inst), id)];
+      send_msg(`OB_T_MODIFY, inst, 0, id, o.price, 32'(1 + $urandom() % 40));
+    end
+    wait_sent();
+    wait_cycles(60);
+  end
+  expect_refill(inst, 0, f0, done, "refill of a dense bucket range");
+endtask
+
+// COUNT_CLEAR writes of the reject, accepted and gap groups spaced a few cycles apart under
+// dense traffic with rejects and gaps, so that some writes meet an event of a cleared counter in
+// their own cycle. The counters are checked against their bounds after each write and exactly
+// once the block is idle.
+task automatic t_count_clear_race();
+  bringup(16);
+  rd_on = 1;
+  drv_period = 1;
+  stim.live_target = 40;
+  stim.p_error = 400;
+  stim.p_gap = 150;
+  start_gen(6000);
+  wait_cycles(200);
+  for (int n = 0; n < 60 && gen_left > 0; n++) begin
+    count_clear(4'b0111);
+    read_counters(0);
+    wait_cycles(int'($urandom() % 7));
+  end
+  wait_sent();
+  counters_idle();
+  read_counters(1);
+  stim.p_error = 0;
+  stim.p_gap = 0;
+  drv_period = 2;
+  start_gen(500);
+endtask
+
 // Dispatch of the tests of this file
 task automatic run_cover_test(string name, output bit found);
   found = 1;
@@ -248,6 +359,17 @@ task automatic run_cover_test(string name, output bit found);
     "backdoor_dup_key_hot": begin
       hot_mode = 1;
       t_backdoor_dup_key();
+    end
+    "modify_push_sub": t_modify_push_sub();
+    "modify_push_sub_hot": begin
+      hot_mode = 1;
+      t_modify_push_sub();
+    end
+    "count_clear_race": t_count_clear_race();
+    "rescan_dense": t_rescan_dense();
+    "rescan_dense_hot": begin
+      hot_mode = 1;
+      t_rescan_dense();
     end
     default: found = 0;
   endcase
