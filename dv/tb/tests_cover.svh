@@ -305,15 +305,20 @@ task automatic t_rescan_dense();
   delete_best(inst, 0, 40);
   wait_sent();
   for (int n = 0; n < 160; n++) begin
+    bit [63:0] id;
+    order_t o;
+    longint step;
+    int pick;
     if (n % 4 == 3) begin
-      bit [63:0] id = single[(n/4)%single.size()];
-      order_t o = model.orders[model.okey(16'(inst), id)];
-      int step = ((n / 4) % 2) ? 1 : -1;
-      send_msg(`OB_T_MODIFY, inst, 0, id, 32'(longint'(o.price) + step * longint'(model.active[inst].tick)),
-               o.qty);
+      pick = (n / 4) % 8;
+      id = single[pick];
+      o = model.orders[model.okey(16'(inst), id)];
+      step = (pick % 2) ? longint'(model.active[inst].tick) : -longint'(model.active[inst].tick);
+      send_msg(`OB_T_MODIFY, inst, 0, id, 32'(longint'(o.price) + step), o.qty);
     end else begin
-      bit [63:0] id = dense[int'($urandom() % dense.size())];
-      order_t o = model.orders[model.okey(16'(inst), id)];
+      pick = int'($urandom_range(2047, 0));
+      id = dense[pick];
+      o = model.orders[model.okey(16'(inst), id)];
       send_msg(`OB_T_MODIFY, inst, 0, id, o.price, 32'(1 + $urandom() % 40));
     end
     wait_sent();
