@@ -356,6 +356,29 @@ task automatic t_count_clear_race();
   start_gen(500);
 endtask
 
+// Refills of a side with 200 beyond prices of one order each, so that each scan meets a full
+// refill array and drops prices. A price that arrives worse than every entry of a full array
+// becomes the cutoff itself, which needs many more beyond prices than the array holds.
+task automatic t_rescan_many_prices();
+  int inst = 11;
+  bit [31:0] done;
+  bit [31:0] aborted;
+  int f0;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  for (int k = 0; k < 264; k++)
+    send_add(inst, 1, 64'(rescan_id++), rescan_price(inst, 1, k), 32'(1 + k % 30));
+  drain();
+  for (int round = 0; round < 3; round++) begin
+    rescan_counts(done, aborted);
+    f0 = fills_of(inst, 1);
+    delete_best(inst, 1, 40);
+    wait_sent();
+    expect_refill(inst, 1, f0, done, $sformatf("refill from 200 beyond prices, round %0d", round));
+  end
+endtask
+
 // Dispatch of the tests of this file
 task automatic run_cover_test(string name, output bit found);
   found = 1;
@@ -373,6 +396,7 @@ task automatic run_cover_test(string name, output bit found);
       t_modify_push_sub();
     end
     "count_clear_race": t_count_clear_race();
+    "rescan_many_prices": t_rescan_many_prices();
     "rescan_dense": t_rescan_dense();
     "rescan_dense_hot": begin
       hot_mode = 1;
