@@ -158,17 +158,23 @@ own data file beside its log, so no test is run a second time for
 coverage. `verilator_coverage` merges the files and annotates the sources
 (`build/coverage/report/`), and `dv/coverage/report.py` gives the figures
 per unit and gates them. The target fails when a test fails, when a test
-that passed wrote no data file, when the line or the branch figure of
-`rtl/` is below 90%, or when a cover point of the test plan is never hit.
-`COV_TESTS` runs named tests in place of the ci tier, and `COV_TOGGLE=1`
-adds toggle coverage, which is reported and not gated.
+that passed wrote no data file, when the line or the branch figure of a
+unit of `rtl/`, or of `rtl/` as a whole, is below 90%, or when a cover
+point of the test plan is never hit. A test listed as known that fails
+writes no data file and is not counted. `COV_TESTS` runs named tests in
+place of the ci tier, and `COV_TOGGLE=1` adds toggle coverage, which is
+reported and not gated.
 
 We count a line or branch point once per source point, hit when any
 instance hit it. Every exclusion stands in `dv/coverage/exclude.vlt` with
-its reason. The testbench and the checkers are left out, and the hot engine
-is measured by no point, because its library is built without coverage (its
-counts came out in the billions for a test of 14,000 cycles). The modules
-that the engine shares with the cold path are measured on the cold path.
+its reason. The testbench and the checkers are left out, and so are the
+constant functions of ob_rank and ob_hzd, which size parameters and run
+only while the design is elaborated. The hot engine is measured by no
+point, because its library is built without coverage (its counts came out
+in the billions for a test of 14,000 cycles). The modules that the engine
+shares with the cold path are measured on the cold path. The clear input of
+ob_side_update is tied low at every instance, so the clear arms of its
+selects are never taken. They are counted as unhit, not excluded.
 
 The cover points of the test plan are the cover properties whose label
 starts with `p_`, in `ob_plan_chk` (bound at the top), `ob_book_chk`,
@@ -177,10 +183,11 @@ instances of one path.
 
 | cover points | what is hit |
 |---|---|
-| `p_cold_<type>`, `p_hot_<type>` | an accepted message of each of the ten types issued to the cold path and to an engine |
+| `p_cold_<type>`, `p_hot_<type>` | an accepted message of each of the ten types issued to the cold path and to an engine, except `p_hot_epoch` (below) |
+| `p_hot_epoch` | an EPOCH issued within four cycles of a message issued to an engine |
 | `p_reject_<reason>` | a reject record on `m_depth` with each of the eleven reasons |
 | `p_modify_across_32`, `p_modify_across_64` | a MODIFY on the cold path that moves an order between the kept levels and the beyond counters and leaves the side at 31 or 32 levels, or at 63 or 64 levels (a push counts there too) |
-| `p_exec_after_insert` | an EXECUTE of the whole order issued in the cycle after the ADD of that order |
+| `p_exec_after_insert` | an EXECUTE of the whole order issued as the next operation of its instrument, two cycles after the ADD of that order, whose records show that the ADD inserted the best level and the EXECUTE deleted it |
 | `p_delete_unknown` | a DELETE rejected as UNKNOWN |
 | `p_snap_inflight` | a SNAP_BEGIN issued within four cycles of a message of its instrument |
 | `p_clear_migrating` | a CLEAR of the instrument that is migrating |
@@ -192,34 +199,103 @@ instances of one path.
 | `p_fault_<cause>` | an integrity fault of each of the five causes of the `FAULT` register, on either path |
 | `u_pub.u_depth_q` and `u_pub.u_bbo_q` `p_full_backpressure` | `m_depth` and `m_bbo` held by `tready` while their queue is full |
 
-Some points are weaker than the plan's wording. `p_exec_after_insert` does
-not check that the EXECUTE empties the best level, `p_snap_inflight` and
-`p_epoch_inflight` take a message issued in the last four cycles as in
-flight, and the two MODIFY points exist on the cold path alone, because the
+One instrument issues at most every other cycle, so the requirements'
+execute "the cycle after an insert" is taken as its next operation at that
+spacing. An EPOCH belongs to no instrument and always takes the cold path,
+so its hot case is a marker among engine messages in flight. Some points are
+weaker than the plan's wording. `p_snap_inflight`, `p_epoch_inflight` and
+`p_hot_epoch` take a message issued in the last four cycles as in flight,
+and the two MODIFY points exist on the cold path alone, because the
 engines have no bound book checker. A migration does not end a refill
 (interface specification, Rebuild), so `p_refill_migration` is hit by a
-refill that is open while its instrument migrates.
+refill that is open while its instrument migrates. BEYOND_OVER and DUP_KEY
+are hit only from state that a test wrote through a backdoor (Known
+issues).
 
-`make coverage` has not yet run the whole ci tier. The figures below are
-from one coverage build and 48 runs of 44 ci-tier tests (the short directed
-tests, every seed of `rand_reset`, `rand_mix` and `rand_mix_hot`,
-`fifo_fill`, `migr_clear`, `rescan_abort_clear`, `rescan_abort_snap` and
-`fault_irq`), all passing, merged as `make coverage COV_TESTS=...` merges
-them. The long rate, rescan, migration and counter tests were not run with
-coverage, so the figures of the whole tier are still to come.
+A full `make coverage` run has not finished in this release. A run of
+commit 725aea7 was stopped after 99 of its 119 ci-tier runs, because the
+shared machine then gave its two cores about a quarter of their time each.
+Its other runs but `rescan_abort_fills_hot` were made afterwards with the
+same coverage binary and the runner's command line. The tests added later
+(`modify_push_sub`, `rescan_dense`, their `_hot` runs, `count_clear_race`
+and `rescan_many_prices`) were run in coverage builds of commits e69749c
+and af89d80 (`COVERAGE=1 dv/tb/run_tests.sh`), and a run of commit 52286b6
+gave `modify_push_sub`. `rtl/` is the same in all of them. The figures
+below come from `verilator_coverage` merging those data files and from
+`dv/coverage/report.py`, as `make coverage` merges and gates them. Every
+run passed except `rate_rescan_latency`, which is listed known and wrote
+no data file. The builds from commit 111a91a on leave the constant
+functions of ob_rank and ob_hzd out, and the build of 725aea7 counts them,
+so their points (ob_rank 2 lines, ob_hzd 2 lines) stand unhit in the merge.
+A later build measures ob_rank by no point.
 
-| figure | result | target |
+| unit | lines | branches |
 |---|---|---|
-| lines of `rtl/` | 528 of 549, 96.2% | 90% |
-| branches of `rtl/` | 839 of 886, 94.7% | 90% |
-| cover points of the test plan not hit | 7 (Known issues) | none |
-| CPU time of the 43 runs that also ran in a plain build of the same sources | 1,224 s with coverage, 1,025 s without | |
+| ob_cam | 18 of 18, 100.0% | 8 of 8, 100.0% |
+| ob_cam_bank | 13 of 13, 100.0% | 13 of 14, 92.9% |
+| ob_check | 25 of 25, 100.0% | 32 of 32, 100.0% |
+| ob_cold | 27 of 27, 100.0% | 66 of 66, 100.0% |
+| ob_cold_record | 2 of 2, 100.0% | 4 of 4, 100.0% |
+| ob_cold_rows | 4 of 4, 100.0% | 20 of 20, 100.0% |
+| ob_csr | 106 of 106, 100.0% | 84 of 86, 97.7% |
+| ob_daisy | 4 of 4, 100.0% | 2 of 2, 100.0% |
+| ob_hash | no points | 2 of 2, 100.0% |
+| ob_hot | 2 of 2, 100.0% | no points |
+| ob_hzd | 47 of 49, 95.9% | 60 of 60, 100.0% |
+| ob_idir | 36 of 38, 94.7% | 57 of 62, 91.9% |
+| ob_ingress | 7 of 7, 100.0% | 16 of 16, 100.0% |
+| ob_migr | 52 of 52, 100.0% | 51 of 54, 94.4% |
+| ob_msg_fifo | 7 of 7, 100.0% | 18 of 18, 100.0% |
+| ob_otab | 33 of 33, 100.0% | 50 of 50, 100.0% |
+| ob_outq | 8 of 8, 100.0% | 14 of 14, 100.0% |
+| ob_plane_pick | 2 of 2, 100.0% | no points |
+| ob_pub | 14 of 14, 100.0% | 26 of 26, 100.0% |
+| ob_ram_1r1w | 5 of 5, 100.0% | 4 of 4, 100.0% |
+| ob_ram_1rw | 5 of 5, 100.0% | 4 of 4, 100.0% |
+| ob_rank | 0 of 2, 0.0% | no points |
+| ob_rebuild | 26 of 26, 100.0% | 42 of 42, 100.0% |
+| ob_record_format | 8 of 8, 100.0% | 18 of 18, 100.0% |
+| ob_rescan | 27 of 27, 100.0% | 82 of 84, 97.6% |
+| ob_rescan_array | 22 of 22, 100.0% | 41 of 46, 89.1% |
+| ob_rescan_collect | 16 of 16, 100.0% | 22 of 22, 100.0% |
+| ob_rescan_queue | 6 of 6, 100.0% | 16 of 16, 100.0% |
+| ob_side | 3 of 3, 100.0% | 2 of 2, 100.0% |
+| ob_side_acc | no points | 4 of 4, 100.0% |
+| ob_side_decide | no points | 4 of 4, 100.0% |
+| ob_side_lane | 2 of 2, 100.0% | 6 of 6, 100.0% |
+| ob_side_report | 2 of 2, 100.0% | 8 of 8, 100.0% |
+| ob_side_update | 4 of 4, 100.0% | 78 of 86, 90.7% |
+| ob_tick_calc | 9 of 9, 100.0% | 10 of 10, 100.0% |
+| ob_top | 1 of 1, 100.0% | 2 of 2, 100.0% |
+| `rtl/` | 543 of 549, 98.9% | 866 of 892, 97.1% |
 
-The runs without coverage were those of another `make test-top` run of the
-same sources on other cores of the shared machine, so the ratio (about 1.2)
-is only a guide. Toggle coverage has not been measured. These runs were
-made before the latest changes to `rtl/` were merged, and the coverage
-build has not been run on them.
+Every one of the 57 cover points of the test plan was hit. The fewest hits
+were `p_refill_book_reset` (1), `p_fault_beyond_under`,
+`p_refill_clear` and `p_refill_snap_begin` (2 each), `p_fault_beyond_over`
+and `p_modify_across_32` (4 each), `p_clear_migrating` (5),
+`p_refill_full_side` (9) and `p_fault_dup_key` (10).
+`p_exec_after_insert` was hit 288 times. Toggle coverage has not been
+measured.
+
+The branches left unhit in the units under 100% are these:
+
+- ob_rescan_array: the pinning arms for a sub that takes more than an entry
+  holds, which only a refill array that lost an order takes (defensive),
+  the two overflow arms of the add, which legal beyond orders can reach but
+  which fail `a_collect_fault` (Known issues), and the cutoff taken from a
+  price worse than every entry of a full array.
+- ob_side_update: the clear arms of eight selects and branches, because
+  `in_clear` is tied low at every instance.
+- ob_idir: ERROR 5 for an APPLY while busy and for a command in the
+  write or read-back cycles of a COMMIT or READ, and ERROR 4 for one
+  command kind.
+- ob_migr: the saturation of its age counters at 65,535 cycles.
+- ob_csr: a migration that ends in the cycle of a write to MIGR_WORST.
+- ob_rescan: a scan that ends with no fill due, and a CLEAR that drops a
+  refill while its fill is between issue and the book stage.
+- ob_cam_bank: the empty ways past a bank, which exist only where a bank is
+  narrower than a bucket (not at full size).
+
 
 ## Configurations
 
@@ -604,18 +680,22 @@ Each line is a test listed as known in `dv/tb/tests.txt` or in a unit
 bench's script, a missed target, a feature not yet built, or a weakness
 found by a run or by reasoning.
 
-- `make coverage` fails. Seven cover points of the test plan were not hit
-  in the 48 runs above: `p_exec_after_insert` (it asks for the EXECUTE to
-  issue in the cycle right after its ADD, and `exec_after_insert` sends them
-  back to back, so the issue stage seems to space them; not diagnosed),
-  `p_fault_beyond_over`, `p_fault_dup_key`, `p_hot_epoch`,
-  `p_refill_book_reset`, `p_refill_migration` and `p_refill_no_beyond`.
-  The tests that should hit the last four (`fault_irq_hot`, `migr_rescan`,
-  `rescan_abort_reset`, `rescan_abort_full` and others) were not among
-  them. A DUP_KEY fault comes only from corrupted table state.
-- In those runs, units below 90%: ob_rank (0 of 2 lines), ob_rescan_array
-  (65.2% of branches), ob_rescan_collect (81.2% of lines), ob_csr (86.0% of
-  branches) and ob_idir (89.5% of lines).
+- `make coverage` has not run to its end on the final tests, so the gate
+  is not shown to pass. In the merged data of the runs in Coverage every
+  cover point is hit, and ob_rescan_array stays below 90% of branches
+  (41 of 46) after `rescan_many_prices`, whose run came too late to be
+  counted there. ob_rank shows its two excluded lines as unhit, because
+  part of the data comes from a build before the exclusion.
+- The refill array of ob_rescan holds a 32-bit quantity and a 16-bit
+  count per price, like a level, and raises its fault output when an add
+  would pass either limit. ob_rescan_chk (`a_collect_fault`) takes that
+  output as an array that lost an order and fails the run. Beyond orders of
+  one price can pass those limits with legal messages (two beyond orders of
+  quantity 0xFFFF_FFF0 at one price, then a refill), and the specification
+  then asks for the appended level to be pinned with a LEVEL_OVER fault.
+  This was found by reading ob_rescan_array while closing its branch
+  coverage. No test runs the case, so what the fill appends and whether it
+  faults is not known, and those branches stay unhit.
 - The hot engine (`rtl/ob_hot_engine.v`) has no line or branch coverage.
   With coverage, the engine library gave counts in the billions for a test
   of 14,000 cycles, which a small library build did not reproduce, so the
@@ -727,9 +807,6 @@ found by a run or by reasoning.
   SNAP_BEGIN it also counts the removed orders until the walk frees their
   ways, as the register section states. It equals the live orders only
   when the walk holds no cleared instrument.
-- No test reaches the DUP_KEY cause, because a key lands in a bucket and in
-  the CAM only through a fault of the order table, so the path of that
-  cause from the decision to FAULT has not been run.
 - Of the units of ob_top, only ob_migr and ob_csr have been laid out
   (`make pnr-unit`). The detailed route of ob_csr (13,577 cells after
   synthesis) took four passes and 5.5 GB, close to the 6 GB limit of
@@ -783,7 +860,13 @@ found by a run or by reasoning.
   is not reached by any test.
 - BEYOND_OVER and DUP_KEY cannot be raised from `s_msg`: the order table
   holds far fewer than the 2^19 beyond orders the counters allow, and a key
-  live in a way and in the CAM needs a corrupted table. The reference model
+  live in a way and in the CAM needs a corrupted table. `backdoor_beyond_over`
+  and `backdoor_dup_key` (and their `_hot` runs) therefore place that state
+  through hierarchical writes into the side-state RAM model and the CAM
+  registers, so the path from the decision to FAULT, `irq` and the stale
+  flag runs only from state that a testbench wrote. The beyond counters of an
+  engine are reached only by a migration of a cold side written that way,
+  because the engine library exposes no registers. The reference model
   counts no fault of a fill, so FAULT_COUNT is not predicted once a fill
   has been taken since its clear, and the counter tests keep every side
   within its kept levels.
@@ -793,10 +876,9 @@ found by a run or by reasoning.
   bucket copy, but when the message is rejected (DUP_ORDER or BAD_QTY) it
   makes no `m_bbo` record, so the stale flag first shows on the next record
   of the instrument, and the BBO read port does not show it before then.
-  No top-level test places a key twice, because no message sequence at the
-  ports does. The case runs in the ob_otab bench (a CAM entry written
-  through a backdoor) and in the ob_cold and ob_hot benches (the fault
-  driven on the decision bus).
+  No message sequence at the ports places a key twice, so the top-level
+  runs of the case (`backdoor_dup_key` and its `_hot` run) copy a live way
+  slot into a CAM entry through a backdoor, as the ob_otab bench does.
 - `rescan_epoch` and `rescan_epoch_hot` (seed 1) passed on the fill rule.
   `rescan_epoch` gave 36 FILL records in
   225,284 cycles, with the fill starved in 1,185 cycles, 1,169 of them
@@ -806,8 +888,6 @@ found by a run or by reasoning.
   has been run on the RTL before the fill rule, so their failure there
   is argued from that rule (a starved fill issued ahead of the queue with
   the newer epoch), not shown.
-- A key found both in a bucket and in the CAM is reported in FAULT and the
-  interrupt, but it marks no side faulted, on either path.
 - The row and side-state RAMs are read ahead of their use, so a macro must
   hold its read data between reads. The PDK's Verilog model of the fakeram
   macros drives X instead, so the gate-level test of the synthesized netlist
