@@ -212,22 +212,24 @@ refill that is open while its instrument migrates. BEYOND_OVER and DUP_KEY
 are hit only from state that a test wrote through a backdoor (Known
 issues).
 
-A full `make coverage` run has not finished in this release. A run of
-commit 725aea7 was stopped after 99 of its 119 ci-tier runs, because the
-shared machine then gave its two cores about a quarter of their time each.
-Its other runs but `rescan_abort_fills_hot` were made afterwards with the
-same coverage binary and the runner's command line. The tests added later
-(`modify_push_sub`, `rescan_dense`, their `_hot` runs, `count_clear_race`
-and `rescan_many_prices`) were run in coverage builds of commits e69749c
-and af89d80 (`COVERAGE=1 dv/tb/run_tests.sh`), and a run of commit 52286b6
-gave `modify_push_sub`. `rtl/` is the same in all of them. The figures
-below come from `verilator_coverage` merging those data files and from
-`dv/coverage/report.py`, as `make coverage` merges and gates them. Every
-run passed except `rate_rescan_latency`, which is listed known and wrote
-no data file. The builds from commit 111a91a on leave the constant
-functions of ob_rank and ob_hzd out, and the build of 725aea7 counts them,
-so their points (ob_rank 2 lines, ob_hzd 2 lines) stand unhit in the merge.
-A later build measures ob_rank by no point.
+A full `make coverage` run has not finished in this release, so the gate
+has not run as one target. A run of commit 725aea7 was stopped after 99 of
+its 119 ci-tier runs, because other work on the shared machine left its two
+cores about a quarter of their time. Its other runs were then made with the
+same coverage binary and the runner's command line, except
+`rescan_abort_fills_hot`, which was not run with coverage. The tests added
+later (`modify_push_sub`, `rescan_dense`, their `_hot` runs,
+`count_clear_race` and `rescan_many_prices`) were run in coverage builds of
+commits e69749c and af89d80 (`COVERAGE=1 dv/tb/run_tests.sh`), and
+`modify_push_sub` in one of commit 52286b6. `rtl/` is the same in all of
+these builds. The figures below come from `verilator_coverage` merging the
+123 data files and from `dv/coverage/report.py`, as `make coverage` merges
+and gates them. Every run passed except `rate_rescan_latency`, which is
+listed known and wrote no data file. The builds from commit 111a91a on
+leave the constant functions of ob_rank and ob_hzd out, and the build of
+725aea7 still counts them, so their four lines stand unhit in the merge and
+ob_rank fails the gate there. In the later builds ob_rank has no point and
+ob_hzd has 47 lines.
 
 | unit | lines | branches |
 |---|---|---|
@@ -256,7 +258,7 @@ A later build measures ob_rank by no point.
 | ob_rebuild | 26 of 26, 100.0% | 42 of 42, 100.0% |
 | ob_record_format | 8 of 8, 100.0% | 18 of 18, 100.0% |
 | ob_rescan | 27 of 27, 100.0% | 82 of 84, 97.6% |
-| ob_rescan_array | 22 of 22, 100.0% | 41 of 46, 89.1% |
+| ob_rescan_array | 22 of 22, 100.0% | 42 of 46, 91.3% |
 | ob_rescan_collect | 16 of 16, 100.0% | 22 of 22, 100.0% |
 | ob_rescan_queue | 6 of 6, 100.0% | 16 of 16, 100.0% |
 | ob_side | 3 of 3, 100.0% | 2 of 2, 100.0% |
@@ -267,35 +269,35 @@ A later build measures ob_rank by no point.
 | ob_side_update | 4 of 4, 100.0% | 78 of 86, 90.7% |
 | ob_tick_calc | 9 of 9, 100.0% | 10 of 10, 100.0% |
 | ob_top | 1 of 1, 100.0% | 2 of 2, 100.0% |
-| `rtl/` | 543 of 549, 98.9% | 866 of 892, 97.1% |
+| `rtl/` | 543 of 549, 98.9% | 867 of 892, 97.2% |
 
 Every one of the 57 cover points of the test plan was hit. The fewest hits
 were `p_refill_book_reset` (1), `p_fault_beyond_under`,
 `p_refill_clear` and `p_refill_snap_begin` (2 each), `p_fault_beyond_over`
 and `p_modify_across_32` (4 each), `p_clear_migrating` (5),
 `p_refill_full_side` (9) and `p_fault_dup_key` (10).
-`p_exec_after_insert` was hit 288 times. Toggle coverage has not been
-measured.
+`p_exec_after_insert` was hit 289 times and `p_hot_epoch` 21,284 times.
+Toggle coverage has not been measured. In an earlier release, 43 runs took
+1,224 s of CPU time with coverage and 1,025 s in a plain build of the same
+sources run on other cores of the shared machine, so that ratio (about
+1.2) is only a guide.
 
-The branches left unhit in the units under 100% are these:
+Besides the constant functions above, the points left unhit are these:
 
 - ob_rescan_array: the pinning arms for a sub that takes more than an entry
   holds, which only a refill array that lost an order takes (defensive),
-  the two overflow arms of the add, which legal beyond orders can reach but
-  which fail `a_collect_fault` (Known issues), and the cutoff taken from a
-  price worse than every entry of a full array.
+  and the two overflow arms of the add, which legal beyond orders can reach
+  but which fail `a_collect_fault` (Known issues).
 - ob_side_update: the clear arms of eight selects and branches, because
   `in_clear` is tied low at every instance.
 - ob_idir: ERROR 5 for an APPLY while busy and for a command in the
-  write or read-back cycles of a COMMIT or READ, and ERROR 4 for one
-  command kind.
+  write or read-back cycles of a COMMIT or READ, and ERROR 4 for a READ.
 - ob_migr: the saturation of its age counters at 65,535 cycles.
 - ob_csr: a migration that ends in the cycle of a write to MIGR_WORST.
 - ob_rescan: a scan that ends with no fill due, and a CLEAR that drops a
   refill while its fill is between issue and the book stage.
 - ob_cam_bank: the empty ways past a bank, which exist only where a bank is
   narrower than a bucket (not at full size).
-
 
 ## Configurations
 
@@ -680,12 +682,12 @@ Each line is a test listed as known in `dv/tb/tests.txt` or in a unit
 bench's script, a missed target, a feature not yet built, or a weakness
 found by a run or by reasoning.
 
-- `make coverage` has not run to its end on the final tests, so the gate
-  is not shown to pass. In the merged data of the runs in Coverage every
-  cover point is hit, and ob_rescan_array stays below 90% of branches
-  (41 of 46) after `rescan_many_prices`, whose run came too late to be
-  counted there. ob_rank shows its two excluded lines as unhit, because
-  part of the data comes from a build before the exclusion.
+- `make coverage` has not run to its end on the final tests (Coverage),
+  so its gate is not shown to pass. In the merged data of the runs listed
+  there every cover point is hit and every unit reaches 90% of lines and of
+  branches, except ob_rank, whose two lines are the constant function that
+  the older build still counts. `rescan_abort_fills_hot` was not run with
+  coverage.
 - The refill array of ob_rescan holds a 32-bit quantity and a 16-bit
   count per price, like a level, and raises its fault output when an add
   would pass either limit. ob_rescan_chk (`a_collect_fault`) takes that
