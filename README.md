@@ -925,7 +925,13 @@ found by a run or by reasoning.
   Their extra cycle may come after issue, for example in the result merge
   of ob_pub, where a hot record waits behind the skid entry and fills in
   free frames make results arrive in more cycles. This is not confirmed.
-  Refill entries pin at the field limits without an integrity fault.
+- A refill entry whose quantity or count would pass its field limit is
+  pinned there, but the fill that appends it raises no integrity fault,
+  where the specification pins the level and raises LEVEL_OVER. By reading
+  only, two beyond orders of quantity 0xFFFF_FFF0 at one price followed by
+  a refill make the refill array raise its own fault output, which
+  `a_collect_fault` of the collect checker treats as an error, so such a
+  run would stop there. No test runs the case.
 - A fill never goes ahead of a message of its own instrument, so an
   instrument that takes every message at the full rate, or whose messages
   wait in a FIFO backlog, gives its fills no slot. Its sides are refilled
