@@ -16,6 +16,20 @@ mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 table="$root/dv/checkers/faults.tsv"
 
+# COMPILER CACHE
+# Every build of the run shares one cache, so a fault recompiles only the
+# files that its line changes. The scratch trees differ only in their folder,
+# which the base directory takes out of the compile commands.
+export CCACHE_DIR="${CCACHE_DIR:-$build/ccache}"
+export CCACHE_BASEDIR="${CCACHE_BASEDIR:-$build}"
+export CCACHE_SLOPPINESS="${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}"
+
+# Scratch builds verilate without the DFG optimizer, whose temporaries are
+# numbered across the whole design. With it, two faults of different units
+# gave 18 of the 68 C++ files of the top level different text, and without it
+# 7, so the rest come from the cache.
+verilator_opts="-fno-dfg"
+
 # SCRATCH TREE
 # Each run gets its own copy of rtl/, dv/ and sw/, whose register header the
 # testbench includes. The copy's test list lets an assertion failure
@@ -24,7 +38,8 @@ table="$root/dv/checkers/faults.tsv"
 # engines) instead of the full one.
 prepare() {
   local work="$1"
-  rm -rf "$work"
+  rm -rf "$work/rtl" "$work/dv" "$work/sw"
+  [ "${2:-}" = keep ] || rm -rf "$work"
   mkdir -p "$work"
   cp -r "$root/rtl" "$root/dv" "$root/sw" "$work/"
   awk 'BEGIN { OFS = "  " }
@@ -33,6 +48,7 @@ prepare() {
     "$root/dv/tb/tests.txt" >"$work/dv/tb/tests.txt"
   {
     if [ "$config" = pnr ]; then echo "+define+OB_CFG_PNR"; fi
+    echo "$verilator_opts"
     cat "$root/dv/checkers/checkers.f"
   } >"$work/dv/checkers/faults.f"
 }
@@ -68,15 +84,22 @@ export MAKEFLAGS="${MAKEFLAGS:-} OPT_FAST=-O0 OPT_GLOBAL=-O0"
 
 # BASELINE
 # The tests of the table also run on the unchanged tree, beside the faults.
-# An assertion that fails there proves nothing about its fault.
+# An assertion that fails there proves nothing about its fault. The baseline
+# is kept for its configuration and sources, and a test of the selected
+# lines that it lacks is added to it.
+tree_key() {
+  (cd "$root" && find rtl sw dv/tb dv/checkers -type f ! -name faults.tsv ! -name run_faults.sh |
+    LC_ALL=C sort | xargs sha1sum; echo "$verilator_opts") | sha1sum | cut -c1-12
+}
+
 run_baseline() {
-  local tests
-  tests=$(grep -v '^#' "$table" | awk -F'\t' 'NF >= 7 && $1 != "id" { print $7 }' | sort -u)
-  prepare "$base"
+  local keep="$1"
+  shift
+  prepare "$base" "$keep"
   # shellcheck disable=SC2086
-  (cd "$base" && bash dv/tb/run_tests.sh "$base/build" dv/checkers/faults.f $tests) \
+  (cd "$base" && bash dv/tb/run_tests.sh "$base/build" dv/checkers/faults.f "$@") \
     >"$base/run.log" 2>&1
-  echo "$config" >"$base/config"
+  echo "$config $key" >"$base/config"
   rm -rf "$base/build/obj"
 }
 
@@ -96,29 +119,40 @@ run_fault() {
 }
 
 # The baseline and the faults build FAULT_JOBS at a time, the baseline first.
-# With fault ids a baseline of the same configuration is kept.
+# A baseline of the same configuration and sources is kept and completed.
 base="$build/baseline"
 jobs_max="${FAULT_JOBS:-2}"
+key="$(tree_key)"
+selected() {
+  awk -F'\t' -v only="$only" '!/^#/ && NF >= 7 && $1 != "id" && (only == "  " || index(only, " " $1 " "))' "$table"
+}
 # --report only reads the logs of an earlier run.
-if [ "$report_only" = 0 ] &&
-  { [ "$only" = "  " ] || [ "$(cat "$base/config" 2>/dev/null)" != "$config" ]; }; then
-  run_baseline &
+if [ "$report_only" = 0 ]; then
+  keep=keep
+  if [ "$only" = "  " ] || [ "$(cat "$base/config" 2>/dev/null)" != "$config $key" ]; then
+    keep=""
+    rm -rf "$base"
+  fi
+  missing_tests=()
+  for test in $(selected | cut -f7 | sort -u); do
+    ls "$base/build/$test".*.log.rc >/dev/null 2>&1 || missing_tests+=("$test")
+  done
+  if [ "${#missing_tests[@]}" -gt 0 ]; then run_baseline "$keep" "${missing_tests[@]}" & fi
+  git -C "$root" rev-parse --short HEAD >"$build/commit" 2>/dev/null || echo unknown >"$build/commit"
 fi
 ids=()
 while IFS=$'\t' read -r id checker assertion file old new test; do
-  case "$id" in \#* | "" | id) continue ;; esac
-  if [ "$only" != "  " ] && [[ "$only" != *" $id "* ]]; then continue; fi
   ids+=("$id")
   [ "$report_only" = 1 ] && continue
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
   run_fault "$id" "$file" "$old" "$new" "$test" &
-done <"$table"
+done < <(selected)
 wait
 
 # RESULTS
 # A fault is shown when every assertion of its line fires in its test and
 # none of them fires there on the unchanged tree.
-if [ "$(cat "$base/config" 2>/dev/null)" != "$config" ] ||
+if [ "$(cat "$base/config" 2>/dev/null)" != "$config $key" ] ||
   grep -q "SUMMARY build failed" "$base/run.log"; then
   echo "baseline build failed or did not run, see $base"
   exit 1
@@ -156,5 +190,5 @@ for id in "${ids[@]}"; do
   printf '%-4s %-14s %-34s %-18s %s\n' "$id" "$checker" "$assertions" "$test" "$result"
 done
 
-echo "SUMMARY $config faults fired $shown of ${#ids[@]}"
+echo "SUMMARY $config faults fired $shown of ${#ids[@]} on commit $(cat "$build/commit" 2>/dev/null) (sources $key)"
 [ "${#ids[@]}" -gt 0 ] && [ "$shown" -eq "${#ids[@]}" ]
