@@ -747,19 +747,20 @@ found by a run or by reasoning.
 - The gate-level check of the synthesized netlist (`make gls`) is not in
   the project yet.
 - The planted-fault table (`dv/checkers/faults.tsv`, run by
-  `dv/checkers/run_faults.sh --pnr`, outside CI) has 59 lines, one testbench
-  build each. In the layout configuration 17 lines have been run (f1, f2,
-  f3, l1, l2, r2, b1, b3, x1 to x8, and h2 for the issue order check), and
-  every one fired. They ran on the RTL before the changes to ob_idir,
-  ob_rebuild, ob_migr, ob_check, ob_ingress and ob_top that came with
-  ob_plane_pick, which touch none of their lines, and have not been run
-  again since. The baseline, the 14 runs of the table's tests on the
-  unchanged tree, passed with no assertion fired. The other 42 lines have
-  not been run on the current RTL, among them the 12 lines that fired on an
-  earlier RTL. The table lists 242 assertions with no planted fault yet and
-  three that no RTL line can show, each with its reason. The order-table
-  checker is bound at the top level, and has been run there in the full-size
-  tests of `make test`.
+  `dv/checkers/run_faults.sh --pnr`, outside CI) has 106 lines, one testbench
+  build each in the layout configuration. 73 of them ran on commit 861370a,
+  and 70 fired as listed. q4 and h7 are masked in their tests, and q5 and
+  h13 show their assertions. b5 cannot fire, because the only ob_side at the
+  top level has its clear input tied low, so `a_side_clear` is never checked
+  by a top-level test (the ob_side unit bench checks it). The 17 lines that
+  fired on the RTL before ob_plane_pick have not been run again, and 16
+  lines added in this release have not been run yet. The baselines fired no
+  assertion, and `rejects_hot` fails there because it binds four
+  instruments and the layout configuration has two engines. 158 assertions
+  have no planted fault yet, 17 more are named only by lines not run yet,
+  and four cannot be shown by an RTL line, each with its reason in the
+  table. The order-table checker is bound at the top level, and has been run
+  there in the full-size tests of `make test`.
 - The register master of the testbench draws the order of AW and W, the gap
   between them, BREADY and RREADY holds, and a read or write beside each
   request from its own generator seeded by `+SEED`. The hold rules of the
