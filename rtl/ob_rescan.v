@@ -352,87 +352,91 @@ module ob_rescan (
   wire lap_end = (state_reg == S_DRAIN) && collect_idle;
 
   // SCAN CONTROL
-  reg [3:0] state_next;
+  reg [3:0] state_after;
 
   always @* begin
-    state_next = state_reg;
+    state_after = state_reg;
     case (state_reg)
       S_IDLE: begin
         if (open_scan) begin
-          state_next = S_PROBE;
+          state_after = S_PROBE;
         end
       end
       S_PROBE: begin
-        if (fill_req_ready) begin
-          state_next = S_PROBE_BK;
-        end
+        state_after = S_PROBE;
       end
       S_PROBE_BK: begin
         if (fill_probe) begin
-          state_next = S_PROBE_RPT;
+          state_after = S_PROBE_RPT;
         end
       end
       S_PROBE_RPT: begin
         if (probe_report) begin
-          state_next = probe_needed ? S_CAM : S_FINISH;
+          state_after = probe_needed ? S_CAM : S_FINISH;
         end
       end
       S_CAM: begin
         if (cam_read && (cam_row_reg == CAM_LAST)) begin
-          state_next = S_WALK;
+          state_after = S_WALK;
         end
       end
       S_WALK: begin
         if (laps_done) begin
-          state_next = S_DRAIN;
+          state_after = S_DRAIN;
         end
       end
       S_DRAIN: begin
         if (lap_end) begin
-          state_next = (fills_due == {COUNT_W{1'b0}}) ? S_FINISH : S_FILL;
+          state_after = (fills_due == {COUNT_W{1'b0}}) ? S_FINISH : S_FILL;
         end
       end
       S_FILL: begin
         if (fill_end) begin
-          state_next = S_IDLE;
+          state_after = S_IDLE;
         end else if (side_done || emptied) begin
-          state_next = S_FINISH;
+          state_after = S_FINISH;
         end
       end
       S_FINISH: begin
         if (fill_finish) begin
-          state_next = S_IDLE;
+          state_after = S_IDLE;
         end
       end
       default: begin
-        state_next = S_IDLE;
+        state_after = S_IDLE;
       end
     endcase
 
     // The report of a full side or of no beyond orders ends the scan
     if (side_done && (state_reg != S_FILL)) begin
-      state_next = S_FINISH;
+      state_after = S_FINISH;
     end
 
     // CLEAR and SNAP_BEGIN of the instrument empty the side and its flag
     if (abort_clear) begin
-      state_next = S_IDLE;
+      state_after = S_IDLE;
     end
   end
+
+  // The grant of the probe comes late from the issue pick and only moves
+  // S_PROBE on to S_PROBE_BK, so it is applied after the clear and the scan
+  // end are decoded, which keeps it off the clear of the collect queue.
+  wire probe_issue = (state_reg == S_PROBE) && fill_req_ready;
+  wire [3:0] state_next = probe_issue ? S_PROBE_BK : state_after;
 
   // REQUEST COUNTS
   // A request is counted once the report of its last fill is in, so the
   // counters know whether any of its fills appended a level. A CLEAR that
   // ends the scan at T3 may still have the report of an earlier fill two
   // cycles behind it, which the same wait covers.
-  wire scan_end = (state_reg != S_IDLE) && (state_next == S_IDLE);
+  wire scan_end = (state_reg != S_IDLE) && (state_after == S_IDLE);
   wire fill_appended = mine_any && mine_fill && mine_fill_done;
   wire tally_last = (tally_reg == {{(TALLY_W - 1) {1'b0}}, 1'b1});
   wire count_up = tally_last && (appended_reg || fill_appended);
   wire abort_up = tally_last && !(appended_reg || fill_appended);
 
-  assign scan_clear = (state_reg == S_PROBE_RPT) || (state_next == S_IDLE) ||
-      (state_next == S_FINISH);
+  assign scan_clear = (state_reg == S_PROBE_RPT) || (state_after == S_IDLE) ||
+      (state_after == S_FINISH);
 
   // STATE UPDATE
   always @(posedge clk) begin
