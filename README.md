@@ -253,8 +253,6 @@ arrays stay in flops.
 | cold path, the 40% of `rate_hot` not on the engine | at most 24 cycles | mean 14.59, 99th percentile 16, worst 16 cycles | `make test` (`rate_hot_latency`) |
 | hot path, last beat to `m_bbo_tvalid`, the 60% of `rate_hot` on the engine | at most 14 cycles | mean 13.64, 99th percentile 14, worst 14 cycles | `make test` (`rate_hot_latency`) |
 | hot and cold path, 20,000 messages | at most 14 and 24 cycles | worst 13 hot, 14 cold | `make test` (`latency_hot`, `latency_cold`) |
-| worst setup slack of ob_check alone, layout configuration, slow corner, before placement, on the RTL with the start rule of the migration | 0 ps or more | +192.8 ps (directory entry to the C2 partial-product registers), +318.7 ps from the C2 partial products to `chk_op`, 7,002 cells, and no path to `chk_wait_valid` or `chk_wait_inst` among the worst of each start and end group | `make synth-unit UNIT=ob_check CFG=pnr` |
-| worst setup slack of ob_migr alone, layout configuration, as above, on the RTL with the start rule of the migration | 0 ps or more | +790.7 ps (`hot_inst` to `migr_pending`), 1,424 cells, and no path from `chk_wait_valid` or `chk_wait_inst` among the worst of each start and end group | `make synth-unit UNIT=ob_migr CFG=pnr` |
 | lap of a scan with the input quiet, last message of the trigger to the first and the last of 40 FILL records | at most 2,239,376 cycles | 41,054 and 41,288 cycles | `make test` (`rescan_full_side`) |
 | lap of a scan at the `rate_hot_latency` traffic, BUSY rising to BUSY falling, 6 scans | at most (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles | mean 62,818, worst 64,222 cycles, `s_msg_tready` low in 0 cycles | `make test` (`rate_rescan_latency`) |
 | hot and cold path latency at the `rate_hot_latency` traffic with refills open | at most 14 and 24 cycles | hot mean 13.52, 99th percentile 14, worst 15 (missed, 4 of 10,042 records); cold mean 14.46, 99th percentile 16, worst 17 | `make test` (`rate_rescan_latency`) |
@@ -293,47 +291,49 @@ the current ones is kept.
 
 | figure | target | `make synth-pnr` | `make synth` |
 |---|---|---|---|
-| RTL commit | | d2083fc | not run as a whole |
-| standard cells | | 1,066,760 | |
+| RTL commit | | e305060 (the RTL of 861370a) | not run as a whole |
+| standard cells | | 1,060,862 | |
 | macros | | 403 | |
-| area of standard cells and macros (um2) | | 133,929 and 225,652 | |
-| worst setup slack (WNS) | 0 ps or more | +61.9 ps (within an engine, below) | |
+| area of standard cells and macros (um2) | | 133,249 and 225,652 | |
+| worst setup slack (WNS) | 0 ps or more | +152.1 ps (into ob_rescan, below) | |
 | total negative slack (TNS) | 0 ps | 0 ps | |
-| Yosys wall time of all parts, peak memory of the largest | | 108 minutes on the shared machine, 0.94 GB (ob_cold) | |
-| OpenSTA link and report, wall time and peak memory | | 10 minutes, 4.2 GB | |
+| Yosys wall time of all parts, peak memory of the largest | | 65 minutes pinned to one core of the shared machine, 0.95 GB (ob_cold) | |
+| OpenSTA link and report, wall time and peak memory | | 6 minutes, 4.2 GB | |
 
 The worst path ending in each unit of the linked layout configuration
-(`make synth-pnr`, commit d2083fc) is given below. ob_hot holds both engines.
+(`make synth-pnr`, commit e305060) is given below. ob_hot holds both
+engines.
 
 | unit | cells | macros | slack (ps) | levels | worst path |
 |---|---|---|---|---|---|
-| ob_hot | 416,771 | 0 | +61.9 | 38 | `insert_reg` of an engine's ask lane through the kept-depth rank to `res_bbo_valid` |
-| ob_rescan | 134,624 | 2 | +158.8 | 44 | `visit_count` of the collect queue through the array update to the quantity registers of the refill array |
-| ob_ingress | 23,357 | 2 | +208.3 | 32 | directory copy B read data (ob_idir) to the C2 adder input `c2_add_a` of ob_check |
-| ob_cold | 297,217 | 328 | +307.7 | 32 | `insert_reg` of the side lane through the kept-depth rank to `out_kept` |
+| ob_rescan | 134,849 | 2 | +152.1 | 42 | `park_inst` of ob_migr through the park compare of ob_check and the issue pick of ob_hzd to the fill grant, then through the scan clear to `valid_reg` of the refill array |
+| ob_hot | 413,414 | 0 | +245.2 | 34 | `index_shift_reg` of an engine's ask lane to `res_depth` |
+| ob_ingress | 23,288 | 2 | +282.8 | 31 | `i1_beat_reg` to `c0_bucket_reg` of ob_check |
+| ob_cold | 294,119 | 328 | +356.4 | 31 | `index_shift_reg` of the side lane to `out_chg1` |
 | ob_csr | 13,524 | 0 | +358.6 | 29 | `res_valid` of an engine to the reject counters |
-| ob_idir | 39,840 | 12 | +439.5 | 28 | `c1_first_reg` of ob_check to the address of directory copy B |
-| ob_hzd | 40,181 | 0 | +478.7 | 32 | `park_inst` of ob_migr to the issue queue |
-| ob_rebuild | 15,394 | 0 | +506.6 | 33 | `park_inst` of ob_migr to the walk request row |
+| ob_hzd | 40,181 | 0 | +364.9 | 31 | `c2_term1_reg` of ob_check (tick reject) to `iss_op` |
+| ob_rebuild | 16,103 | 0 | +506.5 | 33 | `park_inst` of ob_migr to the walk request row |
+| ob_idir | 39,551 | 12 | +559.9 | 25 | `c1_first_reg` of ob_check to the address of directory copy B |
 | ob_otab | 68,369 | 36 | +656.9 | 5 | `t3_we_reg` to the enable of a bucket macro |
-| ob_migr | 1,443 | 0 | +977.8 | 19 | `park_inst` to the engine binding |
-| ob_pub | 16,037 | 23 | +1,012.0 | 6 | `m_depth_tready` to the depth queue count |
-| ob_top (ports) | 3 | 0 | +1,059.1 | 6 | `book_rst` of ob_csr to `s_msg_tready` |
+| ob_migr | 1,424 | 0 | +977.5 | 19 | `park_inst` to the engine binding |
+| ob_pub | 16,037 | 23 | +1,012.1 | 6 | `m_depth_tready` to the depth queue count |
+| ob_top (ports) | 3 | 0 | +1,067.2 | 6 | `book_rst` of ob_csr to `s_msg_tready` |
 
-In that run only the engine path is below the 150 ps that layout is
-likely to take.
-The next engine endpoint (`res_bbo` bit 39, from the same start) has
-+153.8 ps and the refill array +158.8 ps.
-
-Commit 4d5882b ranks the kept depth from the registered valid vector and
-steps it by the shift, which takes the rank tree off the engines' worst path
-(insert decision through the kept-depth rank into `res_bbo_valid`). One
-engine of the layout configuration alone on the final RTL (`make
-synth-hot`, commit cf526c7) has 201,121 cells and +245.2 ps at worst (34
-levels, the ask lane's `index_shift_reg` to `res_depth`), with +264.9 ps
-on the old path into `res_bbo_valid`. That run puts the SDC's port delay on
-the engine's own ports, and the whole layout configuration has not been
-synthesized again on this RTL.
+The grant of a fill comes from the issue pick, and in that run it reached
+the clear of the collect queue through the next-state logic of the rescan,
+although it only moves a scan from its probe to the probe's book stage.
+Commit b912ffa decodes the clear and the scan end from the state before the
+grant. ob_rescan was synthesized again on that commit as its part of `make
+synth-pnr` (`make -C syn part PART=ob_rescan PART_CFG=pnr`), and OpenSTA
+linked it with the other parts of the e305060 run through `syn/report.tcl`,
+as the parts report of the target does. Only ob_rescan differs between the
+two commits. The block then has +196.4 ps at worst, inside ob_rescan
+(`change_count_reg` of the collect queue through the array update to the
+cutoff key, 42 levels), with 135,092 cells in ob_rescan, and the report
+lists no path that starts in ob_migr, ob_check or ob_hzd down to +302.5 ps.
+The engine (+245.2 ps) and the directory read into the C2 partial products
+of ob_check (+288.5 ps) come next. `make synth-pnr` has not been run whole
+on b912ffa.
 
 The full size has only been run unit by unit. Each row below is one module
 alone (`make synth-unit UNIT=m CFG=full`, the same as its part of `make
@@ -697,25 +697,21 @@ found by a run or by reasoning.
   checks that the count is zero. `cam_hwm` and `cam_theorem` compare the
   CAM only where no new order shares a bucket with removed orders of
   another instrument, and do not check the count.
-- `make synth-pnr` (commit d2083fc) meets timing before placement with
-  +61.9 ps at worst, inside an engine, from the insert decision of the ask
-  lane through the kept-depth rank to `res_bbo_valid`. That is below the
-  150 ps that layout is likely to take. Commit 4d5882b ranks the kept depth
-  from the registered valid vector instead, which takes the rank tree off
-  that path in the engines and the cold side, but it has not been
-  synthesized. The refill array of ob_rescan (+158.8 ps) and the directory
-  read into the C2 adder of ob_check (+208.3 ps) are next. That run came
-  before the start rule of the migration (`chk_wait_valid` from the check
-  stage to ob_migr) and before the per-instrument state was written as
-  vector operations, so neither change has been timed in the whole block.
-- `make synth` has not been run as a whole. Of its parts, only ob_rebuild
-  has run at full size in this release (+706.1 ps, 21 minutes of Yosys
-  wall time, 0.5 GB), and ob_cam before it
-  (+80.4 ps, an input-to-output path of the unit run, timed in place only
-  by the whole run). ob_rescan and the engine have not been synthesized at
-  full size. The layout configuration's parts took 108 minutes of Yosys
-  wall time with 0.94 GB at most. The memory and time of the full size
-  have not been measured.
+- `make synth-pnr` (commit e305060) meets timing before placement with
+  +152.1 ps at worst, on a path from ob_migr through the check stage and
+  the issue pick into the refill array of ob_rescan. Commit b912ffa takes
+  that path out of ob_rescan, and with that part synthesized again and
+  linked with the others the worst slack is +196.4 ps (Synthesis), but
+  `make synth-pnr` has not been run whole on it.
+- `make synth` has not been run as a whole, so the paths between units at
+  full size are not timed together and the memory of the full-size link is
+  not known. Of its parts only ob_idir was run in this release, on one
+  core, and it had not finished after an hour (Synthesis). ob_rebuild
+  (+706.1 ps at 4d5882b) and ob_cam (+80.4 ps at a56266e, an
+  input-to-output path of the unit run) have run alone at full size on
+  earlier RTL. ob_rescan, the engine, ob_cold, ob_otab, ob_hzd, ob_ingress,
+  ob_pub, ob_csr, ob_migr and ob_top have not been synthesized at full
+  size.
 - Every register of the register map is built. ACC_COUNT, GAP_COUNT,
   FAULT_COUNT, COUNT_CLEAR, COUNT_HIGH, ORDER_COUNT, STALE_COUNT and
   FAULT.CAUSE are compared with the reference model by `counters` and the
