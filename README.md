@@ -335,19 +335,50 @@ The engine (+245.2 ps) and the directory read into the C2 partial products
 of ob_check (+288.5 ps) come next. `make synth-pnr` has not been run whole
 on b912ffa.
 
-The full size has only been run unit by unit. Each row below is one module
-alone (`make synth-unit UNIT=m CFG=full`, the same as its part of `make
-synth`), with the SDC's port delay (a fifth of the period) on every port, so
-a path that crosses the module is timed there only in part.
+The full size has only been run unit by unit. The rows of commit e305060
+are parts of a `make synth` run pinned to one core, whose later parts
+(ob_otab, ob_cam, ob_cold, ob_rescan and the engine) had not run when the
+figures were taken. Each part is timed alone through `syn/report.tcl`, as
+`make synth-unit UNIT=m CFG=full` times it, with the SDC's port delay (a
+fifth of the period) on every port, so a path that crosses the module is
+timed there only in part. The other two rows are runs of `make synth-unit`
+on earlier RTL. Register to register is the worst path that starts and ends
+at a register or macro of the module.
 
-| module | commit | cells | macros | worst setup slack | make target |
-|---|---|---|---|---|---|
-| ob_cam, area script | a56266e, whose CAM RTL is unchanged at d2083fc | 473,358 | 0 | +80.4 ps from `wr_index` to `hit_slot` (29 levels), an input-to-output path of the unit run; +511.1 ps between registers | `make synth-unit UNIT=ob_cam CFG=full` |
-| ob_rebuild, with the staged allocation | 4d5882b, before the vector form of its per-instrument state | 107,432 | 0 | +706.1 ps from `dec_op` to the pending set (15 levels), an input path of the unit run; +784.5 ps between registers (`alloc_go` to the search pointer, 20 levels) | `make synth-unit UNIT=ob_rebuild CFG=full` |
+| module | commit | cells | macros | worst setup slack | register to register | make target |
+|---|---|---|---|---|---|---|
+| ob_pub | e305060 | 26,921 | 79 | -1,418.9 ps from `hres_valid` to the write address of a BBO table macro (7 levels), TNS -794,481 ps | -1,143.3 ps from `skid_valid_reg` to the same pin (6 levels) | `make synth` (its part) |
+| ob_ingress | e305060 | 23,563 | 2 | +14.6 ps from `cfg_hash_key` (the key register of ob_csr in place) through the hash to the FIFO prefetch data (31 levels), an input path of the unit run; +145.9 ps from `dir_rd_entry` (directory RAM of ob_idir) to the C2 partial products | +277.8 ps from `i1_beat_reg` to the FIFO prefetch data (31 levels) | `make synth` (its part) |
+| ob_hzd | e305060 | 40,313 | 0 | +284.2 ps from `chk_op` to `fill_req_ready` (20 levels), an input-to-output path of the unit run | +545.6 ps from `iss_op` to the depth credits (25 levels) | `make synth` (its part) |
+| ob_idir | e305060 | 282,402 | 10 | +298.3 ps from `stg_index` to `dir_pending_bit` (21 levels), an input-to-output path of the unit run | +579.9 ps from `cmd_index_reg` to the enable of a copy A macro (20 levels) | `make synth` (its part) |
+| ob_csr | e305060 | 17,680 | 0 | +498.4 ps from `rec_kind` to the reject counters (18 levels), an input path of the unit run | +710.8 ps from `aw_addr_reg` to the message counters (20 levels) | `make synth` (its part) |
+| ob_migr | e305060 | 9,318 | 0 | +613.1 ps from `hot_inst` to `migr_pending` (11 levels), an input-to-output path of the unit run | +1,018.5 ps from `unbind_mask_reg` to the age counter (20 levels) | `make synth` (its part) |
+| ob_cam, area script | a56266e, whose CAM RTL is unchanged at e305060 | 473,358 | 0 | +80.4 ps from `wr_index` to `hit_slot` (29 levels), an input-to-output path of the unit run | +511.1 ps | `make synth-unit UNIT=ob_cam CFG=full` |
+| ob_rebuild, with the staged allocation | 4d5882b, before the vector form of its per-instrument state | 107,432 | 0 | +706.1 ps from `dec_op` to the pending set (15 levels), an input path of the unit run | +784.5 ps (`alloc_go` to the search pointer, 20 levels) | `make synth-unit UNIT=ob_rebuild CFG=full` |
 
-The other units have not been synthesized at full size, ob_rescan among
-them, so `make synth` has no whole-block figure and the paths between
-units at full size are not timed.
+The negative slack of ob_pub comes from fan-out alone. Every bit of the
+write address and data of the BBO table (2,048 entries in 64
+fakeregfile_128x64 macros) is driven to all 64 macros by one gate, with
+about 400 fF on the worst of them. ABC maps every such net against the
+platform's load of 3.9 fF (`ABC_LOAD_IN_FF`), so nothing in synthesis sizes
+or buffers that gate, and it alone takes about 2.6 ns. The same happens to
+any net that fans out to many macros, so the bucket macros of ob_otab and
+the row macros of ob_cold, which have not been synthesized at full size, can
+show it too. It is not fixed. A fix in the RTL would register the table
+write once per macro row and forward that write to a read of the next cycle,
+so that the read port keeps its rule, and it was not attempted. In the
+layout configuration the table has 8 macros and ob_pub keeps +1,012.1 ps.
+The Yosys part of ob_idir took 72 minutes (1,612 s of CPU time, 0.93 GB,
+with the run stopped for about 26 minutes while another part ran on its
+core), and the other parts above 1 to 3 minutes each.
+
+ob_ingress, ob_hzd, ob_idir, ob_csr and ob_migr have no negative slack, and
+their input paths are timed with the full port delay. In place,
+`cfg_hash_key` comes from a register of ob_csr and `dir_rd_entry` from a RAM
+macro through the copy select, both earlier than the port delay assumes, and
+in the layout configuration no path into ob_ingress has less than +282.8 ps
+in place. `make synth` has no whole-block figure, so the paths between units
+at full size are not timed.
 
 ## Formal proofs
 
@@ -705,13 +736,17 @@ found by a run or by reasoning.
   `make synth-pnr` has not been run whole on it.
 - `make synth` has not been run as a whole, so the paths between units at
   full size are not timed together and the memory of the full-size link is
-  not known. Of its parts only ob_idir was run in this release, on one
-  core, and it had not finished after an hour (Synthesis). ob_rebuild
-  (+706.1 ps at 4d5882b) and ob_cam (+80.4 ps at a56266e, an
-  input-to-output path of the unit run) have run alone at full size on
-  earlier RTL. ob_rescan, the engine, ob_cold, ob_otab, ob_hzd, ob_ingress,
-  ob_pub, ob_csr, ob_migr and ob_top have not been synthesized at full
-  size.
+  not known. In this release its parts ob_idir, ob_hzd, ob_ingress, ob_csr,
+  ob_pub, ob_migr, ob_top and ob_hot ran on commit e305060, pinned to one
+  core, and ob_otab, ob_cam, ob_cold, ob_rescan and the engine had not run
+  when the figures were taken (Synthesis). ob_cam and ob_rebuild have run
+  alone at full size on earlier RTL only.
+- At full size ob_pub misses timing before placement by 1,418.9 ps (1,143.3
+  ps from a register), because every bit of the BBO table's write address
+  and data drives all 64 table macros from one gate that synthesis neither
+  sizes nor buffers for that load (Synthesis). It is not fixed in the RTL.
+  The bucket macros of ob_otab and the row macros of ob_cold can show the
+  same at full size.
 - Every register of the register map is built. ACC_COUNT, GAP_COUNT,
   FAULT_COUNT, COUNT_CLEAR, COUNT_HIGH, ORDER_COUNT, STALE_COUNT and
   FAULT.CAUSE are compared with the reference model by `counters` and the
