@@ -335,15 +335,15 @@ The engine (+245.2 ps) and the directory read into the C2 partial products
 of ob_check (+288.5 ps) come next. `make synth-pnr` has not been run whole
 on b912ffa.
 
-The full size has only been run unit by unit. The rows of commit e305060
-are parts of a `make synth` run pinned to one core, whose later parts
-(ob_otab, ob_cam, ob_cold, ob_rescan and the engine) had not run when the
-figures were taken. Each part is timed alone through `syn/report.tcl`, as
-`make synth-unit UNIT=m CFG=full` times it, with the SDC's port delay (a
-fifth of the period) on every port, so a path that crosses the module is
-timed there only in part. The other two rows are runs of `make synth-unit`
-on earlier RTL. Register to register is the worst path that starts and ends
-at a register or macro of the module.
+The full size has only been run unit by unit. The rows of commit e305060 are
+parts of a `make synth` run pinned to one core, whose later parts (ob_otab,
+ob_cam, ob_cold, ob_rescan and the engine) had not finished when the figures
+were taken. Each part is timed alone through `syn/report.tcl`, as `make
+synth-unit UNIT=m CFG=full` times it, with the SDC's port delay (a fifth of
+the period) on every port, so a path that crosses the module is timed there
+only in part. The ob_cam row is a run of `make synth-unit` on earlier RTL.
+Register to register is the worst path that starts and ends at a register or
+macro of the module.
 
 | module | commit | cells | macros | worst setup slack | register to register | make target |
 |---|---|---|---|---|---|---|
@@ -353,8 +353,8 @@ at a register or macro of the module.
 | ob_idir | e305060 | 282,402 | 10 | +298.3 ps from `stg_index` to `dir_pending_bit` (21 levels), an input-to-output path of the unit run | +579.9 ps from `cmd_index_reg` to the enable of a copy A macro (20 levels) | `make synth` (its part) |
 | ob_csr | e305060 | 17,680 | 0 | +498.4 ps from `rec_kind` to the reject counters (18 levels), an input path of the unit run | +710.8 ps from `aw_addr_reg` to the message counters (20 levels) | `make synth` (its part) |
 | ob_migr | e305060 | 9,318 | 0 | +613.1 ps from `hot_inst` to `migr_pending` (11 levels), an input-to-output path of the unit run | +1,018.5 ps from `unbind_mask_reg` to the age counter (20 levels) | `make synth` (its part) |
+| ob_rebuild | e305060 | 105,505 | 0 | +785.3 ps from `dec_op` to the pending set (14 levels), an input path of the unit run | +808.0 ps from `alloc_inst` to the purge mask (23 levels) | `make synth` (its part) |
 | ob_cam, area script | a56266e, whose CAM RTL is unchanged at e305060 | 473,358 | 0 | +80.4 ps from `wr_index` to `hit_slot` (29 levels), an input-to-output path of the unit run | +511.1 ps | `make synth-unit UNIT=ob_cam CFG=full` |
-| ob_rebuild, with the staged allocation | 4d5882b, before the vector form of its per-instrument state | 107,432 | 0 | +706.1 ps from `dec_op` to the pending set (15 levels), an input path of the unit run | +784.5 ps (`alloc_go` to the search pointer, 20 levels) | `make synth-unit UNIT=ob_rebuild CFG=full` |
 
 The negative slack of ob_pub comes from fan-out alone. Every bit of the
 write address and data of the BBO table (2,048 entries in 64
@@ -370,10 +370,11 @@ so that the read port keeps its rule, and it was not attempted. In the
 layout configuration the table has 8 macros and ob_pub keeps +1,012.1 ps.
 The Yosys part of ob_idir took 72 minutes (1,612 s of CPU time, 0.93 GB,
 with the run stopped for about 26 minutes while another part ran on its
-core), and the other parts above 1 to 3 minutes each.
+core), ob_rebuild 11 minutes (0.40 GB), and the other parts above 1 to 3
+minutes each.
 
-ob_ingress, ob_hzd, ob_idir, ob_csr and ob_migr have no negative slack, and
-their input paths are timed with the full port delay. In place,
+ob_ingress, ob_hzd, ob_idir, ob_csr, ob_migr and ob_rebuild have no negative
+slack, and their input paths are timed with the full port delay. In place,
 `cfg_hash_key` comes from a register of ob_csr and `dir_rd_entry` from a RAM
 macro through the copy select, both earlier than the port delay assumes, and
 in the layout configuration no path into ob_ingress has less than +282.8 ps
@@ -737,9 +738,9 @@ found by a run or by reasoning.
 - `make synth` has not been run as a whole, so the paths between units at
   full size are not timed together and the memory of the full-size link is
   not known. In this release its parts ob_idir, ob_hzd, ob_ingress, ob_csr,
-  ob_pub, ob_migr, ob_top and ob_hot ran on commit e305060, pinned to one
-  core, and ob_otab, ob_cam, ob_cold, ob_rescan and the engine had not run
-  when the figures were taken (Synthesis). ob_cam and ob_rebuild have run
+  ob_pub, ob_migr, ob_top, ob_hot and ob_rebuild ran on commit e305060,
+  pinned to one core, and ob_otab, ob_cam, ob_cold, ob_rescan and the engine
+  had not finished when the figures were taken (Synthesis). ob_cam has run
   alone at full size on earlier RTL only.
 - At full size ob_pub misses timing before placement by 1,418.9 ps (1,143.3
   ps from a register), because every bit of the BBO table's write address
