@@ -420,8 +420,9 @@ module ob_rescan (
 
   // The grant of the probe comes late from the issue pick and only moves
   // S_PROBE on to S_PROBE_BK, so it is applied after the clear and the scan
-  // end are decoded, which keeps it off the clear of the collect queue.
-  wire probe_issue = (state_reg == S_PROBE) && fill_req_ready;
+  // end are decoded, which keeps it off the clear of the collect queue. An
+  // abort or a scan end in the same cycle still wins over it.
+  wire probe_issue = (state_reg == S_PROBE) && fill_req_ready && !abort_clear && !side_done;
   wire [3:0] state_next = probe_issue ? S_PROBE_BK : state_after;
 
   // REQUEST COUNTS
