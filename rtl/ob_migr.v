@@ -51,6 +51,9 @@ module ob_migr (
   localparam [SETTLE_W-1:0] SETTLE_ONE = 1;
 
   localparam integer COUNT_W = 16;
+  localparam integer KEY_W = COUNT_W + ENGINE_W;
+  localparam integer NODES = 2 * ENGINES - 1;
+  localparam [ENGINE_W-1:0] RANK_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
@@ -67,7 +70,7 @@ module ob_migr (
   reg [SETTLE_W-1:0] settle_reg;
   reg [ENGINES-1:0] unbind_mask_reg;  // bound engines whose instrument is not requested
   reg [ENGINES-1:0] need_mask_reg;  // requested slots without an engine
-  reg [ENGINES*ENGINES-1:0] before_reg;  // bit k*E+j: slot j binds before slot k
+  reg [ENGINE_W-1:0] rank_reg[0:ENGINES-1];  // per hot slot, slots of lower instruments
   reg apply_busy_reg;
 
   reg copy_bind_reg;
@@ -78,6 +81,12 @@ module ob_migr (
   reg [COUNT_W-1:0] bind_age_reg[0:ENGINES-1];  // per hot slot, cycles its bind is owed
   reg [COUNT_W-1:0] migr_age_reg;
   reg [COUNT_W-1:0] stall_reg;
+  reg oldest_unbind_valid_reg;
+  reg [COUNT_W-1:0] oldest_unbind_age_reg;
+  reg [ENGINE_W-1:0] oldest_unbind_engine_reg;
+  reg oldest_bind_valid_reg;
+  reg [COUNT_W-1:0] oldest_bind_age_reg;
+  reg [ENGINE_W-1:0] oldest_bind_slot_reg;
 
   integer engine;
   integer slot;
@@ -117,7 +126,10 @@ module ob_migr (
     end
   end
 
-  // Equal instruments are ordered by slot, so the order is total.
+  // Equal instruments are ordered by slot, so the order is total and every
+  // slot has its own rank.
+  reg [ENGINE_W-1:0] rank_next[0:ENGINES-1];
+
   always @* begin
     before_next = {(ENGINES * ENGINES) {1'b0}};
     for (slot = 0; slot < ENGINES; slot = slot + 1) begin
@@ -128,47 +140,89 @@ module ob_migr (
         end
       end
     end
-  end
-
-  // NEXT UNBIND, LOWEST ENGINE FIRST
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The engine is taken by its index.
-  wire [ ENGINES-1:0] unbind_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ENGINE_W-1:0] unbind_engine;
-  wire                unbind_any;
-
-  ob_daisy #(
-      .WIDTH  (ENGINES),
-      .INDEX_W(ENGINE_W)
-  ) u_unbind_pick (
-      .req  (unbind_mask_reg),
-      .grant(unbind_grant),
-      .index(unbind_engine),
-      .any  (unbind_any)
-  );
-
-  // NEXT BIND, LOWEST INSTRUMENT TO THE LOWEST FREE ENGINE
-  reg [ENGINES-1:0] bind_first;
-  reg [ INST_W-1:0] bind_first_inst;
-
-  always @* begin
-    bind_first = {ENGINES{1'b0}};
-    bind_first_inst = {INST_W{1'b0}};
     for (slot = 0; slot < ENGINES; slot = slot + 1) begin
-      bind_first[slot] = need_mask_reg[slot] &&
-          !(|(need_mask_reg & before_reg[slot*ENGINES+:ENGINES]));
-      if (bind_first[slot]) begin
-        bind_first_inst = bind_first_inst | hot_inst_reg[slot];
+      rank_next[slot] = {ENGINE_W{1'b0}};
+      for (other = 0; other < ENGINES; other = other + 1) begin
+        if (before_next[slot*ENGINES+other]) begin
+          rank_next[slot] = rank_next[slot] + RANK_ONE;
+        end
       end
     end
   end
 
+  // OLDEST UNBIND AND OLDEST BIND
+  // Each tree keeps the largest key, the age of a move above its tie break.
+  // Unbinds break ties by the lower engine and binds by the lower
+  // instrument, so keys are unique and the leaf order does not matter.
+  // Owed ages count up together, so their order holds from one cycle to the
+  // next. The picks are registered, and the masks settle two cycles after a
+  // list change or a copy, so a decision never reads a stale pick.
+  reg                    unbind_node_valid[0:NODES-1];
+  reg     [   KEY_W-1:0] unbind_node_key  [0:NODES-1];
+  reg     [ENGINE_W-1:0] unbind_node_index[0:NODES-1];
+  reg                    bind_node_valid  [0:NODES-1];
+  reg     [   KEY_W-1:0] bind_node_key    [0:NODES-1];
+  reg     [ENGINE_W-1:0] bind_node_index  [0:NODES-1];
+  integer                node;
+
+  always @* begin
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin
+      unbind_node_valid[ENGINES-1+engine] = unbind_mask_reg[engine];
+      unbind_node_key[ENGINES-1+engine]   = {unbind_age_reg[engine], ~engine[ENGINE_W-1:0]};
+      unbind_node_index[ENGINES-1+engine] = engine[ENGINE_W-1:0];
+    end
+    for (slot = 0; slot < ENGINES; slot = slot + 1) begin
+      bind_node_valid[ENGINES-1+slot] = need_mask_reg[slot];
+      bind_node_key[ENGINES-1+slot]   = {bind_age_reg[slot], ~rank_reg[slot]};
+      bind_node_index[ENGINES-1+slot] = slot[ENGINE_W-1:0];
+    end
+    for (node = ENGINES - 2; node >= 0; node = node - 1) begin
+      if (unbind_node_valid[2*node+2] && (!unbind_node_valid[2*node+1] ||
+          (unbind_node_key[2*node+2] > unbind_node_key[2*node+1]))) begin
+        unbind_node_valid[node] = 1'b1;
+        unbind_node_key[node]   = unbind_node_key[2*node+2];
+        unbind_node_index[node] = unbind_node_index[2*node+2];
+      end else begin
+        unbind_node_valid[node] = unbind_node_valid[2*node+1];
+        unbind_node_key[node]   = unbind_node_key[2*node+1];
+        unbind_node_index[node] = unbind_node_index[2*node+1];
+      end
+      if (bind_node_valid[2*node+2] && (!bind_node_valid[2*node+1] ||
+          (bind_node_key[2*node+2] > bind_node_key[2*node+1]))) begin
+        bind_node_valid[node] = 1'b1;
+        bind_node_key[node]   = bind_node_key[2*node+2];
+        bind_node_index[node] = bind_node_index[2*node+2];
+      end else begin
+        bind_node_valid[node] = bind_node_valid[2*node+1];
+        bind_node_key[node]   = bind_node_key[2*node+1];
+        bind_node_index[node] = bind_node_index[2*node+1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      oldest_unbind_valid_reg <= 1'b0;
+      oldest_bind_valid_reg   <= 1'b0;
+    end else begin
+      oldest_unbind_valid_reg <= unbind_node_valid[0];
+      oldest_bind_valid_reg   <= bind_node_valid[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    oldest_unbind_age_reg    <= unbind_node_key[0][KEY_W-1-:COUNT_W];
+    oldest_unbind_engine_reg <= unbind_node_index[0];
+    oldest_bind_age_reg      <= bind_node_key[0][KEY_W-1-:COUNT_W];
+    oldest_bind_slot_reg     <= bind_node_index[0];
+  end
+
+  // LOWEST FREE ENGINE
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the index is used, and a bind starts only with a free engine.
+  // Only the index is used.
   wire [ ENGINES-1:0] free_grant;
-  wire                free_any;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                free_any;
   wire [ENGINE_W-1:0] free_engine;
 
   ob_daisy #(
@@ -185,6 +239,7 @@ module ob_migr (
   // The masks are registered from the table and the list of the cycle
   // before, and the table changes only when a copy is taken, so a decision
   // at the marked point already sees the switch of the migration ending.
+  wire unbind_any = (unbind_mask_reg != {ENGINES{1'b0}});
   wire bind_any = (need_mask_reg != {ENGINES{1'b0}});
   wire work = unbind_any || bind_any;
   wire settled = (settle_reg == {SETTLE_W{1'b0}}) && !hot_change;
@@ -198,14 +253,21 @@ module ob_migr (
   wire drain_hold = (state_reg == ST_REPLAY) && copy_written;
   wire may_start = (state_reg == ST_IDLE) || mark_point;
 
+  // The older move goes first, and an unbind before a bind of the same
+  // age. A bind with no free engine lets the oldest unbind go instead.
+  wire take_unbind = oldest_unbind_valid_reg && (!oldest_bind_valid_reg || !free_any ||
+      (oldest_unbind_age_reg >= oldest_bind_age_reg));
+  wire [INST_W-1:0] unbind_inst = bind_inst_reg[oldest_unbind_engine_reg];
+  wire [INST_W-1:0] bind_inst_next = hot_inst_reg[oldest_bind_slot_reg];
+  wire [INST_W-1:0] next_inst = take_unbind ? unbind_inst : bind_inst_next;
+
   // A migration does not start while C2 holds an operation of its
   // instrument. Parking would change the path that operation shows, and at
   // a marked point it would send the held operation after a second copy.
-  wire [INST_W-1:0] next_inst = unbind_any ? bind_inst_reg[unbind_engine] : bind_first_inst;
   wire next_waits = chk_wait_valid && (chk_wait_inst == next_inst);
   wire start = may_start && settled && work && !next_waits;
-  wire start_unbind = start && unbind_any;
-  wire start_bind = start && !unbind_any;
+  wire start_unbind = start && take_unbind;
+  wire start_bind = start && !take_unbind;
 
   always @(posedge clk) begin
     if (book_rst) begin
@@ -233,14 +295,15 @@ module ob_migr (
       settle_reg <= {SETTLE_W{1'b0}};
       unbind_mask_reg <= {ENGINES{1'b0}};
       need_mask_reg <= {ENGINES{1'b0}};
-      before_reg <= {(ENGINES * ENGINES) {1'b0}};
       for (slot = 0; slot < ENGINES; slot = slot + 1) begin
         hot_inst_reg[slot] <= {INST_W{1'b0}};
+        rank_reg[slot] <= {ENGINE_W{1'b0}};
       end
     end else begin
       hot_valid_reg <= hot_valid;
       for (slot = 0; slot < ENGINES; slot = slot + 1) begin
         hot_inst_reg[slot] <= hot_inst[slot*INST_W+:INST_W];
+        rank_reg[slot] <= rank_next[slot];
       end
       if (hot_change) begin
         settle_reg <= SETTLE_CYCLES;
@@ -248,8 +311,7 @@ module ob_migr (
         settle_reg <= settle_reg - SETTLE_ONE;
       end
       unbind_mask_reg <= bind_valid_reg & ~listed;
-      need_mask_reg <= hot_valid_reg & ~has_engine;
-      before_reg <= before_next;
+      need_mask_reg   <= hot_valid_reg & ~has_engine;
     end
   end
 
@@ -257,12 +319,12 @@ module ob_migr (
   always @(posedge clk) begin
     if (start_unbind) begin
       copy_bind_reg   <= 1'b0;
-      copy_engine_reg <= unbind_engine;
-      copy_inst_reg   <= bind_inst_reg[unbind_engine];
+      copy_engine_reg <= oldest_unbind_engine_reg;
+      copy_inst_reg   <= unbind_inst;
     end else if (start_bind) begin
       copy_bind_reg   <= 1'b1;
       copy_engine_reg <= free_engine;
-      copy_inst_reg   <= bind_first_inst;
+      copy_inst_reg   <= bind_inst_next;
     end
   end
 
@@ -373,17 +435,6 @@ module ob_migr (
   // A migration takes the age of its move at the start, so the wait behind
   // earlier migrations of the same marker is counted and older markers are
   // not.
-  reg [COUNT_W-1:0] bind_first_age;
-
-  always @* begin
-    bind_first_age = {COUNT_W{1'b0}};
-    for (slot = 0; slot < ENGINES; slot = slot + 1) begin
-      if (bind_first[slot]) begin
-        bind_first_age = bind_first_age | bind_age_up[slot];
-      end
-    end
-  end
-
   wire age_run = hot_change || (settle_reg != {SETTLE_W{1'b0}}) || work || migrating;
 
   always @(posedge clk) begin
@@ -392,9 +443,9 @@ module ob_migr (
       stall_reg <= {COUNT_W{1'b0}};
     end else begin
       if (start_unbind) begin
-        migr_age_reg <= unbind_age_up[unbind_engine];
+        migr_age_reg <= unbind_age_up[oldest_unbind_engine_reg];
       end else if (start_bind) begin
-        migr_age_reg <= bind_first_age;
+        migr_age_reg <= bind_age_up[oldest_bind_slot_reg];
       end else if (migrating && (migr_age_reg != COUNT_MAX)) begin
         migr_age_reg <= migr_age_reg + COUNT_ONE;
       end
