@@ -201,27 +201,21 @@ module ob_migr_chk (
   else $error("ob_migr_chk a_release_to_mark: replays withdrawn before the marked point");
 
   // ORDER OF MIGRATIONS
-  // At a start the hot list has been stable for three cycles. Unbinds go
-  // first, lowest engine first, then the lowest requested instrument without
-  // an engine binds to the lowest free engine.
+  // Each owed move keeps the cycle of the list change that made it owed. The
+  // owed moves are those of the binding as it will be when the running
+  // migration ends, so a move that a marker makes owed during that
+  // migration counts from that marker.
   function automatic void compare(
       input logic [Engines-1:0] list_valid, input logic [Engines*InstW-1:0] list_inst,
-      output logic is_mismatch, output int first_stray, output int first_free,
-      output logic any_waiting, output logic [InstW-1:0] lowest_waiting);
+      output logic is_mismatch, output int first_free);
     is_mismatch = 1'b0;
-    first_stray = -1;
-    first_free = -1;
-    any_waiting = 1'b0;
-    lowest_waiting = '0;
+    first_free  = -1;
     for (int e = 0; e < Engines; e++) begin
       logic listed;
       listed = 1'b0;
       for (int k = 0; k < Engines; k++)
       if (list_valid[k] && inst_of(list_inst, k) == inst_of(bind_inst, e)) listed = 1'b1;
-      if (bind_valid[e] && !listed) begin
-        is_mismatch = 1'b1;
-        if (first_stray < 0) first_stray = e;
-      end
+      if (bind_valid[e] && !listed) is_mismatch = 1'b1;
       if (!bind_valid[e] && first_free < 0) first_free = e;
     end
     for (int k = 0; k < Engines; k++) begin
@@ -229,39 +223,115 @@ module ob_migr_chk (
       served = 1'b0;
       for (int e = 0; e < Engines; e++)
       if (bind_valid[e] && inst_of(list_inst, k) == inst_of(bind_inst, e)) served = 1'b1;
-      if (list_valid[k] && !served) begin
-        is_mismatch = 1'b1;
-        if (!any_waiting || inst_of(list_inst, k) < lowest_waiting) begin
-          any_waiting = 1'b1;
-          lowest_waiting = inst_of(list_inst, k);
-        end
-      end
+      if (list_valid[k] && !served) is_mismatch = 1'b1;
     end
   endfunction
 
   logic mismatch;  // against the hot list now
   logic mismatch_q;  // against the hot list of the cycle before
-  int first_stray;
   int first_free;
-  logic any_waiting;
-  logic [InstW-1:0] lowest_waiting;
-  int unused_stray;
   int unused_free;
-  logic unused_any;
-  logic [InstW-1:0] unused_lowest;
 
   always_comb begin
-    compare(hot_valid_q, hot_inst_q, mismatch_q, first_stray, first_free, any_waiting,
-            lowest_waiting);
-    compare(hot_valid, hot_inst, mismatch, unused_stray, unused_free, unused_any, unused_lowest);
+    compare(hot_valid_q, hot_inst_q, mismatch_q, first_free);
+    compare(hot_valid, hot_inst, mismatch, unused_free);
+  end
+
+  longint unsigned now;
+  longint unsigned last_change;
+  initial now = 0;
+  initial last_change = 0;
+  always @(posedge clk) begin
+    now <= now + 1;
+    if (!hot_same || hot_apply) last_change <= now;
+  end
+  wire [63:0] change_now = (!hot_same || hot_apply) ? now : last_change;
+
+  logic [Engines-1:0] target_valid;
+  logic [InstW-1:0] target_inst[Engines];
+  logic [Engines-1:0] unbind_owed;
+  logic [Engines-1:0] unbind_owed_q;
+  logic [InstW-1:0] unbind_inst_q[Engines];
+  longint unsigned unbind_since[Engines];
+  longint unsigned unbind_since_q[Engines];
+  logic [Engines-1:0] bind_owed;
+  logic [Engines-1:0] bind_owed_q;
+  logic [InstW-1:0] bind_inst_q[Engines];
+  longint unsigned bind_since[Engines];
+  longint unsigned bind_since_q[Engines];
+
+  always_comb begin
+    for (int e = 0; e < Engines; e++) begin
+      target_valid[e] = bind_valid[e];
+      target_inst[e]  = inst_of(bind_inst, e);
+      if (park_valid && park_path == `OB_PATH_COLD && bind_valid[e] &&
+          inst_of(bind_inst, e) == park_inst)
+        target_valid[e] = 1'b0;
+      if (park_valid && park_path != `OB_PATH_COLD && int'(park_path) - 1 == e) begin
+        target_valid[e] = 1'b1;
+        target_inst[e]  = park_inst;
+      end
+    end
+    for (int e = 0; e < Engines; e++) begin
+      logic listed;
+      listed = 1'b0;
+      for (int k = 0; k < Engines; k++)
+      if (hot_valid[k] && inst_of(hot_inst, k) == target_inst[e]) listed = 1'b1;
+      unbind_owed[e]  = target_valid[e] && !listed;
+      unbind_since[e] = (unbind_owed_q[e] && unbind_inst_q[e] == target_inst[e]) ?
+          unbind_since_q[e] : change_now;
+    end
+    for (int k = 0; k < Engines; k++) begin
+      logic served;
+      served = 1'b0;
+      for (int e = 0; e < Engines; e++)
+      if (target_valid[e] && target_inst[e] == inst_of(hot_inst, k)) served = 1'b1;
+      bind_owed[k]  = hot_valid[k] && !served;
+      bind_since[k] = change_now;
+      for (int j = 0; j < Engines; j++)
+      if (bind_owed_q[j] && bind_inst_q[j] == inst_of(hot_inst, k)) bind_since[k] = bind_since_q[j];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unbind_owed_q <= checks_off ? '0 : unbind_owed;
+    bind_owed_q   <= checks_off ? '0 : bind_owed;
+    for (int e = 0; e < Engines; e++) begin
+      unbind_inst_q[e]  <= target_inst[e];
+      unbind_since_q[e] <= unbind_since[e];
+      bind_inst_q[e]    <= inst_of(hot_inst, e);
+      bind_since_q[e]   <= bind_since[e];
+    end
+  end
+
+  // At a start the owed moves are those of the cycle before, in which
+  // ob_migr decided. The older move goes first. Among moves of one change,
+  // unbinds go first, lowest engine first, then the lowest instrument binds
+  // to the lowest free engine. A bind with no free engine lets the oldest
+  // unbind go first.
+  int oldest_unbind;
+  int oldest_bind;
+  logic expect_bind;
+  always_comb begin
+    oldest_unbind = -1;
+    oldest_bind   = -1;
+    for (int e = 0; e < Engines; e++)
+    if (unbind_owed_q[e] && (oldest_unbind < 0 || unbind_since_q[e] < unbind_since_q[oldest_unbind]))
+      oldest_unbind = e;
+    for (int k = 0; k < Engines; k++)
+    if (bind_owed_q[k] && (oldest_bind < 0 || bind_since_q[k] < bind_since_q[oldest_bind] ||
+        (bind_since_q[k] == bind_since_q[oldest_bind] && bind_inst_q[k] < bind_inst_q[oldest_bind])))
+      oldest_bind = k;
+    expect_bind = oldest_bind >= 0 && first_free >= 0 &&
+        (oldest_unbind < 0 || bind_since_q[oldest_bind] < unbind_since_q[oldest_unbind]);
   end
 
   a_start_order :
   assert property (@(posedge clk) disable iff (checks_off)
-      start |-> (first_stray >= 0) ?
-      (!copy_is_bind && int'(copy_engine) == first_stray) :
-      (copy_is_bind && any_waiting && copy_inst[InstW-1:0] == lowest_waiting &&
-       int'(copy_engine) == first_free))
+      start |-> expect_bind ?
+      (copy_is_bind && copy_inst[InstW-1:0] == bind_inst_q[oldest_bind] &&
+       int'(copy_engine) == first_free) :
+      (!copy_is_bind && oldest_unbind >= 0 && int'(copy_engine) == oldest_unbind))
   else
     $error(
         "ob_migr_chk a_start_order: migration of %0d on engine %0d out of order",

@@ -207,6 +207,9 @@ module tb_migr;
   int most_stall = 0;
   int longest = 0;
   int measured_short = 0;  // migrations shorter than the span from the first unfollowed change
+  int aged_starts = 0;  // starts that differ from the order without ageing
+  bit start_bind_log[$];
+  int start_inst_log[$];
 
   // The hot list ob_migr decides on is that of the cycle before a copy is
   // first offered.
@@ -262,38 +265,48 @@ module tb_migr;
     end
   endfunction
 
-  // The copy first offered must be the next migration the rules give.
+  // The copy first offered must be the next migration the rules give. The
+  // older move goes first. Among moves of one change, unbinds go first,
+  // lowest engine first, then the lowest instrument binds to the lowest free
+  // engine. A bind with no free engine lets the oldest unbind go first.
   function automatic void take_start();
     int typ = int'(copy_req_op[`OB_OP_TYPE]);
     int inst = int'(copy_req_op[`OB_OP_INST]);
     int engine = int'(copy_req_op[`OB_OP_PATH]) - 1;
-    int stray = -1;
+    int oldest_unbind = -1;
+    int oldest_bind = -1;
     int free_engine = -1;
-    int lowest = -1;
-    for (int e = 0; e < Engines; e++) begin
-      if (model_valid[e] && !listed(model_inst[e]) && stray < 0) stray = e;
-      if (!model_valid[e] && free_engine < 0) free_engine = e;
-    end
-    for (int k = 0; k < Engines; k++) begin
-      int candidate = int'(list_inst[k*InstW+:InstW]);
-      if (list_valid[k] && !served(candidate) && (lowest < 0 || candidate < lowest))
-        lowest = candidate;
-    end
-    if (stray >= 0) begin
-      if (typ != int'(`OB_COPY_UNBIND) || engine != stray || inst != model_inst[stray])
-        fail($sformatf("migration of %0d on engine %0d, expected the unbind of engine %0d", inst,
-                       engine, stray));
-      if (unbind_since.exists(stray)) migr_since = unbind_since[stray];
-      else fail($sformatf("unbind of engine %0d started with no unbind owed", stray));
-    end else if (lowest >= 0) begin
-      if (typ != int'(`OB_COPY_BIND) || inst != lowest || engine != free_engine)
+    bit expect_bind;
+    bit same_as_unaged;
+    int lowest_key;
+    for (int e = 0; e < Engines; e++) if (!model_valid[e] && free_engine < 0) free_engine = e;
+    foreach (unbind_since[e])
+    if (oldest_unbind < 0 || unbind_since[e] < unbind_since[oldest_unbind]) oldest_unbind = e;
+    foreach (bind_since[candidate])
+    if (oldest_bind < 0 || bind_since[candidate] < bind_since[oldest_bind]) oldest_bind = candidate;
+    expect_bind = oldest_bind >= 0 && free_engine >= 0 &&
+        (oldest_unbind < 0 || bind_since[oldest_bind] < unbind_since[oldest_unbind]);
+    if (expect_bind) begin
+      if (typ != int'(`OB_COPY_BIND) || inst != oldest_bind || engine != free_engine)
         fail($sformatf("migration of %0d on engine %0d, expected the bind of %0d to engine %0d",
-                       inst, engine, lowest, free_engine));
-      if (bind_since.exists(lowest)) migr_since = bind_since[lowest];
-      else fail($sformatf("bind of %0d started with no bind owed", lowest));
+                       inst, engine, oldest_bind, free_engine));
+      migr_since = bind_since[oldest_bind];
+    end else if (oldest_unbind >= 0) begin
+      if (typ != int'(`OB_COPY_UNBIND) || engine != oldest_unbind ||
+          inst != model_inst[oldest_unbind])
+        fail($sformatf("migration of %0d on engine %0d, expected the unbind of engine %0d", inst,
+                       engine, oldest_unbind));
+      migr_since = unbind_since[oldest_unbind];
     end else begin
-      fail($sformatf("migration of %0d with the binding already following the list", inst));
+      fail($sformatf("migration of %0d with no move owed", inst));
     end
+
+    // Starts that the order without ageing would have made differently
+    if (unbind_since.first(lowest_key)) same_as_unaged = !expect_bind && oldest_unbind == lowest_key;
+    else if (bind_since.first(lowest_key)) same_as_unaged = expect_bind && oldest_bind == lowest_key;
+    else same_as_unaged = 1;
+    if (!same_as_unaged) aged_starts++;
+
     if (!park_valid || park_release || int'(park_inst) != inst)
       fail("copy offered without its instrument parking");
     if (!migr_busy || int'(migr_inst) != inst) fail("migr_busy or migr_inst wrong at the start");
@@ -304,6 +317,8 @@ module tb_migr;
     copy_was_bind = (typ == int'(`OB_COPY_BIND));
     start_cycle = cycles;
     stalls = 0;
+    start_bind_log.push_back(copy_was_bind);
+    start_inst_log.push_back(inst);
   endfunction
 
   function automatic void take_copy();
@@ -436,6 +451,63 @@ module tb_migr;
     end
   endtask
 
+  task automatic wait_starts(int count);
+    int waited = 0;
+    while (start_inst_log.size() < count && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail($sformatf("migration %0d did not start", count));
+  endtask
+
+  // MARKERS IN QUICK SUCCESSION
+  // Instrument a is bound and requested, and each marker toggles its
+  // request while a migration of it runs. The bind of b is owed from the
+  // second marker and the unbind of a from the third, so b binds before a
+  // is unbound again, although the order without ageing takes every unbind
+  // first and would keep b waiting for as long as the toggles come.
+  int directed_runs = 0;
+
+  task automatic directed_toggles(int offset);
+    int a = (Insts > 100) ? 1 : 0;
+    int b = (Insts > 100) ? 100 : 1;
+    int first;
+    hot_valid = '0;
+    hot_inst  = '0;
+    hot_valid[0] = 1'b1;
+    hot_inst[0+:InstW] = InstW'(a);
+    @(negedge clk);
+    wait_quiet(20000);
+    first = start_inst_log.size();
+
+    hot_valid[0] = 1'b0;
+    @(negedge clk);
+    wait_starts(first + 1);
+    repeat (offset) @(negedge clk);
+    hot_valid[0] = 1'b1;
+    hot_valid[1] = 1'b1;
+    hot_inst[InstW+:InstW] = InstW'(b);
+    @(negedge clk);
+    wait_starts(first + 2);
+    repeat (offset) @(negedge clk);
+    if (!park_valid || int'(park_inst) != a || start_inst_log.size() != first + 2)
+      fail($sformatf("offset %0d: the bind of %0d ended before the third marker", offset, a));
+    hot_valid[0] = 1'b0;
+    @(negedge clk);
+    wait_quiet(20000);
+
+    if (start_inst_log.size() != first + 4)
+      fail($sformatf("offset %0d: %0d migrations after the first marker, expected 4", offset,
+                     start_inst_log.size() - first));
+    else if (start_bind_log[first] || start_inst_log[first] != a ||
+             !start_bind_log[first+1] || start_inst_log[first+1] != a ||
+             !start_bind_log[first+2] || start_inst_log[first+2] != b ||
+             start_bind_log[first+3] || start_inst_log[first+3] != a)
+      fail($sformatf("offset %0d: the bind of %0d did not start before the later unbind of %0d",
+                     offset, b, a));
+    directed_runs++;
+  endtask
+
   initial begin
     int seed = 1;
     int rounds = 3000;
@@ -459,6 +531,8 @@ module tb_migr;
 
     repeat (4) @(negedge clk);
     book_rst = 1'b0;
+
+    for (int offset = 0; offset < 8; offset++) directed_toggles(offset);
 
     for (int round = 0; round < rounds; round++) begin
       int kind;
@@ -499,18 +573,19 @@ module tb_migr;
     repeat (4) @(negedge clk);
 
     if (binds == 0 || unbinds == 0 || chained == 0 || most_stall == 0 || measured_short == 0 ||
-        wait_starts_held == 0)
+        wait_starts_held == 0 || directed_runs != 8 || aged_starts < directed_runs)
       fail($sformatf(
-           "only %0d binds, %0d unbinds, %0d chained starts, %0d stalls, %0d owed after a later change, %0d starts held by C2",
-           binds, unbinds, chained, most_stall, measured_short, wait_starts_held));
+           "only %0d binds, %0d unbinds, %0d chained starts, %0d stalls, %0d owed after a later change, %0d starts held by C2, %0d directed runs, %0d starts by age",
+           binds, unbinds, chained, most_stall, measured_short, wait_starts_held, directed_runs,
+           aged_starts));
     if (errors != 0) begin
       $display("FAIL tb_migr: %0d errors", errors);
       $fatal(1);
     end
     $display(
-        "PASS tb_migr: %0d migrations (%0d unbinds, %0d binds, %0d chained, %0d owed from a later change than the first unfollowed one), %0d applies, %0d resets, longest %0d cycles, most stall %0d, %0d cycles of a start held by C2",
-        migrations, unbinds, binds, chained, measured_short, applies, resets, longest, most_stall,
-        wait_starts_held);
+        "PASS tb_migr: %0d migrations (%0d unbinds, %0d binds, %0d chained, %0d owed from a later change than the first unfollowed one, %0d started ahead of a move the order without ageing takes first), %0d applies, %0d resets, longest %0d cycles, most stall %0d, %0d cycles of a start held by C2, %0d directed toggle runs",
+        migrations, unbinds, binds, chained, measured_short, aged_starts, applies, resets,
+        longest, most_stall, wait_starts_held, directed_runs);
     $finish;
   end
 
