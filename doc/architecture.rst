@@ -1240,11 +1240,26 @@ ob_migr registers the hot list every cycle and compares it with the
 binding table into two masks: engines to unbind and hot slots to bind. A
 change of the list, or ``hot_apply``, holds every decision for three cycles
 until the masks are formed from the new list. The next migration is the
-lowest engine to unbind, or else the lowest instrument to bind, which takes
-the lowest free engine. It starts when ob_migr is idle or in the cycle of
-the marked point of the one before, so migrations of a marker follow each
-other with no gap, unless C2 holds an operation of its instrument in that
-cycle (``chk_wait_valid``).
+oldest owed move, by the ages below. Among moves of equal age, which are
+the moves of one marker, the lowest engine to unbind goes first, and
+otherwise the lowest instrument binds to the lowest free engine. When the
+oldest move is a bind and no engine is free, the oldest unbind goes
+instead. The next migration starts when ob_migr is idle or in the cycle of
+the marked point of the one before, so migrations follow each other with
+no gap, unless C2 holds an operation of its instrument in that cycle
+(``chk_wait_valid``).
+
+Two comparison trees of ``OB_ENGINES`` leaves pick the oldest unbind and
+the oldest bind, and their results are registered. A leaf key is the age
+above a tie break (the inverted engine number, or the inverted rank of the
+slot's instrument among the hot slots, which is registered with the list),
+so every key is unique and each node keeps the larger one. A decision
+reads picks formed one cycle earlier. That is safe because owed ages count
+up together, so their order holds from one cycle to the next, and because
+the masks settle two cycles after a list change, a cycle before the first
+decision, and two cycles after a copy changes the table, at least seven
+cycles before its marked point. The decision compares the two picked ages,
+and an unbind wins a tie.
 
 A migration has three states. In DRAIN it parks its instrument and presents
 the copy, and ob_hzd takes the copy once the old path has drained. The
@@ -1260,11 +1275,13 @@ new path through the binding table. Waiting for the copy's write keeps a
 second migration of the same instrument behind it.
 
 Each migration counts the cycles with ``park_stall``, including the cycle
-of its marked point, which the hold can stall. For its length,
-ob_migr keeps an age for every engine (its unbind) and every hot slot (its
-bind). An age is 1 in the cycle after a change of the list or
+of its marked point, which the hold can stall. For the order and for its
+length, ob_migr keeps a 16-bit age for every engine (its unbind) and every
+hot slot (its bind). An age is 1 in the cycle after a change of the list or
 ``hot_apply``, goes on counting while its move is owed and is cleared
-otherwise. A move stays owed while a migration of the same instrument in the
+otherwise. Ages stop at 65,535, and moves owed that long count as equal,
+which is far past the 1,540 cycles within which the specification ends
+every move. A move stays owed while a migration of the same instrument in the
 other direction runs. A change that puts a listed instrument in another slot
 carries its age across from the old slot, which takes an 8-by-8 compare of
 the new list with the registered one. A migration loads the age of its move

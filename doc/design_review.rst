@@ -521,14 +521,19 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        migrations end, a move of 1 is owed at every choice and the bind of
        100 never starts, far past 4,096 cycles.
      - serious (target (c) under a legal sequence of markers)
-     - Not fixed in the design. The specification now takes moves owed
-       from earlier markers first (Migration), which bounds every move at
-       1,540 cycles from its marker. ob_migr chooses unbinds first and then
-       the lowest instrument with no ageing, and ob_migr_chk
-       (``a_start_order``) and the ob_migr unit bench check that order.
-       The two orders differ only while a marker finds earlier moves still
-       owed. Found by reading, not run.
-     - none yet
+     - The specification takes moves owed from earlier markers first
+       (Migration), which bounds every move at 1,540 cycles from its
+       marker. ob_migr picks the oldest owed unbind and the oldest owed
+       bind by their ages in two registered comparison trees, with the
+       earlier order among moves of one marker. ob_migr_chk
+       (``a_start_order``) and the ob_migr unit bench stamp every owed move
+       with the list change that made it owed and check the order at every
+       start. The migration model starts moves in the same order.
+     - ob_migr unit bench (directed toggles of the request of a bound
+       instrument during its own migrations at eight offsets, each checking that the older
+       bind starts before the later unbind, and random markers), ob_migr
+       checker (``a_start_order``), ``make model`` (cover of a bind owed
+       from an earlier marker ahead of a later unbind)
    * - R49
      - Every message is on i at the rated input. A drain hold of i leaves
        13 to 16 messages of i in the FIFO. The input then pauses until
@@ -559,8 +564,8 @@ SEQ_STALE messages that name i are held, a change of stale state checked
 during a migration acts on the held messages in stream order, lengths count
 from the cycle the marker leaves C0, moves owed from earlier markers go
 first, and the scan bound leaves out the cycles in which a migration holds
-the fills of its instrument. R42, R48 and R49 are the cases in which the
-design does not meet these rules.
+the fills of its instrument. R42 and R49 are the cases in which the design
+does not meet these rules.
 
 Two more questions of that review are now settled by the start rule of R40
 (Migration, step 1): a message of i still in the input FIFO at the start is

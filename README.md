@@ -629,17 +629,18 @@ found by a run or by reasoning.
   (now stated). R41 and R44 were checked against the RTL by reading only.
   None of them has a test yet.
 - The seven questions that the review of the drain hold left open are
-  settled in the Migration section of the specification, but no test has
-  been written from the new rules yet. Two of them are not met by the
-  RTL, by reading only. ob_migr chooses the next move with no ageing, so
-  markers that change hot requests faster than migrations end can hold a
-  move back with no limit (design review R48), where the specification
-  now takes moves owed from earlier markers first. ob_migr_chk
-  (`a_start_order`) and the ob_migr unit bench check the old order, which
-  differs only while a marker finds earlier moves still owed. The FIFO
-  condition of the migration bounds does not see a backlog of the
-  instrument in the issue queue and the check stages, and with such a
-  backlog the check stage can be held a few cycles over 32 (R49).
+  settled in the Migration section of the specification. Of the new rules,
+  only the order of moves by the age of their marker (design review R48)
+  has tests, in the ob_migr unit bench and its checker, and no top-level
+  test runs markers in quick succession yet. One rule is not met by the
+  RTL, by reading only. The FIFO condition of the migration bounds does not
+  see a backlog of the instrument in the issue queue and the check stages,
+  and with such a backlog the check stage can be held a few cycles over 32
+  (R49).
+- ob_migr ages an owed move in a 16-bit counter that stops at 65,535, so
+  moves owed longer than that are taken in the order of one marker. The
+  specification ends every move within 1,540 cycles, and ob_migr_chk
+  compares exact cycle stamps, so it would report such a case.
 - Where held messages of a migrating instrument and later messages of
   other instruments compete for the places of one bucket or of the overflow
   CAM, and for the CAM between messages of different instruments that pass
