@@ -641,6 +641,12 @@ found by a run or by reasoning.
   moves owed longer than that are taken in the order of one marker. The
   specification ends every move within 1,540 cycles, and ob_migr_chk
   compares exact cycle stamps, so it would report such a case.
+- The order by age has been synthesized only in ob_migr alone at full size
+  (`make synth-unit UNIT=ob_migr CFG=full`), with 10,038 cells against
+  9,318 before it and a worst setup slack of +568.3 ps, from a bind age
+  through the bind tree into its registered pick. The figures of ob_migr in
+  the layout configuration above, and those of the whole block, come from
+  the RTL before it.
 - Where held messages of a migrating instrument and later messages of
   other instruments compete for the places of one bucket or of the overflow
   CAM, and for the CAM between messages of different instruments that pass
