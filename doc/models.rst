@@ -63,6 +63,20 @@ no book reset. Letting the flood start during any migration of the
 four-message runs went past five minutes, so it starts only at an initial
 binding.
 
+The start rule takes owed moves in the order of the specification. For
+each pair of instruments the model keeps whether the move of one is owed
+from an earlier marker than the move of the other. An EPOCH that changes
+the hot requests sets these bits, and they are cleared when either move
+starts or stops being owed. A move counts as owed against the binding that
+the running migration leaves, so a marker that changes the request of the
+migrating instrument makes its move back owed from that marker. The oldest
+move starts first, and the moves of one marker keep the order of unbinds by
+engine and then binds by instrument. A cover asks for a bind owed from an
+earlier marker that starts while an unbind owed from a later one waits.
+The model passed with the earlier order, which took every unbind first,
+and passes with this one, so its checks of book, order and path hold for
+both.
+
 Because its paths have no fixed latency, its scoreboard counts an operation
 until the operation's book stage, which the RTL reaches by counting it until
 F+7. Replays wait until the copy has passed its book stage, and the marked
@@ -88,12 +102,14 @@ field, and order-table buckets shared by two instruments (each instrument
 has its own slot, so the TABLE_FULL race of the specification's meeting
 points cannot occur). Five messages gave 13,084,039 states in 632 s on one
 thread, so the run was cut to four. With the start rule and the fill, the
-four-message run visits 3,135,872 states. Under ``make model`` it took 84 s
-(Runs, below).
+four-message run visits 3,253,600 states with the order by age, against
+3,135,872 with the earlier order. Under ``make model`` it took 198 s on one
+core (Runs, below).
 
 With ``START_WAITS_CHECK`` false the model stops at a held message that
 changes its path. With that check also left out, it finds no error of
-book, order or path in 3,163,220 states, so a migration that starts under
+book, order or path in 3,163,220 states (a run with the earlier order,
+not repeated since), so a migration that starts under
 a held message breaks only the hold rule of the check stage.
 
 Migration, cycle by cycle
@@ -157,7 +173,7 @@ and 23 have not been made since.
 
 With the start rule, a start at the marked point and the runs with a fill,
 the model visits 2,689,827 states. Under ``make model`` it took
-151 s (Runs, below). With
+171 s on one core (Runs, below). With
 ``START_WAITS_C2`` false it stops at an operation held in C2 that changes
 its path. With that check also left out, it finds no error of book, order,
 path or stall in 2,682,059 states, and only the cover of a start that
@@ -173,6 +189,9 @@ ahead of the copy), the copy's nine-frame hold and the start delay. Under
 the rated input with no FIFO backlog this is about twelve entries, and the
 drain hold then takes two cycles for each. ``migr_busy_inst`` and target
 (c) measure the stall at full size (``MIGR_WORST``).
+
+Only A moves, so at most one move is owed at a time and the order of moves
+does not arise here. The model is unchanged by the order by age.
 
 Left out: CLEAR and the order table contents, credits and the walk, EPOCH
 issue, other engines, a FIFO backlog deeper than one message (so a held
@@ -247,10 +266,14 @@ specification.
 
 Migration:
 
-* Migrations run one at a time. Unbinds go first, lowest engine first, then
-  binds in rising instrument order. A bind starts only when an engine is
-  free and takes the lowest free one. Until it starts, its instrument stays
-  on the cold path.
+* Migrations run one at a time. A move owed from an earlier marker goes
+  first. Among the moves of one marker, unbinds go first, lowest engine
+  first, then binds in rising instrument order. A bind starts only when an
+  engine is free and takes the lowest free one, and when none is free the
+  first unbind goes instead. Until it starts, its instrument stays on the
+  cold path. The checks pass with either order, and the order by age is
+  needed for the bound of 4,096 cycles from the marker (design review
+  R48).
 * The start point of a migration is the position in the stream of the
   operation leaving C2 in the cycle after it starts, which can be later
   than its EPOCH. Operations that left C2 before it take the old path.
@@ -407,11 +430,11 @@ Counterexamples and tests
 Runs
 ----
 
-Figures from one run of ``make model`` on this release's models, on three
-cores (``taskset -c 5-7``) while a two-core CI run and a synthesis ran on
-the other cores. It passed in 566 s of wall time, compilation included.
-The seconds are wall-clock time of each check, and the state counts of the
-runs that stop at a counterexample vary with thread timing.
+Figures from one run of ``make model`` on this release's models, with the
+order by age in the migration model, on one core (``taskset -c 5``) while
+other runs used the rest of the machine. It passed, and its checks took
+744 s in all. The seconds are wall-clock time of each check, and the state
+counts of the runs that stop at a counterexample vary with thread timing.
 
 .. list-table::
    :header-rows: 1
@@ -421,55 +444,55 @@ runs that stop at a counterexample vary with thread timing.
      - seconds
      - result
    * - migration
-     - 3,135,872
-     - 84
+     - 3,253,600
+     - 198
      - no error, every cover hit
    * - migration_pipe
      - 2,689,827
-     - 151
+     - 171
      - no error, every cover hit
    * - rescan
      - 1,033,056
-     - 73
+     - 133
      - no error, every cover hit
    * - rescan, ``FILL_MOVES_BOUNDARY`` false
-     - 308,925
-     - 14
+     - 341,608
+     - 30
      - counterexample, new order placed in the wrong region
    * - rescan, ``STOP_ON_EMPTIED`` false
-     - 367,542
-     - 20
+     - 346,658
+     - 36
      - counterexample, fill is not the best beyond level
    * - migration, ``PURGE_AT_TABLE`` false
-     - 26,883
-     - 0
+     - 37,626
+     - 1
      - counterexample, order-table outcome differs from stream order
    * - migration, ``DRAIN_HOLD`` false
-     - 2,995,489
-     - 71
+     - 3,108,012
+     - 136
      - counterexample, the liveness property fails
    * - migration, ``START_WAITS_CHECK`` false
-     - 740
+     - 480
      - 0
      - counterexample, a held message changes its path
    * - migration, ``COPY_WAITS_FILL`` false
-     - 5,055
+     - 4,344
      - 0
      - counterexample, copy issued before the old path drained
    * - migration_pipe, ``COPY_HOLD`` false
-     - 564,090
-     - 4
+     - 573,039
+     - 9
      - counterexample, cold operation saw a stale row
    * - migration_pipe, ``DRAIN_HOLD`` false
-     - 1,246,313
-     - 10
+     - 1,561,063
+     - 25
      - counterexample, marked point or input stall past its bound
    * - migration_pipe, ``START_WAITS_C2`` false
-     - 262,518
-     - 2
+     - 255,844
+     - 3
      - counterexample, an operation held in C2 changes its path
    * - migration_pipe, ``COPY_WAITS_FILL`` false
-     - 101,331
-     - 1
+     - 99,376
+     - 2
      - counterexample, copy took a book that had not drained
 

@@ -114,6 +114,8 @@ var
   migr_inst : inst_t;
   migr_to : path_t;
   copy_passed : boolean;                   -- copy has passed its book stage
+  older : array [inst_t] of array [inst_t] of boolean;  -- move of i owed from an earlier marker than that of j
+  aged_start : boolean;                    -- running bind went ahead of a later unbind
 
   -- record checks
   published : array [inst_t] of seq_t;
@@ -158,6 +160,14 @@ end;
 function wants_bind(i : inst_t) : boolean;
 begin
   return binding[i] = 0 & hot[i];
+end;
+
+-- A move is owed while the binding that the running migration leaves
+-- differs from the hot request.
+function owes(i : inst_t) : boolean;
+begin
+  if migrating(i) then return (migr_to != 0) != hot[i]; endif;
+  return (binding[i] != 0) != hot[i];
 end;
 
 function free_engine() : 0..NUM_ENGINES;
@@ -344,6 +354,10 @@ begin
   undefine migr_inst;
   undefine migr_to;
   copy_passed := false;
+  for i : inst_t do
+    for j : inst_t do older[i][j] := false; endfor;
+  endfor;
+  aged_start := false;
   flood := false;
   flood_used := false;
   flood_done := false;
@@ -428,13 +442,20 @@ end;
 procedure check_head();
 var op : op_t;
 var i : inst_t;
+var was_owed : array [inst_t] of boolean;
 begin
   i := head.inst;
   if head_noted then
     assert shown_path(i) = head_noted_path "held message changed its path";
   endif;
   if head.kind = M_EPOCH_HOT then
+    for j : inst_t do was_owed[j] := owes(j); endfor;
     for j : inst_t do hot[j] := head.hot[j]; endfor;
+    for j : inst_t do
+      for k : inst_t do
+        older[j][k] := owes(j) & owes(k) & was_owed[j] & (!was_owed[k] | older[j][k]);
+      endfor;
+    endfor;
   elsif head.kind = M_EPOCH_ENABLE then
     enabled[i] := !enabled[i];
   else
@@ -567,20 +588,49 @@ begin
 end;
 
 -- MIGRATION UNIT
--- One migration at a time: unbinds first, lowest engine first, then binds in
--- rising instrument order, each bind taking the lowest engine that is free.
+-- One migration at a time. A move owed from an earlier marker goes first.
+-- Among the moves of one marker, unbinds go first, lowest engine first, then
+-- binds in rising instrument order, each bind taking the lowest engine that
+-- is free. A bind with no free engine lets the first unbind go instead.
+function oldest(i : inst_t) : boolean;
+begin
+  return owes(i) & !exists j : inst_t do older[j][i] endexists;
+end;
+
+function first_by_age(i : inst_t) : boolean;
+begin
+  return oldest(i) &
+    (wants_unbind(i) &
+     !exists j : inst_t do oldest(j) & wants_unbind(j) & binding[j] < binding[i] endexists |
+     wants_bind(i) &
+     !exists j : inst_t do oldest(j) & (wants_unbind(j) | j < i & wants_bind(j)) endexists);
+end;
+
+function first_unbind(i : inst_t) : boolean;
+begin
+  return wants_unbind(i) &
+    !exists j : inst_t do
+      wants_unbind(j) & (older[j][i] | !older[i][j] & binding[j] < binding[i])
+    endexists;
+end;
+
+function chosen(i : inst_t) : boolean;
+begin
+  return first_by_age(i) & (wants_unbind(i) | free_engine() < NUM_ENGINES) |
+    first_unbind(i) & free_engine() = NUM_ENGINES &
+    exists j : inst_t do first_by_age(j) & wants_bind(j) endexists;
+end;
+
 ruleset i : inst_t do
   rule "start migration"
     migr_phase = MIGR_IDLE &
     !(START_WAITS_CHECK & head_valid & owned(head.kind) & head.inst = i &
       (head_noted | head_held())) &
-    (wants_unbind(i) &
-     !exists j : inst_t do wants_unbind(j) & binding[j] < binding[i] endexists |
-     wants_bind(i) & free_engine() < NUM_ENGINES &
-     !exists j : inst_t do wants_unbind(j) | j < i & wants_bind(j) endexists)
+    chosen(i)
   ==>
   var e : engine_t;
   begin
+    aged_start := wants_bind(i) & exists j : inst_t do wants_unbind(j) endexists;
     migr_phase := MIGR_PARK;
     migr_inst := i;
     if wants_bind(i) then
@@ -590,6 +640,10 @@ ruleset i : inst_t do
     else
       migr_to := 0;
     endif;
+    for j : inst_t do
+      older[i][j] := false;
+      older[j][i] := false;
+    endfor;
     mark[i] := next_seq[i];
     mark_old[i] := binding[i];
     mark_new[i] := migr_to;
@@ -653,6 +707,7 @@ begin
   undefine migr_inst;
   undefine migr_to;
   copy_passed := false;
+  aged_start := false;
 end;
 
 -- BOOK STAGE OF EACH PATH
@@ -727,6 +782,11 @@ invariant "no engine bound twice"
     i != j & binding[i] != 0 -> binding[i] != binding[j]
   endforall endforall;
 
+invariant "an age order only between owed moves"
+  forall i : inst_t do forall j : inst_t do
+    older[i][j] -> owes(i) & owes(j) & !older[j][i]
+  endforall endforall;
+
 invariant "replay queue holds only the migrating instrument"
   forall n : 0..REPLAY_DEPTH-1 do n < replay_count -> migrating(replay_q[n].inst) endforall;
 
@@ -773,3 +833,6 @@ cover "disabled instrument migrating"
 cover "unbind of the lower engine ahead of the lower instrument"
   migr_phase != MIGR_IDLE & migr_to = 0 &
   (exists j : inst_t do j < migr_inst & wants_unbind(j) & binding[j] > binding[migr_inst] endexists);
+
+cover "bind owed from an earlier marker ahead of a later unbind"
+  migr_phase != MIGR_IDLE & aged_start;
