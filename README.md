@@ -865,18 +865,20 @@ found by a run or by reasoning.
   reading only. None of them has a test yet.
 - The seven questions that the review of the drain hold left open are
   settled in the Migration section of the specification, and four
-  top-level tests now run the new rules (figures from
-  `dv/tb/run_tests.sh`, seed 1). The RTL does not meet the order rule.
-  ob_migr chooses the next move with no ageing (design review R48), where
-  the specification takes moves owed from earlier markers first, and
-  ob_migr_chk (`a_start_order`) and the ob_migr unit bench check the old
-  order. `migr_order_age` is listed known for this, because the ageing is
-  being built on another branch. In its first part m_depth is held, so the
-  unbind of instrument 1, owed from a marker that also owes the bind of
-  instrument 100, stays open while a second marker requests 1 again. Once
-  m_depth moves, BIND 0 reads 0x80000001, the bind of 1 ahead of the bind
-  of 100, and the binding ends with 1 on engine 0 and 100 on engine 1,
-  where the model has them the other way round.
+  top-level tests run the new rules (figures from `dv/tb/run_tests.sh`,
+  seed 1). ob_migr now takes the move owed from the earliest marker first
+  (design review R48), which its unit bench, ob_migr_chk (`a_start_order`)
+  and the migration model check. `migr_order_age` was written against the
+  RTL before that change and failed there as R48 predicts: in its first
+  part m_depth is held, so the unbind of instrument 1, owed from a marker
+  that also owes the bind of instrument 100, stays open while a second
+  marker requests 1 again, and once m_depth moved BIND 0 read 0x80000001,
+  the bind of 1 ahead of the bind of 100, where the model has them the
+  other way round. It stays listed known until it has passed on the RTL
+  with the order by age. One rule is not met by the RTL, by reading only.
+  The FIFO condition of the migration bounds does not see a backlog of
+  the instrument in the issue queue and the check stages, and with such a
+  backlog the check stage can be held a few cycles over 32 (R49).
 - The second part of `migr_order_age` runs the case of R48 at the rated
   input with the outputs ready and 60% of the messages on instrument 1.
   Software toggled the request of 1 every 74 cycles (a COMMIT, a read of
@@ -905,6 +907,16 @@ found by a run or by reasoning.
   fall between the start and the copy: 12 of the 120 BAD_TYPE and
   SEQ_STALE rejects, and 5 of the 6 changes of stale state. The records
   of the others are checked in order against the model all the same.
+- ob_migr ages an owed move in a 16-bit counter that stops at 65,535, so
+  moves owed longer than that are taken in the order of one marker. The
+  specification ends every move within 1,540 cycles, and ob_migr_chk
+  compares exact cycle stamps, so it would report such a case.
+- The order by age has been synthesized only in ob_migr alone at full size
+  (`make synth-unit UNIT=ob_migr CFG=full`), with 10,038 cells against
+  9,318 before it and a worst setup slack of +568.3 ps, from a bind age
+  through the bind tree into its registered pick. The figures of ob_migr in
+  the layout configuration above, and those of the whole block, come from
+  the RTL before it.
 - Where held messages of a migrating instrument and later messages of
   other instruments compete for the places of one bucket or of the overflow
   CAM, and for the CAM between messages of different instruments that pass
