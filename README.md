@@ -336,9 +336,9 @@ of ob_check (+288.5 ps) come next. `make synth-pnr` has not been run whole
 on b912ffa.
 
 The full size has only been run unit by unit. The rows of commit e305060 are
-parts of a `make synth` run pinned to one core, whose later parts (ob_otab,
-ob_cam, ob_cold, ob_rescan and the engine) had not finished when the figures
-were taken. Each part is timed alone through `syn/report.tcl`, as `make
+parts of a `make synth` run pinned to one core, which was stopped during its
+part ob_otab, so ob_otab, ob_cam, ob_cold, ob_rescan and the engine have no
+figure from it. Each part is timed alone through `syn/report.tcl`, as `make
 synth-unit UNIT=m CFG=full` times it, with the SDC's port delay (a fifth of
 the period) on every port, so a path that crosses the module is timed there
 only in part. The ob_cam row is a run of `make synth-unit` on earlier RTL.
@@ -739,9 +739,10 @@ found by a run or by reasoning.
   full size are not timed together and the memory of the full-size link is
   not known. In this release its parts ob_idir, ob_hzd, ob_ingress, ob_csr,
   ob_pub, ob_migr, ob_top, ob_hot and ob_rebuild ran on commit e305060,
-  pinned to one core, and ob_otab, ob_cam, ob_cold, ob_rescan and the engine
-  had not finished when the figures were taken (Synthesis). ob_cam has run
-  alone at full size on earlier RTL only.
+  pinned to one core, and the run was stopped during ob_otab, so ob_otab,
+  ob_cam, ob_cold, ob_rescan and the engine have not been synthesized at
+  full size on this RTL (Synthesis). ob_cam has run alone at full size on
+  earlier RTL only.
 - At full size ob_pub misses timing before placement by 1,418.9 ps (1,143.3
   ps from a register), because every bit of the BBO table's write address
   and data drives all 64 table macros from one gate that synthesis neither
