@@ -426,7 +426,10 @@ cutoff key, 42 levels), with 135,092 cells in ob_rescan, and the report
 lists no path that starts in ob_migr, ob_check or ob_hzd down to +302.5 ps.
 The engine (+245.2 ps) and the directory read into the C2 partial products
 of ob_check (+288.5 ps) come next. `make synth-pnr` has not been run whole
-on b912ffa.
+on b912ffa. The commit after it lets a CLEAR abort or a scan end in the
+cycle of the grant win over it, as before b912ffa, which adds those two
+terms to the grant's input of the state register. That change has not been
+synthesized.
 
 The full size has only been run unit by unit. The rows of commit e305060 are
 parts of a `make synth` run pinned to one core, which was stopped during its
