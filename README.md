@@ -357,8 +357,7 @@ arrays stay in flops.
 | target (d): 65,536 live orders with IDs that collide under the hash with its key at zero, random key | within Theorem 1's bound, (eh/d)^d e^-h = 3.789e-5 at h = 4, d = 16, so 2.48 entries expected | mean CAM occupancy 0.000 over 979 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | the same IDs with the key at zero | must overflow | CAM_HWM 256, mean occupancy 256, 10,330 TABLE_FULL rejects | `make test` (`cam_theorem_zero`) |
 | lint of the full configuration, Verilator part | | 62 s of CPU time | `make lint-full` |
-| mutants with a unit bench or a proof, 20 of the 30 lines | every mutant killed or proved equivalent, at most two waived | killed 18, proved 1 (m11), survived 1 (m29) in the run of the whole set; m29 is killed by the rescan bench since `inc_after_clear` also counts aborts (that one line run alone on the bench). m17 and m28 sit on the statements that replaced their lines (table header) | `make mutants-unit` |
-| mutants of the units without a unit bench, 10 lines on top-level tests | as above | killed 9, waived 1 (m08, Known issues); m01 to m09, also run with a build of their own line, gave the same verdicts, and m30 ran to its end for the first time; 552 s of CPU time for the shared build, its baseline and the ten runs on two cores | `dv/mutants/run_mutants.sh` with the ten lines, as `make mutants` runs them |
+| the 30 lines of the mutant table | every mutant killed or proved equivalent, at most two waived | killed 28, proved equivalent 1 (m11), waived 1 (m08, Known issues), survived 0, on commit 6337142; m26 killed again on the renamed statement it now names (table header) | `make ci` (`make ci-mutants`) |
 
 ## Synthesis
 
