@@ -876,8 +876,11 @@ found by a run or by reasoning.
   that also owes the bind of instrument 100, stays open while a second
   marker requests 1 again, and once m_depth moved BIND 0 read 0x80000001,
   the bind of 1 ahead of the bind of 100, where the model has them the
-  other way round. It stays listed known until it has passed on the RTL
-  with the order by age. One rule is not met by the RTL, by reading only.
+  other way round. On the RTL with the order by age it still fails
+  (`make ci` on commit 1053fe4): at cycle 15,969 BIND 0 reads 0x80000001
+  where the test expects instrument 100. Whether the test reads the
+  specification's rule for a move whose migration is held open as the RTL
+  does has not been found out, so it stays listed known. One rule is not met by the RTL, by reading only.
   The FIFO condition of the migration bounds does not see a backlog of
   the instrument in the issue queue and the check stages, and with such a
   backlog the check stage can be held a few cycles over 32 (R49).
