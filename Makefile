@@ -276,7 +276,7 @@ SBY ?= sby
 FORMAL_PROOFS := side_qty_move side_shape hot_shape side_orders side_qty_fill side_qty_add \
   side_qty_sub side_qty_same path_retire
 FORMAL_JOBS ?= 2
-FORMAL_TIME ?= 1800
+FORMAL_TIME ?= 3600
 
 formal: | $(BUILD)
 	@command -v $(SBY) > /dev/null 2>&1 || { echo "formal: $(SBY) not found"; exit 1; }

@@ -486,7 +486,7 @@ and states its properties as clocked assertions of one expression over
 registered state. Every proof is unbounded, by k-induction in smtbmc, and
 the depth given is the induction length. A proof passes only
 when sby ends with PASS, so a counterexample, an undecided induction step,
-an error or a time-out (`FORMAL_TIME`, 1,800 s of wall time) fails the target. Two proofs
+an error or a time-out (`FORMAL_TIME`, 3,600 s of wall time) fails the target. Two proofs
 run at a time (`FORMAL_JOBS`).
 
 | proof | unit | property | depth | CPU time | SVA twin |
@@ -504,7 +504,7 @@ run at a time (`FORMAL_JOBS`).
 CPU times are the process times that sby reports, from one run of `make
 formal`, 797 s in all and 17.5 minutes of wall time on a shared machine
 whose load stood near 20 on its eight cores. `side_qty_move` took 612 s of
-that and ran alone for most of the wall time, so `FORMAL_TIME` is 1,800 s.
+that and ran alone for most of the wall time. In a `make ci` pinned to two cores beside the other targets it got so little of them that it ran past the earlier limit of 1,800 s, so `FORMAL_TIME` is 3,600 s.
 Every proof runs yices, except the base cases of the two MODIFY classes,
 which run bitwuzla because in yices they did not end within 15 minutes at
 quantities below 16.
@@ -601,56 +601,39 @@ and a proof of one class covers that class in any mix.
 
 ## CI cost
 
-`.ci/run` was first run on a clean clone with an empty HOME, pinned to two
-cores (`taskset -c 0,1`), on commit 24a8af5 (2026-12-20), while other
-builds ran on the remaining six cores of the machine. It passed in 5,569 s
-(92.8 minutes) against the limit of 100. Its parts, from the logs of that
-run:
+`make ci` runs the three lint targets, `make elab`, the unit benches, the
+ci tier of the top-level tests, the nine proofs of `make formal` and the 30
+lines of the mutant table side by side. Two runs of `.ci/run` on clean
+clones with an empty HOME were made on this release, while other jobs ran
+on the rest of the machine:
 
-| part | CPU seconds | wall time |
-|---|---|---|
-| unit benches, ci tier, without optimization (`make test-unit`) | 854 | 11.4 minutes, beside the top-level build |
-| bench mutants after the unit benches, 20 lines (`make mutants-unit`) | | 21.9 minutes, beside the top-level build and tests |
-| top-level testbench build, verilation of the engine library and of the rest | 84 and 34 | 29 minutes from the start of `.ci/run` to the testbench binary |
-| top-level tests of the ci tier, 111 runs (`make test-top`) | 6,916 | |
+| commit | cores | wall time | limit | top-level runs, CPU seconds | unit benches, CPU seconds | proofs, CPU seconds | mutants, wall time |
+|---|---|---|---|---|---|---|---|
+| 6337142 | two (`taskset -c 0,1`) | 5,168 s (86.1 minutes), failed (below) | 100 minutes | 115 runs, 5,518 | 998 | eight passed, `side_qty_move` stopped at 1,800 s of wall time | 2,152 s |
+| 1053fe4 | five (`taskset -c 2,3,4,5,7`) | 2,274 s (37.9 minutes) | 30 minutes on eight | 129 runs, 6,134 | 959 | 700 | 1,194 s |
 
-The longest runs of that commit were `rescan_fill_race` (646 s of CPU
-time), `rescan_abort_fills_hot` (495 s), `rescan_abort_fills` (477 s),
-`rate_rescan_latency` (310 s) and the two rate targets (283 and 277 s).
-Since that run, `rescan_fill_race` steers five trials per race in the ci
-tier and `rescan_abort_fills` three per sweep, with the full sweeps on a
-regress-tier line (about 200 s and 150 s each on the same binary, run
-alone), and the later merges added `rescan_inert`, `rescan_inert_hot`,
-`migr_table_order`, `migr_fill_copy` and the cover points of
-`ob_plan_chk`.
+The two-core run failed. Every test, lint, elab and mutant target passed
+in it, but the proof `side_qty_move`, which takes about 600 CPU seconds
+alone, got so little of the two cores beside the other targets that it ran
+past the wall-time limit of the proofs, then 1,800 s, and `make formal`
+failed. The limit is now 3,600 s (Formal proofs), and no two-core run has
+been made with it. In the five-core run every target passed but the
+mutants, where m26 could not be applied because the next-state statement
+it names had been renamed. The table now names the renamed statement, and
+m26 alone was killed on it (`dv/mutants/run_mutants.sh` with m26, 42 s).
+In both runs every top-level run passed except the ones listed known. The
+later commit adds 14 top-level runs of about 700 CPU seconds, which would
+add about six minutes at two cores, and the proof would have needed a few
+more minutes to end, so a two-core run of the final commit is estimated
+at about 95 minutes, close to the limit of 100. That is an estimate, not a
+measurement. No run on eight free cores was made in this release.
 
-On commit cf526c7 (2026-12-20), the RTL and tests of this release, two
-runs of `.ci/run` were made side by side, each on a clean clone with an
-empty HOME:
-
-| cores | wall time | limit | top-level runs, CPU seconds | unit benches, CPU seconds | bench mutants, wall time |
-|---|---|---|---|---|---|
-| two (`taskset -c 0,1`) | 4,487 s (74.8 minutes) | 100 minutes | 115 runs, 5,674 | 845 | 1,091 s |
-| six (`taskset -c 2-7`) | 1,684 s (28.1 minutes) | 30 minutes on eight | 115 runs, 5,531 | 788 | 783 s |
-
-Both passed, with every top-level run passing except `rate_rescan_latency`,
-which is listed known. No run on eight free cores was made in this release.
-
-Two releases ago, before the build changes, one C++ file of the top-level
-build compiled at `-Os` alone for about half an hour, the unit benches
-took 3,676 s of CPU time and `.ci/run` took 4,277 s on eight cores. The
-release before this one split and cached the build (above) and gave 2,406 s
-on eight cores, and the top-level tests of its ci tier took 10,784 s of CPU
-time for 109 of their 111 runs.
-
-Against the release before, the simulation is about twice as fast. The
-per-instrument state of ob_idir and ob_rebuild is written as vector
-operations, and the functions of the test-process file that are not
-coroutines, the DPI calls into the engine library among them, compile at
-`-O1` instead of `-O0` (`smoke` 6 s of CPU time against 13.6 s,
-`rand_mix_hot` 146 s against 273 s, `counters` 214 s against 464 s). A
-build of every file at `-O2` (`BUILD_OPT=-O2`) was no faster on the loaded
-machine (`rand_mix_hot` 165 s).
+Two changes keep the mutants affordable. The ten top-level lines share one
+testbench build in the layout configuration, and the lines of one bench
+test share one bench build, each line selected at run time (Running). With
+a build per line, the ten top-level lines had not finished after 31
+minutes on two cores (m30 was still building), and with the shared build
+the ten and their baseline took 552 CPU seconds and 9 minutes.
 
 ## Layout
 
@@ -837,6 +820,11 @@ Each line is a test listed as known in `dv/tb/tests.txt` or in a unit
 bench's script, a missed target, a feature not yet built, or a weakness
 found by a run or by reasoning.
 
+- `make ci` has not been shown to pass within 100 minutes on two cores in
+  this release. The two-core run of commit 6337142 took 86.1 minutes and
+  failed on the wall-time limit of one proof, which is now doubled, and the
+  final commit adds about 700 CPU seconds of tests, so about 95 minutes is
+  expected (CI cost). Coverage, once it joins `make ci`, would add more.
 - `make coverage` has not run to its end on the final tests (Coverage),
   so its gate is not shown to pass. In the merged data of the runs listed
   there every cover point is hit and every unit reaches 90% of lines and of
