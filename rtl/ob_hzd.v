@@ -209,6 +209,9 @@ module ob_hzd (
     end
   endfunction
 
+  // The first term repeats frame_late, because frame_late also has a
+  // clocked caller, and Yosys gives a function shared by a clocked and a
+  // combinational caller two drivers.
   function replay_blocked;
     input [`OB_OP_W-1:0] op;
     input [FRAME_W-1:0] frame;
