@@ -11,7 +11,7 @@ control sits ahead of issue.
 .. code-block:: text
 
    s_msg -> ob_ingress -> ob_hzd -> ob_otab -+-> ob_cold -+-> ob_pub -> m_bbo, m_depth
-            (seq, hash,   (queue,   (bucket  |   (rows,    |   (skid,    BBO read port
+            (seq, hash,   (queue,   (bucket  |   (rows,    |   (merge,   BBO read port
              FIFO,        frames,    RMW,    |    ob_side) |    queues,
              check)       credits)   CAM)    +-> ob_hot ---+    BBO table)
               |   ^         ^   ^     ^          (engines)
@@ -100,25 +100,32 @@ F or F+1 (below), and B0 is the book stage, always F+4.
      - A2 update units and shift, engine written and its records formed
    * - B0+2
      - cold, hot, pub
-     - engine result bus and queue write, cold result row and records
+     - engine result bus, registered in ob_pub, cold result row and records
        formed, row write if ``phase`` is not the row bank
    * - B0+3
      - cold, pub
-     - cold result bus and queue write, row write if not done in B0+2
+     - cold result bus and the engine result at the merge, queue write,
+       ``m_depth_tvalid`` and ``m_bbo_tvalid`` when the queue is empty, row
+       write if not done in B0+2
    * - B0+4
      - pub
-     - ``m_depth_tvalid`` and ``m_bbo_tvalid`` of a cold record when the
-       queues were empty, one cycle after those of an engine record
+     - BBO table write register
+   * - B0+5
+     - pub
+     - bank write registers, BBO table macros written
 
 With empty queues and no frame rule holding it back, a message taken in
 cycle H is in C2 in H+5, on the issue bus in H+6 and at the book stage in
-H+10. Its record enters the output queues in H+12 on an engine and in H+13
-on the cold path, and ``m_bbo_tvalid`` rises in the next cycle. The RTL
-therefore gives 13 cycles from the handshake to ``m_bbo_tvalid`` on an
-engine and 14 on the cold path, against the limits of 14 and 24. The
-order-table bank adds nothing, because early and late lookups both reach B0
-at F+4. A wait in the issue queue, a FIFO backlog or a cycle in the
-publisher skid adds to these figures.
+H+10. Its record reaches the merge in H+13 on either path, because ob_pub
+registers the engine result once, and a record that finds its queue empty
+is presented in the same cycle. The RTL therefore gives 13 cycles from the
+handshake to ``m_bbo_tvalid`` on an engine and on the cold path, against
+the limits of 14 and 24. The cycle of margin on an engine is what the
+issue pick may spend. The order-table bank adds nothing, because early and
+late lookups both reach B0 at F+4. A wait in the issue queue, a FIFO
+backlog or a record ahead in the output queue adds to these figures. The
+merge itself adds nothing, because results arrive in issue order, at most
+one per cycle.
 
 Two-bank RAM phases
 ~~~~~~~~~~~~~~~~~~~
@@ -512,7 +519,7 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``hres_valid``, ``hres_none``, ``hres_depth``, ``hres_bbo_valid``,
        ``hres_bbo``
      - in
-     - hot result bus from ob_hot (B0+2)
+     - hot result bus from ob_hot (B0+2), registered on entry
    * - ``m_depth_*``, ``m_bbo_*``
      - out/in
      - output streams from 32-entry queues, ``tlast`` always set
@@ -1292,16 +1299,27 @@ An APPLY moves the same way, with the FIFO head held by
 ten cycles. Book reset clears the table, the state and the parked
 operations.
 
-ob_pub takes at most one result per cycle from each bus and pushes one record
-per cycle into its queues. The order is a one-entry skid first, then the hot
-result, then the cold one, and a result that cannot be pushed waits in the
-skid for one cycle. The skid entry is older than both buses. A hot and a cold
-result in one cycle belong to different instruments, so the hot one may go
-first. One issue per cycle over the two fixed latencies brings at most n+1
-results in n cycles, so the skid always has room. An instrument changes path
-only through a copy, which waits for its old path to drain, so its records
-keep message order. The BBO table is written as a record enters the m_bbo
-queue, so it follows m_bbo order.
+ob_pub registers the engine result bus once, so both paths reach the merge
+at F+7 and results arrive there in issue order, at most one per cycle. The
+merge is a select with no skid and no priority, and no result waits in it.
+Each stream has one queue in issue order, because the last records of a
+migrating instrument on its old path can still be queued when its first
+record on the new path arrives. A queue is a 32-entry two-port RAM behind a
+two-entry head, and a record that finds the queue empty drives ``tvalid``
+and ``tdata`` in its own cycle and is held in the head only if it is not
+taken at once.
+
+The BBO table is written in the order records enter the m_bbo queue. It is
+split into banks of 128 entries, one macro deep at full size, and a write
+passes the table write register and then the write register of its bank,
+so every write net from logic drives at most one row of macros. A read in
+cycle t reads the banks in t. A write still in either register in t is
+forwarded instead, the younger first, and a write entering the table write
+register in t is not, which keeps the rule of the interface specification
+that a read returns the last record queued before its cycle. Until the init
+walk has written an entry, a read of it returns the instrument and the
+stale bit only, because the entry can still hold a record from before the
+book reset.
 
 Rescan
 ------

@@ -911,8 +911,17 @@ DISABLED reject or a SNAP_BEGIN is checked, ahead of the records. An instrument 
 since reset reads as all zero except instrument, and an instrument at or
 above 2,048 reads as all zero. A request made in a cycle where ``rst_n``
 is low or BOOK_RESET is held gets no answer, and ``m_bbo_rd_valid`` is low
-two cycles later. A request during the init walk that follows is answered
-with undefined contents.
+two cycles later.
+
+During the init walk that follows, the BBO table can still hold records
+from before the reset, and the walk clears its entries in ascending order,
+one per cycle. Let r be the first cycle after the reset whose request is
+answered. A request in cycle t for an instrument i below 2,048 with
+t <= r + 1 + i is answered with the instrument and the stale bit set and
+every other bit zero. From cycle r + 2 + i on, instrument i reads as one
+with no record since reset until its first record. The walk ends before
+INIT_DONE rises, so no answer to a request made before INIT_DONE carries a
+valid bit, a price or a size.
 
 Order table and hash
 --------------------
@@ -1507,7 +1516,12 @@ is for one instrument, whose messages issue at most one every two cycles.
 From the handshake of a message to ``m_bbo_tvalid`` of its record, with the
 outputs ready and the input at no more than the rated rate, the latency is at
 most 14 cycles for an instrument bound to a hot engine and at most 24 cycles
-on the cold path.
+on the cold path. With nothing ahead of it, a record is presented 13 cycles
+after the handshake on either path. Records of both paths enter one queue
+per stream in the order their operations issued, at most one per cycle, so
+a record never waits behind a record of the other path that issued after
+it, and a record ahead of it in the queue delays it only while that record
+is not taken.
 
 Configurations
 --------------
