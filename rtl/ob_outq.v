@@ -1,4 +1,4 @@
-// Output record queue in two-port RAM with a two-entry AXI4-Stream head.
+// Output record queue in two-port RAM with a two-entry AXI4-Stream head and a pass-through when empty.
 `include "ob_defs.vh"
 
 module ob_outq #(
@@ -40,19 +40,25 @@ module ob_outq #(
   wire [WIDTH-1:0] ram_rd_data;
 
   // FLOW
-  // A record bypasses the RAM only when nothing older is in the RAM or on
-  // its way out of it, so the head stays in arrival order.
+  // A record that finds the queue empty is presented in its own cycle, and
+  // the head takes it only if it is not taken at once. A record bypasses
+  // the RAM only when nothing older is in the RAM or on its way out of it,
+  // so the head stays in arrival order.
+  wire head_empty = head_count_reg == HEAD_EMPTY;
+  wire ram_empty = ram_count_reg == {(PTR_W + 1) {1'b0}};
+  wire direct = in_valid && head_empty && ram_empty && !inflight_reg;
   wire pop = m_tvalid && m_tready;
-  wire head_room = (head_count_reg != HEAD_FULL) || pop;
-  wire bypass = in_valid && (ram_count_reg == {(PTR_W + 1) {1'b0}}) && !inflight_reg && head_room;
+  wire pop_head = pop && !head_empty;
+  wire head_room = (head_count_reg != HEAD_FULL) || pop_head;
+  wire bypass = in_valid && ram_empty && !inflight_reg && head_room;
   wire ram_write = in_valid && !bypass;
 
   // A read is issued only if its data will find room in the head next cycle
   // even when nothing is taken then.
-  wire [2:0] head_after = {1'b0, head_count_reg} + {2'b00, inflight_reg} - {2'b00, pop};
-  wire ram_read = (ram_count_reg != {(PTR_W + 1) {1'b0}}) && (head_after <= 3'd1);
+  wire [2:0] head_after = {1'b0, head_count_reg} + {2'b00, inflight_reg} - {2'b00, pop_head};
+  wire ram_read = !ram_empty && (head_after <= 3'd1);
 
-  wire arrive = inflight_reg || bypass;
+  wire arrive = (inflight_reg || bypass) && !(direct && pop);
   wire [WIDTH-1:0] arrive_data = inflight_reg ? ram_rd_data : in_data;
 
   always @* begin
@@ -78,7 +84,7 @@ module ob_outq #(
 
     // HEAD REGISTERS
     case ({
-      pop, arrive
+      pop_head, arrive
     })
       2'b01: begin
         if (head_count_reg == HEAD_EMPTY) begin
@@ -142,7 +148,7 @@ module ob_outq #(
       .wr_data(in_data)
   );
 
-  assign m_tvalid = head_count_reg != HEAD_EMPTY;
-  assign m_tdata  = head0_reg;
+  assign m_tvalid = !head_empty || direct;
+  assign m_tdata  = head_empty ? in_data : head0_reg;
 
 endmodule

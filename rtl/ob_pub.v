@@ -53,66 +53,48 @@ module ob_pub (
   localparam [INST_W-1:0] LAST_INDEX = {INST_W{1'b1}};
   localparam [INST_W-1:0] INDEX_ONE = 1;
 
-  // RESULT MERGE
-  // The skid entry is older than both buses, and the hot bus goes ahead of
-  // the cold one in the same cycle. Results come from at most one issue per
-  // cycle over two fixed latencies, so n cycles bring at most n+1 of them
-  // and one skid entry always has room.
-  reg               skid_valid_reg;
-  reg  [DREC_W-1:0] skid_depth_reg;
-  reg               skid_bbo_valid_reg;
-  reg  [BREC_W-1:0] skid_bbo_reg;
+  // The BBO table is split into banks of one macro depth, each with its own
+  // write registers, so no write net reaches more than one macro row.
+  localparam integer MACRO_DEPTH = 128;
+  localparam integer BANK_DEPTH = (INST < MACRO_DEPTH) ? INST : MACRO_DEPTH;
+  localparam integer BANKS = INST / BANK_DEPTH;
+  localparam integer WORD_W = $clog2(BANK_DEPTH);
+  localparam integer BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
-  wire              push_valid = skid_valid_reg || hres_valid || res_valid;
-  wire              push_from_hot = !skid_valid_reg && hres_valid;
-
-  reg  [DREC_W-1:0] push_depth;
-  reg               push_bbo_valid;
-  reg  [BREC_W-1:0] push_bbo;
-
-  always @* begin
-    if (skid_valid_reg) begin
-      push_depth     = skid_depth_reg;
-      push_bbo_valid = skid_bbo_valid_reg;
-      push_bbo       = skid_bbo_reg;
-    end else if (push_from_hot) begin
-      push_depth     = hres_depth;
-      push_bbo_valid = hres_bbo_valid;
-      push_bbo       = hres_bbo;
-    end else begin
-      push_depth     = res_depth;
-      push_bbo_valid = res_bbo_valid;
-      push_bbo       = res_bbo;
-    end
-  end
-
-  wire skid_load = skid_valid_reg ? (hres_valid || res_valid) : (hres_valid && res_valid);
-  wire skid_take_hot = skid_valid_reg && hres_valid;
+  // HOT RESULT ALIGNMENT
+  // Engine results come one cycle ahead of the cold path. They are
+  // registered here so both buses reach the merge at F+7 in issue order,
+  // and two results never meet.
+  reg              hot_valid_reg;
+  reg              hot_none_reg;
+  reg              hot_bbo_valid_reg;
+  reg [DREC_W-1:0] hot_depth_reg;
+  reg [BREC_W-1:0] hot_bbo_reg;
 
   always @(posedge clk) begin
     if (book_rst) begin
-      skid_valid_reg <= 1'b0;
+      hot_valid_reg     <= 1'b0;
+      hot_none_reg      <= 1'b0;
+      hot_bbo_valid_reg <= 1'b0;
     end else begin
-      skid_valid_reg <= skid_load;
+      hot_valid_reg     <= hres_valid;
+      hot_none_reg      <= hres_none;
+      hot_bbo_valid_reg <= hres_bbo_valid;
     end
   end
 
-  // Skid data needs no reset, because skid_valid guards it.
+  // Hot data needs no reset, because hot_valid guards it.
   always @(posedge clk) begin
-    if (skid_load) begin
-      if (skid_take_hot) begin
-        skid_depth_reg     <= hres_depth;
-        skid_bbo_valid_reg <= hres_bbo_valid;
-        skid_bbo_reg       <= hres_bbo;
-      end else begin
-        skid_depth_reg     <= res_depth;
-        skid_bbo_valid_reg <= res_bbo_valid;
-        skid_bbo_reg       <= res_bbo;
-      end
-    end
+    hot_depth_reg <= hres_depth;
+    hot_bbo_reg   <= hres_bbo;
   end
 
-  wire push_bbo_rec = push_valid && push_bbo_valid;
+  // RESULT MERGE
+  wire              push_valid = hot_valid_reg || res_valid;
+  wire [DREC_W-1:0] push_depth = hot_valid_reg ? hot_depth_reg : res_depth;
+  wire              push_bbo_valid = hot_valid_reg ? hot_bbo_valid_reg : res_bbo_valid;
+  wire [BREC_W-1:0] push_bbo = hot_valid_reg ? hot_bbo_reg : res_bbo;
+  wire              push_bbo_rec = push_valid && push_bbo_valid;
 
   assign rec_valid  = push_valid;
   assign rec_kind   = push_depth[`OB_DREC_KIND];
@@ -149,9 +131,9 @@ module ob_pub (
 
   // CREDITS
   // A fill without a record took both credits at issue and gives them back
-  // here. Results and such fills share the fixed latencies of one issue per
-  // cycle, so with a take and a push at most three come back in a cycle.
-  wire [1:0] none_count = {1'b0, res_none} + {1'b0, hres_none};
+  // here. One issue per cycle reaches the merge, so a take and one result or
+  // fill are the most that come back in a cycle.
+  wire [1:0] none_count = {1'b0, res_none} + {1'b0, hot_none_reg};
 
   reg  [1:0] credit_depth_reg;
   reg  [1:0] credit_bbo_reg;
@@ -188,9 +170,10 @@ module ob_pub (
 
   assign init_done = init_done_reg;
 
-  // BBO TABLE
-  // The table is written as a record enters the m_bbo queue, so it follows
-  // m_bbo order on both paths.
+  // BBO TABLE WRITE
+  // The table is written in the order records enter the m_bbo queue. A
+  // write spends one cycle in the table write register and one in the
+  // write register of its bank before the macros take it.
   reg [BREC_W-1:0] init_entry;
   always @* begin
     init_entry = {BREC_W{1'b0}};
@@ -201,24 +184,85 @@ module ob_pub (
   // The record instrument is below OB_INST, so only its low bits address the table.
   wire [      15:0] bbo_inst = push_bbo[`OB_BREC_INST];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire              table_wr_en = !init_done_reg || push_bbo_rec;
-  wire [INST_W-1:0] table_wr_addr = init_done_reg ? bbo_inst[INST_W-1:0] : init_index_reg;
-  wire [BREC_W-1:0] table_wr_data = init_done_reg ? push_bbo : init_entry;
-  wire [BREC_W-1:0] table_rd_data;
 
-  ob_ram_1r1w #(
-      .DEPTH (INST),
-      .WIDTH (BREC_W),
-      .ADDR_W(INST_W)
-  ) u_table (
-      .clk    (clk),
-      .rd_en  (s_bbo_rd_valid),
-      .rd_addr(s_bbo_rd_instrument[INST_W-1:0]),
-      .rd_data(table_rd_data),
-      .wr_en  (table_wr_en),
-      .wr_addr(table_wr_addr),
-      .wr_data(table_wr_data)
-  );
+  reg               table_wr_valid_reg;
+  reg  [INST_W-1:0] table_wr_inst_reg;
+  reg  [BREC_W-1:0] table_wr_data_reg;
+  reg               held_valid_reg;  // copy of the bank write registers
+  reg  [INST_W-1:0] held_inst_reg;
+  reg  [BREC_W-1:0] held_data_reg;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      table_wr_valid_reg <= 1'b0;
+      held_valid_reg     <= 1'b0;
+    end else begin
+      table_wr_valid_reg <= !init_done_reg || push_bbo_rec;
+      held_valid_reg     <= table_wr_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    table_wr_inst_reg <= init_done_reg ? bbo_inst[INST_W-1:0] : init_index_reg;
+    table_wr_data_reg <= init_done_reg ? push_bbo : init_entry;
+    held_inst_reg     <= table_wr_inst_reg;
+    held_data_reg     <= table_wr_data_reg;
+  end
+
+  // BANK SPLIT
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Zero extension covers a table of one bank.
+  wire [INST_W+BANK_W-1:0] wide_wr_inst = {{BANK_W{1'b0}}, table_wr_inst_reg};
+  wire [INST_W+BANK_W-1:0] wide_rd_inst = {{BANK_W{1'b0}}, s_bbo_rd_instrument[INST_W-1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WORD_W-1:0] wr_word = wide_wr_inst[WORD_W-1:0];
+  wire [BANK_W-1:0] wr_bank = wide_wr_inst[WORD_W+:BANK_W];
+  wire [WORD_W-1:0] rd_word = wide_rd_inst[WORD_W-1:0];
+  wire [BANK_W-1:0] rd_bank = wide_rd_inst[WORD_W+:BANK_W];
+
+  wire [BREC_W-1:0] bank_rd_data[0:BANKS-1];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam [BANK_W-1:0] BANK_INDEX = bank;
+
+      reg              wr_en_reg;
+      reg [WORD_W-1:0] wr_word_reg;
+      reg [BREC_W-1:0] wr_data_reg;
+
+      always @(posedge clk) begin
+        if (book_rst) begin
+          wr_en_reg <= 1'b0;
+        end else begin
+          wr_en_reg <= table_wr_valid_reg && (wr_bank == BANK_INDEX);
+        end
+      end
+
+      // A bank loads only its own writes, which also keeps synthesis from
+      // merging the copies back into one register.
+      always @(posedge clk) begin
+        if (table_wr_valid_reg && (wr_bank == BANK_INDEX)) begin
+          wr_word_reg <= wr_word;
+          wr_data_reg <= table_wr_data_reg;
+        end
+      end
+
+      ob_ram_1r1w #(
+          .DEPTH (BANK_DEPTH),
+          .WIDTH (BREC_W),
+          .ADDR_W(WORD_W)
+      ) u_table (
+          .clk    (clk),
+          .rd_en  (s_bbo_rd_valid && (rd_bank == BANK_INDEX)),
+          .rd_addr(rd_word),
+          .rd_data(bank_rd_data[bank]),
+          .wr_en  (wr_en_reg),
+          .wr_addr(wr_word_reg),
+          .wr_data(wr_data_reg)
+      );
+    end
+  endgenerate
 
   // READ PORT
   // The request flop resets on reset_hold, the unregistered form of
@@ -226,16 +270,45 @@ module ob_pub (
   // still be answered while book_rst is high for one more cycle. The answer
   // flop resets on book_rst, which then tells whether the request's own
   // cycle was held in reset.
-  reg              rd_valid_reg;
-  reg              rd_in_range_reg;
-  reg [INST_W-1:0] rd_slot_reg;
-  reg              answer_valid_reg;
-  reg [BREC_W-1:0] answer_reg;
+  reg               rd_valid_reg;
+  reg               rd_in_range_reg;
+  reg               rd_unwritten_reg;
+  reg  [INST_W-1:0] rd_slot_reg;
+  reg  [BANK_W-1:0] rd_bank_reg;
+  reg               forward_reg;
+  reg  [BREC_W-1:0] forward_data_reg;
+  reg               answer_valid_reg;
+  reg  [BREC_W-1:0] answer_reg;
 
-  reg [BREC_W-1:0] answer_next;
+  // The macros lag the queue by the two write registers, so a write still
+  // in either one is forwarded, the younger first. A write entering the
+  // table write register in the request's cycle is not, which leaves the
+  // older record as the answer.
+  wire [INST_W-1:0] rd_inst = s_bbo_rd_instrument[INST_W-1:0];
+  wire              forward_young = table_wr_valid_reg && (table_wr_inst_reg == rd_inst);
+  wire              forward_old = held_valid_reg && (held_inst_reg == rd_inst);
+
+  // Until the init walk has passed an entry it may hold a record from
+  // before the book reset, which must not be read as live. In the last
+  // cycle of book_rst the walk state is not yet reset, so it counts too.
+  wire              unwritten = book_rst || (!init_done_reg && (rd_inst >= init_index_reg));
+
+  reg  [BREC_W-1:0] blank_entry;
+  always @* begin
+    blank_entry = {BREC_W{1'b0}};
+    blank_entry[`OB_BREC_INST] = {{(16 - INST_W) {1'b0}}, rd_slot_reg};
+    blank_entry[`OB_BREC_STALE] = 1'b1;
+  end
+
+  wire [BREC_W-1:0] table_rd_data = forward_reg ? forward_data_reg : bank_rd_data[rd_bank_reg];
+
+  reg  [BREC_W-1:0] answer_next;
   always @* begin
     answer_next = table_rd_data;
     answer_next[`OB_BREC_STALE] = table_rd_data[`OB_BREC_STALE] || live_stale[rd_slot_reg];
+    if (rd_unwritten_reg) begin
+      answer_next = blank_entry;
+    end
     if (!rd_in_range_reg) begin
       answer_next = {BREC_W{1'b0}};
     end
@@ -259,7 +332,11 @@ module ob_pub (
 
   always @(posedge clk) begin
     rd_in_range_reg <= s_bbo_rd_instrument < INST_LIMIT;
-    rd_slot_reg <= s_bbo_rd_instrument[INST_W-1:0];
+    rd_unwritten_reg <= unwritten;
+    rd_slot_reg <= rd_inst;
+    rd_bank_reg <= rd_bank;
+    forward_reg <= forward_young || forward_old;
+    forward_data_reg <= forward_young ? table_wr_data_reg : held_data_reg;
     if (rd_valid_reg) begin
       answer_reg <= answer_next;
     end

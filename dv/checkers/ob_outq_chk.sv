@@ -7,6 +7,7 @@ module ob_outq_chk #(
     input logic                clk,
     input logic                book_rst,
     input logic                in_valid,
+    input logic [   WIDTH-1:0] in_data,
     input logic                m_tvalid,
     input logic                m_tready,
     input logic [   WIDTH-1:0] m_tdata,
@@ -16,7 +17,8 @@ module ob_outq_chk #(
     input logic                arrive,
     input logic                ram_read,
     input logic                ram_write,
-    input logic                bypass
+    input logic                bypass,
+    input logic                direct
 );
 
   // Checks start once a reset has been seen, because book_rst is itself a
@@ -66,6 +68,16 @@ module ob_outq_chk #(
   else $error("ob_outq_chk a_bypass_order: bypass past older records");
 
   // STREAM
+  // A record that finds the queue empty is on the output in its own cycle.
+  a_direct :
+  assert property (@(posedge clk) disable iff (checks_off)
+      in_valid && occupancy == 0 |-> direct && m_tvalid && m_tdata == in_data)
+  else $error("ob_outq_chk a_direct: record on an empty queue not presented in its own cycle");
+
+  a_direct_only_empty :
+  assert property (@(posedge clk) disable iff (checks_off) direct |-> occupancy == 0)
+  else $error("ob_outq_chk a_direct_only_empty: pass-through past %0d held records", occupancy);
+
   a_hold :
   assert property (@(posedge clk) disable iff (checks_off)
       m_tvalid && !m_tready |=> m_tvalid && $stable(
@@ -81,6 +93,10 @@ module ob_outq_chk #(
   cover property (@(posedge clk) disable iff (checks_off) occupancy == Depth);
   c_ram_path :
   cover property (@(posedge clk) disable iff (checks_off) ram_read && pop);
+  c_direct_taken :
+  cover property (@(posedge clk) disable iff (checks_off) direct && m_tready);
+  c_direct_held :
+  cover property (@(posedge clk) disable iff (checks_off) direct && !m_tready);
   c_stall :
   cover property (@(posedge clk) disable iff (checks_off) m_tvalid && !m_tready);
   p_full_backpressure :

@@ -15,7 +15,8 @@ module ob_pub_chk (
     input logic [`OB_DREC_W-1:0] hres_depth,
     input logic                  hres_bbo_valid,
     input logic [`OB_BREC_W-1:0] hres_bbo,
-    input logic                  skid_valid_reg,
+    input logic                  hot_valid_reg,
+    input logic                  hot_none_reg,
     input logic                  push_valid,
     input logic [`OB_DREC_W-1:0] push_depth,
     input logic                  push_bbo_valid,
@@ -29,7 +30,10 @@ module ob_pub_chk (
     input logic [`OB_BREC_W-1:0] m_bbo_tdata,
     input logic                  m_bbo_tlast,
     input logic                  s_bbo_rd_valid,
+    input logic [          15:0] s_bbo_rd_instrument,
     input logic                  m_bbo_rd_valid,
+    input logic [`OB_BREC_W-1:0] m_bbo_rd_data,
+    input logic [   `OB_INST-1:0] live_stale,
     input logic [           1:0] credit_depth_ret,
     input logic [           1:0] credit_bbo_ret,
     input logic                  init_done
@@ -72,115 +76,102 @@ module ob_pub_chk (
   else
     $error("ob_pub_chk a_hot_bbo_instrument: record for instrument %0d", hres_bbo[`OB_BREC_INST]);
 
-  // Two results of one cycle are never for one instrument, because their
-  // order could not be told from their arrival.
-  a_meet_apart :
-  assert property (@(posedge clk) disable iff (checks_off)
-      hres_valid && res_valid |-> hres_depth[`OB_DREC_INST] != res_depth[`OB_DREC_INST])
-  else
-    $error(
-        "ob_pub_chk a_meet_apart: hot and cold results of instrument %0d in one cycle",
-        res_depth[`OB_DREC_INST]
-    );
-
   // MERGE
-  a_skid_room :
+  // Both paths reach the merge at F+7, the hot bus one cycle after it leaves
+  // the engines, so at most one result or fill without a record arrives in a
+  // cycle and none waits.
+  logic                  hot_late_valid;
+  logic                  hot_late_none;
+  logic [`OB_DREC_W-1:0] hot_late_depth;
+  logic                  hot_late_bbo_valid;
+  logic [`OB_BREC_W-1:0] hot_late_bbo;
+  always_ff @(posedge clk) begin
+    hot_late_valid     <= hres_valid && !book_rst;
+    hot_late_none      <= hres_none && !book_rst;
+    hot_late_depth     <= hres_depth;
+    hot_late_bbo_valid <= hres_bbo_valid;
+    hot_late_bbo       <= hres_bbo;
+  end
+
+  wire arrival_valid = hot_late_valid || res_valid;
+  wire [`OB_DREC_W-1:0] arrival_depth = hot_late_valid ? hot_late_depth : res_depth;
+  wire arrival_bbo_valid = hot_late_valid ? hot_late_bbo_valid : res_bbo_valid;
+  wire [`OB_BREC_W-1:0] arrival_bbo = hot_late_valid ? hot_late_bbo : res_bbo;
+
+  a_one_arrival :
   assert property (@(posedge clk) disable iff (checks_off)
-      !(skid_valid_reg && hres_valid && res_valid))
-  else $error("ob_pub_chk a_skid_room: three results in one cycle with one skid entry");
+      $onehot0({hot_late_valid, hot_late_none, res_valid, res_none}))
+  else $error("ob_pub_chk a_one_arrival: two results at the merge in one cycle");
 
-  a_hot_first :
+  a_hot_aligned :
   assert property (@(posedge clk) disable iff (checks_off)
-      hres_valid && !skid_valid_reg |-> push_valid && push_depth == hres_depth)
-  else $error("ob_pub_chk a_hot_first: hot result not pushed in its own cycle past an empty skid");
+      hot_valid_reg == hot_late_valid && hot_none_reg == hot_late_none)
+  else $error("ob_pub_chk a_hot_aligned: hot result not at the merge one cycle after its bus");
 
-  // Every result is pushed exactly once, in the order of its instrument,
-  // within one cycle of its arrival. Arrivals wait here, keyed by the
-  // instrument field of the m_depth record, and each push must match the
-  // oldest waiting result of its instrument.
-  typedef struct packed {
-    logic [15:0]           inst;
-    logic [`OB_DREC_W-1:0] depth;
-    logic                  bbo_valid;
-    logic [`OB_BREC_W-1:0] bbo;
-  } result_t;
+  a_push_at_arrival :
+  assert property (@(posedge clk) disable iff (checks_off)
+      push_valid == arrival_valid &&
+      (!arrival_valid || push_depth == arrival_depth && push_bbo_valid == arrival_bbo_valid &&
+       (!arrival_bbo_valid || push_bbo == arrival_bbo)))
+  else $error("ob_pub_chk a_push_at_arrival: result not pushed in its arrival cycle");
 
-  localparam int MaxWait = 1;  // cycles a result may wait in the skid
-
-  result_t waiting[$];
-  int waiting_age[$];
-  logic merge_order_bad;  // a push that matches no waiting result of its instrument
-  logic merge_lost;  // a result that waited too long
-  logic [15:0] merge_fault_inst;
+  // Each stream leaves in arrival order, and a record that arrives at an
+  // empty stream is presented in its arrival cycle.
+  logic [`OB_DREC_W-1:0] depth_order[$];
+  logic [`OB_BREC_W-1:0] bbo_order[$];
+  logic depth_order_bad;
+  logic bbo_order_bad;
+  logic depth_late;
+  logic bbo_late;
 
   always_ff @(posedge clk) begin
-    result_t arrival;
-    result_t pushed;
-    int hit;
     if (checks_off) begin
-      waiting.delete();
-      waiting_age.delete();
-      merge_order_bad <= 1'b0;
-      merge_lost <= 1'b0;
+      depth_order.delete();
+      bbo_order.delete();
+      depth_order_bad <= 1'b0;
+      bbo_order_bad <= 1'b0;
+      depth_late <= 1'b0;
+      bbo_late <= 1'b0;
     end else begin
-      if (hres_valid) begin
-        arrival = '{hres_depth[`OB_DREC_INST], hres_depth, hres_bbo_valid, hres_bbo};
-        waiting.push_back(arrival);
-        waiting_age.push_back(0);
+      depth_late <= arrival_valid && depth_order.size() == 0 &&
+          !(m_depth_tvalid && m_depth_tdata == arrival_depth);
+      bbo_late <= arrival_valid && arrival_bbo_valid && bbo_order.size() == 0 &&
+          !(m_bbo_tvalid && m_bbo_tdata == arrival_bbo);
+      if (arrival_valid) depth_order.push_back(arrival_depth);
+      if (arrival_valid && arrival_bbo_valid) bbo_order.push_back(arrival_bbo);
+      depth_order_bad <= 1'b0;
+      bbo_order_bad <= 1'b0;
+      if (m_depth_tvalid && m_depth_tready) begin
+        if (depth_order.size() == 0 || depth_order[0] != m_depth_tdata) depth_order_bad <= 1'b1;
+        if (depth_order.size() != 0) void'(depth_order.pop_front());
       end
-      if (res_valid) begin
-        arrival = '{res_depth[`OB_DREC_INST], res_depth, res_bbo_valid, res_bbo};
-        waiting.push_back(arrival);
-        waiting_age.push_back(0);
-      end
-      merge_order_bad <= 1'b0;
-      if (push_valid) begin
-        pushed = '{push_depth[`OB_DREC_INST], push_depth, push_bbo_valid, push_bbo};
-        hit = -1;
-        for (int k = 0; k < waiting.size(); k++) begin
-          if (hit < 0 && waiting[k].inst == pushed.inst) hit = k;
-        end
-        if (hit < 0 || waiting[hit] != pushed) begin
-          merge_order_bad  <= 1'b1;
-          merge_fault_inst <= pushed.inst;
-        end
-        if (hit >= 0) begin
-          waiting.delete(hit);
-          waiting_age.delete(hit);
-        end
-      end
-      merge_lost <= 1'b0;
-      for (int k = 0; k < waiting_age.size(); k++) begin
-        waiting_age[k] = waiting_age[k] + 1;
-        if (waiting_age[k] > MaxWait) begin
-          merge_lost <= 1'b1;
-          merge_fault_inst <= waiting[k].inst;
-        end
+      if (m_bbo_tvalid && m_bbo_tready) begin
+        if (bbo_order.size() == 0 || bbo_order[0] != m_bbo_tdata) bbo_order_bad <= 1'b1;
+        if (bbo_order.size() != 0) void'(bbo_order.pop_front());
       end
     end
   end
 
-  a_merge_order :
-  assert property (@(posedge clk) disable iff (checks_off) !merge_order_bad)
-  else
-    $error(
-        "ob_pub_chk a_merge_order: record of instrument %0d pushed out of order or twice",
-        merge_fault_inst
-    );
+  a_depth_order :
+  assert property (@(posedge clk) disable iff (checks_off) !depth_order_bad)
+  else $error("ob_pub_chk a_depth_order: m_depth record out of arrival order");
 
-  a_merge_lost :
-  assert property (@(posedge clk) disable iff (checks_off) !merge_lost)
-  else
-    $error(
-        "ob_pub_chk a_merge_lost: result of instrument %0d not pushed within %0d cycle",
-        merge_fault_inst,
-        MaxWait
-    );
+  a_bbo_order :
+  assert property (@(posedge clk) disable iff (checks_off) !bbo_order_bad)
+  else $error("ob_pub_chk a_bbo_order: m_bbo record out of arrival order");
 
-  c_merge_meet :
-  cover property (@(posedge clk) disable iff (checks_off) hres_valid && res_valid);
-  c_merge_skid_hot :
-  cover property (@(posedge clk) disable iff (checks_off) skid_valid_reg && hres_valid);
+  a_depth_in_time :
+  assert property (@(posedge clk) disable iff (checks_off) !depth_late)
+  else $error("ob_pub_chk a_depth_in_time: record on an empty m_depth not presented at arrival");
+
+  a_bbo_in_time :
+  assert property (@(posedge clk) disable iff (checks_off) !bbo_late)
+  else $error("ob_pub_chk a_bbo_in_time: record on an empty m_bbo not presented at arrival");
+
+  c_merge_hot_after_cold :
+  cover property (@(posedge clk) disable iff (checks_off) res_valid ##1 hot_late_valid);
+  c_merge_cold_after_hot :
+  cover property (@(posedge clk) disable iff (checks_off) hot_late_valid ##1 res_valid);
 
   // OUTPUT STREAMS
   a_depth_hold :
@@ -207,9 +198,7 @@ module ob_pub_chk (
 
   // CREDITS
   // Each message returns exactly one BBO credit, and a fill without a record
-  // one credit of each kind. A take, a pushed result without a record and a
-  // fill without a record meet at most, because both result buses carry one
-  // issue per cycle over fixed latencies.
+  // one credit of each kind.
   a_none_alone :
   assert property (@(posedge clk) disable iff (checks_off)
       !(res_none && res_valid) && !(hres_none && hres_valid))
@@ -219,14 +208,14 @@ module ob_pub_chk (
   assert property (@(posedge clk) disable iff (checks_off)
       !$past(book_rst) |-> credit_bbo_ret == $past(
       2'(m_bbo_tvalid && m_bbo_tready) + 2'(push_valid && !push_bbo_valid) + 2'(res_none) +
-          2'(hres_none)
+          2'(hot_late_none)
   ))
   else $error("ob_pub_chk a_bbo_credit_range: %0d BBO credits in one cycle", credit_bbo_ret);
 
   a_depth_credit :
   assert property (@(posedge clk) disable iff (checks_off)
       !$past(book_rst) |-> credit_depth_ret == $past(
-      2'(m_depth_tvalid && m_depth_tready) + 2'(res_none) + 2'(hres_none)
+      2'(m_depth_tvalid && m_depth_tready) + 2'(res_none) + 2'(hot_late_none)
   ))
   else $error("ob_pub_chk a_depth_credit: %0d depth credits, not the takes and fills without a record",
               credit_depth_ret);
@@ -271,6 +260,70 @@ module ob_pub_chk (
   a_rd_latency :
   assert property (@(posedge clk) rd_primed[1] |-> m_bbo_rd_valid == rd_pipe[1])
   else $error("ob_pub_chk a_rd_latency: answer not two cycles after its request");
+
+  // The answer is the last m_bbo record of the instrument that arrived
+  // before the request's cycle, with the live stale state of the next cycle
+  // ORed in. Entries that the init walk, one instrument per cycle from the
+  // end of book_rst, has not yet passed read as stale and empty.
+  localparam int Insts = `OB_INST;
+  logic [`OB_BREC_W-1:0] last_record[int];
+  int walk_index;
+  logic [`OB_BREC_W-1:0] rd_expect_0;
+  logic [`OB_BREC_W-1:0] rd_expect_1;
+  logic [`OB_BREC_W-1:0] rd_stale_expect;
+  logic rd_check_0;
+  logic rd_check_1;
+  logic [15:0] rd_inst_0;
+  logic [15:0] rd_inst_1;
+
+  function automatic logic [`OB_BREC_W-1:0] empty_entry(int inst, bit stale);
+    logic [`OB_BREC_W-1:0] entry = '0;
+    entry[`OB_BREC_INST]  = 16'(inst);
+    entry[`OB_BREC_STALE] = stale;
+    return entry;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    int inst;
+    if (book_rst) begin
+      last_record.delete();
+      walk_index <= 0;
+    end else if (walk_index < Insts) begin
+      walk_index <= walk_index + 1;
+    end
+
+    inst = int'(s_bbo_rd_instrument);
+    if (inst >= Insts) rd_expect_0 <= '0;
+    else if (book_rst || inst >= walk_index) rd_expect_0 <= empty_entry(inst, 1'b1);
+    else if (last_record.exists(inst)) rd_expect_0 <= last_record[inst];
+    else rd_expect_0 <= empty_entry(inst, 1'b0);
+    rd_check_0 <= s_bbo_rd_valid && !reset_hold && reset_seen;
+    rd_inst_0  <= s_bbo_rd_instrument;
+
+    rd_expect_1 <= rd_expect_0;
+    if (rd_inst_0 < Insts && live_stale[rd_inst_0[`OB_INST_W-1:0]])
+      rd_expect_1[`OB_BREC_STALE] <= 1'b1;
+    rd_check_1 <= rd_check_0;
+    rd_inst_1  <= rd_inst_0;
+
+    if (!book_rst && arrival_valid && arrival_bbo_valid)
+      last_record[int'(arrival_bbo[`OB_BREC_INST])] = arrival_bbo;
+  end
+
+  a_rd_answer :
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      rd_check_1 && m_bbo_rd_valid |-> m_bbo_rd_data == rd_expect_1)
+  else
+    $error(
+        "ob_pub_chk a_rd_answer: instrument %0d reads %h, expected %h",
+        rd_inst_1,
+        m_bbo_rd_data,
+        rd_expect_1
+    );
+
+  c_rd_walk :
+  cover property (@(posedge clk) disable iff (!reset_seen)
+      rd_check_1 && m_bbo_rd_valid && m_bbo_rd_data[`OB_BREC_STALE] && walk_index < Insts);
 
 endmodule
 

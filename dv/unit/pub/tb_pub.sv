@@ -3,8 +3,8 @@
 module tb_pub;
 
   localparam int Insts = `OB_INST;
-  localparam int HotDelay = 6;  // issue to hot result, F+4 to B0+2
-  localparam int ColdDelay = 7;  // issue to cold result, F+4 to B0+3
+  localparam int HotDelay = 6;  // issue to the hot result bus, F+4 to B0+2
+  localparam int ColdDelay = 7;  // issue to the cold result bus and the merge, F+4 to B0+3
   localparam int Credits = `OB_OUTQ;
   localparam int HotInsts = 8;  // instruments below this are on engines
   localparam int DrecW = `OB_DREC_W;
@@ -147,16 +147,18 @@ module tb_pub;
   int next_count[int];
   int depth_expect[int][$];
   int bbo_expect[int][$];
-  int bbo_waiting = 0;  // m_bbo records arrived and not taken
-  int skid_model = 0;  // results the merge holds back
-  bit hot_fast_due = 0;
-  logic [BrecW-1:0] hot_fast_rec;
+  int depth_waiting = 0;  // m_depth records merged and not taken
+  int bbo_waiting = 0;  // m_bbo records merged and not taken
+  result_t hot_prev;  // hot bus of the last cycle, at the merge now
 
   int issued = 0;
   int depth_taken = 0;
   int bbo_taken = 0;
   int hot_fast_checked = 0;
-  int meets = 0;
+  int cold_fast_checked = 0;
+  int cold_after_hot = 0;
+  int rd_checked = 0;
+  int rd_forwarded = 0;
   int rejects_seen = 0;
   int rejects_expected = 0;
   int nones = 0;
@@ -168,11 +170,33 @@ module tb_pub;
     bbo_expect.delete();
     credit_depth = Credits;
     credit_bbo = Credits;
+    depth_waiting = 0;
     bbo_waiting = 0;
-    skid_model = 0;
-    hot_fast_due = 0;
+    hot_prev.valid = 0;
+    last_bbo.delete();
+    merged_at.delete();
     rejects_seen = 0;
     rejects_expected = 0;
+  endfunction
+
+  // READ PORT MODEL
+  // The last m_bbo record of each instrument as it entered the queue, with
+  // the cycle it did, and the answers owed for the last two requests.
+  logic [BrecW-1:0] last_bbo[int];
+  longint unsigned merged_at[int];
+  typedef struct {
+    bit check;
+    int inst;
+    logic [BrecW-1:0] rec;
+    bit walk;  // asked before init_done
+    bit recent;  // its record entered the queue one or two cycles before
+  } answer_t;
+  answer_t rd_owed[2];
+
+  function automatic logic [BrecW-1:0] empty_bbo(int inst);
+    logic [BrecW-1:0] rec = '0;
+    rec[`OB_BREC_INST] = 16'(inst);
+    return rec;
   endfunction
 
   // READY MODES
@@ -192,31 +216,88 @@ module tb_pub;
   always @(posedge clk) begin
     result_t hot_arrival;
     result_t cold_arrival;
+    result_t merged;
     result_t fresh;
-    int arrivals;
+    answer_t ask;
     int inst;
     bit hot;
+    logic [BrecW-1:0] rec;
 
     // Answers of the read port, two cycles after a request made out of reset
     if (cycles > 4 && m_bbo_rd_valid !== rd_expect[1])
       fail($sformatf("m_bbo_rd_valid %0b, expected %0b", m_bbo_rd_valid, rd_expect[1]));
     rd_expect <= {rd_expect[0], s_bbo_rd_valid && !reset_hold};
-    s_bbo_rd_valid <= ($urandom() % 3) == 0;
-    s_bbo_rd_instrument <= 16'($urandom() % (Insts + 4));
+    if (rd_owed[1].check && m_bbo_rd_valid) begin
+      rec = m_bbo_rd_data;
+      if (rd_owed[1].inst >= Insts) begin
+        if (rec !== '0) fail($sformatf("read of instrument %0d is not zero", rd_owed[1].inst));
+      end else if (rd_owed[1].walk) begin
+        // Before init_done only the instrument and the stale bit may be set.
+        rec[`OB_BREC_STALE] = 1'b0;
+        if (rec !== empty_bbo(rd_owed[1].inst))
+          fail($sformatf("read of %0d during the init walk gives %h", rd_owed[1].inst,
+                         m_bbo_rd_data));
+      end else if (m_bbo_rd_data !== rd_owed[1].rec) begin
+        fail($sformatf("read of %0d gives %h, expected %h", rd_owed[1].inst, m_bbo_rd_data,
+                       rd_owed[1].rec));
+      end else begin
+        rd_checked++;
+        if (rd_owed[1].recent) rd_forwarded++;
+      end
+    end
+    rd_owed[1] = rd_owed[0];
+    ask.check = s_bbo_rd_valid && !reset_hold && !book_rst;
+    ask.inst = int'(s_bbo_rd_instrument);
+    ask.walk = !init_done;
+    ask.rec = last_bbo.exists(ask.inst) ? last_bbo[ask.inst] : empty_bbo(ask.inst);
+    ask.recent = merged_at.exists(ask.inst) && cycles - merged_at[ask.inst] <= 2;
+    rd_owed[0] = ask;
+
+    // Next request, often for an instrument whose record is near the merge
+    s_bbo_rd_valid <= ($urandom() % 3) != 0;
+    case ($urandom() % 4)
+      0: s_bbo_rd_instrument <= 16'($urandom() % (Insts + 4));
+      1: s_bbo_rd_instrument <= 16'(cold_line[0].inst);
+      2: s_bbo_rd_instrument <= 16'(hot_line[0].inst);
+      default: s_bbo_rd_instrument <= 16'(hot_prev.inst);
+    endcase
 
     if (book_rst) begin
       clear_model();
     end else begin
-      // Outputs taken this cycle
-      if (hot_fast_due) begin
-        if (!m_bbo_tvalid || m_bbo_tdata !== hot_fast_rec)
-          fail("hot m_bbo record not presented in the cycle after its result");
-        hot_fast_checked++;
-        hot_fast_due = 0;
+      // Results at the merge this cycle: the cold bus and the hot bus of the
+      // last cycle. On an empty stream a record is presented at once.
+      hot_arrival = hot_line[0];
+      cold_arrival = cold_line[0];
+      if (hot_prev.valid && cold_arrival.valid) fail("hot and cold results meet at the merge");
+      if (hot_prev.valid && !hot_prev.none && cold_line[1].valid && !cold_line[1].none)
+        cold_after_hot++;
+      merged = hot_prev.valid ? hot_prev : cold_arrival;
+      if (merged.valid && !merged.none) begin
+        if (depth_waiting == 0 &&
+            (!m_depth_tvalid || m_depth_tdata !== make_depth(merged.inst, merged.count)))
+          fail("m_depth record not presented in its merge cycle on an empty stream");
+        depth_waiting++;
+        if (merged.bbo) begin
+          rec = make_bbo(merged.inst, merged.count);
+          if (bbo_waiting == 0) begin
+            if (!m_bbo_tvalid || m_bbo_tdata !== rec)
+              fail("m_bbo record not presented in its merge cycle on an empty stream");
+            else if (hot_prev.valid) hot_fast_checked++;
+            else cold_fast_checked++;
+          end
+          bbo_waiting++;
+          last_bbo[merged.inst] = rec;
+          merged_at[merged.inst] = cycles;
+        end
       end
+      hot_prev = hot_arrival;
+
+      // Outputs taken this cycle
       if (m_depth_tvalid && m_depth_tready) begin
         inst = int'(m_depth_tdata[`OB_DREC_INST]);
         depth_taken++;
+        depth_waiting--;
         if (!depth_expect.exists(inst) || depth_expect[inst].size() == 0)
           fail($sformatf("m_depth record of %0d with none owed", inst));
         else if (m_depth_tdata !== make_depth(inst, depth_expect[inst][0]))
@@ -240,21 +321,6 @@ module tb_pub;
       credit_bbo += int'(credit_bbo_ret);
       if (credit_depth > Credits || credit_bbo > Credits)
         fail($sformatf("credits above %0d: depth %0d, BBO %0d", Credits, credit_depth, credit_bbo));
-
-      // Results of this cycle, as presented on the buses now
-      hot_arrival = hot_line[0];
-      cold_arrival = cold_line[0];
-      arrivals = int'(hot_arrival.valid && !hot_arrival.none) +
-          int'(cold_arrival.valid && !cold_arrival.none);
-      if (hot_arrival.valid && cold_arrival.valid) meets++;
-      if (hot_arrival.valid && !hot_arrival.none && hot_arrival.bbo && skid_model == 0 &&
-          bbo_waiting == 0) begin
-        hot_fast_due = 1;
-        hot_fast_rec = make_bbo(hot_arrival.inst, hot_arrival.count);
-      end
-      if (hot_arrival.valid && !hot_arrival.none && hot_arrival.bbo) bbo_waiting++;
-      if (cold_arrival.valid && !cold_arrival.none && cold_arrival.bbo) bbo_waiting++;
-      skid_model = (skid_model + arrivals > 0) ? skid_model + arrivals - 1 : 0;
 
       for (int k = 0; k < HotDelay - 1; k++) hot_line[k] = hot_line[k+1];
       for (int k = 0; k < ColdDelay - 1; k++) cold_line[k] = cold_line[k+1];
@@ -368,16 +434,18 @@ module tb_pub;
     if (rejects_seen != rejects_expected)
       fail($sformatf("%0d REJECT records handed over, %0d expected", rejects_seen, rejects_expected
            ));
-    if (hot_fast_checked == 0 || meets == 0 || nones == 0)
-      fail("no hot fast path, no meeting or no fill without a record was exercised");
+    if (hot_fast_checked == 0 || cold_fast_checked == 0 || cold_after_hot == 0 || nones == 0 ||
+        rd_forwarded == 0)
+      fail("a pass-through of either path, a cold result right after a hot one, a fill without a record or a forwarded read was never exercised");
 
     if (errors != 0) begin
       $display("FAIL tb_pub: %0d errors", errors);
       $fatal(1);
     end
     $display(
-        "PASS tb_pub: %0d results issued, %0d m_depth and %0d m_bbo records checked, %0d meetings, %0d hot records seen in one cycle, %0d fills without a record",
-        issued, depth_taken, bbo_taken, meets, hot_fast_checked, nones);
+        "PASS tb_pub: %0d results issued, %0d m_depth and %0d m_bbo records checked, %0d hot and %0d cold records presented in their merge cycle, %0d cold results right after a hot one, %0d fills without a record, %0d read answers checked, %0d of them within two cycles of their record",
+        issued, depth_taken, bbo_taken, hot_fast_checked, cold_fast_checked, cold_after_hot,
+        nones, rd_checked, rd_forwarded);
     $finish;
   end
 
