@@ -16,11 +16,12 @@ module ob_retire_chk (
 );
 
   // A record enters the output queues at most one cycle after its result bus
-  // (the publisher's skid), so a result within 39 cycles of issue retires the
-  // message within 40. Each path has a fixed latency, so its results come in
-  // its issue order and a queue of issue cycles per path matches them
-  // exactly. Replayed operations are counted from the cycle they issue. A
-  // fill owes a result too, a FILL record or a none in its result cycle.
+  // (an engine result is registered once in ob_pub), so a result within 39
+  // cycles of issue retires the message within 40. Each path has a fixed
+  // latency, so its results come in its issue order and a queue of issue
+  // cycles per path matches them exactly. Replayed operations are counted
+  // from the cycle they issue. A fill owes a result too, a FILL record or a
+  // none in its result cycle.
   localparam int ResultLimit = 39;
 
   logic reset_seen;
