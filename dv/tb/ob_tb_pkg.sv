@@ -1533,6 +1533,22 @@ package ob_tb_pkg;
       return 0;
     endfunction
 
+    // A fill whose appended level is pinned at its field limit is an integrity fault of its
+    // side with LEVEL_OVER, captured when its FILL record is taken. The fault position is
+    // none, so the cause never merges with that of the latest message.
+    function void fill_fault(int inst, ob_book_side s);
+      s.fault = 1;
+      faults++;
+      fault_count++;
+      total_fault++;
+      if (fault_valid) return;
+      fault_valid = 1;
+      fault_inst  = inst[15:0];
+      fault_cause = CAUSE_LEVEL_OVER;
+      fault_pos   = -1;
+      irq_status  = 1;
+    endfunction
+
     // A FILL record of inst has been taken. It is applied to the committed book, its expected
     // record and m_bbo record go to fill, and the due messages are replayed on top of it into
     // the working book, with their new outcomes in redo. Returns an empty string or the error.
@@ -1543,6 +1559,7 @@ package ob_tb_pkg;
       level_t lv;
       bit found = 0;
       bit f = 0;
+      bit pinned = 0;
       int k;
       brec_t lb;
       string why = "";
@@ -1577,8 +1594,8 @@ package ob_tb_pkg;
           lv.count = 0;
         end
         if (o.price == lv.price) begin
-          lv.qty = 32'(sat(longint'(lv.qty), longint'(o.qty), QTY_MAX, f));
-          lv.count = 16'(sat(longint'(lv.count), 1, COUNT_MAX, f));
+          lv.qty = 32'(sat(longint'(lv.qty), longint'(o.qty), QTY_MAX, pinned));
+          lv.count = 16'(sat(longint'(lv.count), 1, COUNT_MAX, pinned));
         end
       end
       if (!found) return $sformatf("FILL on inst %0d side %0d, whose beyond counters hold no live order", inst, side);
@@ -1594,6 +1611,7 @@ package ob_tb_pkg;
         raise_fault(inst, s, '0);
         replaying = 0;
       end
+      if (pinned) fill_fault(inst, s);
       fills++;
       if (k < PUB) fill.drec[`OB_DREC_CHG0+`OB_CHG_W+:`OB_CHG_W] = mk_chg(`OB_CHG_INSERT, k, lv);
       fill.sig_v   = 1;
