@@ -2342,6 +2342,8 @@ endtask
 `include "tests_counters.svh"
 // Backdoor fault tests and the other tests that close coverage
 `include "tests_cover.svh"
+// Publisher latency and order, the read port, and the refill field limit
+`include "tests_pub.svh"
 
 // The traffic of rate_hot_latency with refills kept open on deep books of the engine's
 // instrument and of cold instruments. The latency limits and the input rate must hold. The deep
@@ -2573,6 +2575,7 @@ task automatic run_test(string name);
     default: begin
       bit found;
       run_cover_test(name, found);
+      if (!found) run_pub_test(name, found);
       if (!found) begin
         $display("TEST FAIL %s: no such test", name);
         $fatal(1, "no such test");

@@ -1,0 +1,637 @@
+// PUBLISHER AND READ-PORT HELPERS
+bit pub_feed = 0;
+int pub_hot[$];
+int pub_cold[$];
+int pub_hot_at = 0;
+int pub_cold_at = 0;
+bit pub_turn = 0;  // the next slot is a hot one when clear
+longint pub_sent = 0;
+longint pub_id = 64'hB000_0000;
+bit [63:0] pub_live[int][$];
+bit [31:0] pub_oprice[bit [79:0]];
+bit [31:0] pub_oqty[bit [79:0]];
+bit pub_oside[bit [79:0]];
+bit [63:0] pub_dels[int][$];  // deletes of deep orders waiting for a slot of their instrument
+bit pub_deleted[bit [79:0]];
+int pub_level0_pct = 50;
+
+// Deep orders of the refill sides, as ID ranges per instrument
+longint pub_deep_lo[int];
+longint pub_deep_hi[int];
+
+// Read-port answers and m_bbo records of the watched instruments
+typedef struct {
+  longint cyc;
+  brec_t  ans;
+} pub_answer_t;
+bit pub_watch[int];
+bit pub_watch_on = 0;
+pub_answer_t pub_answers[int][$];
+brec_t pub_records[int][$];
+longint pub_rec_cyc[int][$];
+longint pub_b2b = 0;  // watched records taken the cycle after another m_bbo record
+int pub_poll_inst = -1;
+
+// Answers during the init walk after a book reset
+bit pub_init_watch = 0;
+int pub_priced[$];
+longint pub_init_answers = 0;
+longint pub_init_stale = 0;
+longint pub_init_empty = 0;
+longint pub_init_priced = 0;
+
+// Price near the top of a side, level 0 for pub_level0_pct of the draws
+function automatic bit [31:0] pub_near(int inst, bit side);
+  longint tick = longint'(model.active[inst].tick);
+  longint mid = longint'(stim.mid_price(inst));
+  int k = (($urandom() % 100) < pub_level0_pct) ? 0 : int'(1 + $urandom() % 5);
+  return side ? 32'(mid + tick * (1 + k)) : 32'(mid - tick * k);
+endfunction
+
+// One valid order message of inst on orders of its own, or a waiting delete of a deep order
+function automatic void pub_op(int inst);
+  int live = pub_live.exists(inst) ? pub_live[inst].size() : 0;
+  int r = int'($urandom() % 100);
+  if (pub_dels.exists(inst) && pub_dels[inst].size() > 0) begin
+    send_msg(`OB_T_DELETE, inst, 0, pub_dels[inst].pop_front(), 0, 0);
+    return;
+  end
+  if (live == 0 || (live < 10 && r < 50) || (live < 24 && r < 35)) begin
+    bit [63:0] id = 64'(pub_id++);
+    bit side = 1'($urandom());
+    bit [79:0] key = {16'(inst), id};
+    pub_oprice[key] = pub_near(inst, side);
+    pub_oqty[key] = 32'(1 + $urandom() % 100);
+    pub_oside[key] = side;
+    pub_live[inst].push_back(id);
+    send_add(inst, side, id, pub_oprice[key], pub_oqty[key]);
+  end else begin
+    int at = int'($urandom() % live);
+    bit [63:0] id = pub_live[inst][at];
+    bit [79:0] key = {16'(inst), id};
+    bit gone = 0;
+    case ($urandom() % 10)
+      0, 1, 2: begin
+        pub_oprice[key] = pub_near(inst, pub_oside[key]);
+        pub_oqty[key] = 32'(1 + $urandom() % 100);
+        send_msg(`OB_T_MODIFY, inst, 0, id, pub_oprice[key], pub_oqty[key]);
+      end
+      3, 4, 5, 6: begin
+        bit [31:0] q = 32'(1 + $urandom() % pub_oqty[key]);
+        send_msg(($urandom() % 2) ? `OB_T_EXECUTE : `OB_T_CANCEL, inst, 0, id, 0, q);
+        pub_oqty[key] -= q;
+        gone = (pub_oqty[key] == 0);
+      end
+      default: begin
+        send_msg(`OB_T_DELETE, inst, 0, id, 0, 0);
+        gone = 1;
+      end
+    endcase
+    if (gone) begin
+      pub_live[inst][at] = pub_live[inst][live-1];
+      void'(pub_live[inst].pop_back());
+      pub_oprice.delete(key);
+      pub_oqty.delete(key);
+      pub_oside.delete(key);
+    end
+  end
+endfunction
+
+// Keeps the feed topped up with hot and cold messages in alternate slots. A cold slot goes to
+// a cold instrument with deletes waiting, if there is one.
+task automatic pub_feeder();
+  forever begin
+    @(posedge clk);
+    while (pub_feed && stim.inj_data.size() < 48) begin
+      int inst = -1;
+      if (!pub_turn) begin
+        inst = pub_hot[pub_hot_at % pub_hot.size()];
+        pub_hot_at++;
+      end else begin
+        foreach (pub_cold[k])
+        if (inst < 0 && pub_dels.exists(pub_cold[k]) && pub_dels[pub_cold[k]].size() > 0)
+          inst = pub_cold[k];
+        if (inst < 0) begin
+          inst = pub_cold[pub_cold_at % pub_cold.size()];
+          pub_cold_at++;
+        end
+      end
+      pub_op(inst);
+      pub_turn = !pub_turn;
+      pub_sent++;
+    end
+  end
+endtask
+
+// Deep levels of one side, with their order IDs remembered so that only they are deleted
+function automatic void pub_deep(int inst, int side, int levels);
+  if (!pub_deep_lo.exists(inst)) pub_deep_lo[inst] = longint'(rescan_id);
+  deep_side(inst, side, levels);
+  pub_deep_hi[inst] = longint'(rescan_id);
+endfunction
+
+// Queues deletes of deep kept levels of a side, best first and clear of the prices that the
+// random orders use, until keep levels would be left. Returns the levels queued.
+function automatic int pub_cut(int inst, int side, int keep);
+  ob_book_side s = model.book[inst][side];
+  longint tick = longint'(model.active[inst].tick);
+  longint mid = longint'(stim.mid_price(inst));
+  int n = s.lv.size() - keep;
+  int cut = 0;
+  if (s.bcnt == 0 || n <= 0) return 0;
+  for (int k = 0; k < s.lv.size() && cut < n; k++) begin
+    bit [31:0] p = s.lv[k].price;
+    bit any = 0;
+    if (side ? (longint'(p) < mid + 9 * tick) : (longint'(p) > mid - 8 * tick)) continue;
+    foreach (model.pool[inst][j]) begin
+      bit [63:0] id = model.pool[inst][j];
+      bit [79:0] key = model.okey(16'(inst), id);
+      order_t o = model.orders[key];
+      if (longint'(id) < pub_deep_lo[inst] || longint'(id) >= pub_deep_hi[inst]) continue;
+      if (o.side != side || o.price != p || pub_deleted.exists(key)) continue;
+      pub_deleted[key] = 1;
+      pub_dels[inst].push_back(id);
+      any = 1;
+    end
+    if (any) cut++;
+  end
+  return cut;
+endfunction
+
+// Runs the feed for n more messages. A deep side loses levels whenever no refill is open or
+// waiting, taking the sides in turn, so refills stay open. Returns the status polls that
+// found a scan open.
+int pub_sides[$];  // 2 * inst + side
+int pub_side_turn = 0;
+longint pub_next_cut = 0;
+task automatic pub_run(longint n, output int busy_polls, output int polls);
+  longint target = pub_sent + n;
+  int guard = 0;
+  bit [31:0] v;
+  busy_polls = 0;
+  polls = 0;
+  while (pub_sent < target) begin
+    wait_cycles(64);
+    csr_read(`OB_A_RESCAN_STATUS, v);
+    polls++;
+    if (v[0]) busy_polls++;
+    if (!v[0] && v[27:16] == 0 && pub_sides.size() > 0 && cyc >= pub_next_cut) begin
+      bit idle = 1;
+      foreach (pub_dels[i]) if (pub_dels[i].size() > 0) idle = 0;
+      if (idle) begin
+        int code = pub_sides[pub_side_turn % pub_sides.size()];
+        void'(pub_cut(code / 2, code % 2, 28));
+        pub_side_turn++;
+        pub_next_cut = cyc + 2000;
+      end
+    end
+    if (++guard > 1000000) begin
+      error("feed of the interleave never advanced");
+      return;
+    end
+  end
+endtask
+
+// Waits until FIFO_LEVEL reads 0, pausing the feed after limit cycles at the rated rate.
+// Returns the cycles waited and whether the feed had to pause.
+task automatic pub_fifo_empty(int limit, output longint waited, output bit paused);
+  int now;
+  int high;
+  longint start = cyc;
+  paused = 0;
+  do begin
+    wait_cycles(32);
+    fifo_level(now, high);
+    if (now != 0 && !paused && cyc - start > limit) begin
+      paused = 1;
+      drv_pause = 1;
+    end
+    if (cyc - start > 200000) begin
+      error($sformatf("FIFO_LEVEL still %0d after %0d cycles", now, cyc - start));
+      break;
+    end
+  end while (now != 0);
+  drv_pause = 0;
+  waited = cyc - start;
+endtask
+
+// Answers of the watched instruments two cycles after their requests, and their m_bbo records
+task automatic pub_watcher();
+  bit req_v[4];
+  bit [15:0] req_inst[4];
+  longint n = 0;
+  bit taken_last = 0;
+  forever begin
+    @(posedge clk);
+    if (pub_watch_on && rst_n) begin
+      int slot = int'((n + 2) % 4);
+      if (req_v[slot] && m_bbo_rd_valid && pub_watch.exists(int'(req_inst[slot])))
+        pub_answers[int'(req_inst[slot])].push_back('{cyc: cyc - 2, ans: m_bbo_rd_data});
+      if (m_bbo_tvalid && m_bbo_tready) begin
+        int inst = int'(m_bbo_tdata[`OB_BREC_INST]);
+        if (pub_watch.exists(inst)) begin
+          pub_records[inst].push_back(m_bbo_tdata);
+          pub_rec_cyc[inst].push_back(cyc);
+          if (taken_last) pub_b2b++;
+        end
+      end
+    end
+    taken_last = m_bbo_tvalid && m_bbo_tready && rst_n;
+    req_v[n%4] = s_bbo_rd_valid && rst_n;
+    req_inst[n%4] = s_bbo_rd_instrument;
+    n++;
+  end
+endtask
+
+// Every request polls pub_poll_inst while it is set
+task automatic pub_poller();
+  forever begin
+    @(posedge clk);
+    if (pub_poll_inst >= 0 && rd_sweep.size() < 32)
+      for (int k = 0; k < 64; k++) rd_sweep.push_back(pub_poll_inst);
+  end
+endtask
+
+// The answers of one instrument must walk forward through its m_bbo records: the answer is
+// the last record queued before the request, which never moves back. The stale bit is left
+// out, because the live state is ORed into it. Returns the answers that differ from the one
+// before.
+function automatic int pub_walk(int inst);
+  brec_t nostale = ~(brec_t'(1) << `OB_BREC_STALE);
+  brec_t recs[$];
+  brec_t first = '0;
+  int at = 0;
+  int changes = 0;
+  first[`OB_BREC_INST] = 16'(inst);
+  recs.push_back(first);
+  if (pub_records.exists(inst)) foreach (pub_records[inst][k]) recs.push_back(pub_records[inst][k]);
+  if (!pub_answers.exists(inst)) return 0;
+  foreach (pub_answers[inst][k]) begin
+    brec_t a = pub_answers[inst][k].ans & nostale;
+    int q = at;
+    if (k > 0 && a != (pub_answers[inst][k-1].ans & nostale)) changes++;
+    while (q < recs.size() && (recs[q] & nostale) != a) q++;
+    if (q == recs.size()) begin
+      error($sformatf(
+            "read port inst %0d at %0d answered %s, which is no m_bbo record at or after the one answered before (%s)",
+            inst, pub_answers[inst][k].cyc, brec_str(pub_answers[inst][k].ans),
+            brec_str(recs[at])));
+      return changes;
+    end
+    at = q;
+  end
+  return changes;
+endfunction
+
+// The rule for an answer during the init walk after a book reset: an instrument that the walk
+// has passed reads as all zero except instrument, and one that it has not yet passed reads as
+// the instrument with the stale bit and nothing else, so that a pre-reset price never reads as
+// live. Once an instrument reads as passed it stays passed until the next reset. Past the
+// instrument count only the valid bits, prices and sizes are held to zero.
+bit pub_init_passed[int];
+task automatic pub_init_checker();
+  bit req_v[4];
+  bit req_init[4];
+  bit [15:0] req_inst[4];
+  longint req_cyc[4];
+  longint n = 0;
+  forever begin
+    @(posedge clk);
+    begin
+      int slot = int'((n + 2) % 4);
+      if (!pub_init_watch) pub_init_passed.delete();
+      if (pub_init_watch && req_init[slot] && rd_edge < req_cyc[slot] - RD_EDGE_SLACK &&
+          req_v[slot] && m_bbo_rd_valid) begin
+        int inst = int'(req_inst[slot]);
+        brec_t a = m_bbo_rd_data;
+        brec_t empty = '0;
+        brec_t stale = '0;
+        bit no_price = !a[`OB_BREC_BID_V] && !a[`OB_BREC_ASK_V] && a[`OB_BREC_BID_PRICE] == 0 &&
+            a[`OB_BREC_BID_QTY] == 0 && a[`OB_BREC_ASK_PRICE] == 0 && a[`OB_BREC_ASK_QTY] == 0;
+        empty[`OB_BREC_INST] = req_inst[slot];
+        stale = empty;
+        stale[`OB_BREC_STALE] = 1;
+        if (inst >= INSTS) begin
+          if (!no_price)
+            error($sformatf("read of inst %0d at %0d during the init walk answered %s", inst,
+                            req_cyc[slot], brec_str(a)));
+        end else begin
+          pub_init_answers++;
+          if (listed(pub_priced, inst)) pub_init_priced++;
+          if (a == empty) begin
+            pub_init_empty++;
+            pub_init_passed[inst] = 1;
+          end else if (a == stale && !pub_init_passed.exists(inst)) pub_init_stale++;
+          else
+            error($sformatf(
+                  "read of inst %0d at %0d during the init walk answered %s, expected %s%s",
+                  inst, req_cyc[slot], brec_str(a), pub_init_passed.exists(inst) ? "" :
+                  {brec_str(stale), " or "}, brec_str(empty)));
+        end
+      end
+      req_v[n%4] = s_bbo_rd_valid && rst_n;
+      req_init[n%4] = rst_n && !book_rst_held && !init_seen;
+      req_inst[n%4] = s_bbo_rd_instrument;
+      req_cyc[n%4] = cyc;
+      n++;
+    end
+  end
+endtask
+
+// TESTS
+// Hot and cold messages in alternate slots out of a FIFO backlog and at the rated rate, with
+// refills open on a deep side of the engine's instrument and of a cold one, then random
+// tready, then a bind and an unbind of a cold instrument with the outputs held
+task automatic t_hot_cold_interleave();
+  int hot = 0;
+  int cold = 1;
+  int busy;
+  int polls;
+  int busy_total = 0;
+  int polls_total = 0;
+  int now;
+  int high;
+  int moved;
+  longint waited;
+  bit paused;
+  longint fills_before;
+  longint fills_measured = 0;
+  longint marker;
+  bit [31:0] done0;
+  bit [31:0] aborted0;
+  bit [31:0] done;
+  bit [31:0] aborted;
+  hot_list = '{hot};
+  bringup(16);
+  rd_on = 1;
+  drv_period = 1;
+  pub_deep(hot, 0, 200);
+  pub_deep(cold, 1, 200);
+  wait_sent();
+  drain();
+  pub_sides = '{2 * hot, 2 * cold + 1};
+  pub_hot = '{hot};
+  pub_cold = '{cold, 7, 8};
+  rescan_counts(done0, aborted0);
+  fork
+    pub_feeder();
+  join_none
+  measure_start();
+  lat_on = 0;
+  pub_feed = 1;
+
+  // Outputs ready: a burst into the FIFO, then the rated rate with the FIFO empty
+  for (int round = 0; round < 3; round++) begin
+    drv_period = 1;
+    pub_run(800, busy, polls);
+    drv_period = 2;
+    pub_fifo_empty(4000, waited, paused);
+    $display("NOTE hot_cold_interleave: round %0d, FIFO empty %0d cycles after the burst%s", round,
+             waited, paused ? ", with the feed paused" : "");
+    csr_write(`OB_A_FIFO_LEVEL, 0);
+    wait_cycles(64);
+    fills_before = fills_seen;
+    lat_on = 1;
+    pub_run(5000, busy, polls);
+    lat_on = 0;
+    busy_total += busy;
+    polls_total += polls;
+    fills_measured += fills_seen - fills_before;
+    fifo_level(now, high);
+    $display("NOTE hot_cold_interleave: round %0d at the rated rate, FIFO high-water mark %0d, scan open in %0d of %0d polls",
+             round, high, busy, polls);
+  end
+
+  // Random tready
+  bp_depth_mode = 2;
+  bp_bbo_mode = 2;
+  drv_period = 1;
+  pub_run(1000, busy, polls);
+  drv_period = 2;
+  pub_run(5000, busy, polls);
+  bp_depth_mode = 0;
+  bp_bbo_mode = 0;
+
+  // Bind and unbind with the outputs held low around the marker
+  migr_limits = 0;
+  pub_cold = '{cold, 7, cold, 8};
+  migr_start();
+  for (int leg = 0; leg < 2; leg++) begin
+    migr_request(cold, leg == 0);
+    bp_depth_mode = 3;
+    bp_bbo_mode = 3;
+    marker = epoch_hs;
+    migr_marker();
+    for (int guard = 0; epoch_hs == marker && guard < 20000; guard++) @(posedge clk);
+    if (epoch_hs == marker) error("the marker was never taken with the outputs held");
+    wait_cycles(150);
+    bp_depth_mode = 2;
+    bp_bbo_mode = 2;
+    wait_cycles(300);
+    bp_depth_mode = 0;
+    bp_bbo_mode = 0;
+    migr_settle(1, 1, (leg == 0) ? "bind" : "unbind", moved);
+    if ((model.engine_of(cold) >= 0) != (leg == 0))
+      error($sformatf("model binding of inst %0d after the %s", cold, (leg == 0) ? "bind" : "unbind"));
+    pub_run(2000, busy, polls);
+  end
+  migr_limits = 1;
+
+  pub_feed = 0;
+  drain();
+  rescan_counts(done, aborted);
+  $display("NOTE hot_cold_interleave: hot worst %0d cycles over %0d m_bbo records", lat_max[1],
+           lat_n[1]);
+  $display("NOTE hot_cold_interleave: cold worst %0d cycles over %0d m_bbo records", lat_max[0],
+           lat_n[0]);
+  $display("NOTE hot_cold_interleave: %0d FILL records in the measured windows, scan open in %0d of %0d polls there, RESCAN_COUNT %0d to %0d",
+           fills_measured, busy_total, polls_total, done0, done);
+  if (busy_total == 0) error("no scan was open while latency was measured");
+  if (done == done0) error("no refill appended a level during the run");
+  if (lat_n[0] < 500 || lat_n[1] < 500)
+    error($sformatf("only %0d cold and %0d hot m_bbo records measured", lat_n[0], lat_n[1]));
+  check_latency(1, 1);
+endtask
+
+// The read port polled every cycle on a hot and a cold instrument whose messages come in
+// bursts, so that their records enter the output queue back to back
+task automatic t_rd_poll_b2b();
+  int hot = 3;
+  int cold = 1;
+  int targets[4] = '{hot, cold, hot, cold};
+  int changes;
+  hot_list = '{hot};
+  bringup(8);
+  rd_on = 0;
+  pub_watch[hot] = 1;
+  pub_watch[cold] = 1;
+  pub_watch_on = 1;
+  fork
+    pub_watcher();
+    pub_poller();
+    pub_feeder();
+  join_none
+  pub_hot = '{hot};
+  pub_cold = '{cold};
+  pub_level0_pct = 70;
+  drv_period = 1;
+  burst_len = 200;
+  burst_gap = 500;
+  pub_feed = 1;
+  for (int phase = 0; phase < 4; phase++) begin
+    longint target = pub_sent + 4000;
+    pub_poll_inst = targets[phase];
+    if (phase >= 2) begin
+      bp_depth_mode = 1;
+      bp_bbo_mode = 2;
+    end
+    while (pub_sent < target) wait_cycles(16);
+  end
+  pub_feed = 0;
+  drain();
+  pub_poll_inst = -1;
+  wait_cycles(8);
+  pub_watch_on = 0;
+  bp_depth_mode = 0;
+  bp_bbo_mode = 0;
+  foreach (pub_watch[inst]) begin
+    if (!pub_answers.exists(inst)) pub_answers[inst] = {};
+    if (!pub_records.exists(inst)) pub_records[inst] = {};
+    changes = pub_walk(inst);
+    $display("NOTE rd_poll_b2b: inst %0d, %0d answers, %0d m_bbo records, %0d answer changes",
+             inst, pub_answers[inst].size(), pub_records[inst].size(), changes);
+    if (pub_answers[inst].size() < 10000)
+      error($sformatf("only %0d read answers of inst %0d", pub_answers[inst].size(), inst));
+    if (changes < 200) error($sformatf("answers of inst %0d changed only %0d times", inst, changes));
+  end
+  $display("NOTE rd_poll_b2b: %0d records of the polled instruments taken the cycle after another m_bbo record",
+           pub_b2b);
+  if (pub_b2b < 200) error($sformatf("only %0d back-to-back m_bbo records", pub_b2b));
+endtask
+
+// Book resets under traffic with the read port polled through each init walk, mostly on
+// instruments that had a price before the reset. Half of the traffic goes to the last
+// instruments, which the walk passes last.
+task automatic t_rd_reset_stale();
+  int busy[$] = '{0, 1, 2, 3, INSTS - 8, INSTS - 7, INSTS - 6, INSTS - 5, INSTS - 4, INSTS - 3,
+                  INSTS - 2, INSTS - 1};
+  fork
+    pub_init_checker();
+  join_none
+  hot_list = '{INSTS - 2};
+  for (int round = 0; round < 2; round++) begin
+    bringup(INSTS);
+    stim.insts = busy;
+    rd_on = 1;
+    rd_pct = 100;
+    drv_period = 1;
+    drv_idle_pct = 20;
+    bp_depth_mode = 2;
+    bp_bbo_mode = 1;
+    bp_pct = 50;
+    drv_pause = 0;
+    start_gen(100000);
+    wait_taken(3000);
+    pub_priced.delete();
+    foreach (busy[k]) begin
+      brec_t st = model.bbo_state(busy[k]);
+      if (st[`OB_BREC_BID_V] || st[`OB_BREC_ASK_V]) pub_priced.push_back(busy[k]);
+    end
+    if (pub_priced.size() < 4)
+      error($sformatf("only %0d instruments have a price before the book reset", pub_priced.size()));
+    pause_feed();
+    gen_left = 0;
+    pub_init_watch = 1;
+    book_reset({$urandom(), $urandom(), $urandom(), $urandom()});
+    for (int k = 0; k < 12000; k++)
+      rd_sweep.push_back((k % 5 == 4) ? busy[k%busy.size()] : pub_priced[k%pub_priced.size()]);
+    wait_init();
+    rd_sweep.delete();
+    wait_cycles(8);
+    pub_init_watch = 0;
+    bp_depth_mode = 0;
+    bp_bbo_mode = 0;
+  end
+  bringup(INSTS);
+  stim.insts = busy;
+  drv_pause = 0;
+  start_gen(4000);
+  wait_sent();
+  $display("NOTE rd_reset_stale: %0d answers during the init walks, %0d on instruments priced before the reset, %0d stale without price, %0d empty",
+           pub_init_answers, pub_init_priced, pub_init_stale, pub_init_empty);
+  if (pub_init_priced < 1000)
+    error($sformatf("only %0d answers during init on instruments priced before the reset",
+                    pub_init_priced));
+  if (pub_init_stale < 100)
+    error($sformatf("only %0d stale answers during init, the walk passed the last instruments early",
+                    pub_init_stale));
+endtask
+
+// Two beyond orders at one price whose quantities sum past 2^32-1, then deletes that open a
+// refill of the side. The appended level is pinned at the limit, the side is faulted and FAULT
+// captures the instrument with LEVEL_OVER.
+task automatic t_refill_field_limit();
+  int inst = 1;
+  int fills_before;
+  bit [31:0] done0;
+  bit [31:0] aborted0;
+  bit [31:0] beyond;
+  ob_book_side s;
+  use_hot('{inst});
+  bringup(4);
+  rd_on = 1;
+  drv_period = 2;
+  model.check_cause = 1;
+  csr_write(`OB_A_IRQ_ENABLE, 1);
+  deep_side(inst, 0, LEVELS);
+  beyond = rescan_price(inst, 0, LEVELS + 6);
+  send_add(inst, 0, 64'(rescan_id++), beyond, 32'hFFFF_FFF0);
+  send_add(inst, 0, 64'(rescan_id++), beyond, 32'hFFFF_FFF0);
+  drain();
+  s = model.book[inst][0];
+  if (s.bcnt != 2 || s.lv.size() != LEVELS)
+    error($sformatf("model: %0d kept levels and %0d beyond orders before the deletes", s.lv.size(),
+                    s.bcnt));
+  if (model.fault_valid) error("model: a fault before the refill");
+  irq_status_check("before the refill");
+
+  rescan_counts(done0, aborted0);
+  fills_before = fills_of(inst, 0);
+  delete_best(inst, 0, LEVELS - PUB + 1);
+  wait_sent();
+  expect_refill(inst, 0, fills_before, done0, "refill at the field limit");
+  s = model.book[inst][0];
+  if (fills_of(inst, 0) != fills_before + 1)
+    error($sformatf("%0d FILL records, expected one", fills_of(inst, 0) - fills_before));
+  if (s.lv.size() != PUB || s.lv[PUB-1].price != beyond || s.lv[PUB-1].qty != 32'hFFFF_FFFF ||
+      s.lv[PUB-1].count != 2)
+    error($sformatf("model: %0d kept levels after the fill, last not pinned at price %0d",
+                    s.lv.size(), beyond));
+  if (!s.fault) error("model: the bid side is not faulted");
+  if (model.fault_cause != CAUSE_LEVEL_OVER || model.fault_inst != inst)
+    error("model: FAULT does not hold the refill's LEVEL_OVER");
+  irq_status_check("after the pinned fill");
+  expect_stale(inst, 1, 1, "side faulted by its fill");
+
+  // Recovery by CLEAR, then the status is cleared
+  send_msg(`OB_T_CLEAR, inst, 0, 0, 0, 0);
+  send_add(inst, 0, 64'(rescan_id++), rescan_price(inst, 0, 0), 5);
+  drain();
+  expect_stale(inst, 0, 1, "after the CLEAR of the faulted side");
+  irq_clear("the refill fault");
+endtask
+
+task automatic run_pub_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "hot_cold_interleave": t_hot_cold_interleave();
+    "rd_poll_b2b": t_rd_poll_b2b();
+    "rd_reset_stale": t_rd_reset_stale();
+    "refill_field_limit": t_refill_field_limit();
+    "refill_field_limit_hot": begin
+      hot_mode = 1;
+      t_refill_field_limit();
+    end
+    default: found = 0;
+  endcase
+endtask
