@@ -18,10 +18,9 @@ limit="${TEST_TIMEOUT:-3600}"
 common=(--timing --assert -Wno-fatal --timescale 1ns/1ps --x-assign unique --x-initial unique -O2)
 lists=(-f rtl/ob.f "${extra_args[@]}" -f dv/tb/tb.f)
 
-# COVERAGE=1 builds with line, branch and user coverage, COVERAGE=toggle with
-# toggle coverage too, and every test writes its data file beside its log.
-# The engine library is built without coverage, because its counts came out
-# in the billions for a test of 14,000 cycles.
+# COVERAGE=1 builds the design, the engine library included, with line,
+# branch and user coverage, COVERAGE=toggle with toggle coverage too, and
+# every test writes its data file beside its log.
 cov_flags=()
 cov_file=()
 if [ -n "${COVERAGE:-}" ]; then
@@ -167,8 +166,19 @@ else
     lib_pid=$!
   else
     if ! verilator --cc --lib-create "$engine" --prefix "V$engine" --top-module "$engine" -j "$jobs" \
-        "${common[@]}" -Mdir "$lib" -f rtl/ob.f "${extra_args[@]}" >"$build/build_engine.log" 2>&1; then
+        "${common[@]}" "${cov_flags[@]}" -Mdir "$lib" -f rtl/ob.f "${extra_args[@]}" >"$build/build_engine.log" 2>&1; then
       build_failed "$build/build_engine.log"
+    fi
+    # The wrapper deletes each engine model in its final block, and main writes
+    # the coverage file after the final blocks, from counters that then lie in
+    # freed memory (the counts in the billions). A coverage build keeps the
+    # models to the end of the process.
+    if [ -n "${COVERAGE:-}" ]; then
+      sed -i 's/^\( *\)delete handlep__V;$/\1(void)handlep__V;  \/\/ kept for the coverage write/' "$lib/$engine.cpp"
+      if ! grep -q 'kept for the coverage write' "$lib/$engine.cpp" || grep -q 'delete handlep__V' "$lib/$engine.cpp"; then
+        echo "no model delete found in $lib/$engine.cpp" >>"$build/build_engine.log"
+        build_failed "$build/build_engine.log"
+      fi
     fi
     if [ "$(cat "$lib/opt.stamp" 2>/dev/null)" != "$opt" ]; then rm -f "$lib"/*.o "$lib"/*.gch "$lib"/*.a; fi
     echo "$opt" >"$lib/opt.stamp"
