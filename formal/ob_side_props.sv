@@ -61,6 +61,7 @@ module ob_side_props (
       .in_fill_price  (in_fill_price),
       .in_fill_qty    (in_fill_qty),
       .in_fill_cnt    (in_fill_cnt),
+      .in_fill_over   (1'b0),
       .out_valid      (out_valid),
       .out_row        (out_row),
       .out_state      (out_state),

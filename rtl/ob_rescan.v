@@ -59,6 +59,7 @@ module ob_rescan (
     output wire [                      31:0] fill_price,
     output wire [                      31:0] fill_qty,
     output wire [                      15:0] fill_cnt,
+    output wire                              fill_over,
     output wire                              fill_end,
     // status
     output wire                              rescan_busy,
@@ -248,6 +249,7 @@ module ob_rescan (
   wire [31:0] head_key;
   wire [31:0] head_qty;
   wire [15:0] head_cnt;
+  wire head_over;
   wire [COUNT_W-1:0] array_count;
   wire fill_pop;
   wire scan_clear;
@@ -279,6 +281,7 @@ module ob_rescan (
       .head_key        (head_key),
       .head_qty        (head_qty),
       .head_cnt        (head_cnt),
+      .head_over       (head_over),
       .count           (array_count),
       .visit_count     (visit_count),
       .change_waiting  (change_waiting),
@@ -344,6 +347,7 @@ module ob_rescan (
   assign fill_price = side_reg ? ~head_key : head_key;
   assign fill_qty = head_qty;
   assign fill_cnt = head_cnt;
+  assign fill_over = head_over;
   assign fill_end = fill_last || fill_finish;
 
   // LAP END

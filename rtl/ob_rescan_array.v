@@ -18,6 +18,7 @@ module ob_rescan_array (
     output wire [         31:0] head_key,
     output wire [         31:0] head_qty,
     output wire [         15:0] head_cnt,
+    output wire                 head_over,
     output wire [`OB_LEVEL_W:0] count,
     output wire                 sub_empties,
     output wire                 cutoff_valid,
@@ -36,6 +37,7 @@ module ob_rescan_array (
   reg [31:0] key_reg[0:N-1];
   reg [31:0] qty_reg[0:N-1];
   reg [15:0] cnt_reg[0:N-1];
+  reg [N-1:0] over_reg;  // the entry was pinned at a field limit
   reg [COUNT_W-1:0] count_reg;
   reg cut_valid_reg;
   reg [31:0] cut_key_reg;
@@ -75,17 +77,20 @@ module ob_rescan_array (
   reg [15:0] sub_old_cnt;
   reg [31:0] add_old_qty;
   reg [15:0] add_old_cnt;
+  reg sub_old_over;
 
   always @* begin
     sub_old_qty = 32'd0;
     sub_old_cnt = 16'd0;
     add_old_qty = 32'd0;
     add_old_cnt = 16'd0;
+    sub_old_over = 1'b0;
     for (entry = 0; entry < N; entry = entry + 1) begin
       sub_old_qty = sub_old_qty | (qty_reg[entry] & {32{sub_match[entry]}});
       sub_old_cnt = sub_old_cnt | (cnt_reg[entry] & {16{sub_match[entry]}});
       add_old_qty = add_old_qty | (qty_reg[entry] & {32{add_match[entry]}});
       add_old_cnt = add_old_cnt | (cnt_reg[entry] & {16{add_match[entry]}});
+      sub_old_over = sub_old_over | (over_reg[entry] & sub_match[entry]);
     end
   end
 
@@ -98,6 +103,10 @@ module ob_rescan_array (
   wire [15:0] sub_new_cnt = sub_cnt_under ? 16'd0 : sub_old_cnt - {15'd0, sub_cnt};
 
   // add unit, pinned at the field limits
+  // A pinned entry is marked, and the fill that appends it faults the side
+  // with LEVEL_OVER. The mark stays through later changes, because the entry
+  // no longer holds the true total, so a sub that then finds too little is
+  // pinned at zero and is no array fault.
   wire [32:0] add_step_qty = same_key ? {1'b0, add_qty} - {1'b0, sub_qty} : {1'b0, add_qty};
   wire [16:0] add_step_cnt = same_key ? {16'd0, add_cnt} - {16'd0, sub_cnt} : {16'd0, add_cnt};
   wire [32:0] add_sum_qty = {1'b0, add_old_qty} + add_step_qty;
@@ -154,6 +163,7 @@ module ob_rescan_array (
   reg [31:0] upd_qty[0:N];
   reg [15:0] upd_cnt[0:N];
   reg [N:0] upd_valid;
+  reg [N:0] upd_over;
 
   always @* begin
     for (entry = 0; entry < N; entry = entry + 1) begin
@@ -161,19 +171,22 @@ module ob_rescan_array (
       upd_qty[entry]   = qty_reg[entry];
       upd_cnt[entry]   = cnt_reg[entry];
       upd_valid[entry] = valid_reg[entry];
+      upd_over[entry]  = over_reg[entry];
       if (sub_match[entry] && !same_key) begin
         upd_qty[entry] = sub_new_qty;
         upd_cnt[entry] = sub_new_cnt;
       end
       if (add_match[entry]) begin
-        upd_qty[entry] = add_new_qty;
-        upd_cnt[entry] = add_new_cnt;
+        upd_qty[entry]  = add_new_qty;
+        upd_cnt[entry]  = add_new_cnt;
+        upd_over[entry] = over_reg[entry] || add_over;
       end
     end
     upd_key[N]   = 32'd0;
     upd_qty[N]   = 32'd0;
     upd_cnt[N]   = 16'd0;
     upd_valid[N] = 1'b0;
+    upd_over[N]  = 1'b0;
   end
 
   // SHIFT
@@ -181,6 +194,7 @@ module ob_rescan_array (
   reg [31:0] next_qty[0:N-1];
   reg [15:0] next_cnt[0:N-1];
   reg [N-1:0] next_valid;
+  reg [N-1:0] next_over;
   reg take_new;
   reg take_up;
   reg take_down;
@@ -210,21 +224,25 @@ module ob_rescan_array (
         next_qty[entry]   = add_qty;
         next_cnt[entry]   = {15'd0, add_cnt};
         next_valid[entry] = 1'b1;
+        next_over[entry]  = 1'b0;
       end else if (take_up) begin
         next_key[entry]   = upd_key[entry+1];
         next_qty[entry]   = upd_qty[entry+1];
         next_cnt[entry]   = upd_cnt[entry+1];
         next_valid[entry] = upd_valid[entry+1];
+        next_over[entry]  = upd_over[entry+1];
       end else if (take_down) begin
         next_key[entry]   = upd_key[(entry+N-1)%N];
         next_qty[entry]   = upd_qty[(entry+N-1)%N];
         next_cnt[entry]   = upd_cnt[(entry+N-1)%N];
         next_valid[entry] = upd_valid[(entry+N-1)%N];
+        next_over[entry]  = upd_over[(entry+N-1)%N];
       end else begin
         next_key[entry]   = upd_key[entry];
         next_qty[entry]   = upd_qty[entry];
         next_cnt[entry]   = upd_cnt[entry];
         next_valid[entry] = upd_valid[entry];
+        next_over[entry]  = upd_over[entry];
       end
     end
   end
@@ -235,6 +253,7 @@ module ob_rescan_array (
   reg [31:0] pop_qty[0:N-1];
   reg [15:0] pop_cnt[0:N-1];
   reg [N-1:0] pop_valid;
+  reg [N-1:0] pop_over;
 
   always @* begin
     for (entry = 0; entry < N; entry = entry + 1) begin
@@ -243,11 +262,13 @@ module ob_rescan_array (
         pop_qty[entry]   = qty_reg[(entry+1)%N];
         pop_cnt[entry]   = cnt_reg[(entry+1)%N];
         pop_valid[entry] = valid_reg[(entry+1)%N];
+        pop_over[entry]  = over_reg[(entry+1)%N];
       end else begin
         pop_key[entry]   = 32'd0;
         pop_qty[entry]   = 32'd0;
         pop_cnt[entry]   = 16'd0;
         pop_valid[entry] = 1'b0;
+        pop_over[entry]  = 1'b0;
       end
     end
   end
@@ -261,11 +282,13 @@ module ob_rescan_array (
   always @(posedge clk) begin
     if (book_rst || clear) begin
       valid_reg     <= {N{1'b0}};
+      over_reg      <= {N{1'b0}};
       count_reg     <= {COUNT_W{1'b0}};
       cut_valid_reg <= 1'b0;
       cut_key_reg   <= 32'd0;
     end else begin
       valid_reg <= pop ? pop_valid : next_valid;
+      over_reg  <= pop ? pop_over : next_over;
       count_reg <= count_next;
       if (drop && !pop) begin
         cut_valid_reg <= 1'b1;
@@ -287,13 +310,14 @@ module ob_rescan_array (
   assign head_key = key_reg[0];
   assign head_qty = qty_reg[0];
   assign head_cnt = cnt_reg[0];
+  assign head_over = over_reg[0];
   assign count = count_reg;
   assign cutoff_valid = cut_valid_reg;
   assign cutoff_key = cut_key_reg;
 
-  // A sub that finds no entry inside the window, or takes more than the
-  // entry holds, means the array has lost an order.
-  assign fault = !pop && ((sub_live && !sub_hit) || (sub_hit && sub_short) ||
-      (add_hit && add_over) || (add_live && !add_hit && !same_key && !add_cnt));
+  // A sub that finds no entry inside the window, or takes more than an
+  // unpinned entry holds, means the array has lost an order.
+  assign fault = !pop && ((sub_live && !sub_hit) || (sub_hit && sub_short && !sub_old_over) ||
+      (add_live && !add_hit && !same_key && !add_cnt));
 
 endmodule

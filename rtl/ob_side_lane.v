@@ -24,6 +24,7 @@ module ob_side_lane (
     input  wire [          31:0] in_fill_price,
     input  wire [          31:0] in_fill_qty,
     input  wire [          15:0] in_fill_cnt,
+    input  wire                  in_fill_over,
     output wire                  a1_best_valid,
     output wire                  a1_best_new,
     output wire                  a1_best_next,
@@ -144,6 +145,7 @@ module ob_side_lane (
   reg              fill_insert_reg;
   reg              fill_end_reg;
   reg [      15:0] fill_cnt_reg;
+  reg              fill_over_reg;
   reg              sub_beyond_reg;
   reg              add_beyond_reg;
   reg              index_shift_reg;
@@ -184,6 +186,7 @@ module ob_side_lane (
     fill_insert_reg     <= fill_insert;
     fill_end_reg        <= in_fill_end;
     fill_cnt_reg        <= in_fill_cnt;
+    fill_over_reg       <= in_fill_over;
     sub_beyond_reg      <= sub_beyond;
     add_beyond_reg      <= add_beyond;
     index_shift_reg     <= index_shift;
@@ -201,6 +204,7 @@ module ob_side_lane (
       .in_fill_insert    (fill_insert_reg),
       .in_fill_end       (fill_end_reg),
       .in_fill_cnt       (fill_cnt_reg),
+      .in_fill_over      (fill_over_reg),
       .in_sub_equal      (sub_equal_reg),
       .in_add_equal      (add_equal_reg),
       .in_sub_price      (sub_price_reg),

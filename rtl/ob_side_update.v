@@ -10,6 +10,7 @@ module ob_side_update (
     input  wire                  in_fill_insert,
     input  wire                  in_fill_end,
     input  wire [          15:0] in_fill_cnt,
+    input  wire                  in_fill_over,
     input  wire [`OB_LEVELS-1:0] in_sub_equal,
     input  wire [`OB_LEVELS-1:0] in_add_equal,
     input  wire [          31:0] in_sub_price,
@@ -258,13 +259,16 @@ module ob_side_update (
       .out_over (bcnt_over)
   );
 
+  // A fill level that the refill array pinned at a field limit overflows
+  // as it is appended.
+  wire fill_over = in_fill_insert & in_fill_over;
   wire fault = (in_sub_kept & (sub_qty_under | sub_qty_over | sub_count_under | sub_count_over)) |
       (in_add_kept & (add_qty_under | add_qty_over | add_count_under | add_count_over)) |
-      bqty_under | bqty_over | bcnt_under | bcnt_over;
+      fill_over | bqty_under | bqty_over | bcnt_under | bcnt_over;
 
   // FAULT CAUSE
   wire level_over = (in_sub_kept & (sub_qty_over | sub_count_over)) |
-      (in_add_kept & (add_qty_over | add_count_over));
+      (in_add_kept & (add_qty_over | add_count_over)) | fill_over;
   // A sub at the level that the insert pushes out runs in the beyond
   // accumulators, but its underflow is the level's own.
   wire push_under = in_push_sub & (bqty_under | bcnt_under);

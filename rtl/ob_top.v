@@ -235,6 +235,7 @@ module ob_top (
   wire [                      31:0] fill_price;
   wire [                      31:0] fill_qty;
   wire [                      15:0] fill_cnt;
+  wire                              fill_over;  // the level is pinned at a field limit
   wire                              fill_end;
 
   // Report buses of the book paths (rpt_* cold, hrpt_* engines)
@@ -561,6 +562,7 @@ module ob_top (
       .fill_price    (fill_price),
       .fill_qty      (fill_qty),
       .fill_cnt      (fill_cnt),
+      .fill_over     (fill_over),
       .fill_end      (fill_end),
       .rescan_busy   (rescan_busy),
       .rescan_waiting(rescan_waiting),
@@ -582,6 +584,7 @@ module ob_top (
       .fill_price      (fill_price),
       .fill_qty        (fill_qty),
       .fill_cnt        (fill_cnt),
+      .fill_over       (fill_over),
       .fill_end        (fill_end),
       .res_valid       (res_valid),
       .res_none        (res_none),
@@ -626,6 +629,7 @@ module ob_top (
       .fill_price      (fill_price),
       .fill_qty        (fill_qty),
       .fill_cnt        (fill_cnt),
+      .fill_over       (fill_over),
       .fill_end        (fill_end),
       .load_valid      (load_valid),
       .load_engine     (load_engine),

@@ -102,7 +102,9 @@ module ob_refill_chk (
     if (book_rst || clear) begin
       expect_valid <= 1'b0;
     end else begin
-      expect_valid <= !fault;
+      // An add pinned at a field limit, or a sub pinned at zero on an entry
+      // pinned before, changes the total by other than its quantity.
+      expect_valid <= !fault && !add_over && !(sub_hit && sub_short);
       expect_total <= 64'(total + delta);
     end
   end

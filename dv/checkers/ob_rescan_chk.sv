@@ -21,6 +21,7 @@ module ob_rescan_chk (
     input logic                  fill_at_book,
     input logic                  fill_append,
     input logic                  fill_end,
+    input logic                  fill_over,
     input logic                  fill_pop,
     input logic                  migrating,
     input logic                  queue_overflow,
@@ -71,6 +72,10 @@ module ob_rescan_chk (
   assert property (@(posedge clk) disable iff (checks_off) fill_append || fill_end |->
       fill_at_book)
   else $error("ob_rescan_chk a_fill_known: fill data driven without a fill at the book stage");
+
+  // A fill that appends a pinned entry
+  c_fill_pinned :
+  cover property (@(posedge clk) disable iff (checks_off) fill_append && fill_over);
 
   a_fill_fields :
   assert property (@(posedge clk) disable iff (checks_off) fill_req_valid |->

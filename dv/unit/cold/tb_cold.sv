@@ -85,6 +85,7 @@ module tb_cold;
       .fill_price      (fill_price),
       .fill_qty        (fill_qty),
       .fill_cnt        (fill_cnt),
+      .fill_over       (1'b0),
       .fill_end        (fill_end),
       .res_valid       (res_valid),
       .res_none        (res_none),

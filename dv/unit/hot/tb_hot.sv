@@ -80,6 +80,7 @@ module tb_hot;
       .fill_price      (fill_price),
       .fill_qty        (fill_qty),
       .fill_cnt        (fill_cnt),
+      .fill_over       (1'b0),
       .fill_end        (fill_end),
       .load_valid      (load_valid),
       .load_engine     (load_engine),

@@ -57,6 +57,7 @@ module tb_rescan;
   logic fill_append, fill_end;
   logic [31:0] fill_price, fill_qty;
   logic [15:0] fill_cnt;
+  logic fill_over;
   logic rescan_busy;
   logic [InstW+1:0] rescan_waiting;
   logic [31:0] rescan_count, rescan_abort;

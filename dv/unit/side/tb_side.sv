@@ -86,6 +86,7 @@ module tb_side;
       .in_fill_price (in_fill_price),
       .in_fill_qty   (in_fill_qty),
       .in_fill_cnt   (in_fill_cnt),
+      .in_fill_over  (1'b0),
       .out_valid   (out_valid),
       .out_row     (out_row),
       .out_state   (out_state),
