@@ -74,6 +74,7 @@ module ob_hot_chk (
   logic unbind_last;
   logic [1:0] msg_pipe;
   logic [1:0] fill_pipe;
+  logic [1:0] modify_pipe;
   logic bound;
 
   always_ff @(posedge clk) begin
@@ -83,6 +84,7 @@ module ob_hot_chk (
       unbind_last <= 1'b0;
       msg_pipe <= '0;
       fill_pipe <= '0;
+      modify_pipe <= '0;
       bound <= 1'b0;
     end else begin
       any_last <= op_any;
@@ -90,6 +92,7 @@ module ob_hot_chk (
       unbind_last <= op_unbind;
       msg_pipe <= {msg_pipe[0], op_msg};
       fill_pipe <= {fill_pipe[0], op_fill};
+      modify_pipe <= {modify_pipe[0], op_accept && op_type == `OB_T_MODIFY};
       if (load_here) bound <= 1'b1;
       else if (op_unbind) bound <= 1'b0;
     end
@@ -421,6 +424,20 @@ module ob_hot_chk (
   cover property (@(posedge clk) disable iff (off) report_filled);
   c_hot_fill_none :
   cover property (@(posedge clk) disable iff (off) rpt_fill && !report_filled);
+
+  // A MODIFY on the engine that moves one order between the kept levels and
+  // the beyond counters, with the side ending one level either side of level
+  // 32, or of level 64 (a push counts there too), as on the cold path
+  wire modify_out = rpt_valid && modify_pipe[1];
+  wire modify_moves = report_sub_v != report_add_v;
+  localparam int Half = `OB_LEVELS / 2;
+
+  p_hot_modify_across_32 :
+  cover property (@(posedge clk) disable iff (off)
+      modify_out && modify_moves && (rpt_kept == Half - 1 || rpt_kept == Half));
+  p_hot_modify_across_64 :
+  cover property (@(posedge clk) disable iff (off)
+      modify_out && ((modify_moves && rpt_kept >= `OB_LEVELS - 1) || report_push_v));
 
 endmodule
 
