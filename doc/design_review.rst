@@ -557,6 +557,60 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        0, so its markers can meet such a backlog, and its worst hold of 29
        cycles may come from one (not traced).
      - none yet
+   * - R50
+     - A hot record reaches the publisher while its one-entry skid holds a
+       cold record, and waits a cycle. Engine results came at F+6 and cold
+       ones at F+7, so a cold issue followed by a hot one meets in one
+       cycle. With refills open, fills put cold results into more cycles,
+       and one further cycle in the issue pick takes a hot message to 15
+       cycles against the limit of 14.
+     - serious
+     - ob_pub registers the engine result once, so both paths reach the
+       merge at F+7 in issue order, at most one per cycle, with no skid. A
+       record that finds its queue empty is presented in its own cycle, so
+       both paths give 13 cycles with nothing ahead and the engines keep
+       their cycle for the issue pick.
+     - ``rate_rescan_latency``, ``rate_hot_latency``,
+       ``rate_uniform_latency``, ``migr_target``, ``hot_cold_interleave``,
+       ob_pub unit bench and checker (``a_one_arrival``,
+       ``a_depth_in_time``, ``a_bbo_in_time``)
+   * - R51
+     - A fix of R50 that lets hot records pass cold ones loses an update:
+       with ``tready`` low across a bind, an instrument's DELETE on its new
+       engine leaves before its ADD, still queued from the cold path. A
+       merge that always takes the hot result first starves a cold record
+       while two hot instruments alternate out of a FIFO backlog.
+     - serious
+     - One queue per stream in issue order, fed by the merge of R50, which
+       has no priority.
+     - ``hot_cold_interleave`` (alternate hot and cold issues from a
+       backlog, random ``tready``, a bind and an unbind), ob_pub checker
+       (``a_depth_order``, ``a_bbo_order``)
+   * - R52
+     - At full size every bit of the BBO table's write address and data
+       drives all 64 macros of the table from one gate, and ob_pub misses
+       the clock by 1,418.9 ps before placement.
+     - serious
+     - The table is split into banks of 128 entries, one row of macros,
+       each with write registers that load only its own writes. A write
+       still in the table write register or in its bank register is
+       forwarded to a read of its instrument, so a read keeps returning the
+       last record queued before its cycle.
+     - ``make synth-unit UNIT=ob_pub CFG=full``, ``rd_poll_b2b``, ob_pub
+       unit bench and checker (``a_rd_answer``)
+   * - R53
+     - After a book reset the read port answers from BBO table entries
+       that the init walk has not yet cleared, so a risk gate reads a
+       pre-reset price as live. In the last cycle of ``book_rst`` the walk
+       state still shows the walk done, so an answer there came from the
+       old table even with a check of the walk position.
+     - minor
+     - An answer for an entry that the walk has not yet written, or to a
+       request in a cycle with ``book_rst`` high, carries the instrument
+       and the stale bit only. The BBO read port section of the interface
+       specification gives the cycle in which each instrument is passed.
+     - ``rd_reset_stale``, ``rd_reset_poll``, ob_pub unit bench (book
+       reset under traffic) and checker (``a_rd_answer``)
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions
