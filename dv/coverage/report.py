@@ -113,6 +113,21 @@ def main():
         table[name] += count
     if not plan:
         fail.append("no cover point of the test plan in the data")
+    # Every p_ label of the bound checkers must be in the data, so a checker
+    # that was not bound or not built with coverage fails here.
+    labels = set()
+    for name in sorted(os.listdir("dv/checkers")):
+        if name.endswith(".sv"):
+            for text in open(os.path.join("dv/checkers", name)):
+                match = re.match(r"\s*(p_\w+)\s*:\s*$", text)
+                if match:
+                    labels.add(match.group(1))
+    if not labels:
+        fail.append("no cover point of the test plan in dv/checkers")
+    found = {name.rsplit(".", 1)[-1] for name in plan}
+    for label in sorted(labels - found):
+        print(f"COVER MISSING {label}")
+        fail.append(f"cover point {label} not in the data")
     for name in sorted(plan):
         print(f"COVER {'hit' if plan[name] else 'NOT HIT':7} {plan[name]:10} {name}")
         if plan[name] == 0:
