@@ -28,9 +28,10 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 all: ci
 
 # The checks are independent, so they run side by side with their output
-# kept together per target.
+# kept together per target. The top-level tests run once, in the coverage
+# build with every checker bound, which takes the place of test-top.
 ci:
-	$(MAKE) -j 6 --output-sync=target lint-full lint-pnr lint-formal elab test-top formal ci-mutants
+	$(MAKE) -j 6 --output-sync=target lint-full lint-pnr lint-formal elab coverage formal ci-mutants
 
 # LINT
 lint: $(addprefix lint-,$(CONFIGS))
@@ -141,13 +142,13 @@ regress: | $(BUILD)
 	dv/unit/run_units.sh $(BUILD)/regress-unit
 	dv/tb/run_tests.sh $(BUILD)/regress dv/checkers/checkers.f
 
-# COVERAGE (outside make ci)
+# COVERAGE (in make ci)
 # The ci tier runs once in a coverage build, every test writing its own data
 # file beside its log, so no test runs a second time for coverage. The
-# target fails on a failed test, a missing data file, a figure below 90% or
-# a test-plan cover point never hit. COV_TOGGLE=1 adds toggle coverage,
-# which is reported and not gated, and COV_TESTS names tests to run instead
-# of the ci tier.
+# target fails on a failed test, a missing data file or report, a figure
+# below 90% or a test-plan cover point never hit. COV_TOGGLE=1 adds toggle
+# coverage, which is reported and not gated, and COV_TESTS names tests to
+# run instead of the ci tier.
 COV_DIR = $(BUILD)/coverage$(if $(COV_TOGGLE),-toggle)
 
 coverage: | $(BUILD)

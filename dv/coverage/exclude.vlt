@@ -4,11 +4,6 @@
 coverage_off -file "*dv/tb/*"
 coverage_off -file "*dv/checkers/*"
 
-// rtl/ob_hot_engine.v has no coverage points, and the modules it shares with
-// the cold path are measured there alone. The engine is verilated as a
-// library, which dv/tb/run_tests.sh builds without coverage because the
-// library's counts were wrong (billions of hits in a test of 14,000 cycles).
-
 // Constant functions that only size parameters. They are evaluated while the
 // design is elaborated and never run in simulation, so their lines cannot be hit.
 coverage_off -file "*rtl/ob_rank.v" -lines 19-29
