@@ -272,6 +272,39 @@ task automatic t_modify_push_sub();
   start_gen(1000);
 endtask
 
+// A MODIFY that takes the only order of a kept level to a beyond price, on a side that keeps 32
+// levels with beyond orders, so that the move leaves the side at 31 levels and asks for a refill.
+task automatic t_modify_across_32();
+  int inst = 11;
+  bit found;
+  use_hot('{inst});
+  bringup(16);
+  rd_on = 1;
+  for (int side = 0; side < 2; side++) deep_side(inst, side, LEVELS + 6);
+  drain();
+  for (int side = 0; side < 2; side++) delete_best(inst, side, LEVELS - PUB);
+  drain();
+  for (int side = 0; side < 2; side++) begin
+    ob_book_side s = model.book[inst][side];
+    int single = -1;
+    bit [63:0] id;
+    for (int k = 0; k < s.lv.size() && single < 0; k++) if (s.lv[k].count == 1) single = k;
+    if (s.lv.size() != PUB || s.bcnt == 0 || single < 0) begin
+      error($sformatf("model: side %0d keeps %0d levels with %0d beyond orders before the move",
+                      side, s.lv.size(), s.bcnt));
+      continue;
+    end
+    id = order_priced(inst, side, s.lv[single].price, found);
+    if (!found) begin
+      error($sformatf("model: no order at level %0d of side %0d", single, side));
+      continue;
+    end
+    send_msg(`OB_T_MODIFY, inst, 0, id, rescan_price(inst, side, LEVELS + 4), 7);
+    drain();
+  end
+  start_gen(1000);
+endtask
+
 // Beyond orders packed into one range of buckets, about two in each, so that walk visits
 // with several slots to collect follow each other. Orders of the range change while the scan
 // runs: quantity changes at one beyond price, and single orders moved to new beyond prices
@@ -394,6 +427,11 @@ task automatic run_cover_test(string name, output bit found);
     "modify_push_sub_hot": begin
       hot_mode = 1;
       t_modify_push_sub();
+    end
+    "modify_across_32": t_modify_across_32();
+    "modify_across_32_hot": begin
+      hot_mode = 1;
+      t_modify_across_32();
     end
     "count_clear_race": t_count_clear_race();
     "rescan_many_prices": t_rescan_many_prices();
