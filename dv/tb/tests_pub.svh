@@ -194,16 +194,21 @@ endtask
 
 // Waits until FIFO_LEVEL reads 0, pausing the feed after limit cycles at the rated rate.
 // Returns the cycles waited and whether the feed had to pause.
-task automatic pub_fifo_empty(int limit, output longint waited, output bit paused);
+task automatic pub_fifo_empty(int limit, output longint waited, output bit paused,
+                              output int first, output int at_pause);
   int now;
   int high;
   longint start = cyc;
   paused = 0;
+  first = -1;
+  at_pause = -1;
   do begin
     wait_cycles(32);
     fifo_level(now, high);
+    if (first < 0) first = now;
     if (now != 0 && !paused && cyc - start > limit) begin
       paused = 1;
+      at_pause = now;
       drv_pause = 1;
     end
     if (cyc - start > 200000) begin
@@ -283,56 +288,62 @@ function automatic int pub_walk(int inst);
   return changes;
 endfunction
 
-// The rule for an answer during the init walk after a book reset: an instrument that the walk
-// has passed reads as all zero except instrument, and one that it has not yet passed reads as
-// the instrument with the stale bit and nothing else, so that a pre-reset price never reads as
-// live. Once an instrument reads as passed it stays passed until the next reset. Past the
-// instrument count only the valid bits, prices and sizes are held to zero.
-bit pub_init_passed[int];
+// The rule for an answer during the init walk after a book reset, with r the first cycle after
+// the reset whose request is answered: a request in cycle t for instrument i reads as the
+// instrument with the stale bit and nothing else while t <= r + 1 + i, and as an instrument
+// with no record since reset from r + 2 + i on, so that a pre-reset price never reads as live.
+// Past the instrument count only the valid bits, prices and sizes are held to zero. Cycles are
+// counted here, because this process and the clocked block of the testbench run on the same edge.
 task automatic pub_init_checker();
   bit req_v[4];
   bit req_init[4];
   bit [15:0] req_inst[4];
-  longint req_cyc[4];
+  longint req_n[4];
   longint n = 0;
+  longint first = -1;  // r of the present walk, -1 until it is seen
+  bit held = 0;  // a request went unanswered, so the next answered one is r
   forever begin
     @(posedge clk);
     begin
       int slot = int'((n + 2) % 4);
-      if (!pub_init_watch) pub_init_passed.delete();
-      if (pub_init_watch && req_init[slot] && rd_edge < req_cyc[slot] - RD_EDGE_SLACK &&
-          req_v[slot] && m_bbo_rd_valid) begin
+      if (!pub_init_watch) begin
+        first = -1;
+        held  = 0;
+      end else if (req_v[slot] && !m_bbo_rd_valid) begin
+        first = -1;
+        held  = 1;
+      end else if (req_v[slot] && held) begin
+        first = req_n[slot];
+        held  = 0;
+      end
+      if (pub_init_watch && first >= 0 && req_init[slot] && req_v[slot] && m_bbo_rd_valid) begin
         int inst = int'(req_inst[slot]);
+        longint t = req_n[slot] - first;
         brec_t a = m_bbo_rd_data;
-        brec_t empty = '0;
-        brec_t stale = '0;
+        brec_t want = '0;
         bit no_price = !a[`OB_BREC_BID_V] && !a[`OB_BREC_ASK_V] && a[`OB_BREC_BID_PRICE] == 0 &&
             a[`OB_BREC_BID_QTY] == 0 && a[`OB_BREC_ASK_PRICE] == 0 && a[`OB_BREC_ASK_QTY] == 0;
-        empty[`OB_BREC_INST] = req_inst[slot];
-        stale = empty;
-        stale[`OB_BREC_STALE] = 1;
+        want[`OB_BREC_INST] = req_inst[slot];
+        want[`OB_BREC_STALE] = (t <= 1 + inst);
         if (inst >= INSTS) begin
           if (!no_price)
-            error($sformatf("read of inst %0d at %0d during the init walk answered %s", inst,
-                            req_cyc[slot], brec_str(a)));
+            error($sformatf("read of inst %0d, %0d cycles into the init walk, answered %s", inst,
+                            t, brec_str(a)));
         end else begin
           pub_init_answers++;
           if (listed(pub_priced, inst)) pub_init_priced++;
-          if (a == empty) begin
-            pub_init_empty++;
-            pub_init_passed[inst] = 1;
-          end else if (a == stale && !pub_init_passed.exists(inst)) pub_init_stale++;
-          else
+          if (want[`OB_BREC_STALE]) pub_init_stale++;
+          else pub_init_empty++;
+          if (a != want)
             error($sformatf(
-                  "read of inst %0d at %0d during the init walk answered %s, expected %s%s",
-                  inst, req_cyc[slot], brec_str(a), pub_init_passed.exists(inst) ? "" :
-                  {brec_str(stale), " or "}, brec_str(empty)));
+                  "read of inst %0d, %0d cycles into the init walk, answered %s, expected %s",
+                  inst, t, brec_str(a), brec_str(want)));
         end
       end
       req_v[n%4] = s_bbo_rd_valid && rst_n;
       req_init[n%4] = rst_n && !book_rst_held && !init_seen;
       req_inst[n%4] = s_bbo_rd_instrument;
-      req_cyc[n%4] = cyc;
+      req_n[n%4] = n;
       n++;
     end
   end
@@ -354,6 +365,8 @@ task automatic t_hot_cold_interleave();
   int moved;
   longint waited;
   bit paused;
+  int level_first;
+  int level_paused;
   longint fills_before;
   longint fills_measured = 0;
   longint marker;
@@ -385,14 +398,14 @@ task automatic t_hot_cold_interleave();
     drv_period = 1;
     pub_run(800, busy, polls);
     drv_period = 2;
-    pub_fifo_empty(4000, waited, paused);
-    $display("NOTE hot_cold_interleave: round %0d, FIFO empty %0d cycles after the burst%s", round,
-             waited, paused ? ", with the feed paused" : "");
+    pub_fifo_empty(2000, waited, paused, level_first, level_paused);
+    $display("NOTE hot_cold_interleave: round %0d, FIFO at %0d after the burst, %0d after 2,000 cycles at the rated rate, empty after %0d cycles%s",
+             round, level_first, level_paused, waited, paused ? " with the feed paused" : "");
     csr_write(`OB_A_FIFO_LEVEL, 0);
     wait_cycles(64);
     fills_before = fills_seen;
     lat_on = 1;
-    pub_run(5000, busy, polls);
+    pub_run(15000, busy, polls);
     lat_on = 0;
     busy_total += busy;
     polls_total += polls;
@@ -447,6 +460,7 @@ task automatic t_hot_cold_interleave();
   $display("NOTE hot_cold_interleave: %0d FILL records in the measured windows, scan open in %0d of %0d polls there, RESCAN_COUNT %0d to %0d",
            fills_measured, busy_total, polls_total, done0, done);
   if (busy_total == 0) error("no scan was open while latency was measured");
+  if (fills_measured == 0) error("no FILL record came while latency was measured");
   if (done == done0) error("no refill appended a level during the run");
   if (lat_n[0] < 500 || lat_n[1] < 500)
     error($sformatf("only %0d cold and %0d hot m_bbo records measured", lat_n[0], lat_n[1]));
