@@ -349,6 +349,24 @@ task automatic pub_init_checker();
   end
 endtask
 
+// Bring-up of the listed instruments alone, with those of hot_list bound
+task automatic pub_bringup(int insts[$]);
+  wait_init();
+  foreach (insts[k]) begin
+    dir_t e = default_entry(insts[k]);
+    e.hot = listed(hot_list, insts[k]);
+    dir_commit(insts[k], e);
+  end
+  apply_dir();
+  foreach (hot_list[k])
+    if (model.engine_of(hot_list[k]) < 0)
+      error($sformatf("model left hot instrument %0d unbound", hot_list[k]));
+  stim.insts = insts;
+  stim.disabled_insts.delete();
+  for (int i = 8; i < 16; i++) stim.disabled_insts.push_back(i);
+  open_intake();
+endtask
+
 // TESTS
 // Hot and cold messages in alternate slots out of a FIFO backlog and at the rated rate, with
 // refills open on a deep side of the engine's instrument and of a cold one, then random
@@ -534,8 +552,7 @@ task automatic t_rd_reset_stale();
   join_none
   hot_list = '{INSTS - 2};
   for (int round = 0; round < 2; round++) begin
-    bringup(INSTS);
-    stim.insts = busy;
+    pub_bringup(busy);
     rd_on = 1;
     rd_pct = 100;
     drv_period = 1;
@@ -566,8 +583,7 @@ task automatic t_rd_reset_stale();
     bp_depth_mode = 0;
     bp_bbo_mode = 0;
   end
-  bringup(INSTS);
-  stim.insts = busy;
+  pub_bringup(busy);
   drv_pause = 0;
   start_gen(4000);
   wait_sent();
