@@ -1,8 +1,14 @@
 // Single-port RAM wrapper with registered read data.
 module ob_ram_1rw #(
-    parameter integer DEPTH  = 64,
-    parameter integer WIDTH  = 32,
-    parameter integer ADDR_W = 6
+    parameter integer DEPTH    = 64,
+    parameter integer WIDTH    = 32,
+    parameter integer ADDR_W   = 6,
+    parameter integer AHEAD    = 0,   // en, we and addr given one cycle before the access
+    // The tiling parameters apply to the macro view only.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter integer ROW_COST = 50,  // tiling charge per data bit and extra macro row
+    parameter integer GROUP    = 16   // macros per copy of the port registers
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  wire              clk,
     input  wire              en,
@@ -11,6 +17,35 @@ module ob_ram_1rw #(
     input  wire [ WIDTH-1:0] wdata,
     output reg  [ WIDTH-1:0] rdata
 );
+
+  // PORT REGISTERS
+  // With AHEAD the controls are registered here, so the access happens one
+  // cycle after they are given. The macro tiling keeps its own copies.
+  wire              port_en;
+  wire              port_we;
+  wire [ADDR_W-1:0] port_addr;
+
+  generate
+    if (AHEAD != 0) begin : g_ahead
+      reg              en_reg;
+      reg              we_reg;
+      reg [ADDR_W-1:0] addr_reg;
+
+      always @(posedge clk) begin
+        en_reg   <= en;
+        we_reg   <= we;
+        addr_reg <= addr;
+      end
+
+      assign port_en   = en_reg;
+      assign port_we   = we_reg;
+      assign port_addr = addr_reg;
+    end else begin : g_direct
+      assign port_en   = en;
+      assign port_we   = we;
+      assign port_addr = addr;
+    end
+  endgenerate
 
 `ifdef SYNTHESIS
   // MACRO OR FLOP MAPPING
@@ -24,9 +59,12 @@ module ob_ram_1rw #(
       wire [WIDTH-1:0] tile_rdata;
 
       ob_ram_tile_1rw #(
-          .DEPTH (DEPTH),
-          .WIDTH (WIDTH),
-          .ADDR_W(ADDR_W)
+          .DEPTH   (DEPTH),
+          .WIDTH   (WIDTH),
+          .ADDR_W  (ADDR_W),
+          .AHEAD   (AHEAD),
+          .ROW_COST(ROW_COST),
+          .GROUP   (GROUP)
       ) u_tiles (
           .clk  (clk),
           .en   (en),
@@ -43,11 +81,11 @@ module ob_ram_1rw #(
       reg [WIDTH-1:0] mem[0:DEPTH-1];
 
       always @(posedge clk) begin
-        if (en) begin
-          if (we) begin
-            mem[addr] <= wdata;
+        if (port_en) begin
+          if (port_we) begin
+            mem[port_addr] <= wdata;
           end else begin
-            rdata <= mem[addr];
+            rdata <= mem[port_addr];
           end
         end
       end
@@ -58,11 +96,11 @@ module ob_ram_1rw #(
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
   always @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
+    if (port_en) begin
+      if (port_we) begin
+        mem[port_addr] <= wdata;
       end else begin
-        rdata <= mem[addr];
+        rdata <= mem[port_addr];
       end
     end
   end

@@ -1,8 +1,11 @@
 // Tiling of a single-port array onto the PDK's fakeram7 macros.
 module ob_ram_tile_1rw #(
-    parameter integer DEPTH  = 1024,
-    parameter integer WIDTH  = 320,
-    parameter integer ADDR_W = 10
+    parameter integer DEPTH    = 1024,
+    parameter integer WIDTH    = 320,
+    parameter integer ADDR_W   = 10,
+    parameter integer AHEAD    = 0,
+    parameter integer ROW_COST = 50,
+    parameter integer GROUP    = 16
 ) (
     input  wire              clk,
     input  wire              en,
@@ -64,9 +67,10 @@ module ob_ram_tile_1rw #(
   endfunction
 
   // MACRO CHOICE
-  // Each extra row of macros is charged 0.5 um2 per data bit for the read
-  // mux and the write-data fan-out, so wide arrays prefer deeper macros.
-  localparam integer MUX_COST = 50;
+  // Each extra row of macros is charged ROW_COST (0.5 um2 by default) per
+  // data bit for the read mux and the write-data fan-out, so wide arrays
+  // prefer deeper macros. A write data bit drives one macro pin per row.
+  localparam integer MUX_COST = ROW_COST;
 
   function integer tile_cost;
     input integer kind;
@@ -119,41 +123,101 @@ module ob_ram_tile_1rw #(
     end
   endgenerate
 
+  // PORT REGISTER GROUPS
+  // With AHEAD every group of up to GROUP macros of one row has its own copy
+  // of the port registers, to keep the fan-out of each register to a few
+  // macro pins. Synthesis must not merge the copies.
+  localparam integer GROUP_COLUMNS = (GROUP < COLUMNS) ? GROUP : COLUMNS;
+  localparam integer GROUPS = (COLUMNS + GROUP_COLUMNS - 1) / GROUP_COLUMNS;
+
   // MACRO ARRAY
   wire [PAD_W-1:0] row_rdata[0:ROWS-1];
 
   genvar row;
+  genvar group;
   genvar column;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       localparam [ROW_W-1:0] ROW_INDEX = row;
       wire row_en = en && (row_addr == ROW_INDEX);
 
-      for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
-        ob_ram_tile_fakeram #(
-            .KIND  (KIND),
-            .ADDR_W(MACRO_ADDR_W),
-            .WIDTH (MACRO_WIDTH)
-        ) u_macro (
-            .clk  (clk),
-            .ce   (row_en),
-            .we   (we),
-            .addr (word_addr),
-            .wdata(pad_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rdata(row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+      for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+        wire                    group_ce;
+        wire                    group_we;
+        wire [MACRO_ADDR_W-1:0] group_addr;
+
+        if (AHEAD != 0) begin : g_ahead
+          reg                    ce_reg;
+          reg                    we_reg;
+          reg [MACRO_ADDR_W-1:0] addr_reg;
+
+          (* keep *)
+          always @(posedge clk) begin
+            ce_reg   <= row_en;
+            we_reg   <= we;
+            addr_reg <= word_addr;
+          end
+
+          assign group_ce   = ce_reg;
+          assign group_we   = we_reg;
+          assign group_addr = addr_reg;
+        end else begin : g_direct
+          assign group_ce   = row_en;
+          assign group_we   = we;
+          assign group_addr = word_addr;
+        end
+
+        for (
+            column = group * GROUP_COLUMNS;
+            column < COLUMNS && column < (group + 1) * GROUP_COLUMNS;
+            column = column + 1
+        ) begin : g_column
+          ob_ram_tile_fakeram #(
+              .KIND  (KIND),
+              .ADDR_W(MACRO_ADDR_W),
+              .WIDTH (MACRO_WIDTH)
+          ) u_macro (
+              .clk  (clk),
+              .ce   (group_ce),
+              .we   (group_we),
+              .addr (group_addr),
+              .wdata(pad_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rdata(row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
       end
     end
   endgenerate
 
   // READ ROW SELECT
   // The row of the last read is held, so the output keeps the last read word
-  // through writes and idle cycles exactly like the behavioral model.
+  // through writes and idle cycles exactly like the behavioral model. With
+  // AHEAD the row moves one cycle after the controls, with the access.
   reg [ROW_W-1:0] read_row_reg;
+  wire read_go;
+  wire [ROW_W-1:0] read_row;
+
+  generate
+    if (AHEAD != 0) begin : g_read_ahead
+      reg             read_go_reg;
+      reg [ROW_W-1:0] read_row_next_reg;
+
+      always @(posedge clk) begin
+        read_go_reg       <= en && !we;
+        read_row_next_reg <= row_addr;
+      end
+
+      assign read_go  = read_go_reg;
+      assign read_row = read_row_next_reg;
+    end else begin : g_read_direct
+      assign read_go  = en && !we;
+      assign read_row = row_addr;
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    if (en && !we) begin
-      read_row_reg <= row_addr;
+    if (read_go) begin
+      read_row_reg <= read_row;
     end
   end
 
