@@ -4,8 +4,8 @@
 module ob_path_props (
     input logic                            clk,
     input logic                            book_rst,
-    input logic                            iss_valid,
-    input logic [            `OB_OP_W-1:0] iss_op,
+    input logic                            iss_next_valid,
+    input logic [            `OB_OP_W-1:0] iss_next_op,
     input logic [`OB_PURGE*`OB_INST_W-1:0] purge_inst,
     input logic [    `OB_PURGE_MASK_W-1:0] purge_mask,
     input logic [                     7:0] cam_rd_row,
@@ -30,6 +30,16 @@ module ob_path_props (
     else phase <= ~phase;
   end
 
+  // ISSUE REGISTER
+  // Operations enter at the inputs of the issue register, as ob_hzd drives
+  // them, and reach the issue bus one cycle later.
+  logic                iss_valid;
+  logic [`OB_OP_W-1:0] iss_op;
+  always @(posedge clk) begin
+    iss_valid <= !book_rst && iss_next_valid;
+    if (iss_next_valid) iss_op <= iss_next_op;
+  end
+
   // DESIGN
   logic                          dec_valid;
   logic [          `OB_OP_W-1:0] dec_op;
@@ -45,26 +55,28 @@ module ob_path_props (
   logic [`OB_WAYS*`OB_SLOT_W-1:0] cam_rd_image;
 
   ob_otab u_otab (
-      .clk          (clk),
-      .book_rst     (book_rst),
-      .phase        (phase),
-      .iss_valid    (iss_valid),
-      .iss_op       (iss_op),
-      .purge_inst   (purge_inst),
-      .purge_mask   (purge_mask),
-      .dec_valid    (dec_valid),
-      .dec_op       (dec_op),
-      .dec_info     (dec_info),
-      .bk_valid     (bk_valid),
-      .bk_op        (bk_op),
-      .bk_info      (bk_info),
-      .cam_used     (cam_used),
-      .way_count    (way_count),
-      .init_done    (otab_init_done),
-      .dec_cam_index(dec_cam_index),
-      .dec_image    (dec_image),
-      .cam_rd_row   (cam_rd_row),
-      .cam_rd_image (cam_rd_image)
+      .clk           (clk),
+      .book_rst      (book_rst),
+      .phase         (phase),
+      .iss_valid     (iss_valid),
+      .iss_op        (iss_op),
+      .iss_next_valid(!book_rst && iss_next_valid),
+      .iss_next_op   (iss_next_op),
+      .purge_inst    (purge_inst),
+      .purge_mask    (purge_mask),
+      .dec_valid     (dec_valid),
+      .dec_op        (dec_op),
+      .dec_info      (dec_info),
+      .bk_valid      (bk_valid),
+      .bk_op         (bk_op),
+      .bk_info       (bk_info),
+      .cam_used      (cam_used),
+      .way_count     (way_count),
+      .init_done     (otab_init_done),
+      .dec_cam_index (dec_cam_index),
+      .dec_image     (dec_image),
+      .cam_rd_row    (cam_rd_row),
+      .cam_rd_image  (cam_rd_image)
   );
 
   logic                    res_valid;

@@ -31,6 +31,8 @@ module ob_hzd (
     input  wire [               1:0] credit_bbo_ret,
     output wire                      iss_valid,
     output wire [      `OB_OP_W-1:0] iss_op,
+    output wire                      iss_next_valid,
+    output wire [      `OB_OP_W-1:0] iss_next_op,
     output wire                      phase,
     output wire [               7:0] inflight
 );
@@ -519,6 +521,10 @@ module ob_hzd (
 
   assign iss_valid = iss_valid_reg;
   assign iss_op = iss_op_reg;
+
+  // Inputs of the issue register, for the RAM port registers of ob_otab
+  assign iss_next_valid = !book_rst && take_any;
+  assign iss_next_op = take_op;
   assign phase = phase_reg;
 
   always @(posedge clk) begin

@@ -11,6 +11,8 @@ module ob_otab (
     input  wire                            phase,
     input  wire                            iss_valid,
     input  wire [            `OB_OP_W-1:0] iss_op,
+    input  wire                            iss_next_valid,  // issue register inputs of ob_hzd
+    input  wire [            `OB_OP_W-1:0] iss_next_op,
     input  wire [`OB_PURGE*`OB_INST_W-1:0] purge_inst,
     input  wire [    `OB_PURGE_MASK_W-1:0] purge_mask,
     output wire                            dec_valid,
@@ -78,15 +80,30 @@ module ob_otab (
   wire rd_valid;
   wire [`OB_OP_W-1:0] rd_op;
   wire rd_touch;
-  wire rd_bank;
-  wire [ROW_W-1:0] rd_row;
 
   assign rd_valid = late_valid_reg || (iss_valid && !iss_late);
   assign rd_op = late_valid_reg ? late_op_reg : iss_op;
   assign rd_touch = rd_valid && rd_op[`OB_OP_USE_OTAB] &&
       (rd_op[`OB_OP_IS_MSG] || (rd_op[`OB_OP_KIND] == `OB_K_WALK));
-  assign rd_bank = rd_op[`OB_OP_BANK];
-  assign rd_row = rd_op[ROW_LSB+:ROW_W];
+
+  // LOOKUP ENTRY OF THE NEXT CYCLE
+  // The same selection one cycle ahead, from the issue register inputs of
+  // ob_hzd, for the bucket RAM port registers. The phase toggles every cycle
+  // and is 0 in the first cycle after book_rst.
+  wire phase_next = !book_rst && !phase;
+  wire late_next = !book_rst && iss_late;
+  wire next_table = iss_next_op[`OB_OP_USE_OTAB];
+  wire next_late = iss_next_valid && (next_table ? (iss_next_op[`OB_OP_BANK] != phase_next) :
+      late_next);
+  wire rd_valid_next = late_next || (iss_next_valid && !next_late);
+  // Only the fields of the lookup are needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`OB_OP_W-1:0] rd_op_next = late_next ? iss_op : iss_next_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire rd_touch_next = rd_valid_next && rd_op_next[`OB_OP_USE_OTAB] &&
+      (rd_op_next[`OB_OP_IS_MSG] || (rd_op_next[`OB_OP_KIND] == `OB_K_WALK));
+  wire rd_bank_next = rd_op_next[`OB_OP_BANK];
+  wire [ROW_W-1:0] rd_row_next = rd_op_next[ROW_LSB+:ROW_W];
 
   // INIT WALK
   reg init_busy_reg;
@@ -108,6 +125,10 @@ module ob_otab (
   end
 
   assign init_done = init_done_reg;
+
+  wire init_busy_next = book_rst || (init_busy_reg && (init_row_reg != {ROW_W{1'b1}}));
+  wire [ROW_W-1:0] init_row_next = book_rst ? {ROW_W{1'b0}} :
+      (init_busy_reg ? init_row_reg + 1'b1 : init_row_reg);
 
   // PIPELINE REGISTERS
   reg t1_valid_reg;
@@ -143,34 +164,47 @@ module ob_otab (
   reg [SLOT_W-1:0] t3_cam_slot_reg;
 
   // BUCKET RAMS
+  // The port controls are formed one cycle ahead and registered in the RAM
+  // wrapper, one copy per group of eight macros, because a single driver of
+  // the address of every macro of a bank misses the clock by far. Deep
+  // macros keep the write data to four macro pins per bit. The write data
+  // comes from the T3 register in the cycle of the write.
+  localparam integer BANK_ROW_COST = 400;
+  localparam integer BANK_GROUP = 8;
+
   wire [BUCKET_BITS-1:0] bank_rdata[0:1];
+  wire bucket_we_next;
+  wire [ROW_W-1:0] t2_row = t2_op_reg[ROW_LSB+:ROW_W];
+  wire [BUCKET_BITS-1:0] ram_wdata = init_busy_reg ? {BUCKET_BITS{1'b0}} : t3_image_reg;
 
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      wire read_en;
-      wire write_en;
-      wire ram_en;
-      wire ram_we;
-      wire [ROW_W-1:0] ram_addr;
-      wire [BUCKET_BITS-1:0] ram_wdata;
+      wire read_en_next;
+      wire write_en_next;
+      wire ram_en_next;
+      wire ram_we_next;
+      wire [ROW_W-1:0] ram_addr_next;
 
-      assign read_en = rd_touch && (rd_bank == bank);
-      assign write_en = t3_we_reg && (t3_bank_reg == bank);
-      assign ram_en = init_busy_reg || read_en || write_en;
-      assign ram_we = init_busy_reg || write_en;
-      assign ram_addr = init_busy_reg ? init_row_reg : (write_en ? t3_row_reg : rd_row);
-      assign ram_wdata = init_busy_reg ? {BUCKET_BITS{1'b0}} : t3_image_reg;
+      assign read_en_next = rd_touch_next && (rd_bank_next == bank);
+      assign write_en_next = !book_rst && bucket_we_next && (t2_op_reg[`OB_OP_BANK] == bank);
+      assign ram_en_next = init_busy_next || read_en_next || write_en_next;
+      assign ram_we_next = init_busy_next || write_en_next;
+      assign ram_addr_next = init_busy_next ? init_row_next :
+          (write_en_next ? t2_row : rd_row_next);
 
       ob_ram_1rw #(
-          .DEPTH (ROWS),
-          .WIDTH (BUCKET_BITS),
-          .ADDR_W(ROW_W)
+          .DEPTH   (ROWS),
+          .WIDTH   (BUCKET_BITS),
+          .ADDR_W  (ROW_W),
+          .AHEAD   (1),
+          .ROW_COST(BANK_ROW_COST),
+          .GROUP   (BANK_GROUP)
       ) u_ram (
           .clk  (clk),
-          .en   (ram_en),
-          .we   (ram_we),
-          .addr (ram_addr),
+          .en   (ram_en_next),
+          .we   (ram_we_next),
+          .addr (ram_addr_next),
           .wdata(ram_wdata),
           .rdata(bank_rdata[bank])
       );
@@ -468,7 +502,6 @@ module ob_otab (
   // Every bucket write also drops the dead slots, not only a walk visit.
   reg [BUCKET_BITS-1:0] image_next;
   reg [SLOT_W-1:0] image_slot;
-  wire bucket_we_next;
   wire cam_we_next;
 
   always @* begin

@@ -122,6 +122,8 @@ module ob_top (
   wire [                     1:0] credit_bbo_ret;
   wire                            iss_valid;
   wire [            `OB_OP_W-1:0] iss_op;
+  wire                            iss_next_valid;
+  wire [            `OB_OP_W-1:0] iss_next_op;
   wire                            phase;
   wire [                     7:0] inflight;
 
@@ -464,32 +466,36 @@ module ob_top (
       .credit_bbo_ret  (credit_bbo_ret),
       .iss_valid       (iss_valid),
       .iss_op          (iss_op),
+      .iss_next_valid  (iss_next_valid),
+      .iss_next_op     (iss_next_op),
       .phase           (phase),
       .inflight        (inflight)
   );
 
   // ORDER TABLE
   ob_otab u_otab (
-      .clk       (clk),
-      .book_rst  (book_rst),
-      .phase     (phase),
-      .iss_valid (iss_valid),
-      .iss_op    (iss_op),
-      .purge_inst(purge_inst),
-      .purge_mask(purge_mask),
-      .dec_valid (dec_valid),
-      .dec_op    (dec_op),
-      .dec_info  (dec_info),
-      .bk_valid  (bk_valid),
-      .bk_op     (bk_op),
-      .bk_info   (bk_info),
-      .cam_used  (cam_used),
-      .way_count    (way_count),
-      .init_done (otab_init_done),
-      .dec_cam_index(dec_cam_index),
-      .dec_image    (dec_image),
-      .cam_rd_row   (cam_rd_row),
-      .cam_rd_image (cam_rd_image)
+      .clk           (clk),
+      .book_rst      (book_rst),
+      .phase         (phase),
+      .iss_valid     (iss_valid),
+      .iss_op        (iss_op),
+      .iss_next_valid(iss_next_valid),
+      .iss_next_op   (iss_next_op),
+      .purge_inst    (purge_inst),
+      .purge_mask    (purge_mask),
+      .dec_valid     (dec_valid),
+      .dec_op        (dec_op),
+      .dec_info      (dec_info),
+      .bk_valid      (bk_valid),
+      .bk_op         (bk_op),
+      .bk_info       (bk_info),
+      .cam_used      (cam_used),
+      .way_count     (way_count),
+      .init_done     (otab_init_done),
+      .dec_cam_index (dec_cam_index),
+      .dec_image     (dec_image),
+      .cam_rd_row    (cam_rd_row),
+      .cam_rd_image  (cam_rd_image)
   );
 
   // DEAD INCARNATIONS, PURGE TABLE AND WALK

@@ -5,7 +5,7 @@ bind ob_otab ob_otab_chk u_otab_chk (
     .late_valid      (late_valid_reg),
     .read_valid      (rd_valid),
     .read_touch      (rd_touch),
-    .read_bank       (rd_bank),
+    .read_bank       (rd_op[`OB_OP_BANK]),
     .dec_late        (dec_late_reg),
     .forward         (t1_forward),
     .lookup_late     (t1_late_reg),
@@ -22,5 +22,13 @@ bind ob_otab ob_otab_chk u_otab_chk (
     .cam_write       (t3_cam_we_reg),
     .cam_write_index (t3_cam_index_reg),
     .commit          (t3_commit_reg),
-    .commit_inst     (t3_commit_inst)
+    .commit_inst     (t3_commit_inst),
+    .init_busy       (init_busy_reg),
+    .init_row        (init_row_reg),
+    .read_row        (rd_op[ROW_LSB+:`OB_BANK_ROW_W]),
+    .write_row       (t3_row_reg),
+    .port_en         ({g_bank[1].u_ram.port_en, g_bank[0].u_ram.port_en}),
+    .port_we         ({g_bank[1].u_ram.port_we, g_bank[0].u_ram.port_we}),
+    .port_addr0      (g_bank[0].u_ram.port_addr),
+    .port_addr1      (g_bank[1].u_ram.port_addr)
 );

@@ -10,6 +10,8 @@ module ob_otab_chk (
     input logic                       phase,
     input logic                       iss_valid,
     input logic [       `OB_OP_W-1:0] iss_op,
+    input logic                       iss_next_valid,
+    input logic [       `OB_OP_W-1:0] iss_next_op,
     input logic                       dec_valid,
     input logic [       `OB_OP_W-1:0] dec_op,
     input logic [      `OB_DEC_W-1:0] dec_info,
@@ -43,7 +45,16 @@ module ob_otab_chk (
     input logic                       cam_write,
     input logic [      `OB_CAM_W-1:0] cam_write_index,
     input logic                       commit,
-    input logic [      `OB_SLOT_INST] commit_inst
+    input logic [      `OB_SLOT_INST] commit_inst,
+    // bucket RAM ports
+    input logic                       init_busy,
+    input logic [`OB_BANK_ROW_W-1:0] init_row,
+    input logic [`OB_BANK_ROW_W-1:0] read_row,
+    input logic [`OB_BANK_ROW_W-1:0] write_row,
+    input logic [                1:0] port_en,
+    input logic [                1:0] port_we,
+    input logic [`OB_BANK_ROW_W-1:0] port_addr0,
+    input logic [`OB_BANK_ROW_W-1:0] port_addr1
 );
 
   // Checks start once a reset has been seen, because book_rst is itself a
@@ -137,6 +148,43 @@ module ob_otab_chk (
   a_init_hold :
   assert property (@(posedge clk) disable iff (checks_off) init_done |=> init_done)
   else $error("ob_otab_chk a_init_hold: init_done fell without book_rst");
+
+  // ISSUE REGISTER INPUTS
+  // The bucket RAM controls are formed from the issue register inputs of
+  // ob_hzd, so the issue bus must be exactly those inputs one cycle later.
+  logic next_valid_last;
+  logic [`OB_OP_W-1:0] next_op_last;
+  always_ff @(posedge clk) begin
+    next_valid_last <= iss_next_valid;
+    if (iss_next_valid) next_op_last <= iss_next_op;
+  end
+
+  a_iss_next :
+  assert property (@(posedge clk) disable iff (checks_off)
+      iss_valid == next_valid_last && (!iss_valid || iss_op == next_op_last))
+  else $error("ob_otab_chk a_iss_next: issue bus differs from the issue register inputs");
+
+  // BUCKET RAM PORTS
+  // The port registers hold what the lookup, the T3 write and the init walk
+  // of this cycle ask of each bank.
+  logic [1:0] want_en;
+  logic [1:0] want_we;
+  logic [`OB_BANK_ROW_W-1:0] want_addr[2];
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      want_en[bank] = init_busy || (read_touch && read_bank == 1'(bank)) ||
+          (write_valid && write_bank == 1'(bank));
+      want_we[bank] = init_busy || (write_valid && write_bank == 1'(bank));
+      want_addr[bank] = init_busy ? init_row :
+          ((write_valid && write_bank == 1'(bank)) ? write_row : read_row);
+    end
+  end
+
+  a_ram_ports :
+  assert property (@(posedge clk) disable iff (checks_off)
+      port_en == want_en && (port_en & (port_we ^ want_we)) == 2'b00 &&
+      (!port_en[0] || port_addr0 == want_addr[0]) && (!port_en[1] || port_addr1 == want_addr[1]))
+  else $error("ob_otab_chk a_ram_ports: bucket RAM port registers differ from the requests");
 
   // RAW DECISION
   a_latency :

@@ -485,6 +485,8 @@ module tb_otab;
 
   logic book_rst = 1'b1;
   logic phase = 1'b0;
+  logic iss_next_valid = 1'b0;
+  op_t iss_next_op = '0;
   logic iss_valid = 1'b0;
   op_t iss_op = '0;
   logic dir_rd_valid = 1'b0;
@@ -507,21 +509,23 @@ module tb_otab;
   wire init_done;
 
   ob_otab dut (
-      .clk       (clk),
-      .book_rst  (book_rst),
-      .phase     (phase),
-      .iss_valid (iss_valid),
-      .iss_op    (iss_op),
-      .purge_inst(purge_inst),
-      .purge_mask(purge_mask),
-      .dec_valid (dec_valid),
-      .dec_op    (dec_op),
-      .dec_info  (dec_info),
-      .bk_valid  (bk_valid),
-      .bk_op     (bk_op),
-      .bk_info   (bk_info),
-      .cam_used  (cam_used),
-      .init_done (init_done)
+      .clk           (clk),
+      .book_rst      (book_rst),
+      .phase         (phase),
+      .iss_valid     (iss_valid),
+      .iss_op        (iss_op),
+      .iss_next_valid(iss_next_valid && !book_rst),
+      .iss_next_op   (iss_next_op),
+      .purge_inst    (purge_inst),
+      .purge_mask    (purge_mask),
+      .dec_valid     (dec_valid),
+      .dec_op        (dec_op),
+      .dec_info      (dec_info),
+      .bk_valid      (bk_valid),
+      .bk_op         (bk_op),
+      .bk_info       (bk_info),
+      .cam_used      (cam_used),
+      .init_done     (init_done)
   );
 
   ob_rebuild u_rebuild (
@@ -547,7 +551,7 @@ module tb_otab;
   longint cycle = 0;
   longint release_cycle = 0;
   longint watchdog_limit = 0;
-  bit cur_phase = 1'b0;
+  bit cur_phase = 1'b0;  // phase of the frame being driven, one cycle ahead of the bus
   bit late_last = 1'b0;  // the operation of the previous frame reads in this cycle
   bit fill_mode = 1'b0;
   bit walk_on = 1'b1;  // grant walk visits that ob_rebuild asks for
@@ -578,6 +582,14 @@ module tb_otab;
   logic [`OB_BANK_ROW_W-1:0] walk_row_seen[2];
   logic [IncW-1:0] st_base_seen = '0;
 
+  // ISSUE REGISTER
+  // The bench drives the inputs of the issue register, as ob_hzd does, so an
+  // operation driven in one cycle is on the issue bus in the next.
+  always @(posedge clk) begin
+    iss_valid <= iss_next_valid && !book_rst;
+    if (iss_next_valid) iss_op <= iss_next_op;
+  end
+
   // DRIVER
   // The frame rules: a table operation reads its bank in F when the phase
   // equals the bank and in F+1 otherwise, and any other operation takes F+1
@@ -590,9 +602,9 @@ module tb_otab;
     return !(op[`OB_OP_USE_OTAB] && op[`OB_OP_BANK] == cur_phase && late_last);
   endfunction
 
-  // Called at a rising edge, drives one cycle and waits for the next edge. A
-  // visit granted in the previous cycle takes the cycle instead, and the
-  // return value says whether the given operation went.
+  // Called at a rising edge, drives the issue register for the next frame and
+  // waits for the next edge. A visit granted in the previous cycle takes the
+  // frame instead, and the return value says whether the given operation went.
   task automatic drive(bit valid, op_t op, output bit taken);
     longint read;
     bit late;
@@ -606,18 +618,18 @@ module tb_otab;
       visits++;
     end
     late = valid && frame_late(op);
-    read = late ? cycle + 1 : cycle;
+    read = late ? cycle + 2 : cycle + 1;
     if (valid) begin
       if (!frame_ok(op)) begin
         $error("tb_otab: bench broke the frame rule at cycle %0d", cycle);
         errors++;
       end
       if (late && op[`OB_OP_USE_OTAB]) late_reads++;
-      to_predict.push_back('{cycle: cycle, read: read, op: op, info: '0});
+      to_predict.push_back('{cycle: cycle + 1, read: read, op: op, info: '0});
     end
-    iss_valid <= valid;
-    iss_op <= op;
-    phase <= cur_phase;
+    iss_next_valid <= valid;
+    iss_next_op <= op;
+    phase <= !cur_phase;
     dir_rd_valid <= read_req;
     dir_rd_inst <= read_inst[InstW-1:0];
     read_req = 1'b0;
@@ -731,7 +743,7 @@ module tb_otab;
   // RESET
   task automatic book_reset();
     book_rst  <= 1'b1;
-    iss_valid <= 1'b0;
+    iss_next_valid <= 1'b0;
     walk_req_ready <= 2'b00;
     dir_rd_valid <= 1'b0;
     read_req = 1'b0;
@@ -749,7 +761,7 @@ module tb_otab;
     m.reset();
     book_rst <= 1'b0;
     release_cycle = cycle;
-    cur_phase = 1'b0;
+    cur_phase = 1'b1;
     late_last = 1'b0;
     while (!init_done) idle(1);
   endtask
