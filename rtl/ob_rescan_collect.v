@@ -116,9 +116,12 @@ module ob_rescan_collect (
   reg [CHANGE_W-1:0] change_count_reg;
 
   // A change may go once every visit queued ahead of it has drained, so it
-  // never acts on an order whose slot is still waiting to be collected.
+  // never acts on an order whose slot is still waiting to be collected. The
+  // test is registered from the next state of the queue, because it selects
+  // the array's update.
   wire change_any = (change_count_reg != {CHANGE_W{1'b0}});
-  wire change_ready = change_any && (change_stamp_reg[0] == visit_out_reg);
+  reg change_ready_reg;
+  wire change_ready = change_ready_reg;
 
   // ARBITRATION
   // The update is chosen without the pop of a fill, which the array puts
@@ -290,6 +293,7 @@ module ob_rescan_collect (
   end
 
   // CHANGE QUEUE UPDATE
+  wire [STAMP_W-1:0] change_stamp_in = visit_in_reg + {{(STAMP_W - 1) {1'b0}}, visit_push};
   wire [CHANGE_W-1:0] change_left = change_count_reg - {{(CHANGE_W - 1) {1'b0}}, change_used};
   integer entry;
 
@@ -304,7 +308,7 @@ module ob_rescan_collect (
         change_ak_reg[entry]    <= change_add_key;
         change_aq_reg[entry]    <= change_add_qty;
         change_ac_reg[entry]    <= change_add_cnt;
-        change_stamp_reg[entry] <= visit_in_reg + {{(STAMP_W - 1) {1'b0}}, visit_push};
+        change_stamp_reg[entry] <= change_stamp_in;
       end else if (change_used && (entry + 1 < CHANGES)) begin
         change_sv_reg[entry]    <= change_sv_reg[(entry+1)%CHANGES];
         change_sk_reg[entry]    <= change_sk_reg[(entry+1)%CHANGES];
@@ -319,11 +323,27 @@ module ob_rescan_collect (
     end
   end
 
+  wire [CHANGE_W-1:0] change_count_next = change_left + {{(CHANGE_W - 1) {1'b0}}, change_valid};
+
   always @(posedge clk) begin
     if (book_rst || clear) begin
       change_count_reg <= {CHANGE_W{1'b0}};
     end else begin
-      change_count_reg <= change_left + {{(CHANGE_W - 1) {1'b0}}, change_valid};
+      change_count_reg <= change_count_next;
+    end
+  end
+
+  // READY OF THE NEXT HEAD
+  wire [STAMP_W-1:0] head_stamp_next = (change_valid && (change_left == {CHANGE_W{1'b0}})) ?
+      change_stamp_in : (change_used ? change_stamp_reg[1] : change_stamp_reg[0]);
+  wire [STAMP_W-1:0] visit_out_next = visit_out_reg + {{(STAMP_W - 1) {1'b0}}, visit_pop};
+
+  always @(posedge clk) begin
+    if (book_rst || clear) begin
+      change_ready_reg <= 1'b0;
+    end else begin
+      change_ready_reg <= (change_count_next != {CHANGE_W{1'b0}}) &&
+          (head_stamp_next == visit_out_next);
     end
   end
 

@@ -1,4 +1,4 @@
-// Collect queue rule: the registered slot is the first slot of the head visit.
+// Collect queue rules: the registered slot and change test match the queue state.
 `include "ob_defs.vh"
 
 module ob_collect_chk (
@@ -11,7 +11,11 @@ module ob_collect_chk (
     input logic [        31:0] slot_key_reg,
     input logic [        31:0] slot_qty_reg,
     input logic [        31:0] visit_key_reg  [0:1][0:`OB_WAYS-1],
-    input logic [        31:0] visit_qty_reg  [0:1][0:`OB_WAYS-1]
+    input logic [        31:0] visit_qty_reg  [0:1][0:`OB_WAYS-1],
+    input logic                change_ready_reg,
+    input logic [         5:0] change_count_reg,
+    input logic [         1:0] change_stamp_reg [0:`OB_WAYS+3],
+    input logic [         1:0] visit_out_reg
 );
 
   localparam int Ways = `OB_WAYS;
@@ -56,5 +60,12 @@ module ob_collect_chk (
         first_grant,
         first_key
     );
+
+  // The registered change test is the head's test on the current state.
+  a_change_ready :
+  assert property (@(posedge clk) disable iff (checks_off)
+      change_ready_reg == (change_count_reg != '0 && change_stamp_reg[0] == visit_out_reg))
+  else $error("ob_collect_chk a_change_ready: registered change test %0d differs from the queue",
+              change_ready_reg);
 
 endmodule
