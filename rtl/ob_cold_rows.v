@@ -24,11 +24,11 @@ module ob_cold_rows (
   localparam integer BANK_W = `OB_ROW_W / `OB_ROW_BANKS;
   localparam integer ADDR_W = `OB_ROW_DEPTH_W;
 
-  // Every pair of row slices gets its own copy of the port registers. A slice
-  // is up to eight macros, so no copy drives more than about 16 macro pins.
-  // The copies are marked keep because synthesis would merge them otherwise.
-  localparam integer GROUP_SLICES = 2;
-  localparam integer GROUPS = (`OB_ROW_BANKS + GROUP_SLICES - 1) / GROUP_SLICES;
+  // The RAM wrappers register the port controls one cycle ahead, one copy
+  // per group of four macros, and are tiled with a high charge per extra
+  // macro row, so that a write data bit reaches few macro pins.
+  localparam integer RAM_ROW_COST = 400;
+  localparam integer RAM_GROUP = 4;
 
   // INIT WALK
   reg              init_busy_reg;
@@ -55,9 +55,10 @@ module ob_cold_rows (
 
   assign init_done = init_done_reg;
 
-  // Init state of the next cycle, for the early port registers
-  wire init_busy_next = init_busy_reg && !init_last;
-  wire [ADDR_W-1:0] init_addr_next = init_addr_reg + 1'b1;
+  // Init state of the next cycle, for the early port registers. A book reset
+  // asks for the first init write.
+  wire init_busy_next = book_rst || (init_busy_reg && !init_last);
+  wire [ADDR_W-1:0] init_addr_next = book_rst ? {ADDR_W{1'b0}} : init_addr_reg + 1'b1;
 
   // ROW ADDRESS
   wire [ADDR_W-1:0] rd_addr_next;
@@ -80,11 +81,9 @@ module ob_cold_rows (
   wire [`OB_SIDE_W-1:0] ask_state_data = init_busy_reg ? {`OB_SIDE_W{1'b0}} : wr_ask_state;
 
   // PHASE BANKS
-  // The port controls are registered one cycle ahead from the requests of the
-  // next cycle, so the phase bit reaches no macro pin. A book reset loads the
-  // first init write directly.
+  // The port controls are given one cycle ahead from the requests of the
+  // next cycle, so the phase bit reaches no macro pin.
   genvar bank;
-  genvar group;
   genvar slice;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
@@ -98,116 +97,70 @@ module ob_cold_rows (
       wire [ADDR_W-1:0] addr_next = init_busy_next ? init_addr_next :
           (wr_here_next ? wr_addr_next : rd_addr_next);
 
-      // ROW SLICE GROUPS
-      for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-        reg              bid_en_reg;
-        reg              bid_we_reg;
-        reg [ADDR_W-1:0] bid_addr_reg;
-        reg              ask_en_reg;
-        reg              ask_we_reg;
-        reg [ADDR_W-1:0] ask_addr_reg;
+      // ROW SLICES
+      for (slice = 0; slice < `OB_ROW_BANKS; slice = slice + 1) begin : g_slice
+        ob_ram_1rw #(
+            .DEPTH   (`OB_ROW_DEPTH),
+            .WIDTH   (BANK_W),
+            .ADDR_W  (ADDR_W),
+            .AHEAD   (1),
+            .ROW_COST(RAM_ROW_COST),
+            .GROUP   (RAM_GROUP)
+        ) u_bid_row (
+            .clk  (clk),
+            .en   (rd_here_next || bid_row_we_next),
+            .we   (bid_row_we_next),
+            .addr (addr_next),
+            .wdata(bid_row_data[slice*BANK_W+:BANK_W]),
+            .rdata(rd_bid_row[bank*`OB_ROW_W+slice*BANK_W+:BANK_W])
+        );
 
-        (* keep *)
-        always @(posedge clk) begin
-          if (book_rst) begin
-            bid_en_reg   <= 1'b1;
-            bid_we_reg   <= 1'b1;
-            bid_addr_reg <= {ADDR_W{1'b0}};
-            ask_en_reg   <= 1'b1;
-            ask_we_reg   <= 1'b1;
-            ask_addr_reg <= {ADDR_W{1'b0}};
-          end else begin
-            bid_en_reg   <= rd_here_next || bid_row_we_next;
-            bid_we_reg   <= bid_row_we_next;
-            bid_addr_reg <= addr_next;
-            ask_en_reg   <= rd_here_next || ask_row_we_next;
-            ask_we_reg   <= ask_row_we_next;
-            ask_addr_reg <= addr_next;
-          end
-        end
-
-        for (
-            slice = group * GROUP_SLICES;
-            slice < `OB_ROW_BANKS && slice < (group + 1) * GROUP_SLICES;
-            slice = slice + 1
-        ) begin : g_slice
-          ob_ram_1rw #(
-              .DEPTH (`OB_ROW_DEPTH),
-              .WIDTH (BANK_W),
-              .ADDR_W(ADDR_W)
-          ) u_bid_row (
-              .clk  (clk),
-              .en   (bid_en_reg),
-              .we   (bid_we_reg),
-              .addr (bid_addr_reg),
-              .wdata(bid_row_data[slice*BANK_W+:BANK_W]),
-              .rdata(rd_bid_row[bank*`OB_ROW_W+slice*BANK_W+:BANK_W])
-          );
-
-          ob_ram_1rw #(
-              .DEPTH (`OB_ROW_DEPTH),
-              .WIDTH (BANK_W),
-              .ADDR_W(ADDR_W)
-          ) u_ask_row (
-              .clk  (clk),
-              .en   (ask_en_reg),
-              .we   (ask_we_reg),
-              .addr (ask_addr_reg),
-              .wdata(ask_row_data[slice*BANK_W+:BANK_W]),
-              .rdata(rd_ask_row[bank*`OB_ROW_W+slice*BANK_W+:BANK_W])
-          );
-        end
+        ob_ram_1rw #(
+            .DEPTH   (`OB_ROW_DEPTH),
+            .WIDTH   (BANK_W),
+            .ADDR_W  (ADDR_W),
+            .AHEAD   (1),
+            .ROW_COST(RAM_ROW_COST),
+            .GROUP   (RAM_GROUP)
+        ) u_ask_row (
+            .clk  (clk),
+            .en   (rd_here_next || ask_row_we_next),
+            .we   (ask_row_we_next),
+            .addr (addr_next),
+            .wdata(ask_row_data[slice*BANK_W+:BANK_W]),
+            .rdata(rd_ask_row[bank*`OB_ROW_W+slice*BANK_W+:BANK_W])
+        );
       end
 
       // SIDE STATES
-      reg              bid_state_en_reg;
-      reg              bid_state_we_reg;
-      reg [ADDR_W-1:0] bid_state_addr_reg;
-      reg              ask_state_en_reg;
-      reg              ask_state_we_reg;
-      reg [ADDR_W-1:0] ask_state_addr_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        if (book_rst) begin
-          bid_state_en_reg   <= 1'b1;
-          bid_state_we_reg   <= 1'b1;
-          bid_state_addr_reg <= {ADDR_W{1'b0}};
-          ask_state_en_reg   <= 1'b1;
-          ask_state_we_reg   <= 1'b1;
-          ask_state_addr_reg <= {ADDR_W{1'b0}};
-        end else begin
-          bid_state_en_reg   <= rd_here_next || state_we_next;
-          bid_state_we_reg   <= state_we_next;
-          bid_state_addr_reg <= addr_next;
-          ask_state_en_reg   <= rd_here_next || state_we_next;
-          ask_state_we_reg   <= state_we_next;
-          ask_state_addr_reg <= addr_next;
-        end
-      end
-
       ob_ram_1rw #(
-          .DEPTH (`OB_ROW_DEPTH),
-          .WIDTH (`OB_SIDE_W),
-          .ADDR_W(ADDR_W)
+          .DEPTH   (`OB_ROW_DEPTH),
+          .WIDTH   (`OB_SIDE_W),
+          .ADDR_W  (ADDR_W),
+          .AHEAD   (1),
+          .ROW_COST(RAM_ROW_COST),
+          .GROUP   (RAM_GROUP)
       ) u_bid_state (
           .clk  (clk),
-          .en   (bid_state_en_reg),
-          .we   (bid_state_we_reg),
-          .addr (bid_state_addr_reg),
+          .en   (rd_here_next || state_we_next),
+          .we   (state_we_next),
+          .addr (addr_next),
           .wdata(bid_state_data),
           .rdata(rd_bid_state[bank*`OB_SIDE_W+:`OB_SIDE_W])
       );
 
       ob_ram_1rw #(
-          .DEPTH (`OB_ROW_DEPTH),
-          .WIDTH (`OB_SIDE_W),
-          .ADDR_W(ADDR_W)
+          .DEPTH   (`OB_ROW_DEPTH),
+          .WIDTH   (`OB_SIDE_W),
+          .ADDR_W  (ADDR_W),
+          .AHEAD   (1),
+          .ROW_COST(RAM_ROW_COST),
+          .GROUP   (RAM_GROUP)
       ) u_ask_state (
           .clk  (clk),
-          .en   (ask_state_en_reg),
-          .we   (ask_state_we_reg),
-          .addr (ask_state_addr_reg),
+          .en   (rd_here_next || state_we_next),
+          .we   (state_we_next),
+          .addr (addr_next),
           .wdata(ask_state_data),
           .rdata(rd_ask_state[bank*`OB_SIDE_W+:`OB_SIDE_W])
       );
