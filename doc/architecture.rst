@@ -348,6 +348,10 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``iss_valid``, ``iss_op``
      - out
      - issue bus in F, registered
+   * - ``iss_next_valid``, ``iss_next_op``
+     - out
+     - inputs of the issue register in F-1, for the bucket RAM ports of
+       ob_otab
    * - ``phase``
      - out
      - phase bit
@@ -367,6 +371,9 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``iss_valid``, ``iss_op``
      - in
      - F operation
+   * - ``iss_next_valid``, ``iss_next_op``
+     - in
+     - the operation of the next frame, one cycle ahead of the issue bus
    * - ``purge_inst[P*OB_INST_W]``, ``purge_mask[P*8]``
      - in
      - purge table from ob_rebuild, an instrument and a mask of its dead
@@ -1524,3 +1531,23 @@ Every RAM sits behind ``ob_ram_1rw`` or ``ob_ram_1r1w``. Read data appears
 in the cycle after the read and holds until the next read of that RAM, and
 a 1R1W read and write of one address in one cycle returns the old data. The
 simulation models fill the array with random data at time zero.
+
+The wrappers tile an array onto the macro kind of the smallest footprint,
+with the placement halo counted and a charge per data bit for every extra
+row of macros, because each row adds a read-mux input and a macro pin to
+every write data bit.
+
+Before placement nothing buffers a net that drives many macro pins, and
+each pin is 5 fF, so a single gate on the address of every macro of a bank
+costs several nanoseconds. The order-table banks and the book rows and side
+states therefore give their port controls one cycle ahead (``AHEAD``). The
+wrapper registers ``en``, ``we`` and ``addr`` in one copy per group of
+macros of one macro row, eight for the buckets and four for the rows, and
+the write data arrives in the cycle of the access. ob_otab forms the
+controls of the next cycle from the issue register inputs of ob_hzd
+(``iss_next_valid``, ``iss_next_op``), the issue bus for a late lookup, T2
+for the write and the init walk. ob_cold gives them as before. Both use a
+charge of 4 um2 per bit and extra row, so at full size the buckets are
+tiled from fakeram7_2048x39 in four rows and the rows and side states from
+fakeram7_256x32 in four rows, and a write data bit drives four macro pins
+per bank.
