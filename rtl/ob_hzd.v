@@ -24,6 +24,7 @@ module ob_hzd (
     input  wire                      park_hold,
     output wire                      replay_idle,
     output wire                      park_stall,
+    output wire                      credit_ok,
     input  wire                      fill_req_valid,
     input  wire [      `OB_OP_W-1:0] fill_req_op,
     output wire                      fill_req_ready,
@@ -139,6 +140,7 @@ module ob_hzd (
   wire last_owner = iss_valid_reg && iss_owner;
   wire [`OB_INST_W-1:0] last_inst = iss_op_reg[INST_LSB+:`OB_INST_W];
   wire credit_any = (credit_depth_reg != {CREDIT_W{1'b0}}) && (credit_bbo_reg != {CREDIT_W{1'b0}});
+  assign credit_ok = credit_any;
 
   // COPY IN FLIGHT
   // One copy is in flight at a time. Its instrument issues nothing else

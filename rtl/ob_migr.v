@@ -23,9 +23,16 @@ module ob_migr (
     output wire                  park_release,
     output wire                  park_hold,
     input  wire                  replay_idle,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the bound checker reads the check-stage stall, and the issue bus
+    // is read for its instrument and message bit.
     input  wire                  park_stall,
     input  wire                  chk_wait_valid,
     input  wire [`OB_INST_W-1:0] chk_wait_inst,
+    input  wire                  iss_valid,
+    input  wire [  `OB_OP_W-1:0] iss_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                  credit_ok,
 
     output wire                  migr_busy,
     output wire [          15:0] migr_inst,
@@ -80,7 +87,9 @@ module ob_migr (
   reg [COUNT_W-1:0] unbind_age_reg[0:ENGINES-1];  // per engine, cycles its unbind is owed
   reg [COUNT_W-1:0] bind_age_reg[0:ENGINES-1];  // per hot slot, cycles its bind is owed
   reg [COUNT_W-1:0] migr_age_reg;
-  reg [COUNT_W-1:0] stall_reg;
+  reg [COUNT_W-1:0] stall_reg;  // cycles lost to the instrument, start to first new-path issue
+  reg budget_open_reg;
+  reg inst_issue_reg;
   reg oldest_unbind_valid_reg;
   reg [COUNT_W-1:0] oldest_unbind_age_reg;
   reg [ENGINE_W-1:0] oldest_unbind_engine_reg;
@@ -431,6 +440,19 @@ module ob_migr (
     end
   end
 
+  // ISSUE BUDGET
+  // The figure is the cycles from the start to the first message of the
+  // instrument on the new path (or the marked point) in which the instrument
+  // could have issued by its spacing and did not. A cycle with no output
+  // credit is not counted, because the instrument would wait there anyway.
+  // The port bound rests on this count, not on the check-stage hold, which a
+  // backlog at the marker can lengthen without costing the instrument a slot.
+  wire [15:0] iss_inst = iss_op[`OB_OP_INST];
+  wire iss_msg = iss_valid && iss_op[`OB_OP_IS_MSG];
+  wire inst_issue = iss_msg && (iss_inst == {{(16 - INST_W) {1'b0}}, copy_inst_reg});
+  wire next_issue = iss_msg && (iss_inst == {{(16 - INST_W) {1'b0}}, next_inst});
+  wire lost = budget_open_reg && !inst_issue && !inst_issue_reg && credit_ok;
+
   // MIGRATION FIGURES
   // A migration takes the age of its move at the start, so the wait behind
   // earlier migrations of the same marker is counted and older markers are
@@ -451,9 +473,23 @@ module ob_migr (
       end
       if (start) begin
         stall_reg <= {COUNT_W{1'b0}};
-      end else if (park_stall && (stall_reg != COUNT_MAX)) begin
+      end else if (lost && (stall_reg != COUNT_MAX)) begin
         stall_reg <= stall_reg + COUNT_ONE;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      budget_open_reg <= 1'b0;
+      inst_issue_reg  <= 1'b0;
+    end else begin
+      if (start) begin
+        budget_open_reg <= 1'b1;
+      end else if (mark_point || ((state_reg == ST_REPLAY) && inst_issue)) begin
+        budget_open_reg <= 1'b0;
+      end
+      inst_issue_reg <= start ? next_issue : inst_issue;
     end
   end
 
@@ -492,7 +528,7 @@ module ob_migr (
   assign migr_pending = age_run;
   assign migr_done = mark_point;
   assign migr_length = (migr_age_reg == COUNT_MAX) ? COUNT_MAX : migr_age_reg + COUNT_ONE;
-  // The hold can stall the cycle of the marked point itself, which is counted.
-  assign migr_stall = (park_stall && (stall_reg != COUNT_MAX)) ? stall_reg + COUNT_ONE : stall_reg;
+  // The cycle of the marked point is counted when it is lost.
+  assign migr_stall = (lost && (stall_reg != COUNT_MAX)) ? stall_reg + COUNT_ONE : stall_reg;
 
 endmodule

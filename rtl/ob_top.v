@@ -194,6 +194,7 @@ module ob_top (
   wire                              park_hold;
   wire                              replay_idle;
   wire                              park_stall;
+  wire                              credit_ok;
   wire                              chk_park;
   wire                              migr_pending;
   wire                              migr_done;
@@ -457,6 +458,7 @@ module ob_top (
       .park_hold       (park_hold),
       .replay_idle     (replay_idle),
       .park_stall      (park_stall),
+      .credit_ok       (credit_ok),
       .fill_req_valid  (fill_req_valid),
       .fill_req_op     (fill_req_op),
       .fill_req_ready  (fill_req_ready),
@@ -680,6 +682,9 @@ module ob_top (
       .park_stall    (park_stall),
       .chk_wait_valid(chk_wait_valid),
       .chk_wait_inst (chk_wait_inst),
+      .iss_valid     (iss_valid),
+      .iss_op        (iss_op),
+      .credit_ok     (credit_ok),
       .migr_busy     (migr_busy),
       .migr_inst     (migr_inst),
       .migr_pending  (migr_pending),

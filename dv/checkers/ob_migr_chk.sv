@@ -25,6 +25,9 @@ module ob_migr_chk (
     input logic                              park_stall,
     input logic                              chk_wait_valid,
     input logic [            `OB_INST_W-1:0] chk_wait_inst,
+    input logic                              iss_valid,
+    input logic [              `OB_OP_W-1:0] iss_op,
+    input logic                              credit_ok,
     input logic                              migr_busy,
     input logic [                      15:0] migr_inst,
     input logic                              migr_pending,
@@ -50,7 +53,7 @@ module ob_migr_chk (
   localparam int InstW = `OB_INST_W;
   localparam int CopyWritten = 9;  // cycles from taking a copy to the end of its F+7 write
   localparam int StartLimit = 4;  // cycles from a settled mismatch to the next start
-  localparam int StallLimit = 32;  // check-stage stall cycles of one migration
+  localparam int StallLimit = 32;  // cycles one migration costs its instrument, start to first replay
   localparam int MigrLimit = 4096;  // cycles from the marker to the marked point
   localparam int ApplyLimit = 200;  // cycles from hot_apply to bind_busy low
 
@@ -372,25 +375,55 @@ module ob_migr_chk (
   else $error("ob_migr_chk a_pending: MIGR_STATUS.BUSY low with a migration owed");
 
   // FIGURES
-  // A stall in the cycle of a start belongs to the migration that ends
-  // there, and the figure counts the cycle of the marked point.
-  int stall_count;
+  // The budget of a migration is the cycles from its start to the first
+  // message of its instrument on the new path, or to the marked point, in
+  // which the instrument held output credit, did not issue and had not
+  // issued in the cycle before. The check-stage hold is only watched, because
+  // a backlog at the marker lengthens it without costing the instrument a
+  // slot.
+  wire [15:0] iss_inst = iss_op[`OB_OP_INST];
+  wire iss_msg = iss_valid && iss_op[`OB_OP_IS_MSG];
+  logic open_q;
+  logic iss_msg_q;
+  logic [15:0] iss_inst_q;
+  int lost_count;
+  int hold_count;
+
+  // The start is seen a cycle late, when park_inst already names the new
+  // instrument, so the issue of the cycle before is kept by instrument.
+  wire moving_issue = iss_msg && iss_inst == 16'(park_inst);
+  wire moved_before = iss_msg_q && iss_inst_q == 16'(park_inst);
+  wire lost_now = (start || open_q) && !moving_issue && !moved_before && credit_ok;
+
   always_ff @(posedge clk) begin
-    if (checks_off || start) stall_count <= 0;
-    else if (park_stall) stall_count <= stall_count + 1;
+    iss_msg_q  <= iss_msg;
+    iss_inst_q <= iss_inst;
+    if (checks_off) begin
+      open_q <= 1'b0;
+      lost_count <= 0;
+      hold_count <= 0;
+    end else if (start) begin
+      open_q <= !(park_release && moving_issue);
+      lost_count <= lost_now ? 1 : 0;
+      hold_count <= park_stall ? 1 : 0;
+    end else begin
+      if (migr_done || (park_release && moving_issue)) open_q <= 1'b0;
+      if (lost_now) lost_count <= lost_count + 1;
+      if (park_stall) hold_count <= hold_count + 1;
+    end
   end
-  int stall_now;
-  assign stall_now = stall_count + (park_stall ? 1 : 0);
+  int lost_total;
+  assign lost_total = lost_count + ((lost_now && !start) ? 1 : 0);
 
   a_stall_figure :
   assert property (@(posedge clk) disable iff (checks_off)
-      migr_done |-> int'(migr_stall) == stall_now)
-  else $error("ob_migr_chk a_stall_figure: stall %0d reported as %0d", stall_now, migr_stall);
+      migr_done |-> int'(migr_stall) == lost_total)
+  else $error("ob_migr_chk a_stall_figure: %0d cycles lost reported as %0d", lost_total, migr_stall);
 
   a_stall_bound :
-  assert property (@(posedge clk) disable iff (checks_off || !bounds_on) stall_now <= StallLimit)
-  else $error("ob_migr_chk a_stall_bound: check stage held %0d cycles in one migration",
-              stall_now);
+  assert property (@(posedge clk) disable iff (checks_off || !bounds_on) lost_total <= StallLimit)
+  else $error("ob_migr_chk a_stall_bound: migration of %0d cost its instrument %0d cycles",
+              park_inst, lost_total);
 
   a_migr_bound :
   assert property (@(posedge clk) disable iff (checks_off || !bounds_on)
@@ -429,6 +462,8 @@ module ob_migr_chk (
   cover property (@(posedge clk) disable iff (checks_off) park_stall);
   c_hold_stall :
   cover property (@(posedge clk) disable iff (checks_off) park_stall && park_hold);
+  c_hold_over_budget :
+  cover property (@(posedge clk) disable iff (checks_off) migr_done && hold_count > StallLimit);
   c_start_waits :
   cover property (@(posedge clk) disable iff (checks_off)
       migr_done && mismatch && chk_wait_valid && (chk_wait_inst == park_inst));

@@ -46,6 +46,9 @@ module tb_migr;
   wire                      replay_idle;
   logic                     chk_wait_valid = 1'b0;
   logic [        InstW-1:0] chk_wait_inst = '0;
+  logic                     iss_valid = 1'b0;
+  logic [     `OB_OP_W-1:0] iss_op = '0;
+  logic                     credit_ok = 1'b1;
   wire                      migr_busy;
   wire  [             15:0] migr_inst;
   wire                      migr_pending;
@@ -74,6 +77,9 @@ module tb_migr;
       .park_stall    (park_stall),
       .chk_wait_valid(chk_wait_valid),
       .chk_wait_inst (chk_wait_inst),
+      .iss_valid     (iss_valid),
+      .iss_op        (iss_op),
+      .credit_ok     (credit_ok),
       .migr_busy     (migr_busy),
       .migr_inst     (migr_inst),
       .migr_pending  (migr_pending),
@@ -157,6 +163,55 @@ module tb_migr;
       wait_starts_held++;
   end
 
+  // ISSUE BUS
+  // A replay is a message of the parked instrument on the bus. Messages of
+  // another instrument come now and then, and a cycle without output credit
+  // now and then, neither of which the budget may count as a replay.
+  int credit_pct = 90;
+  int other_pct = 30;
+  bit replay_now = 0;
+
+  always @(negedge clk) begin
+    replay_now = !book_rst && park_release && replay_count > 0 && replay_gap == 0;
+    iss_op = '0;
+    iss_op[`OB_OP_IS_MSG] = 1'b1;
+    if (replay_now) begin
+      iss_valid <= 1'b1;
+      iss_op[`OB_OP_INST] = 16'(park_inst);
+    end else if (($urandom() % 100) < other_pct) begin
+      iss_valid <= 1'b1;
+      iss_op[`OB_OP_INST] = 16'(park_inst) + 16'd1;
+    end else begin
+      iss_valid <= 1'b0;
+    end
+    credit_ok <= ($urandom() % 100) < credit_pct;
+  end
+
+  // BUDGET
+  // Cycles from the start to the first replay or the marked point in which
+  // the parked instrument held credit and issued neither then nor in the
+  // cycle before.
+  int budget = 0;
+  bit budget_open = 0;
+  bit prev_valid = 0;
+  logic [15:0] prev_inst = '0;
+
+  function automatic void budget_step();
+    bit replayed;
+    bit replayed_before;
+    replayed = iss_valid && iss_op[`OB_OP_INST] == 16'(park_inst);
+    replayed_before = prev_valid && prev_inst == 16'(park_inst);
+    if (budget_open) begin
+      if (!replayed && !replayed_before && credit_ok) budget++;
+      if (replayed && park_release) budget_open = 0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    prev_valid <= iss_valid;
+    prev_inst  <= iss_op[`OB_OP_INST];
+  end
+
   always @(posedge clk) begin
     int popped;
     popped = 0;
@@ -164,7 +219,7 @@ module tb_migr;
       replay_count = 0;
       replay_gap   = 0;
     end else begin
-      if (park_release && replay_count > 0 && replay_gap == 0) popped = 1;
+      if (replay_now) popped = 1;
       replay_gap   = popped ? 1 : 0;
       replay_count = replay_count + (park_push ? 1 : 0) - popped;
       if (park_push && !park_valid) fail("operation parked with no migration");
@@ -317,6 +372,8 @@ module tb_migr;
     copy_was_bind = (typ == int'(`OB_COPY_BIND));
     start_cycle = cycles;
     stalls = 0;
+    budget = 0;
+    budget_open = 1;
     start_bind_log.push_back(copy_was_bind);
     start_inst_log.push_back(inst);
   endfunction
@@ -346,13 +403,14 @@ module tb_migr;
     if (!in_migr || !copy_taken) fail("marked point without a switch");
     if (cycles - fire_cycle < CopyWritten) fail("marked point before the copy was written");
     if (replay_count != 0 || park_push) fail("marked point with parked operations left");
-    if (int'(migr_stall) != stalls)
-      fail($sformatf("migration stalled %0d cycles, reported %0d", stalls, migr_stall));
+    if (int'(migr_stall) != budget)
+      fail($sformatf("migration cost its instrument %0d cycles, reported %0d", budget, migr_stall));
+    budget_open = 0;
     if (longint'(migr_length) != length)
       fail($sformatf("migration of %0d reported %0d cycles, owed for %0d (started %0d after)",
                      migr_of, migr_length, length, start_cycle - migr_since));
     if (cycles - change_cycle + 1 > length) measured_short++;
-    if (stalls > most_stall) most_stall = stalls;
+    if (budget > most_stall) most_stall = budget;
     if (int'(migr_length) > longest) longest = int'(migr_length);
     in_migr = 0;
     migrations++;
@@ -383,6 +441,7 @@ module tb_migr;
         applies++;
       end
       if (park_stall) stalls++;
+      budget_step();
       if (migr_done) take_done();
       if (copy_req_valid && !copy_valid_q) begin
         if (in_migr) fail("migration started before the marked point");
@@ -390,6 +449,7 @@ module tb_migr;
         list_valid = hot_valid_q;
         list_inst  = hot_inst_q;
         take_start();
+        budget_step();
       end
       // bind_busy falls a cycle after ob_migr saw the list
       list_valid = hot_valid_q;
