@@ -1564,8 +1564,20 @@ task automatic t_migr_order_age();
   csr_read(`OB_A_MIGR_COUNT, v);
   if (v != count0) error("the unbind of a ended before the second marker acted");
 
-  // m_depth moves again, and the first engine bound must be engine 0 with b
+  // m_depth moves again, and the first engine bound must be engine 0 with b. Engine 0 can
+  // still show a until the unbind takes its copy, which waits for the messages of a queued on
+  // the engine, so the binding is read only once MIGR_COUNT shows that the unbind has ended.
+  csr_read(`OB_A_BIND_BASE, bind0);
+  $display("NOTE migr_order_age: BIND 0 0x%08x with m_depth held", bind0);
   bp_depth_mode = 0;
+  guard = 0;
+  do begin
+    csr_read(`OB_A_MIGR_COUNT, v);
+    if (++guard > 20000) begin
+      error("the unbind of a never ended after m_depth moved");
+      break;
+    end
+  end while (v == count0);
   guard = 0;
   do begin
     csr_read(`OB_A_BIND_BASE, bind0);
