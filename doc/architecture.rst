@@ -717,7 +717,9 @@ written, and the queue fills at no more than one entry every two cycles.
 Replays start about 20 cycles after the start (at most eight frames for the
 old path to drain, the copy, and its nine-frame hold), so under the rated
 input the queue peaks near ten entries and never fills. It fills only when a
-FIFO backlog of the instrument reaches C2 at one per cycle.
+FIFO backlog of the instrument reaches C2 at one per cycle, and C2 then
+waits on the full queue until the drain hold takes over, which can hold it
+for more than 32 cycles in one migration.
 
 From the copy write to the marked point ``park_hold`` keeps C2 from
 parking, and the operation there holds the stream behind it. One instrument
@@ -728,6 +730,18 @@ replay is kept for the next one (``replay_reserve``). In that frame no walk
 visit is taken, and no operation whose table read would land in the next
 frame while the replay reads in it, nor one on the replay's row bank. A
 full queue therefore drains in 32 cycles while output credits last.
+
+The stall figure of a migration (``migr_stall``, MIGR_WORST bits 31:16) is
+not the time C2 waits but the issue cycles the migration costs its
+instrument, because only those add to the input stall over a long run.
+ob_migr reads the issue bus and ``credit_ok`` of ob_hzd (both credit
+counters above zero) and, from the cycle after the start to the first
+message of the instrument issued after the copy or the marked point,
+counts each cycle with credit in which no message of the instrument is on
+the issue bus and none was in the cycle before. Old-path messages that
+issue after the start therefore cost nothing, and the count is the copy's
+eight-cycle clearance behind the last of them, the copy's own nine-frame
+hold and any frame the copy or the first replay slips.
 
 Each credit counter starts at 32 and falls by one for every message and
 every fill issued. ``credit_depth_ret`` is two bits wide, because ob_pub

@@ -442,10 +442,13 @@ and one more. At the full message rate a scan reads about one bucket every
 2.5 cycles, so its lap takes about 41,000 cycles.
 
 The bound assumes that every fill of the side finds a slot in which its own
-instrument lets it go (above) by the time it has waited 64 cycles. An
-instrument that takes every message at the full rate, or whose messages
-wait in a backlog, gives its fills no such slot, so its sides are refilled
-only when its stream pauses, and the bound does not hold for them.
+instrument lets it go (above) by the time it has waited 64 cycles. A fill
+never goes ahead of a message of its own instrument, so an instrument that
+takes every message at the full rate, or whose messages wait in a backlog,
+gives its fills no such slot and gets no refill until its stream pauses.
+The bound then holds with the cycles in which a message of the instrument
+was between C0 and issue left out, so it is met once the stream pauses for
+as long as the remaining fills need.
 
 Integrity faults
 ~~~~~~~~~~~~~~~~
@@ -580,7 +583,8 @@ A migration of instrument i runs as follows:
    the copy is taken.
 3. After the copy, the held messages are replayed in order on the new path,
    two cycles apart. Messages of i that leave the check stage before the
-   copy has been written join the queue behind them.
+   copy has been written join the queue behind them, and the check stage
+   waits while the queue is full.
 4. From the cycle the copy has been written, the check stage holds the next
    message of i, and with it every message behind it in the stream, until
    the queue is empty. This is the drain hold. The migration ends at the
@@ -605,18 +609,22 @@ changes only the latency of the messages of i taken between its start and
 its marked point, and of the messages held behind them. These are not
 bound by the latency limits of the Latency and rate section.
 
-The bounds below hold at the rated input with the outputs ready and the
-input FIFO empty at the handshake of the marker (``FIFO_LEVEL`` bits 9:0
-zero), whatever share of the messages the migrating instrument takes, up to
-every message, and however closely later markers follow. They hold for
-every migration owed from that marker, also for one that starts at the
-marked point of another and finds in the FIFO the messages that the drain
-hold of the other one kept back.
+The bounds below hold at the rated input (at most one message every two
+cycles on ``s_msg``) with ``m_depth`` and ``m_bbo`` ready. They hold whatever
+the input FIFO, the issue queue and the check stages hold at the marker,
+whatever share of the messages the migrating instrument takes, up to every
+message, however closely later markers follow, and also once the FIFO is
+full. They hold for every migration, also one that starts at the marked point
+of another behind the messages that the drain hold of the other one kept
+back.
 
 * The copy is taken within 24 cycles of the start.
-* The check stage is held for at most 32 cycles per migration, counting
-  the cycles in which the replay queue is full and the drain hold
-  (MIGR_WORST bits 31:16).
+* A migration costs its instrument at most 32 issue cycles (MIGR_WORST bits
+  31:16 give the most). A cycle is lost to the migration when it comes after
+  the start and before the first message of i that issues on the new path
+  (or up to the marked point, when no message of i is held), the issue stage
+  holds output credit, and no message of i issues in it or in the cycle
+  before. The copy and a fill are not messages.
 * Every migration reaches its marked point within 64 cycles of its start,
   and within 4,096 cycles of the marker or APPLY from which its move is
   owed. Its length counts from the cycle after that marker or APPLY acts
@@ -624,15 +632,30 @@ hold of the other one kept back.
   longest).
 * Every message reaches the output queues within 40 cycles of leaving the
   replay queue or the check stage.
+* Counted from any cycle in which the input FIFO is empty, ``s_msg_tready``
+  is low in at most 32 cycles for each migration that has started since,
+  apart from the waits of CLEAR and SNAP_BEGIN in Latency and rate.
 
 The copy waits for the messages of i that left C2 by the start. They are
 at most the eight entries of the issue queue, which issue two cycles apart
 from the cycle after the start, and the copy comes nine cycles after the
-last of them, so within 1 + 14 + 9 = 24 cycles. The copy is written eight
-cycles after it is taken, and in those 32 cycles at most 16 messages of i
-reach C2 at the rated input, which the replay queue takes without filling.
-The drain hold then takes two cycles for each, so the marked point comes
-within 24 + 8 + 32 = 64 cycles of the start.
+last of them, so within 1 + 14 + 9 = 24 cycles. While they issue, i loses
+no cycle. From the last of them the copy waits nine cycles and the first
+replay nine more, so i loses at most 16 cycles there and a few more when
+the frame rules let the copy or the first replay slip. A backlog of i at the
+marker adds none of these cycles. It only adds messages that wait in the
+replay queue or behind C2 and issue at the full rate after the copy.
+
+The copy is written eight cycles after it is taken. The replay queue holds
+at most 16 messages, and the drain hold takes two cycles for each, so the
+marked point comes within 24 + 8 + 32 = 64 cycles of the start, with any
+backlog. Without a backlog at most 16 messages of i reach C2 in the 32
+cycles before the copy write, so the queue does not fill. A backlog reaches
+C2 at one message per cycle and can fill the queue before the copy write.
+C2 then waits on the full queue and the drain hold follows, so the check
+stage can be held for more than 32 cycles in one migration. That hold costs
+i no issue cycle, because i cannot issue before its first replay and issues
+at its full rate during the drain hold.
 
 At most 16 moves can be owed at once, one unbind per engine and one bind
 per hot request. A move therefore waits behind at most the 15 others owed
@@ -645,16 +668,18 @@ A message that is never held back follows the latency limits as usual.
 MIGR_STATUS.BUSY is 1 while the binding differs from the active hot
 requests or a migration runs, and MIGR_COUNT counts the marked points.
 
-The held messages wait in the input FIFO, so ``s_msg_tready`` shows a hold
-only when the FIFO is close to full. Each migration delays the stream by at
-most the 32 cycles of its hold, which leaves at most 16 more messages in
-the FIFO at the rated input. The backlog drains while the input has gaps or
-messages of other instruments. When one instrument takes every message it
-stays, because that instrument issues no faster than the input, and after
-enough migrations the FIFO fills. From then on ``s_msg_tready`` is low for
-at most 32 cycles per migration. With a backlog in the FIFO at the marker
-the queue can fill before the copy is written, and the count in MIGR_WORST
-bits 31:16 is then not bound.
+The input bound follows from the lost cycles. One instrument issues at
+most one message every two cycles, which is the rated input, so every two
+lost cycles leave one message of i in the FIFO that i cannot make up while
+it takes every message. The held messages and the stream behind them wait
+in the FIFO, and ``s_msg_tready`` shows a hold only once the FIFO is close
+to full. When i takes every message, each migration then keeps
+``s_msg_tready`` low for at most as many cycles as it cost i, so at most 32.
+When i takes a share s below one, its spare issue slots and those of the
+issue stage drain the backlog between migrations. With the FIFO full and
+migrations D cycles apart, ``s_msg_tready`` is low for at most L/s - D(1 -
+s)/s cycles per migration for L lost cycles, which is at most L because D
+is at least L.
 
 The special cases have these outcomes:
 
@@ -1179,8 +1204,9 @@ access gets an OKAY response.
      - 0
      - bits 15:0 longest migration in cycles, from the cycle after the
        marker or APPLY from which its move is owed (Migration above) to its
-       marked point, both counted, bits 31:16 most cycles in which one
-       migration held the check stage, each saturating at 65,535
+       marked point, both counted, bits 31:16 most issue cycles that one
+       migration cost its instrument (Migration above), each saturating at
+       65,535
    * - 0x0F0
      - RESCAN_STATUS
      - RO
@@ -1493,7 +1519,8 @@ sustains one message every two cycles, whatever the mix of instruments, also
 when every message is for one instrument. ``s_msg_tready`` falls only when
 the FIFO is close to full, which does not happen at one message every two
 cycles with the outputs ready, except by the migration backlog of an
-instrument that takes every message (Migration). A CLEAR or SNAP_BEGIN
+instrument that takes every message, or most of them while migrations
+follow each other closely (Migration). A CLEAR or SNAP_BEGIN
 never waits for other instruments, however many have been cleared. It
 waits only when seven earlier CLEARs and SNAP_BEGINs of its own instrument
 are still held by the table walk (above), because the instrument then has
