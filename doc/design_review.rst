@@ -557,6 +557,63 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        0, so its markers can meet such a backlog, and its worst hold of 29
        cycles may come from one (not traced).
      - none yet
+   * - R50
+     - A marker finds a backlog of i in the FIFO, the issue queue or the
+       check stages (R42, R49). The backlog reaches C2 at one message per
+       cycle and fills the replay queue before the copy is written, so C2
+       waits on the full queue and then for the drain hold, up to 47 cycles
+       in one migration. ``a_stall_bound`` and MIGR_WORST bits 31:16 counted
+       that hold against the limit of 32, and the specification had
+       narrowed its bounds to markers sent with the FIFO empty, which the
+       requirement does not. The hold itself costs i no issue slot, because
+       i cannot issue before its first replay and issues at its full rate
+       during the drain hold, so what adds to the input stall is only the
+       cycles from the start to its first replay in which i could have
+       issued and did not.
+     - serious (the stated bound was narrower than the required one, and
+       the figure checked was not the one that carries the input bound)
+     - The specification states the budget (at most 32 issue cycles lost
+       per migration, from the start to the first message of i on the new
+       path, whatever the backlog) and derives the bound on low
+       ``s_msg_tready`` from it in every case, FIFO full included. ob_migr
+       counts the lost cycles from the issue bus and the credit flag of
+       ob_hzd into MIGR_WORST bits 31:16, and ``a_stall_bound`` asserts 32
+       on its own count. The check-stage hold is only covered. The RTL
+       already met the budget (at most 16 lost cycles plus frame slips),
+       so no issue rule changed.
+     - ``migr_share_100``, ``migr_share_90``, ``migr_share_80``,
+       ``migr_share_60``, ``migr_queue_backlog``, ``migr_backlog_hold``,
+       ``migr_busy_inst``, ob_migr unit bench (budget model), ``make
+       model`` (migration_pipe with a backlog behind the FIFO head and
+       ``BUDGET_LIMIT``, migration with a backlog in the issue queue and a
+       second marker)
+   * - R51
+     - ``migr_order_age`` holds ``m_depth`` so that the unbind of
+       instrument 1 stays open while a second marker requests 1 again, and
+       then reads BIND 0 and BIND 1 until one is bound. The unbind takes its
+       copy only after the messages of 1 queued on its engine have issued,
+       which needs output credit, so BIND 0 still showed the old binding of
+       1 when the test read it, and the test took it for the first new
+       bind. The RTL follows the order of the specification (the bind owed
+       from the earlier marker goes first).
+     - minor (test fault, no design change)
+     - The test reads the binding only once MIGR_COUNT shows that the
+       unbind has ended. The expected order (instrument 100 on engine 0,
+       then 1 on engine 1) is the specification's and the migration
+       model's.
+     - ``migr_order_age``
+   * - R52
+     - An instrument takes every message at the rated input while one of
+       its sides needs a refill. A fill never goes ahead of a message of its
+       own instrument and waits while one is between C0 and issue, so it
+       gets no slot, and the scan bound of Rebuild does not hold for that
+       side.
+     - minor (latency of the refill only, the book stays exact)
+     - Not changed. The specification states that such a side is refilled
+       only once the stream of its instrument pauses, and that the scan
+       bound then holds from the pause. A fill that takes a slot of its
+       own instrument was not built.
+     - ``migr_busy_refill``
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions
