@@ -132,6 +132,8 @@ var
   flood_done : boolean;                    -- its migration reached the marked point
   flood_inst : inst_t;
   flood_slot : boolean;                    -- the issue slot of this tick is unused
+  flood_markers : 0..1;                    -- second marker still to come in the stream
+  flood_backlog : boolean;                 -- the run began with a backlog in the issue queue
 
 -- HELPERS
 -- Operations of the instrument park from the start point to the marked point.
@@ -363,6 +365,8 @@ begin
   flood_done := false;
   undefine flood_inst;
   flood_slot := false;
+  flood_markers := 0;
+  flood_backlog := false;
 end;
 
 -- START
@@ -370,9 +374,10 @@ end;
 -- state is a binding in rising instrument order. In the every-message runs
 -- instrument 0 takes every message from an EPOCH that moves it, until its
 -- marked point, and no other message or book reset comes.
-ruleset h0 : boolean; h1 : boolean; every : boolean do
+ruleset h0 : boolean; h1 : boolean; every : boolean; backlog : boolean do
   startstate "initial load"
   var e : 0..NUM_ENGINES;
+  var op : op_t;
   begin
     book_reset();
     messages_left := NUM_MESSAGES;
@@ -392,6 +397,7 @@ ruleset h0 : boolean; h1 : boolean; every : boolean do
       flood := true;
       flood_used := true;
       flood_inst := 0;
+      flood_markers := 1;
     endif;
     for i : inst_t do
       if hot[i] then
@@ -405,6 +411,26 @@ ruleset h0 : boolean; h1 : boolean; every : boolean do
         mark_new[i] := e + 1;
       endif;
     endfor;
+    -- A backlog of the moving instrument checked before the marker fills its
+    -- issue queue, as a FIFO backlog does at the rated input.
+    if every & backlog then
+      flood_backlog := true;
+      for n : 0..ISSUE_DEPTH-1 do
+        op.kind := OP_FLOOD;
+        op.inst := 0;
+        undefine op.seq;
+        op.inc := incarnation[0];
+        op.rejected := false;
+        op.expect_hit := false;
+        op.path := binding[0];
+        undefine op.copy_engine;
+        op.copy_bind := false;
+        op.flood_path := binding[0];
+        issue_q[0][n] := op;
+      endfor;
+      issue_count[0] := ISSUE_DEPTH;
+      scoreboard[0] := ISSUE_DEPTH;
+    endif;
   end;
 end;
 
@@ -526,18 +552,38 @@ end;
 -- EVERY MESSAGE
 -- One message time: the instrument gets one issue slot, the check stage
 -- takes the head unless it is held, and the next message arrives behind it.
-rule "every message tick"
-  flood
+-- The next message may instead be a second marker that moves the instrument
+-- back, at any tick, so markers can follow each other back to back.
+ruleset marker : boolean do
+  rule "every message tick"
+    flood & (!marker | flood_markers > 0)
+  ==>
+  begin
+    flood_slot := true;
+    if head_valid & !head_held() then check_head(); endif;
+    if !head_valid then
+      head_valid := true;
+      head.inst := flood_inst;
+      if marker then
+        head.kind := M_EPOCH_HOT;
+        for j : inst_t do head.hot[j] := (j = flood_inst) ? !hot[j] : hot[j]; endfor;
+        flood_markers := 0;
+      else
+        head.kind := M_FLOOD;
+        for j : inst_t do head.hot[j] := false; endfor;
+      endif;
+    endif;
+  end;
+end;
+
+-- Two markers that cancel each other before a migration starts leave no
+-- marked point to end the flood, so it ends once nothing is owed.
+rule "every-message run ends with no move owed"
+  flood & flood_markers = 0 & migr_phase = MIGR_IDLE & !owes(flood_inst) &
+  !(head_valid & head.kind = M_EPOCH_HOT)
 ==>
 begin
-  flood_slot := true;
-  if head_valid & !head_held() then check_head(); endif;
-  if !head_valid then
-    head_valid := true;
-    head.kind := M_FLOOD;
-    head.inst := flood_inst;
-    for j : inst_t do head.hot[j] := false; endfor;
-  endif;
+  flood := false;
 end;
 
 -- ISSUE STAGE
@@ -699,7 +745,10 @@ rule "marked point"
   migr_phase = MIGR_REPLAY & copy_passed & replay_count = 0
 ==>
 begin
-  if flood & flood_inst = migr_inst then
+  -- The flood ends at the marked point that leaves no move owed after the
+  -- last marker of the run.
+  if flood & flood_inst = migr_inst & flood_markers = 0 &
+     (hot[migr_inst] = (migr_to != 0)) & !(head_valid & head.kind = M_EPOCH_HOT) then
     flood := false;
     flood_done := true;
   endif;
@@ -799,6 +848,12 @@ liveness "every operation retires and every requested binding is made"
 -- SCENARIOS THAT MUST BE REACHED
 cover "every-message migration reached its marked point"
   flood_done;
+
+cover "every-message run with a backlog at the marker reached its last marked point"
+  flood_done & flood_backlog;
+
+cover "second marker of an every-message run while its first migration runs"
+  flood & flood_markers = 0 & migr_phase != MIGR_IDLE & (migr_to != 0) != hot[migr_inst];
 
 cover "every message held at the check stage for the drain"
   flood & head_valid & migrating(head.inst) & copy_passed & replay_count > 0;
