@@ -7,13 +7,15 @@ const
   NUM_FILLS : 1;        -- refill fills of A in a run with fills
   FILL_MESSAGES : 4;    -- messages of a run with fills
   FLOOD_CYCLES : 24;    -- start to marked point with A taking every message
+  BACKLOG_CYCLES : 40;  -- the same with a backlog of A behind the FIFO head
   FLOOD_LEAD : 4;       -- messages of A ahead of each marker, at most
   FLOOD_MARKERS : 2;
   SEQ_MAX : 56;         -- stream positions of A, flood included
   REPLAY_DEPTH : 2;
   ISSUE_DEPTH : 4;
   NUM_FLIGHT : 4;       -- operations of A and copies from F to F+7
-  STALL_LIMIT : 21;     -- check-stage stall cycles per migration
+  STALL_LIMIT : 21;     -- check-stage stall cycles per migration, no backlog
+  BUDGET_LIMIT : 32;    -- cycles A could issue and does not, start to first new-path message
   COPY_CLEAR : 9;       -- frames from an operation of A to its copy, and back
 
   -- Whether the instrument issues nothing until its copy has passed F+7.
@@ -118,7 +120,9 @@ var
   mark : seq_t;
   mark_old_hot : boolean;
   mark_new_hot : boolean;
-  stall_cycles : 0..STALL_LIMIT + 1;
+  stall_cycles : 0..BACKLOG_CYCLES + 1;
+  budget : 0..BUDGET_LIMIT + 1;
+  budget_open : boolean;       -- from the start to the first message of A on the new path
   last_replay : boolean;       -- the operation of the last frame was a replay
   start_waited : boolean;      -- a start waited for an operation of A held in C2
 
@@ -127,7 +131,8 @@ var
   flood : boolean;
   flood_markers : 0..FLOOD_MARKERS;
   flood_lead : 0..FLOOD_LEAD;  -- beats of A since the last marker
-  flood_cycles : 0..FLOOD_CYCLES + 1;
+  flood_cycles : 0..BACKLOG_CYCLES + 1;
+  backlog : boolean;           -- a beat of A waits behind the head in every cycle
   flood_held : boolean;        -- C2 has been held for the drain
   flood_marks : 0..FLOOD_MARKERS;
 
@@ -181,7 +186,7 @@ begin
 end;
 
 -- START
-ruleset every_message : boolean; with_fill : boolean do
+ruleset every_message : boolean; with_fill : boolean; with_backlog : boolean do
 startstate "book reset"
 begin
   phase := 0;
@@ -223,10 +228,13 @@ begin
   mark_old_hot := false;
   mark_new_hot := false;
   stall_cycles := 0;
+  budget := 0;
+  budget_open := false;
   last_replay := false;
   start_waited := false;
   published := 0;
   flood := every_message;
+  backlog := every_message & with_backlog;
   flood_markers := 0;
   flood_lead := 0;
   flood_cycles := 0;
@@ -251,7 +259,7 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
      ((source = IN_NONE & bank = 0) |
       (source != IN_NONE & messages_left > 0 & !arrived)) |
      flood &
-     ((flood_over() | arrived) ? (source = IN_NONE & bank = 0) :
+     ((flood_over() | arrived & !backlog) ? (source = IN_NONE & bank = 0) :
       (source = IN_A & flood_lead < FLOOD_LEAD |
        source = IN_EPOCH & bank = 0 & flood_markers < FLOOD_MARKERS)))
   ==>
@@ -497,6 +505,22 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
       if !bound then row_bank := 0; endif;
     endif;
 
+    -- A cycle counts against the budget when A issued no message in it or
+    -- in the frame before, from the start to its first message on the new
+    -- path. The copy and a fill are not messages. The count is cleared when
+    -- the window closes, so that it adds no states outside it, and it runs
+    -- only in the every-message runs, where A always has a message to issue.
+    if budget_open then
+      if issued_a & !issued_copy & !issued_fill & start_phase = MIGR_REPLAY then
+        budget_open := false;
+        budget := 0;
+      elsif !(issued_a & !issued_copy & !issued_fill) &
+            !(a_since = 1 & !a_last_copy & !a_last_fill) then
+        budget := budget + 1;
+        assert budget <= BUDGET_LIMIT "migration cost its instrument more issue cycles than its budget";
+      endif;
+    endif;
+
     last_late := issued & issued_late;
     last_row_bank := row_bank;
     last_replay := issued_replay;
@@ -516,8 +540,8 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
     if c2_park then
       c2_leaves := !hold & start_replay < REPLAY_DEPTH;
       if !c2_leaves then
-        stall_cycles := stall_cycles + 1;
-        assert stall_cycles <= STALL_LIMIT "input stall above its bound";
+        if stall_cycles < BACKLOG_CYCLES + 1 then stall_cycles := stall_cycles + 1; endif;
+        assert backlog | stall_cycles <= STALL_LIMIT "input stall above its bound";
         if hold & flood then flood_held := true; endif;
       endif;
     elsif c2.valid & c2.source != IN_EPOCH then
@@ -611,6 +635,8 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
               (!MARK_WAITS_C2 | !pushed_replay);
     if marked then
       migr_phase := MIGR_IDLE;
+      budget_open := false;
+      budget := 0;
       flood_cycles := 0;
       if flood then flood_marks := flood_marks + 1; endif;
     endif;
@@ -630,6 +656,8 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
       mark_old_hot := bound;
       mark_new_hot := !bound;
       stall_cycles := 0;
+      budget := 0;
+      budget_open := flood;
       copy_written := false;
     endif;
 
@@ -637,7 +665,8 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
       flood_cycles := 0;
     elsif flood then
       flood_cycles := flood_cycles + 1;
-      assert flood_cycles <= FLOOD_CYCLES "migration did not reach its marked point within its bound";
+      assert flood_cycles <= (backlog ? BACKLOG_CYCLES : FLOOD_CYCLES)
+        "migration did not reach its marked point within its bound";
     endif;
 
     phase := 1 - phase;
@@ -684,6 +713,15 @@ cover "every-message unbind reached its marked point"
 
 cover "copy waits for a fill of A in flight"
   migr_phase = MIGR_PARK & fill_flying;
+
+cover "backlog fills the replay queue before the copy is written"
+  backlog & migr_phase = MIGR_REPLAY & !copy_written & replay_count = REPLAY_DEPTH;
+
+cover "backlog migration held C2 past the hold bound of the runs without it"
+  backlog & stall_cycles > STALL_LIMIT;
+
+cover "every-message migration with a backlog reached its marked point"
+  backlog & flood_marks = FLOOD_MARKERS;
 
 cover "start waited for an operation of A held in C2"
   start_waited;
