@@ -95,6 +95,16 @@ ownership of the book they reach, and the other runs check stream order.
 With the hold turned off the queue never empties, because each tick parks
 one message and replays at most one, and the liveness property fails.
 
+Two kinds of every-message run were added for the case of a backlog at the
+marker. In one the issue queue of instrument 0 is full at the marker with
+operations checked before it on the old path, as a FIFO backlog at the
+rated input leaves it (design review R42 and R49). In both kinds the
+stream may carry a second marker that moves instrument 0 back, at any
+tick, so the second migration can be owed while the first runs or start at
+its marked point, and the flood lasts until the marked point that leaves
+no move owed. The liveness property then asks that the backlog drains and
+both migrations end.
+
 Left out: timing and credits, the walk's lap (a dead slot may be freed at
 any time and a purge entry retires once no slot or operation holds its
 incarnation), the publisher merge, snapshots beyond SNAP_BEGIN, the epoch
@@ -103,8 +113,8 @@ has its own slot, so the TABLE_FULL race of the specification's meeting
 points cannot occur). Five messages gave 13,084,039 states in 632 s on one
 thread, so the run was cut to four. With the start rule and the fill, the
 four-message run visits 3,253,600 states with the order by age, against
-3,135,872 with the earlier order. Under ``make model`` it took 198 s on one
-core (Runs, below).
+3,135,872 with the earlier order, and 3,257,068 with the every-message runs
+of a backlog and a second marker (Runs, below).
 
 With ``START_WAITS_CHECK`` false the model stops at a held message that
 changes its path. With that check also left out, it finds no error of
@@ -154,15 +164,35 @@ issue slots. It is written to the RTL's cycles:
 It checks that every book stage sees the book version its stream position
 needs, the side of the marked point of every operation, record order, the
 drain of the old path at the copy, that an operation held in C2 keeps the
-path it shows, the check-stage stall per migration, and
-in the every-message run the cycles from the start of a migration to its
-marked point.
+path it shows, the check-stage stall per migration without a backlog, the
+issue cycles each migration costs A (below), and in the every-message run
+the cycles from the start of a migration to its marked point.
+
+The cost of a migration is counted as the RTL counts it for MIGR_WORST
+bits 31:16: from the cycle after the start to the first message of A on
+the new path, or to the marked point, every cycle in which no message of A
+issues and none issued in the frame before (the copy and a fill are not
+messages). The model has no credits, so every such cycle counts. The
+count runs only in the every-message runs, where A always has a message
+waiting, because in the six-message runs it would mostly count cycles in
+which A has nothing to issue, and it took that run from 2.7 to 4.8 million
+states. ``BUDGET_LIMIT`` is the specification's 32.
+
+The every-message run also runs with a backlog: a beat of A waits behind
+the FIFO head in every cycle, so C0 takes one every cycle, as it does from
+a FIFO of any depth, and the markers come at most four beats of A apart
+as in the other every-message run. The replay queue then fills before the copy is
+written, and the check-stage stall of these runs is not held to
+``STALL_LIMIT`` but covered when it passes it, while the cost stays within
+``BUDGET_LIMIT`` and the marked point within ``BACKLOG_CYCLES`` of the
+start.
 
 Sizes: six messages (A, B or EPOCH, each with either order-table bank) at
 any spacing the input rate allows, a replay queue of 2, an issue queue of 4.
 The every-message run has a beat of A every other cycle from book reset,
-each with either bank, and two EPOCH markers, each at most four beats of A
-after the one before, until the binding has followed the second marker.
+or every cycle in its runs with a backlog, each with either bank, and two
+EPOCH markers, each at most four beats of A after the one before, until the
+binding has followed the second marker.
 With these sizes the longest stall of one migration, counting the drain
 hold, is 17 cycles in the six-message runs and 21 in the every-message run
 (``STALL_LIMIT`` 21, and 20 fails). An every-message migration reaches its
@@ -171,18 +201,29 @@ fails), and with the hold turned off it never does. Both limits were found
 failing at 20 and 23 before the start rule and the fill, and the runs at 20
 and 23 have not been made since.
 
+The exploration also passes with ``BUDGET_LIMIT`` at 16 and, in a second
+run, with ``BACKLOG_CYCLES`` at 30, so at these sizes no migration costs A
+more than 16 cycles and none with a backlog ends later than 30 cycles after
+its start. Those two runs were stopped after the exploration, before the
+liveness proof, and smaller values were not tried.
+
 With the start rule, a start at the marked point and the runs with a fill,
-the model visits 2,689,827 states. Under ``make model`` it took
-171 s on one core (Runs, below). With
+the model visited 2,689,827 states, and with the runs with a backlog and the
+cost count it visits 2,717,508 (Runs, below). With
 ``START_WAITS_C2`` false it stops at an operation held in C2 that changes
 its path. With that check also left out, it finds no error of book, order,
 path or stall in 2,682,059 states, and only the cover of a start that
 waited for C2 stays unhit. With ``COPY_WAITS_FILL`` false it stops at a
 bind copy that read the row before the fill had written it.
 
-The stall bound at 16 entries is not checked here, because 17 parked
-messages are far past what the checker can visit. It follows from the same
-rules. The queue fills at no more than one entry every two cycles, so it
+The cost bound does not depend on the queue sizes. It is made of the
+copy's nine-frame clearance behind the last old-path operation of A, the
+nine frames from the copy to the first replay and the frames that the
+frame rules let either of them slip, none of which grows with the replay or
+issue queue, so the figure of this model is argued to carry to full size.
+The top-level tests measure it there. The check-stage stall bound at 16
+entries without a backlog is not checked here, because 17 parked messages
+are far past what the checker can visit. It follows from the same rules. The queue fills at no more than one entry every two cycles, so it
 peaks at the messages parked between the start and the copy write, which
 is the drain (at most eight frames of flight plus the issue-queue entries
 ahead of the copy), the copy's nine-frame hold and the start delay. Under
@@ -194,9 +235,9 @@ Only A moves, so at most one move is owed at a time and the order of moves
 does not arise here. The model is unchanged by the order by age.
 
 Left out: CLEAR and the order table contents, credits and the walk, EPOCH
-issue, other engines, a FIFO backlog deeper than one message (so a held
-beat of A is offered again in the next cycle), and B in the every-message
-run. The cold
+issue, other engines, and B in the every-message runs, so a backlog there
+is one of A alone and every cycle without a message of A counts against
+the cost. The cold
 path's own row forwarding between messages is taken as exact, because that
 part is built and tested already, and only the copies' part in it is
 modelled.
@@ -310,7 +351,11 @@ Migration:
   registered comparisons, and C2 reads the migration state from registers.
   The next migration can start in the cycle of the marked point.
 * The check stage stalls for at most 21 cycles per migration with a replay
-  queue of 2, counting the drain hold.
+  queue of 2, counting the drain hold, when no backlog of the instrument
+  meets the marker. With a backlog it can stall longer, and the bound that
+  carries the input stall is the cost of the migration to its instrument:
+  the cycles from the start to its first message on the new path in which
+  it could have issued by its spacing and did not, at most 32.
 * Book reset drops every migration and every parked operation, and every
   instrument returns to the cold path.
 
@@ -430,11 +475,37 @@ Counterexamples and tests
 Runs
 ----
 
-Figures from one run of ``make model`` on this release's models, with the
-order by age in the migration model, on one core (``taskset -c 5``) while
-other runs used the rest of the machine. It passed, and its checks took
-744 s in all. The seconds are wall-clock time of each check, and the state
-counts of the runs that stop at a counterexample vary with thread timing.
+Figures from one run of ``make model`` on the models before the runs with a
+backlog, with the order by age in the migration model, on one core
+(``taskset -c 5``) while other runs used the rest of the machine. It passed,
+and its checks took 744 s in all. The seconds are wall-clock time of each
+check, and the state counts of the runs that stop at a counterexample vary
+with thread timing.
+
+The two migration models with the runs of a backlog and a second marker
+were then run on their own, compiled and run with the options of ``make
+model`` (two threads), on a machine whose load stood near 27 on 8 cores, so
+their seconds are far above what an idle core gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - states
+     - seconds
+     - result
+   * - migration, with the backlog runs
+     - 3,257,068
+     - 314
+     - no error, every cover hit
+   * - migration_pipe, with the backlog runs and the cost count
+     - 2,717,508
+     - 285
+     - no error, every cover hit
+
+Their variants with a rule turned off were not run again on these models.
+
+The earlier run:
 
 .. list-table::
    :header-rows: 1

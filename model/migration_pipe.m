@@ -517,7 +517,7 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
       elsif !(issued_a & !issued_copy & !issued_fill) &
             !(a_since = 1 & !a_last_copy & !a_last_fill) then
         budget := budget + 1;
-        assert budget <= BUDGET_LIMIT "migration cost its instrument more issue cycles than its budget";
+        assert budget <= BUDGET_LIMIT "migration cost its instrument more than its budget";
       endif;
     endif;
 

@@ -53,7 +53,7 @@ module ob_migr_chk (
   localparam int InstW = `OB_INST_W;
   localparam int CopyWritten = 9;  // cycles from taking a copy to the end of its F+7 write
   localparam int StartLimit = 4;  // cycles from a settled mismatch to the next start
-  localparam int StallLimit = 32;  // cycles one migration costs its instrument, start to first replay
+  localparam int StallLimit = 32;  // issue cycles one migration costs its instrument
   localparam int MigrLimit = 4096;  // cycles from the marker to the marked point
   localparam int ApplyLimit = 200;  // cycles from hot_apply to bind_busy low
 
@@ -403,7 +403,7 @@ module ob_migr_chk (
       lost_count <= 0;
       hold_count <= 0;
     end else if (start) begin
-      open_q <= !(park_release && moving_issue);
+      open_q <= 1'b1;
       lost_count <= lost_now ? 1 : 0;
       hold_count <= park_stall ? 1 : 0;
     end else begin
@@ -418,7 +418,8 @@ module ob_migr_chk (
   a_stall_figure :
   assert property (@(posedge clk) disable iff (checks_off)
       migr_done |-> int'(migr_stall) == lost_total)
-  else $error("ob_migr_chk a_stall_figure: %0d cycles lost reported as %0d", lost_total, migr_stall);
+  else
+    $error("ob_migr_chk a_stall_figure: %0d cycles lost reported as %0d", lost_total, migr_stall);
 
   a_stall_bound :
   assert property (@(posedge clk) disable iff (checks_off || !bounds_on) lost_total <= StallLimit)
