@@ -2543,6 +2543,11 @@ task automatic run_test(string name);
     "migr_held_rejects": t_migr_held_rejects();
     "migr_stale_copy": t_migr_stale_copy();
     "migr_backlog_hold": t_migr_backlog_hold();
+    "migr_share_100": t_migr_share(100);
+    "migr_share_90": t_migr_share(90);
+    "migr_share_80": t_migr_share(80);
+    "migr_share_60": t_migr_share(60);
+    "migr_queue_backlog": t_migr_queue_backlog();
     // Rebuild rescan and target (d)
     "rescan_basic": t_rescan_basic();
     "rescan_changes": t_rescan_changes();

@@ -1942,3 +1942,323 @@ task automatic t_migr_backlog_hold();
            backlog_worst, over, rounds, MIGR_STALL_LIMIT);
   if (backlog_worst == 0) error("no drain hold left a backlog in the FIFO");
 endtask
+
+// SHARE OF ONE INSTRUMENT
+localparam int SHARE_MIGRATIONS = 50;  // migrations at least, in every share (+MIGRATIONS)
+localparam int SHARE_AFTER_FULL = 30;  // migrations at 100% once the FIFO has filled
+localparam int SHARE_MAX = 400;  // migrations at most at 100% while the FIFO fills
+localparam int SHARE_FULL_MARGIN = 8;  // FIFO entries below its size that count as full
+localparam int SHARE_INSTS = 64;
+
+// Waits until the EPOCH register shows the latest marker, which then has acted
+task automatic migr_wait_acted(string what);
+  bit [31:0] v;
+  int guard = 0;
+  do begin
+    csr_read(`OB_A_EPOCH, v);
+    if (++guard > 20000) begin
+      error($sformatf("%s: the marker never acted", what));
+      break;
+    end
+  end while (v[15:0] != 16'(migr_epoch - 1));
+endtask
+
+// Waits until MIGR_COUNT moves on from count, and gives its new value
+task automatic migr_wait_end(bit [31:0] count, output bit [31:0] now, input string what);
+  int guard = 0;
+  do begin
+    csr_read(`OB_A_MIGR_COUNT, now);
+    if (++guard > 20000) begin
+      error($sformatf("%s: the migration never ended", what));
+      break;
+    end
+  end while (now == count);
+endtask
+
+// Instrument x takes pct percent of the messages at the rated input, the rest spread evenly
+// over the other instruments, and moves between the cold path and an engine at every marker.
+// Each marker goes in as soon as MIGR_COUNT shows the end of the previous migration, behind
+// whatever backlog its drain hold left, and the commit of the next move is made once the marker
+// has acted. At 100% the backlog never drains, so the run goes on until the FIFO is full and
+// for SHARE_AFTER_FULL migrations after that. At each end the test checks both fields of
+// MIGR_WORST, the cycles from the marker's handshake to the read that showed the end, and the
+// cycles with s_msg_tready low since the traffic started with the FIFO empty against
+// MIGR_STALL_LIMIT for each migration started since. The cycles of low s_msg_tready and of a
+// beat waiting since the previous end are given for each migration.
+task automatic t_migr_share(int pct);
+  int x = 6;
+  string what = $sformatf("migr_share_%0d", pct);
+  bit [31:0] count;
+  bit [31:0] v;
+  int migrations = 0;
+  int after_full = 0;
+  int full_first = -1;
+  int level_min_full = `OB_FIFO + 8;
+  int level_worst = 0;
+  longint stall_mark;
+  longint low_mark;
+  longint stall_worst = 0;
+  longint low_worst = 0;
+  longint span_worst = 0;
+  int hold_worst = 0;
+  int length_worst = 0;
+  int over_input = 0;
+  int over_hold = 0;
+  int over_length = 0;
+  int over_span = 0;
+  int want = SHARE_MIGRATIONS;
+  int moved;
+  void'($value$plusargs("MIGRATIONS=%d", want));
+  hot_list = '{1, 2, 3};
+  bringup(SHARE_INSTS);
+  migr_start();
+  count = migr_count_seen;
+  rd_on = 1;
+  drv_period = 2;
+  stim.live_target = 40;
+  stim.span = 60;
+  if (pct >= 100) stim.insts = '{x};
+  else begin
+    stim.insts.delete();
+    for (int i = 0; i < SHARE_INSTS; i++) if (i != x) stim.insts.push_back(i);
+    stim.hot_inst = x;
+    stim.hot_pct  = pct;
+  end
+  wait_cycles(8);
+  watch_tready = 1;
+  tready_low = 0;
+  start_gen(64'd1 << 40);
+  wait_taken(2000);
+  migr_request(x, !migr_hot_request(x));
+  stall_mark = input_stall;
+  low_mark = tready_low;
+
+  forever begin
+    string step = $sformatf("%s migration %0d", what, migrations);
+    longint marker_seen = epoch_hs;
+    longint hs;
+    longint span;
+    longint stall;
+    longint low;
+    int now;
+    int high;
+    int guard = 0;
+
+    // Marker behind the backlog, then the next commit once it has acted
+    migr_marker();
+    while (epoch_hs == marker_seen && guard++ < 100000) @(posedge clk);
+    hs = epoch_hs;
+    migr_wait_acted(step);
+    migr_request(x, !migr_hot_request(x));
+
+    // End of this migration and its figures
+    migr_wait_end(count, v, step);
+    span = cyc - hs;
+    stall = input_stall - stall_mark;
+    low = tready_low - low_mark;
+    stall_mark = input_stall;
+    low_mark = tready_low;
+    if (v != count + 1) error($sformatf("%s: MIGR_COUNT rose by %0d, expected 1", step, v - count));
+    count = v;
+    fifo_level(now, high);
+    csr_read(`OB_A_MIGR_WORST, v);
+    csr_write(`OB_A_MIGR_WORST, 0);
+    migrations++;
+    $display("MIGR %s: input stall %0d cycles (s_msg_tready low %0d), MIGR_WORST stall %0d, length %0d, marker to end %0d, FIFO %0d",
+             step, stall, low, v[31:16], v[15:0], span, now);
+
+    if (tready_low > longint'(MIGR_STALL_LIMIT) * migrations) begin
+      if (over_input == 0)
+        error($sformatf("%s: s_msg_tready low in %0d cycles over %0d migrations, limit %0d each",
+                        step, tready_low, migrations, MIGR_STALL_LIMIT));
+      over_input++;
+    end
+    if (v[31:16] > MIGR_STALL_LIMIT) begin
+      if (over_hold == 0)
+        error($sformatf("%s: MIGR_WORST stall field read %0d cycles, limit %0d", step,
+                        v[31:16], MIGR_STALL_LIMIT));
+      over_hold++;
+    end
+    if (v[15:0] == 0 || v[15:0] > MIGR_LIMIT) begin
+      if (over_length == 0)
+        error($sformatf("%s: MIGR_WORST shows a length of %0d cycles, limit %0d", step, v[15:0],
+                        MIGR_LIMIT));
+      over_length++;
+    end
+    if (span > MIGR_LIMIT) begin
+      if (over_span == 0)
+        error($sformatf("%s: ended %0d cycles after the marker's handshake, limit %0d", step,
+                        span, MIGR_LIMIT));
+      over_span++;
+    end
+    if (stall > stall_worst) stall_worst = stall;
+    if (low > low_worst) low_worst = low;
+    if (span > span_worst) span_worst = span;
+    if (int'(v[31:16]) > hold_worst) hold_worst = int'(v[31:16]);
+    if (int'(v[15:0]) > length_worst) length_worst = int'(v[15:0]);
+    if (now > level_worst) level_worst = now;
+    if (full_first < 0 && now >= `OB_FIFO - SHARE_FULL_MARGIN) full_first = migrations;
+    if (full_first >= 0) begin
+      after_full++;
+      if (now < level_min_full) level_min_full = now;
+    end
+
+    if (migrations >= want && (pct < 100 || after_full >= SHARE_AFTER_FULL)) break;
+    if (migrations >= want && migrations >= SHARE_MAX) break;
+  end
+
+  // The move committed last, then the end of the traffic
+  migr_count_seen = count;
+  migr_marker();
+  migr_settle(1, 1, $sformatf("%s, last marker", what), moved);
+  watch_tready = 0;
+  gen_left = 0;
+  migr_total += migrations;
+
+  $display("NOTE %s: %0d migrations, worst input stall %0d cycles per migration (s_msg_tready low up to %0d), worst MIGR_WORST stall %0d cycles and length %0d cycles, worst marker to end %0d cycles, FIFO level after an end up to %0d",
+           what, migrations, stall_worst, low_worst, hold_worst, length_worst, span_worst,
+           level_worst);
+  if (full_first >= 0)
+    $display("NOTE %s: FIFO full from migration %0d on, %0d migrations after that, level after an end at least %0d",
+             what, full_first, after_full, level_min_full);
+  $display("NOTE %s: s_msg_tready low in %0d cycles over %0d migrations", what, tready_low,
+           migrations);
+  if (over_input + over_hold + over_length + over_span > 0)
+    error($sformatf(
+          "%s: %0d ends over the input limit, %0d migrations over the MIGR_WORST stall limit, %0d over the length limit, %0d over the limit from the handshake",
+          what, over_input, over_hold, over_length, over_span));
+  if (pct >= 100 && after_full < SHARE_AFTER_FULL)
+    error($sformatf("%s: the FIFO filled in none of %0d migrations (level up to %0d)", what,
+                    migrations, level_worst));
+endtask
+
+// BACKLOG IN THE ISSUE QUEUE AT A MARKER
+// Design review R49. Each round starts with the FIFO and the issue queue empty and sends a burst
+// of messages of x at one per cycle with the marker right behind it, so that the check stages,
+// the issue queue and, for the longer bursts, the FIFO hold a backlog of x at the marker. From
+// the marker on the input runs at the rated rate, with x taking every message, 80% of them or
+// none, until the migration has ended. Each migration is checked as in migr_share, and the FIFO
+// high-water mark read right after the marker's handshake tells the bursts that left the FIFO
+// empty, with the backlog only in the check stages and the issue queue, from the longer ones.
+task automatic t_migr_queue_backlog();
+  int x = 6;
+  int bursts[9] = '{4, 8, 12, 16, 18, 20, 24, 32, 64};
+  int shares[3] = '{100, 80, 0};
+  bit [31:0] count;
+  bit [31:0] v;
+  longint stall_worst = 0;
+  longint span_worst = 0;
+  int hold_worst = 0;
+  int length_worst = 0;
+  int backlog_worst = 0;
+  int empty_worst = 0;  // MIGR_WORST stall with the FIFO empty up to the marker
+  int over = 0;
+  int moved;
+  hot_list = '{1, 2};
+  bringup(16);
+  migr_start();
+  count = migr_count_seen;
+  rd_on = 1;
+  drv_period = 2;
+  stim.insts.delete();
+  for (int i = 0; i < 16; i++) if (i != x) stim.insts.push_back(i);
+  stim.hot_inst = x;
+  stim.hot_pct = 0;
+  stim.live_target = 40;
+  stim.span = 60;
+  start_gen(64'd1 << 40);
+  wait_taken(2000);
+  watch_tready = 1;
+
+  for (int round = 0; round < 27; round++) begin
+    int burst = bursts[round%9];
+    int share = shares[round/9];
+    string step = $sformatf("migr_queue_backlog burst %0d, %0d%% after the marker", burst, share);
+    longint gen_saved;
+    longint marker_seen;
+    longint stall_mark;
+    longint low_mark;
+    longint low;
+    longint hs;
+    longint span;
+    longint stall;
+    int now;
+    int high;
+    int at_marker;
+    int guard = 0;
+    bit bad = 0;
+    migr_request(x, !migr_hot_request(x));
+
+    // Quiet input, then the burst and the marker right behind it
+    pause_feed();
+    wait_idle(step);
+    csr_write(`OB_A_FIFO_LEVEL, 0);
+    gen_saved = gen_left;
+    gen_left = 0;
+    stim.hot_pct = 100;
+    for (int k = 0; k < burst; k++) begin
+      beat_t d;
+      bit last;
+      stim.next(d, last);
+      stim.inject(d, last);
+    end
+    stim.hot_pct = share;
+    migr_marker();
+    marker_seen = epoch_hs;
+    stall_mark = input_stall;
+    low_mark = tready_low;
+    drv_period = 1;
+    drv_pause = 0;
+    while (epoch_hs == marker_seen && guard++ < 100000) @(posedge clk);
+    drv_period = 2;
+    gen_left = gen_saved;
+    hs = epoch_hs;
+    fifo_level(now, at_marker);
+
+    // End of the migration and its figures
+    migr_wait_end(count, v, step);
+    span = cyc - hs;
+    stall = input_stall - stall_mark;
+    low = tready_low - low_mark;
+    if (v != count + 1) error($sformatf("%s: MIGR_COUNT rose by %0d, expected 1", step, v - count));
+    count = v;
+    fifo_level(now, high);
+    csr_read(`OB_A_MIGR_WORST, v);
+    csr_write(`OB_A_MIGR_WORST, 0);
+    $display("MIGR %s: FIFO high-water %0d up to the marker and %0d up to the end, input stall %0d cycles (s_msg_tready low %0d), MIGR_WORST stall %0d, length %0d, marker to end %0d",
+             step, at_marker, high, stall, low, v[31:16], v[15:0], span);
+    if (low > MIGR_STALL_LIMIT) begin
+      error($sformatf("%s: s_msg_tready low in %0d cycles since the FIFO was empty, limit %0d",
+                      step, low, MIGR_STALL_LIMIT));
+      bad = 1;
+    end
+    if (v[31:16] > MIGR_STALL_LIMIT) begin
+      error($sformatf("%s: MIGR_WORST stall field read %0d cycles, limit %0d", step,
+                      v[31:16], MIGR_STALL_LIMIT));
+      bad = 1;
+    end
+    if (v[15:0] == 0 || v[15:0] > MIGR_LIMIT || span > MIGR_LIMIT) begin
+      error($sformatf("%s: length %0d cycles in MIGR_WORST, %0d from the handshake, limit %0d",
+                      step, v[15:0], span, MIGR_LIMIT));
+      bad = 1;
+    end
+    over += bad;
+    if (stall > stall_worst) stall_worst = stall;
+    if (span > span_worst) span_worst = span;
+    if (int'(v[31:16]) > hold_worst) hold_worst = int'(v[31:16]);
+    if (int'(v[15:0]) > length_worst) length_worst = int'(v[15:0]);
+    if (at_marker > backlog_worst) backlog_worst = at_marker;
+    if (at_marker == 0 && int'(v[31:16]) > empty_worst) empty_worst = int'(v[31:16]);
+    stim.hot_pct = 0;
+    wait_taken(100);
+  end
+  migr_count_seen = count;
+  migr_limits = 0;
+  migr_settle(0, 0, "migr_queue_backlog, end", moved);
+  watch_tready = 0;
+  gen_left = 0;
+  migr_total += 27;
+  $display("NOTE migr_queue_backlog: 27 migrations, FIFO high-water up to %0d up to a marker, worst input stall %0d cycles, worst MIGR_WORST stall %0d cycles (%0d with the FIFO empty up to the marker) and length %0d cycles, worst marker to end %0d cycles, %0d migrations over a limit",
+           backlog_worst, stall_worst, hold_worst, empty_worst, length_worst, span_worst, over);
+  if (backlog_worst == 0) error("no burst left a backlog in the FIFO");
+endtask
