@@ -2548,6 +2548,7 @@ task automatic run_test(string name);
     "migr_share_80": t_migr_share(80);
     "migr_share_60": t_migr_share(60);
     "migr_queue_backlog": t_migr_queue_backlog();
+    "migr_exec_clear": t_migr_exec_clear();
     // Rebuild rescan and target (d)
     "rescan_basic": t_rescan_basic();
     "rescan_changes": t_rescan_changes();

@@ -2262,3 +2262,133 @@ task automatic t_migr_queue_backlog();
            backlog_worst, stall_worst, hold_worst, empty_worst, length_worst, span_worst, over);
   if (backlog_worst == 0) error("no burst left a backlog in the FIFO");
 endtask
+
+// EXECUTE HELD AHEAD OF A CLEAR
+// A fresh order ID of inst whose bucket is none of the buckets listed
+function automatic bit [63:0] id_outside(bit [127:0] key, int inst, int buckets[$],
+                                         ref bit [63:0] probe);
+  bit [63:0] id;
+  do id = probe++; while (listed(buckets, bucket_of(key, 16'(inst), id)));
+  return id;
+endfunction
+
+// Fresh order IDs of inst in bucket target, n of them
+function automatic void ids_in_bucket(bit [127:0] key, int inst, int target, int n,
+                                      ref bit [63:0] probe, ref bit [63:0] ids[$]);
+  while (ids.size() < n) begin
+    if (bucket_of(key, 16'(inst), probe) == target) ids.push_back(probe);
+    probe++;
+  end
+endfunction
+
+// Design review M4. A migration of x holds an EXECUTE of its order o and then its CLEAR in the
+// replay queue, while an ADD of y to the bucket of o, sent right behind them, issues ahead of
+// both. The bucket holds o and fifteen orders of k, and in the last two trials the CAM is full
+// as well. In the order of the table the ADD finds o live, so it goes to the CAM or is rejected
+// with TABLE_FULL, and the EXECUTE finds o. The model takes the messages in stream order with
+// the ways of x held for other instruments, which gives the same outcome. The issue watch shows
+// whether the ADD issued ahead of the EXECUTE, that is whether the trial reached its case.
+task automatic t_migr_exec_clear();
+  bit [127:0] key = {$urandom(), $urandom(), $urandom(), $urandom()};
+  int x = 5;
+  int y = 6;
+  int k = 7;
+  int filler = 8;
+  bit [63:0] probe = {$urandom(), $urandom()};
+  int full_buckets[$];
+  int moved;
+  wait_init();
+  book_reset(key);
+  hot_list = '{};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+
+  for (int trial = 0; trial < 4; trial++) begin
+    bit cam_full = trial >= 2;
+    string what = $sformatf("migr_exec_clear trial %0d (%s, CAM %s)", trial,
+                            migr_hot_request(x) ? "unbind" : "bind", cam_full ? "full" : "free");
+    int target;
+    bit [63:0] id_o;
+    bit [63:0] id_y;
+    bit [63:0] ids_k[$];
+    bit [31:0] mid = stim.mid_price(x);
+    bit [31:0] tick = model.active[x].tick;
+    bit [31:0] unknown_before = model.rej_count[`OB_R_UNKNOWN];
+    bit [31:0] full_before = model.rej_count[`OB_R_TABLE_FULL];
+
+    // The CAM filled through one more full bucket of k
+    if (trial == 2) begin
+      bit [63:0] ids_c[$];
+      int spill = int'($urandom() % BUCKETS);
+      while (listed(full_buckets, spill)) spill = (spill + 1) % BUCKETS;
+      full_buckets.push_back(spill);
+      ids_in_bucket(key, k, spill, WAYS + CAM - model.cam_used, probe, ids_c);
+      foreach (ids_c[n]) send_add(k, n[0], ids_c[n], 32'(600000 + 100 * (n % 40)), 5);
+      drain();
+      if (model.cam_used != CAM)
+        error($sformatf("%s: the model holds %0d CAM entries, expected %0d", what, model.cam_used,
+                        CAM));
+    end
+
+    // A bucket full with o and fifteen orders of k, and a small book of x elsewhere
+    id_o = id_outside(key, x, full_buckets, probe);
+    target = bucket_of(key, 16'(x), id_o);
+    full_buckets.push_back(target);
+    ids_in_bucket(key, k, target, WAYS - 1, probe, ids_k);
+    do id_y = probe++; while (bucket_of(key, 16'(y), id_y) != target);
+    send_add(x, 0, id_o, mid - tick, 10);
+    foreach (ids_k[n]) send_add(k, n[0], ids_k[n], 32'(400000 + 100 * (n % 40)), 5);
+    for (int j = 0; j < 6; j++)
+      send_add(x, j[0], id_outside(key, x, full_buckets, probe),
+               j[0] ? mid + tick * (1 + j) : mid - tick * (2 + j), 32'(3 + j));
+    drain();
+    if (model.bucket_used[target] != WAYS)
+      error($sformatf("%s: the model holds %0d orders in bucket %0d, expected %0d", what,
+                      model.bucket_used[target], target, WAYS));
+
+    // Two messages of x on the old path, the marker, then the EXECUTE, the CLEAR and the ADD
+    migr_request(x, !migr_hot_request(x));
+    issue_watch_inst = '{16'(x), 16'(y)};
+    issue_watch_id = '{id_o, id_y};
+    issue_watch_at = '{-1, -1};
+    issue_watch_on = 1;
+    model.dead_hold[x] = 1;
+    drv_period = 1;
+    for (int j = 0; j < 2; j++)
+      send_add(x, 1, id_outside(key, x, full_buckets, probe), mid + tick * (10 + j), 2);
+    migr_marker();
+    for (int j = 0; j < 4; j++)
+      send_add(filler, j[0], id_outside(key, filler, full_buckets, probe),
+               32'(300000 + 10 * j), 2);
+    send_msg(`OB_T_EXECUTE, x, 0, id_o, 0, 3);
+    send_msg(`OB_T_CLEAR, x, 0, 0, 0, 0);
+    send_add(y, 0, id_y, 400000, 4);
+    migr_settle(1, 1, what, moved);
+    drain();
+    issue_watch_on = 0;
+    drv_period = 2;
+
+    // The case reached, the outcome of the model, and the CAM count of the design
+    if (issue_watch_at[0] < 0 || issue_watch_at[1] < 0)
+      error($sformatf("%s: the EXECUTE or the ADD never issued", what));
+    else if (issue_watch_at[1] >= issue_watch_at[0])
+      error($sformatf("%s: the ADD of %0d issued %0d cycles after the held EXECUTE", what, y,
+                      issue_watch_at[1] - issue_watch_at[0]));
+    else
+      $display("NOTE %s: the ADD of %0d issued %0d cycles ahead of the held EXECUTE", what, y,
+               issue_watch_at[0] - issue_watch_at[1]);
+    if (model.rej_count[`OB_R_UNKNOWN] != unknown_before)
+      error($sformatf("%s: the model rejected the EXECUTE as UNKNOWN_ORDER", what));
+    if (cam_full && (model.rej_count[`OB_R_TABLE_FULL] != full_before + 1 ||
+                     model.is_live(16'(y), id_y)))
+      error($sformatf("%s: the model did not reject the ADD with TABLE_FULL", what));
+    if (!cam_full && (!model.is_live(16'(y), id_y) ||
+                      !model.orders[model.okey(16'(y), id_y)].in_cam))
+      error($sformatf("%s: the model did not place the ADD in the CAM", what));
+    cam_expect(model.cam_used, model.cam_high, what);
+    model.dead_release(x);
+  end
+  migr_report("migr_exec_clear");
+endtask
