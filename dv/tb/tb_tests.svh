@@ -2549,6 +2549,7 @@ task automatic run_test(string name);
     "migr_share_60": t_migr_share(60);
     "migr_queue_backlog": t_migr_queue_backlog();
     "migr_exec_clear": t_migr_exec_clear();
+    "migr_busy_refill": t_migr_busy_refill();
     // Rebuild rescan and target (d)
     "rescan_basic": t_rescan_basic();
     "rescan_changes": t_rescan_changes();

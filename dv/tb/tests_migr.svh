@@ -2392,3 +2392,95 @@ task automatic t_migr_exec_clear();
   end
   migr_report("migr_exec_clear");
 endtask
+
+// REFILL OF A BUSY INSTRUMENT
+localparam int BUSY_STREAM = 60000;  // messages of x in one stream, one every two cycles
+
+// A side of x falls below 32 kept levels with beyond orders while x takes every message at the
+// rated input, and its stream goes on for about three laps of the scan. A fill never goes ahead
+// of a message of its own instrument, so no FILL record of x may come while the stream runs.
+// Once it stops the side must be refilled, each FILL record checked against the model, within
+// the refill bound counted from the last message, which is one scan (RESCAN_QUIET) because no
+// other side waits. The first round runs with x on the cold path and the second with x on an
+// engine.
+task automatic t_migr_busy_refill();
+  int x = 5;
+  hot_list = '{};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  watch_inst = x;
+
+  for (int round = 0; round < 2; round++) begin
+    int side = round;
+    string what = $sformatf("migr_busy_refill %s side %0d", round ? "hot" : "cold", side);
+    bit [31:0] done;
+    bit [31:0] aborted;
+    bit [31:0] v;
+    bit [31:0] other_price;
+    bit [63:0] other_id;
+    bit found;
+    bit open_seen = 0;
+    bit early = 0;
+    int f0;
+    int sent = 0;
+    longint pause_at;
+    longint refilled;
+
+    // A deep side, and an order on the other side for the stream
+    if (round == 1) migr_toggle(x, what);
+    deep_side(x, side, 100);
+    if (round == 0) deep_side(x, 1, 4);
+    drain();
+    other_price = level_price(x, 1 - side, 0);
+    other_id = order_priced(x, 1 - side, other_price, found);
+    if (!found) begin
+      error($sformatf("%s: no order on side %0d for the stream", what, 1 - side));
+      return;
+    end
+    rescan_counts(done, aborted);
+    f0 = fills_of(x, side);
+
+    // The deletes that leave the side short, then the stream right behind them
+    delete_best(x, side, 40);
+    while (sent < BUSY_STREAM) begin
+      if (stim.inj_data.size() < 64) begin
+        for (int n = 0; n < 256; n++)
+          send_msg(`OB_T_MODIFY, x, 0, other_id, other_price, 32'(5 + (sent + n) % 2));
+        sent += 256;
+        if (sent >= BUSY_STREAM / 2 && !open_seen) begin
+          csr_read(`OB_A_RESCAN_STATUS, v);
+          open_seen = (v & 32'h0FFF_0001) != 0;
+          if (!open_seen)
+            error($sformatf("%s: RESCAN_STATUS 0x%08x in the stream shows no refill", what, v));
+          open_seen = 1;
+        end
+      end
+      @(posedge clk);
+      if (!early && fills_of(x, side) != f0) begin
+        error($sformatf("%s: FILL record of inst %0d while its stream runs", what, x));
+        early = 1;
+      end
+    end
+    wait_sent();
+    pause_at = last_hs;
+    if (!model.book[x][side].incomplete())
+      error($sformatf("%s: the model needs no refill at the end of the stream", what));
+    if (!early && fills_of(x, side) != f0)
+      error($sformatf("%s: FILL record of inst %0d while its stream ran", what, x));
+
+    // The refill once the stream has stopped
+    while (model.book[x][side].incomplete() && cyc - pause_at <= RESCAN_QUIET) wait_cycles(64);
+    refilled = watch_fill_last - pause_at;
+    if (model.book[x][side].incomplete())
+      error($sformatf("%s: side still short %0d cycles after the stream stopped", what,
+                      cyc - pause_at));
+    wait_refills();
+    expect_refill(x, side, f0, done, what);
+    $display("NOTE %s: %0d messages of inst %0d at the rated input with no FILL record, then %0d FILL records, the last %0d cycles after the last message",
+             what, sent, x, fills_of(x, side) - f0, refilled);
+  end
+  watch_inst = -1;
+  migr_report("migr_busy_refill");
+endtask
