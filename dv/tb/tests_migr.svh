@@ -1564,8 +1564,20 @@ task automatic t_migr_order_age();
   csr_read(`OB_A_MIGR_COUNT, v);
   if (v != count0) error("the unbind of a ended before the second marker acted");
 
-  // m_depth moves again, and the first engine bound must be engine 0 with b
+  // m_depth moves again, and the first engine bound must be engine 0 with b. Engine 0 can
+  // still show a until the unbind takes its copy, which waits for the messages of a queued on
+  // the engine, so the binding is read only once MIGR_COUNT shows that the unbind has ended.
+  csr_read(`OB_A_BIND_BASE, bind0);
+  $display("NOTE migr_order_age: BIND 0 0x%08x with m_depth held", bind0);
   bp_depth_mode = 0;
+  guard = 0;
+  do begin
+    csr_read(`OB_A_MIGR_COUNT, v);
+    if (++guard > 20000) begin
+      error("the unbind of a never ended after m_depth moved");
+      break;
+    end
+  end while (v == count0);
   guard = 0;
   do begin
     csr_read(`OB_A_BIND_BASE, bind0);
@@ -1941,4 +1953,546 @@ task automatic t_migr_backlog_hold();
   $display("NOTE migr_backlog_hold: FIFO level after an end up to %0d, %0d of %0d holds over %0d cycles",
            backlog_worst, over, rounds, MIGR_STALL_LIMIT);
   if (backlog_worst == 0) error("no drain hold left a backlog in the FIFO");
+endtask
+
+// SHARE OF ONE INSTRUMENT
+localparam int SHARE_MIGRATIONS = 50;  // migrations at least, in every share (+MIGRATIONS)
+localparam int SHARE_AFTER_FULL = 30;  // migrations at 100% once the FIFO has filled
+localparam int SHARE_MAX = 400;  // migrations at most at 100% while the FIFO fills
+localparam int SHARE_FULL_MARGIN = 8;  // FIFO entries below its size that count as full
+localparam int SHARE_INSTS = 64;
+
+// Waits until the EPOCH register shows the latest marker, which then has acted
+task automatic migr_wait_acted(string what);
+  bit [31:0] v;
+  int guard = 0;
+  do begin
+    csr_read(`OB_A_EPOCH, v);
+    if (++guard > 20000) begin
+      error($sformatf("%s: the marker never acted", what));
+      break;
+    end
+  end while (v[15:0] != 16'(migr_epoch - 1));
+endtask
+
+// Waits until MIGR_COUNT moves on from count, and gives its new value
+task automatic migr_wait_end(bit [31:0] count, output bit [31:0] now, input string what);
+  int guard = 0;
+  do begin
+    csr_read(`OB_A_MIGR_COUNT, now);
+    if (++guard > 20000) begin
+      error($sformatf("%s: the migration never ended", what));
+      break;
+    end
+  end while (now == count);
+endtask
+
+// Instrument x takes pct percent of the messages at the rated input, the rest spread evenly
+// over the other instruments, and moves between the cold path and an engine at every marker.
+// Each marker goes in as soon as MIGR_COUNT shows the end of the previous migration, behind
+// whatever backlog its drain hold left, and the commit of the next move is made once the marker
+// has acted. At 100% the backlog never drains, so the run goes on until the FIFO is full and
+// for SHARE_AFTER_FULL migrations after that. At each end the test checks both fields of
+// MIGR_WORST, the cycles from the marker's handshake to the read that showed the end, and the
+// cycles with s_msg_tready low since the traffic started with the FIFO empty against
+// MIGR_STALL_LIMIT for each migration started since. The cycles of low s_msg_tready and of a
+// beat waiting since the previous end are given for each migration.
+task automatic t_migr_share(int pct);
+  int x = 6;
+  string what = $sformatf("migr_share_%0d", pct);
+  bit [31:0] count;
+  bit [31:0] v;
+  int migrations = 0;
+  int after_full = 0;
+  int full_first = -1;
+  int level_min_full = `OB_FIFO + 8;
+  int level_worst = 0;
+  longint stall_mark;
+  longint low_mark;
+  longint stall_worst = 0;
+  longint low_worst = 0;
+  longint span_worst = 0;
+  int hold_worst = 0;
+  int length_worst = 0;
+  int over_input = 0;
+  int over_hold = 0;
+  int over_length = 0;
+  int over_span = 0;
+  int want = SHARE_MIGRATIONS;
+  int moved;
+  void'($value$plusargs("MIGRATIONS=%d", want));
+  hot_list = '{1, 2, 3};
+  bringup(SHARE_INSTS);
+  migr_start();
+  count = migr_count_seen;
+  rd_on = 1;
+  drv_period = 2;
+  stim.live_target = 40;
+  stim.span = 60;
+  if (pct >= 100) stim.insts = '{x};
+  else begin
+    stim.insts.delete();
+    for (int i = 0; i < SHARE_INSTS; i++) if (i != x) stim.insts.push_back(i);
+    stim.hot_inst = x;
+    stim.hot_pct  = pct;
+  end
+  wait_cycles(8);
+  watch_tready = 1;
+  tready_low = 0;
+  start_gen(64'd1 << 40);
+  wait_taken(2000);
+  migr_request(x, !migr_hot_request(x));
+  stall_mark = input_stall;
+  low_mark = tready_low;
+
+  forever begin
+    string step = $sformatf("%s migration %0d", what, migrations);
+    longint marker_seen = epoch_hs;
+    longint hs;
+    longint span;
+    longint stall;
+    longint low;
+    int now;
+    int high;
+    int guard = 0;
+
+    // Marker behind the backlog, then the next commit once it has acted
+    migr_marker();
+    while (epoch_hs == marker_seen && guard++ < 100000) @(posedge clk);
+    hs = epoch_hs;
+    migr_wait_acted(step);
+    migr_request(x, !migr_hot_request(x));
+
+    // End of this migration and its figures
+    migr_wait_end(count, v, step);
+    span = cyc - hs;
+    stall = input_stall - stall_mark;
+    low = tready_low - low_mark;
+    stall_mark = input_stall;
+    low_mark = tready_low;
+    if (v != count + 1) error($sformatf("%s: MIGR_COUNT rose by %0d, expected 1", step, v - count));
+    count = v;
+    fifo_level(now, high);
+    csr_read(`OB_A_MIGR_WORST, v);
+    csr_write(`OB_A_MIGR_WORST, 0);
+    migrations++;
+    $display("MIGR %s: input stall %0d cycles (s_msg_tready low %0d), MIGR_WORST stall %0d, length %0d, marker to end %0d, FIFO %0d",
+             step, stall, low, v[31:16], v[15:0], span, now);
+
+    if (tready_low > longint'(MIGR_STALL_LIMIT) * migrations) begin
+      if (over_input == 0)
+        error($sformatf("%s: s_msg_tready low in %0d cycles over %0d migrations, limit %0d each",
+                        step, tready_low, migrations, MIGR_STALL_LIMIT));
+      over_input++;
+    end
+    if (v[31:16] > MIGR_STALL_LIMIT) begin
+      if (over_hold == 0)
+        error($sformatf("%s: MIGR_WORST stall field read %0d cycles, limit %0d", step,
+                        v[31:16], MIGR_STALL_LIMIT));
+      over_hold++;
+    end
+    if (v[15:0] == 0 || v[15:0] > MIGR_LIMIT) begin
+      if (over_length == 0)
+        error($sformatf("%s: MIGR_WORST shows a length of %0d cycles, limit %0d", step, v[15:0],
+                        MIGR_LIMIT));
+      over_length++;
+    end
+    if (span > MIGR_LIMIT) begin
+      if (over_span == 0)
+        error($sformatf("%s: ended %0d cycles after the marker's handshake, limit %0d", step,
+                        span, MIGR_LIMIT));
+      over_span++;
+    end
+    if (stall > stall_worst) stall_worst = stall;
+    if (low > low_worst) low_worst = low;
+    if (span > span_worst) span_worst = span;
+    if (int'(v[31:16]) > hold_worst) hold_worst = int'(v[31:16]);
+    if (int'(v[15:0]) > length_worst) length_worst = int'(v[15:0]);
+    if (now > level_worst) level_worst = now;
+    if (full_first < 0 && now >= `OB_FIFO - SHARE_FULL_MARGIN) full_first = migrations;
+    if (full_first >= 0) begin
+      after_full++;
+      if (now < level_min_full) level_min_full = now;
+    end
+
+    if (migrations >= want && (pct < 100 || after_full >= SHARE_AFTER_FULL)) break;
+    if (migrations >= want && migrations >= SHARE_MAX) break;
+  end
+
+  // The move committed last, then the end of the traffic
+  migr_count_seen = count;
+  migr_marker();
+  migr_settle(1, 1, $sformatf("%s, last marker", what), moved);
+  watch_tready = 0;
+  gen_left = 0;
+  migr_total += migrations;
+
+  $display("NOTE %s: %0d migrations, worst input stall %0d cycles per migration (s_msg_tready low up to %0d), worst MIGR_WORST stall %0d cycles and length %0d cycles, worst marker to end %0d cycles, FIFO level after an end up to %0d",
+           what, migrations, stall_worst, low_worst, hold_worst, length_worst, span_worst,
+           level_worst);
+  if (full_first >= 0)
+    $display("NOTE %s: FIFO full from migration %0d on, %0d migrations after that, level after an end at least %0d",
+             what, full_first, after_full, level_min_full);
+  $display("NOTE %s: s_msg_tready low in %0d cycles over %0d migrations", what, tready_low,
+           migrations);
+  if (over_input + over_hold + over_length + over_span > 0)
+    error($sformatf(
+          "%s: %0d ends over the input limit, %0d migrations over the MIGR_WORST stall limit, %0d over the length limit, %0d over the limit from the handshake",
+          what, over_input, over_hold, over_length, over_span));
+  if (pct >= 100 && after_full < SHARE_AFTER_FULL)
+    error($sformatf("%s: the FIFO filled in none of %0d migrations (level up to %0d)", what,
+                    migrations, level_worst));
+endtask
+
+// BACKLOG IN THE ISSUE QUEUE AT A MARKER
+// Design review R49. Each round starts with the FIFO and the issue queue empty and sends a burst
+// of messages of x at one per cycle with the marker right behind it, so that the check stages,
+// the issue queue and, for the longer bursts, the FIFO hold a backlog of x at the marker. From
+// the marker on the input runs at the rated rate, with x taking every message, 80% of them or
+// none, until the migration has ended. Each migration is checked as in migr_share, and the FIFO
+// high-water mark read right after the marker's handshake tells the bursts that left the FIFO
+// empty, with the backlog only in the check stages and the issue queue, from the longer ones.
+task automatic t_migr_queue_backlog();
+  int x = 6;
+  int bursts[9] = '{4, 8, 12, 16, 18, 20, 24, 32, 64};
+  int shares[3] = '{100, 80, 0};
+  bit [31:0] count;
+  bit [31:0] v;
+  longint stall_worst = 0;
+  longint span_worst = 0;
+  int hold_worst = 0;
+  int length_worst = 0;
+  int backlog_worst = 0;
+  int empty_worst = 0;  // MIGR_WORST stall with the FIFO empty up to the marker
+  int over = 0;
+  int moved;
+  hot_list = '{1, 2};
+  bringup(16);
+  migr_start();
+  count = migr_count_seen;
+  rd_on = 1;
+  drv_period = 2;
+  stim.insts.delete();
+  for (int i = 0; i < 16; i++) if (i != x) stim.insts.push_back(i);
+  stim.hot_inst = x;
+  stim.hot_pct = 0;
+  stim.live_target = 40;
+  stim.span = 60;
+  start_gen(64'd1 << 40);
+  wait_taken(2000);
+  watch_tready = 1;
+
+  for (int round = 0; round < 27; round++) begin
+    int burst = bursts[round%9];
+    int share = shares[round/9];
+    string step = $sformatf("migr_queue_backlog burst %0d, %0d%% after the marker", burst, share);
+    longint gen_saved;
+    longint marker_seen;
+    longint stall_mark;
+    longint low_mark;
+    longint low;
+    longint hs;
+    longint span;
+    longint stall;
+    int now;
+    int high;
+    int at_marker;
+    int guard = 0;
+    bit bad = 0;
+    migr_request(x, !migr_hot_request(x));
+
+    // Quiet input, then the burst and the marker right behind it
+    pause_feed();
+    wait_idle(step);
+    csr_write(`OB_A_FIFO_LEVEL, 0);
+    gen_saved = gen_left;
+    gen_left = 0;
+    stim.hot_pct = 100;
+    for (int k = 0; k < burst; k++) begin
+      beat_t d;
+      bit last;
+      stim.next(d, last);
+      stim.inject(d, last);
+    end
+    stim.hot_pct = share;
+    migr_marker();
+    marker_seen = epoch_hs;
+    stall_mark = input_stall;
+    low_mark = tready_low;
+    drv_period = 1;
+    drv_pause = 0;
+    while (epoch_hs == marker_seen && guard++ < 100000) @(posedge clk);
+    drv_period = 2;
+    gen_left = gen_saved;
+    hs = epoch_hs;
+    fifo_level(now, at_marker);
+
+    // End of the migration and its figures
+    migr_wait_end(count, v, step);
+    span = cyc - hs;
+    stall = input_stall - stall_mark;
+    low = tready_low - low_mark;
+    if (v != count + 1) error($sformatf("%s: MIGR_COUNT rose by %0d, expected 1", step, v - count));
+    count = v;
+    fifo_level(now, high);
+    csr_read(`OB_A_MIGR_WORST, v);
+    csr_write(`OB_A_MIGR_WORST, 0);
+    $display("MIGR %s: FIFO high-water %0d up to the marker and %0d up to the end, input stall %0d cycles (s_msg_tready low %0d), MIGR_WORST stall %0d, length %0d, marker to end %0d",
+             step, at_marker, high, stall, low, v[31:16], v[15:0], span);
+    if (low > MIGR_STALL_LIMIT) begin
+      error($sformatf("%s: s_msg_tready low in %0d cycles since the FIFO was empty, limit %0d",
+                      step, low, MIGR_STALL_LIMIT));
+      bad = 1;
+    end
+    if (v[31:16] > MIGR_STALL_LIMIT) begin
+      error($sformatf("%s: MIGR_WORST stall field read %0d cycles, limit %0d", step,
+                      v[31:16], MIGR_STALL_LIMIT));
+      bad = 1;
+    end
+    if (v[15:0] == 0 || v[15:0] > MIGR_LIMIT || span > MIGR_LIMIT) begin
+      error($sformatf("%s: length %0d cycles in MIGR_WORST, %0d from the handshake, limit %0d",
+                      step, v[15:0], span, MIGR_LIMIT));
+      bad = 1;
+    end
+    over += bad;
+    if (stall > stall_worst) stall_worst = stall;
+    if (span > span_worst) span_worst = span;
+    if (int'(v[31:16]) > hold_worst) hold_worst = int'(v[31:16]);
+    if (int'(v[15:0]) > length_worst) length_worst = int'(v[15:0]);
+    if (at_marker > backlog_worst) backlog_worst = at_marker;
+    if (at_marker == 0 && int'(v[31:16]) > empty_worst) empty_worst = int'(v[31:16]);
+    stim.hot_pct = 0;
+    wait_taken(100);
+  end
+  migr_count_seen = count;
+  migr_limits = 0;
+  migr_settle(0, 0, "migr_queue_backlog, end", moved);
+  watch_tready = 0;
+  gen_left = 0;
+  migr_total += 27;
+  $display("NOTE migr_queue_backlog: 27 migrations, FIFO high-water up to %0d up to a marker, worst input stall %0d cycles, worst MIGR_WORST stall %0d cycles (%0d with the FIFO empty up to the marker) and length %0d cycles, worst marker to end %0d cycles, %0d migrations over a limit",
+           backlog_worst, stall_worst, hold_worst, empty_worst, length_worst, span_worst, over);
+  if (backlog_worst == 0) error("no burst left a backlog in the FIFO");
+endtask
+
+// EXECUTE HELD AHEAD OF A CLEAR
+// A fresh order ID of inst whose bucket is none of the buckets listed
+function automatic bit [63:0] id_outside(bit [127:0] key, int inst, int buckets[$],
+                                         ref bit [63:0] probe);
+  bit [63:0] id;
+  do id = probe++; while (listed(buckets, bucket_of(key, 16'(inst), id)));
+  return id;
+endfunction
+
+// Fresh order IDs of inst in bucket target, n of them
+function automatic void ids_in_bucket(bit [127:0] key, int inst, int target, int n,
+                                      ref bit [63:0] probe, ref bit [63:0] ids[$]);
+  while (ids.size() < n) begin
+    if (bucket_of(key, 16'(inst), probe) == target) ids.push_back(probe);
+    probe++;
+  end
+endfunction
+
+// Design review M4. A migration of x holds an EXECUTE of its order o and then its CLEAR in the
+// replay queue, while an ADD of y to the bucket of o, sent right behind them, issues ahead of
+// both. The bucket holds o and fifteen orders of k, and in the last two trials the CAM is full
+// as well. In the order of the table the ADD finds o live, so it goes to the CAM or is rejected
+// with TABLE_FULL, and the EXECUTE finds o. The model takes the messages in stream order with
+// the ways of x held for other instruments, which gives the same outcome. The issue watch shows
+// whether the ADD issued ahead of the EXECUTE, that is whether the trial reached its case.
+task automatic t_migr_exec_clear();
+  bit [127:0] key = {$urandom(), $urandom(), $urandom(), $urandom()};
+  int x = 5;
+  int y = 6;
+  int k = 7;
+  int filler = 8;
+  bit [63:0] probe = {$urandom(), $urandom()};
+  int full_buckets[$];
+  int moved;
+  wait_init();
+  book_reset(key);
+  hot_list = '{};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+
+  for (int trial = 0; trial < 4; trial++) begin
+    bit cam_full = trial >= 2;
+    string what = $sformatf("migr_exec_clear trial %0d (%s, CAM %s)", trial,
+                            migr_hot_request(x) ? "unbind" : "bind", cam_full ? "full" : "free");
+    int target;
+    bit [63:0] id_o;
+    bit [63:0] id_y;
+    bit [63:0] ids_k[$];
+    bit [31:0] mid = stim.mid_price(x);
+    bit [31:0] tick = model.active[x].tick;
+    bit [31:0] unknown_before = model.rej_count[`OB_R_UNKNOWN];
+    bit [31:0] full_before = model.rej_count[`OB_R_TABLE_FULL];
+
+    // The CAM filled through one more full bucket of k
+    if (trial == 2) begin
+      bit [63:0] ids_c[$];
+      int spill = int'($urandom() % BUCKETS);
+      while (listed(full_buckets, spill)) spill = (spill + 1) % BUCKETS;
+      full_buckets.push_back(spill);
+      ids_in_bucket(key, k, spill, WAYS + CAM - model.cam_used, probe, ids_c);
+      foreach (ids_c[n]) send_add(k, n[0], ids_c[n], 32'(600000 + 100 * (n % 40)), 5);
+      drain();
+      if (model.cam_used != CAM)
+        error($sformatf("%s: the model holds %0d CAM entries, expected %0d", what, model.cam_used,
+                        CAM));
+    end
+
+    // A bucket full with o and fifteen orders of k, and a small book of x elsewhere
+    id_o = id_outside(key, x, full_buckets, probe);
+    target = bucket_of(key, 16'(x), id_o);
+    full_buckets.push_back(target);
+    ids_in_bucket(key, k, target, WAYS - 1, probe, ids_k);
+    do id_y = probe++; while (bucket_of(key, 16'(y), id_y) != target);
+    send_add(x, 0, id_o, mid - tick, 10);
+    foreach (ids_k[n]) send_add(k, n[0], ids_k[n], 32'(400000 + 100 * (n % 40)), 5);
+    for (int j = 0; j < 6; j++)
+      send_add(x, j[0], id_outside(key, x, full_buckets, probe),
+               j[0] ? mid + tick * (1 + j) : mid - tick * (2 + j), 32'(3 + j));
+    drain();
+    if (model.bucket_used[target] != WAYS)
+      error($sformatf("%s: the model holds %0d orders in bucket %0d, expected %0d", what,
+                      model.bucket_used[target], target, WAYS));
+
+    // Two messages of x on the old path, the marker, then the EXECUTE, the CLEAR and the ADD
+    migr_request(x, !migr_hot_request(x));
+    issue_watch_inst = '{16'(x), 16'(y)};
+    issue_watch_id = '{id_o, id_y};
+    issue_watch_at = '{-1, -1};
+    issue_watch_on = 1;
+    model.dead_hold[x] = 1;
+    drv_period = 1;
+    for (int j = 0; j < 2; j++)
+      send_add(x, 1, id_outside(key, x, full_buckets, probe), mid + tick * (10 + j), 2);
+    migr_marker();
+    for (int j = 0; j < 4; j++)
+      send_add(filler, j[0], id_outside(key, filler, full_buckets, probe),
+               32'(300000 + 10 * j), 2);
+    send_msg(`OB_T_EXECUTE, x, 0, id_o, 0, 3);
+    send_msg(`OB_T_CLEAR, x, 0, 0, 0, 0);
+    send_add(y, 0, id_y, 400000, 4);
+    migr_settle(1, 1, what, moved);
+    drain();
+    issue_watch_on = 0;
+    drv_period = 2;
+
+    // The case reached, the outcome of the model, and the CAM count of the design
+    if (issue_watch_at[0] < 0 || issue_watch_at[1] < 0)
+      error($sformatf("%s: the EXECUTE or the ADD never issued", what));
+    else if (issue_watch_at[1] >= issue_watch_at[0])
+      error($sformatf("%s: the ADD of %0d issued %0d cycles after the held EXECUTE", what, y,
+                      issue_watch_at[1] - issue_watch_at[0]));
+    else
+      $display("NOTE %s: the ADD of %0d issued %0d cycles ahead of the held EXECUTE", what, y,
+               issue_watch_at[0] - issue_watch_at[1]);
+    if (model.rej_count[`OB_R_UNKNOWN] != unknown_before)
+      error($sformatf("%s: the model rejected the EXECUTE as UNKNOWN_ORDER", what));
+    if (cam_full && (model.rej_count[`OB_R_TABLE_FULL] != full_before + 1 ||
+                     model.is_live(16'(y), id_y)))
+      error($sformatf("%s: the model did not reject the ADD with TABLE_FULL", what));
+    if (!cam_full && (!model.is_live(16'(y), id_y) ||
+                      !model.orders[model.okey(16'(y), id_y)].in_cam))
+      error($sformatf("%s: the model did not place the ADD in the CAM", what));
+    cam_expect(model.cam_used, model.cam_high, what);
+    model.dead_release(x);
+  end
+  migr_report("migr_exec_clear");
+endtask
+
+// REFILL OF A BUSY INSTRUMENT
+localparam int BUSY_STREAM = 60000;  // messages of x in one stream, one every two cycles
+
+// A side of x falls below 32 kept levels with beyond orders while x takes every message at the
+// rated input, and its stream goes on for about three laps of the scan. A fill never goes ahead
+// of a message of its own instrument, so no FILL record of x may come while the stream runs.
+// Once it stops the side must be refilled, each FILL record checked against the model, within
+// the refill bound counted from the last message, which is one scan (RESCAN_QUIET) because no
+// other side waits. The first round runs with x on the cold path and the second with x on an
+// engine.
+task automatic t_migr_busy_refill();
+  int x = 5;
+  hot_list = '{};
+  bringup(16);
+  migr_start();
+  rd_on = 1;
+  drv_period = 2;
+  watch_inst = x;
+
+  for (int round = 0; round < 2; round++) begin
+    int side = round;
+    string what = $sformatf("migr_busy_refill %s side %0d", round ? "hot" : "cold", side);
+    bit [31:0] done;
+    bit [31:0] aborted;
+    bit [31:0] v;
+    bit [31:0] other_price;
+    bit [63:0] other_id;
+    bit found;
+    bit open_seen = 0;
+    bit early = 0;
+    int f0;
+    int sent = 0;
+    longint pause_at;
+    longint refilled;
+
+    // A deep side, and an order on the other side for the stream
+    if (round == 1) migr_toggle(x, what);
+    deep_side(x, side, 100);
+    if (round == 0) deep_side(x, 1, 4);
+    drain();
+    other_price = level_price(x, 1 - side, 0);
+    other_id = order_priced(x, 1 - side, other_price, found);
+    if (!found) begin
+      error($sformatf("%s: no order on side %0d for the stream", what, 1 - side));
+      return;
+    end
+    rescan_counts(done, aborted);
+    f0 = fills_of(x, side);
+
+    // The deletes that leave the side short, then the stream right behind them
+    delete_best(x, side, 40);
+    while (sent < BUSY_STREAM) begin
+      if (stim.inj_data.size() < 64) begin
+        for (int n = 0; n < 256; n++)
+          send_msg(`OB_T_MODIFY, x, 0, other_id, other_price, 32'(5 + (sent + n) % 2));
+        sent += 256;
+        if (sent >= BUSY_STREAM / 2 && !open_seen) begin
+          csr_read(`OB_A_RESCAN_STATUS, v);
+          open_seen = (v & 32'h0FFF_0001) != 0;
+          if (!open_seen)
+            error($sformatf("%s: RESCAN_STATUS 0x%08x in the stream shows no refill", what, v));
+          open_seen = 1;
+        end
+      end
+      @(posedge clk);
+      if (!early && fills_of(x, side) != f0) begin
+        error($sformatf("%s: FILL record of inst %0d while its stream runs", what, x));
+        early = 1;
+      end
+    end
+    wait_sent();
+    pause_at = last_hs;
+    if (!model.book[x][side].incomplete())
+      error($sformatf("%s: the model needs no refill at the end of the stream", what));
+    if (!early && fills_of(x, side) != f0)
+      error($sformatf("%s: FILL record of inst %0d while its stream ran", what, x));
+
+    // The refill once the stream has stopped
+    while (model.book[x][side].incomplete() && cyc - pause_at <= RESCAN_QUIET) wait_cycles(64);
+    refilled = watch_fill_last - pause_at;
+    if (model.book[x][side].incomplete())
+      error($sformatf("%s: side still short %0d cycles after the stream stopped", what,
+                      cyc - pause_at));
+    wait_refills();
+    expect_refill(x, side, f0, done, what);
+    $display("NOTE %s: %0d messages of inst %0d at the rated input with no FILL record, then %0d FILL records, the last %0d cycles after the last message",
+             what, sent, x, fills_of(x, side) - f0, refilled);
+  end
+  watch_inst = -1;
+  migr_report("migr_busy_refill");
 endtask
