@@ -274,7 +274,7 @@ model: | $(BUILD)
 # class of the quantity proof takes far the longest, so it starts first.
 SBY ?= sby
 FORMAL_PROOFS := side_qty_move side_shape hot_shape side_orders side_qty_fill side_qty_add \
-  side_qty_sub side_qty_same path_retire
+  side_qty_sub side_qty_same path_retire pub_wait
 FORMAL_JOBS ?= 2
 FORMAL_TIME ?= 3600
 
