@@ -35,7 +35,7 @@ module ob_pub_props (
 
   // RESULT BUSES
   logic [ColdLatency-1:0] cold_owed;
-  logic [HotLatency-1:0] hot_owed;
+  logic [ HotLatency-1:0] hot_owed;
 
   always @(posedge clk) begin
     if (book_rst) begin
