@@ -30,9 +30,12 @@ def one_dir(pattern):
 
 def timing_report(path):
     figures = {}
+    seen = set()
     patterns = {
         "slack": re.compile(r"^slack (\w+) (setup|hold) worst (-?[0-9.]+(?:e[+-]?\d+)?) "
                             r"total (-?[0-9.]+(?:e[+-]?\d+)?)$"),
+        "ports": re.compile(r"^ports without delay inputs (\d+) outputs (\d+)$"),
+        "endpoints": re.compile(r"^endpoints unclocked (\d+) unconstrained (\d+)$"),
         "nets": re.compile(r"^nets routed (\d+) unrouted (\d+)$"),
         "cells": re.compile(r"^cells standard (\d+) macros (\d+)$"),
         "area": re.compile(r"^area standard ([0-9.]+) macros ([0-9.]+) core ([0-9.]+)$"),
@@ -48,12 +51,20 @@ def timing_report(path):
                 break
         else:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        key = match.groups()[:2] if name == "slack" else name
+        if key in seen:
+            raise ReportError(f"{path}:{number}: '{line}' repeats a figure")
+        seen.add(key)
         if name == "slack":
             corner, check, worst, total = match.groups()
             # STA gives an infinite slack where no path is timed.
             if abs(float(worst)) > 1e20:
                 raise ReportError(f"{path}:{number}: no timed path for {check} at {corner}")
             figures[(corner, check)] = (float(worst), float(total))
+        elif name == "ports":
+            figures["inputs_no_delay"], figures["outputs_no_delay"] = map(int, match.groups())
+        elif name == "endpoints":
+            figures["unclocked"], figures["unconstrained"] = map(int, match.groups())
         elif name == "nets":
             figures["routed"], figures["unrouted"] = map(int, match.groups())
         elif name == "cells":
@@ -64,7 +75,7 @@ def timing_report(path):
         else:
             figures["utilization"] = float(match.group(1))
     wanted = [(c, k) for c in CORNERS for k in CHECKS]
-    wanted += ["routed", "cells", "cell_area", "utilization"]
+    wanted += ["inputs_no_delay", "unclocked", "routed", "cells", "cell_area", "utilization"]
     for key in wanted:
         if key not in figures:
             raise ReportError(f"{path}: no figure for {key}")
@@ -118,6 +129,11 @@ def summarize(run):
     figures["unit"], figures["config"] = match.groups()
 
     misses = []
+    if figures["inputs_no_delay"] or figures["outputs_no_delay"]:
+        misses.append(f"{figures['inputs_no_delay']} inputs and "
+                      f"{figures['outputs_no_delay']} outputs without a port delay")
+    if figures["unclocked"]:
+        misses.append(f"{figures['unclocked']} registers without a clock")
     if figures["unrouted"]:
         misses.append(f"{figures['unrouted']} unrouted nets")
     if figures["drc"]:
@@ -136,6 +152,7 @@ def main(runs):
         return 1
     # A commit marked + had changes to the RTL beside it.
     header = ("unit", "config", "cells", "macros", "area um2", "util %", "nets", "unrouted", "DRC",
+              "unconstrained",
               "WC setup WNS/TNS", "WC hold WNS/TNS", "BC setup WNS/TNS", "BC hold WNS/TNS",
               "min", "peak GB", "commit")
     print(" | ".join(header))
@@ -152,7 +169,8 @@ def main(runs):
         row = [figures["unit"], figures["config"], str(figures["cells"]), str(figures["macros"]),
                f"{figures['cell_area'] + figures['macro_area']:.0f}",
                f"{figures['utilization']:.1f}", str(figures["routed"]),
-               str(figures["unrouted"]), str(figures["drc"])] + slacks
+               str(figures["unrouted"]), str(figures["drc"]),
+               str(figures["unconstrained"])] + slacks
         row += [f"{figures['seconds'] / 60:.0f}", f"{figures['peak_kb'] / 1048576:.1f}",
                 figures["commit"]]
         print(" | ".join(row))

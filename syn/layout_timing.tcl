@@ -25,6 +25,23 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# CONSTRAINTS
+# Every port must carry the SDC's delay and every register a clock, or the
+# slack above leaves paths out. check_timing_cmd takes its flags in the order
+# input delay, output delay, multiple clocks, no clock, unconstrained
+# endpoints, loops and generated clocks, and lists the objects of each error.
+proc timing_errors {flags} {
+  set count 0
+  foreach error [sta::check_timing_cmd {*}$flags] {
+    incr count [expr {[llength $error] - 1}]
+  }
+  return $count
+}
+puts $report [format "ports without delay inputs %d outputs %d" \
+  [timing_errors {1 0 0 0 0 0 0}] [timing_errors {0 1 0 0 0 0 0}]]
+puts $report [format "endpoints unclocked %d unconstrained %d" \
+  [timing_errors {0 0 0 1 0 0 0}] [timing_errors {0 0 0 0 1 0 0}]]
+
 # ROUTING
 # A net with two or more pins and no wire is unrouted.
 set block [ord::get_db_block]
