@@ -72,7 +72,7 @@ synth-unit: | $(BUILD)
 # The layout configuration, unit by unit, for example make pnr-unit UNIT=ob_csr
 # or make pnr-unit UNIT=ob_hot_engine CFG=pnr_reduced
 pnr: | $(BUILD)
-	$(MAKE) -C syn layout BUILD=$(abspath $(BUILD))/syn $(if $(UNITS),LAYOUT_UNITS="$(UNITS)")
+	$(MAKE) -C syn layout BUILD=$(abspath $(BUILD))/syn $(if $(UNITS),LAYOUT_UNITS="$(UNITS)") $(if $(RESUME),RESUME=1)
 
 pnr-unit: | $(BUILD)
 	$(MAKE) -C syn layout-unit BUILD=$(abspath $(BUILD))/syn UNIT=$(UNIT) $(if $(CFG),LAYOUT_CFG=$(CFG)) $(if $(RESUME),RESUME=1)

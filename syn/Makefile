@@ -128,8 +128,9 @@ parts-report:
 # make layout runs the list below, one after another. A unit past 40,000 cells
 # is listed as unit:pnr_reduced and laid out at the reduced size that
 # OB_CFG_PNR_REDUCED sets. ob_hot stands in the list as one of its two
-# engines, which are alike. RESUME=1 keeps the folder of an unfinished run and
-# goes on from its last finished step.
+# engines, which are alike. RESUME=1 keeps the folder of an earlier run and
+# goes on from its last finished step on the RTL copied into that folder, so
+# a finished run is only timed and reported again.
 LAYOUT_UNITS ?= ob_migr ob_csr ob_rebuild ob_pub ob_ingress \
                 ob_idir:pnr_reduced ob_hzd:pnr_reduced ob_otab:pnr_reduced \
                 ob_rescan:pnr_reduced ob_cold:pnr_reduced ob_hot_engine:pnr_reduced
@@ -151,18 +152,17 @@ layout:
 layout-unit:
 	test -n "$(UNIT)" || { echo "ERROR: UNIT is not set"; exit 1; }
 	test -f $(RTL)/$(UNIT).v || { echo "ERROR: no $(UNIT).v in $(RTL)"; exit 1; }
-ifeq ($(RESUME),)
-	rm -rf $(layout_dir)
-	mkdir -p $(layout_dir)
-	cp -r $(RTL) $(layout_dir)/rtl
-	git -C $(RTL) log -1 --format=%H -- . > $(layout_dir)/commit.txt 2>/dev/null || echo unknown > $(layout_dir)/commit.txt
-	git -C $(RTL) status --porcelain -- . >> $(layout_dir)/commit.txt 2>/dev/null || true
-else
-	test -f $(layout_dir)/commit.txt || { echo "ERROR: no run to resume in $(layout_dir)"; exit 1; }
-endif
+	@if [ -n "$(RESUME)" ] && [ -f $(layout_dir)/commit.txt ]; then \
+	  echo "Resuming $(layout_dir) on the RTL of `head -1 $(layout_dir)/commit.txt`"; \
+	else \
+	  rm -rf $(layout_dir) && mkdir -p $(layout_dir) && \
+	  cp -r $(RTL) $(layout_dir)/rtl && \
+	  $(commit_of) > $(layout_dir)/commit.txt; \
+	fi
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk OB_CFG=$(LAYOUT_CFG) \
 	  OB_TOP=$(UNIT) OB_RTL=$(layout_dir)/rtl WORK_HOME=$(layout_dir) \
 	  NUM_CORES=$(CORES) TMPDIR=/tmp finish
+	rm -f $(layout_dir)/reports/asap7/*/base/layout_timing.rpt
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk OB_CFG=$(LAYOUT_CFG) \
 	  OB_TOP=$(UNIT) OB_RTL=$(layout_dir)/rtl WORK_HOME=$(layout_dir) \
 	  NUM_CORES=$(CORES) TMPDIR=/tmp RUN_SCRIPT=$(SYN)/layout_timing.tcl RUN_LOG_NAME_STEM=7_layout_timing run \
