@@ -88,20 +88,6 @@ module ob_wait_props (
   assign credit_depth_ret = {1'b0, iss_credit};
   assign credit_bbo_ret   = {1'b0, iss_credit};
 
-  // C2 HANDSHAKE
-  // C2 keeps its operation until ob_hzd takes it (a_wait_c2_hold).
-  logic c2_wait;
-  logic [`OB_OP_W-1:0] c2_op;
-  logic c2_park;
-
-  always @(posedge clk) begin
-    c2_wait <= !book_rst && chk_valid && !chk_ready;
-    c2_op   <= chk_op;
-    c2_park <= chk_park;
-  end
-
-  assume property (@(posedge clk) !c2_wait || (chk_valid && chk_op == c2_op && chk_park == c2_park));
-
   // OPERATION FORMATS
   // Buckets lie in range, and only C2 brings messages. A message can name
   // one instrument past the configured ones, which is rejected and still
@@ -135,6 +121,30 @@ module ob_wait_props (
   assume property (@(posedge clk)
       !fill_req_valid || (!fill_req_op[`OB_OP_IS_MSG] && fill_req_op[`OB_OP_KIND] == `OB_K_FILL));
   assume property (@(posedge clk) !chk_valid || chk_op[`OB_OP_IS_MSG]);
+
+  // C2 HANDSHAKE
+  // C2 keeps its operation until ob_hzd takes it, apart from the row use,
+  // which follows the binding, and the parking, which a marked point ends
+  // (a_wait_c2_hold).
+  logic c2_wait;
+  logic [`OB_OP_W-1:0] c2_op;
+  logic c2_park;
+  logic [`OB_OP_W-1:0] held_fields;
+
+  always_comb begin
+    held_fields = read_fields;
+    held_fields[`OB_OP_REJ] = '0;
+    held_fields[`OB_OP_USE_ROW] = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    c2_wait <= !book_rst && chk_valid && !chk_ready;
+    c2_op   <= chk_op;
+    c2_park <= chk_park;
+  end
+
+  assume property (@(posedge clk)
+      !c2_wait || (chk_valid && ((chk_op ^ c2_op) & held_fields) == '0 && (!chk_park || c2_park)));
 
   // MIGRATION
   // One migration at a time, as ob_migr runs them. From its start every
