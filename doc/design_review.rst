@@ -611,6 +611,24 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        specification gives the cycle in which each instrument is passed.
      - ``rd_reset_stale``, ``rd_reset_poll``, ob_pub unit bench (book
        reset under traffic) and checker (``a_rd_answer``)
+   * - R54
+     - With refills open and 60% of the messages on one engine, a hot
+       message waits two cycles in the issue pick: in the first frame its
+       own instrument (issued in the frame before) or the late read of the
+       operation ahead holds it, and a fill or a walk visit takes that
+       frame. In the next one the visit reads late or a fill takes the
+       slot, or the frame rules hold it again. With the 13 cycles of the
+       path this gives 15 against the limit of 14, for 16 of 9,999 hot
+       m_bbo records of ``rate_rescan_latency``. A probe of ob_hzd, run
+       outside the repository, shows these waits in the slots that the
+       pick gave each held message. Its count of them was not made exact,
+       because it may also count a message held while the issue queue was
+       full.
+     - serious
+     - Not fixed. The pick needs a rule that keeps a fill or a visit off a
+       frame whose late read would hold a hot message that has already
+       waited a cycle, within the starvation bound of the rebuild.
+     - ``rate_rescan_latency`` (known)
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions
