@@ -612,6 +612,24 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - ``rd_reset_stale``, ``rd_reset_poll``, ob_pub unit bench (book
        reset under traffic) and checker (``a_rd_answer``)
    * - R54
+     - With refills open and 60% of the messages on one engine, a hot
+       message waits two cycles in the issue pick: in the first frame its
+       own instrument (issued in the frame before) or the late read of the
+       operation ahead holds it, and a fill or a walk visit takes that
+       frame. In the next one the visit reads late or a fill takes the
+       slot, or the frame rules hold it again. With the 13 cycles of the
+       path this gives 15 against the limit of 14, for 16 of 9,999 hot
+       m_bbo records of ``rate_rescan_latency``. A probe of ob_hzd, run
+       outside the repository, shows these waits in the slots that the
+       pick gave each held message. Its count of them was not made exact,
+       because it may also count a message held while the issue queue was
+       full.
+     - serious
+     - Not fixed. The pick needs a rule that keeps a fill or a visit off a
+       frame whose late read would hold a hot message that has already
+       waited a cycle, within the starvation bound of the rebuild.
+     - ``rate_rescan_latency`` (known)
+   * - R55
      - A marker finds a backlog of i in the FIFO, the issue queue or the
        check stages (R42, R49). The backlog reaches C2 at one message per
        cycle and fills the replay queue before the copy is written, so C2
@@ -641,7 +659,7 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        model`` (migration_pipe with a backlog behind the FIFO head and
        ``BUDGET_LIMIT``, migration with a backlog in the issue queue and a
        second marker)
-   * - R55
+   * - R56
      - ``migr_order_age`` holds ``m_depth`` so that the unbind of
        instrument 1 stays open while a second marker requests 1 again, and
        then reads BIND 0 and BIND 1 until one is bound. The unbind takes its
@@ -656,7 +674,7 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        then 1 on engine 1) is the specification's and the migration
        model's.
      - ``migr_order_age``
-   * - R56
+   * - R57
      - An instrument takes every message at the rated input while one of
        its sides needs a refill. A fill never goes ahead of a message of its
        own instrument and waits while one is between C0 and issue, so it
