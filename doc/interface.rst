@@ -926,10 +926,11 @@ A request in cycle t (``s_bbo_rd_valid`` high) returns
 ``m_bbo_rd_valid`` high in cycle t+2 with ``m_bbo_rd_data`` in the m_bbo
 layout. The answer is the last ``m_bbo`` record of the instrument that was
 queued for output before cycle t, so bid and ask always come from one update.
-A record is queued before it appears on ``m_bbo``, so the port can show a
-record that ``m_bbo`` has not presented yet, never one older than the last
-record presented. A request that meets the queuing of a record of the same
-instrument in cycle t returns the older record. The stale bit of the answer
+A record is queued no later than the cycle in which ``m_bbo`` first
+presents it, so the port can show a record that ``m_bbo`` has not presented
+yet. A request that meets the queuing of a record of the same instrument in
+cycle t returns the older record, also when that record is presented in
+cycle t, and otherwise never one older than the last record presented. The stale bit of the answer
 is the record's stale bit, ORed with the instrument's live stale state
 (stale or snapshot open) in cycle t+1, which is set as soon as a gap, a
 DISABLED reject or a SNAP_BEGIN is checked, ahead of the records. An instrument with no record
