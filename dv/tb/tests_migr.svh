@@ -2225,7 +2225,11 @@ task automatic t_migr_queue_backlog();
     drv_period = 2;
     gen_left = gen_saved;
     hs = epoch_hs;
-    fifo_level(now, at_marker);
+
+    // The high mark is taken alone, because while the FIFO fills it can trail the present
+    // count by a cycle, which fifo_level refuses.
+    csr_read(`OB_A_FIFO_LEVEL, v);
+    at_marker = int'(v[25:16]);
 
     // End of the migration and its figures
     migr_wait_end(count, v, step);
