@@ -503,7 +503,12 @@ their seconds are far above what an idle core gives:
      - 285
      - no error, every cover hit
 
-Their variants with a rule turned off were not run again on these models.
+A run of ``make model`` on these models in the same conditions passed the
+migration model (3,257,068 states, 258 s) and stopped the cycle model and
+the unchanged rescan model at the time-out of 300 s, so that run failed.
+The rescan model had taken 133 s in the earlier run, which points to the
+load of the machine rather than to the size of the models, but the target
+has not been run again on a quiet machine.
 
 The earlier run:
 
