@@ -34,12 +34,12 @@ module ob_migr (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                  credit_ok,
 
-    output wire                  migr_busy,
-    output wire [          15:0] migr_inst,
-    output wire                  migr_pending,
-    output wire                  migr_done,
-    output wire [          15:0] migr_length,
-    output wire [          15:0] migr_stall
+    output wire        migr_busy,
+    output wire [15:0] migr_inst,
+    output wire        migr_pending,
+    output wire        migr_done,
+    output wire [15:0] migr_length,
+    output wire [15:0] migr_stall
 );
 
   localparam integer ENGINES = `OB_ENGINES;
@@ -280,7 +280,7 @@ module ob_migr (
 
   always @(posedge clk) begin
     if (book_rst) begin
-      state_reg <= ST_IDLE;
+      state_reg   <= ST_IDLE;
       written_reg <= {WRITTEN_W{1'b0}};
     end else begin
       if (start) begin
@@ -448,7 +448,9 @@ module ob_migr (
   // The port bound rests on this count, not on the check-stage hold, which a
   // backlog at the marker can lengthen without costing the instrument a slot.
   wire [15:0] iss_inst = iss_op[`OB_OP_INST];
-  wire iss_msg = iss_valid && iss_op[`OB_OP_IS_MSG];
+  // An EPOCH keeps the instrument field of its beat but belongs to no
+  // instrument, so it never counts as an issue of the moving one.
+  wire iss_msg = iss_valid && iss_op[`OB_OP_IS_MSG] && (iss_op[`OB_OP_TYPE] != `OB_T_EPOCH);
   wire inst_issue = iss_msg && (iss_inst == {{(16 - INST_W) {1'b0}}, copy_inst_reg});
   wire next_issue = iss_msg && (iss_inst == {{(16 - INST_W) {1'b0}}, next_inst});
   wire lost = budget_open_reg && !inst_issue && !inst_issue_reg && credit_ok;

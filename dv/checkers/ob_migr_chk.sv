@@ -382,7 +382,7 @@ module ob_migr_chk (
   // a backlog at the marker lengthens it without costing the instrument a
   // slot.
   wire [15:0] iss_inst = iss_op[`OB_OP_INST];
-  wire iss_msg = iss_valid && iss_op[`OB_OP_IS_MSG];
+  wire iss_msg = iss_valid && iss_op[`OB_OP_IS_MSG] && (iss_op[`OB_OP_TYPE] != `OB_T_EPOCH);
   logic open_q;
   logic iss_msg_q;
   logic [15:0] iss_inst_q;
