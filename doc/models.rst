@@ -126,8 +126,9 @@ Migration, cycle by cycle
 -------------------------
 
 ``model/migration_pipe.m`` follows one instrument A between the cold path
-and engine 0, with a second instrument B on the cold path competing for
-issue slots. It is written to the RTL's cycles:
+and engine 0, with a second instrument B on the cold path, or in runs of
+its own on an engine, competing for issue slots. It is written to the
+RTL's cycles:
 
 * a one-entry FIFO head fed at most every other cycle, C0 (where an EPOCH
   flips the hot request), C1 and C2, each moving when the stage ahead
@@ -152,8 +153,17 @@ issue slots. It is written to the RTL's cycles:
   the row from the RAM, and an unbind copy's rows are never forwarded;
 * the drain hold, in which C2 holds A from the cycle the copy has passed
   F+7 to the marked point, and the frame after a replay takes no
-  operation of B that would read the table late in the frame the next
-  replay reads in;
+  operation of B in its first frame that would read the table late in the
+  frame the next replay reads in. A queued operation of B that has lost a
+  frame ignores that reserve, and the replay slips;
+* with B on an engine (no row bank), the margin rules of Issue frames
+  (``ENGINE_MARGIN``): a message of B that found the issue queue empty
+  goes ahead of the copy and the replays once it has lost a frame, and in
+  its first frame no copy, replay or fill that reads late takes the frame
+  when its own read would then be held. These runs have five messages
+  (``HOT_B_MESSAGES``) and no fill, to stay within the run-time limit. The
+  lapse of the rule after two held operations is left out, because it
+  needs three messages of B in lockstep, and so are walk visits;
 * in runs of their own with four messages (``FILL_MESSAGES``), one fill of
   A, offered in either of the last two cycles before a start can come. It
   takes a frame that nothing else uses, reads no table,
@@ -162,7 +172,8 @@ issue slots. It is written to the RTL's cycles:
   nine-frame clearance (``COPY_WAITS_FILL``).
 
 It checks that every book stage sees the book version its stream position
-needs, the side of the marked point of every operation, record order, the
+needs, that such a message of B never loses two frames, the side of the
+marked point of every operation, record order, the
 drain of the old path at the copy, that an operation held in C2 keeps the
 path it shows, the check-stage stall per migration without a backlog, the
 issue cycles each migration costs A (below), and in the every-message run
@@ -471,9 +482,47 @@ Counterexamples and tests
      - ``migr_unbind_replay``: EPOCH unbinding a hot instrument, then
        messages of it every two cycles, so that replays follow the copy as
        closely as the rules allow.
+   * - migration_pipe, ``ENGINE_MARGIN`` false
+     - With B on an engine, a copy or a replay that reads late takes the
+       frame of a message of B that found the issue queue empty, and its
+       late read holds that message's read in the next frame, so it loses
+       two frames.
+     - ``rate_rescan_latency`` and ``a_engine_wait`` of ob_hzd_chk, which
+       see the same case with fills and walk visits.
 
 Runs
 ----
+
+The last ``make model`` run, after the margin rules for engine messages of
+B were added to migration_pipe, passed on a machine whose load stood near
+25 on 8 cores. The seconds are wall-clock time of each check:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - states
+     - seconds
+     - result
+   * - migration
+     - 3,257,068
+     - 135
+     - no error, every cover hit
+   * - migration_pipe
+     - 3,401,315
+     - 200
+     - no error, every cover hit
+   * - rescan
+     - 1,033,056
+     - 134
+     - no error, every cover hit
+   * - migration_pipe, ``ENGINE_MARGIN`` false
+     - 605,477
+     - 7
+     - counterexample, engine message of B lost two frames
+
+The other nine variants gave their expected counterexamples in the same
+run.
 
 Figures from one run of ``make model`` on the models before the runs with a
 backlog, with the order by age in the migration model, on one core

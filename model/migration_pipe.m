@@ -39,6 +39,16 @@ const
   -- nine-frame clearance. With false, the copy waits only for messages.
   COPY_WAITS_FILL : true;
 
+  -- Whether a queued message of B that has lost a frame ignores the replay
+  -- reserve, and a message of B on an engine that finds the issue queue
+  -- empty keeps its one frame of margin: it goes first once it has lost a
+  -- frame, and a copy, replay or fill that reads late does not take its
+  -- first frame when its own read would then be held.
+  ENGINE_MARGIN : true;
+
+  -- Messages of a run with B on an engine, which has no fill
+  HOT_B_MESSAGES : 5;
+
 type
   seq_t : 0..SEQ_MAX;
   source_t : enum { IN_NONE, IN_A, IN_B, IN_EPOCH };
@@ -58,6 +68,8 @@ type
     bank : 0..1;
     seq : seq_t;
     hot : boolean;        -- path taken from the binding at C2
+    first : boolean;      -- an engine message of B that found the queue empty
+    waited : boolean;     -- a message of B that has lost a frame
   end;
 
   flight_t : record
@@ -99,6 +111,7 @@ var
   a_last_copy : boolean;       -- that was the copy
   a_last_fill : boolean;       -- that was a fill
   b_since : 0..2;
+  b_hot : boolean;             -- B is on an engine and uses no row
 
   flight : array [0..NUM_FLIGHT-1] of flight_t;
 
@@ -186,11 +199,16 @@ begin
 end;
 
 -- START
-ruleset every_message : boolean; with_fill : boolean; with_backlog : boolean do
+ruleset every_message : boolean; with_fill : boolean; with_backlog : boolean;
+        with_hot_b : boolean do
 startstate "book reset"
 begin
+  -- B takes no message in the every-message runs, so only the others
+  -- put it on an engine, and only without a fill to stay within the
+  -- run-time limit.
+  b_hot := with_hot_b & !every_message & !with_fill;
   phase := 0;
-  messages_left := with_fill ? FILL_MESSAGES : NUM_MESSAGES;
+  messages_left := with_fill ? FILL_MESSAGES : (b_hot ? HOT_B_MESSAGES : NUM_MESSAGES);
   fills_left := with_fill ? NUM_FILLS : 0;
   fill_flying := false;
   fill_seq := 0;
@@ -297,6 +315,10 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
   var c2_stuck : boolean;
   var marked : boolean;
   var issued_fill : boolean;
+  var first : boolean;
+  var first_waited : boolean;
+  var due : boolean;
+  var guard : boolean;
   begin
     start_phase := migr_phase;
     start_replay := replay_count;
@@ -403,6 +425,14 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
     hold := DRAIN_HOLD & start_phase = MIGR_REPLAY & copy_written;
     reserve := hold & last_replay & start_replay > 0;
 
+    -- A first entry of B that has lost a frame goes ahead of the copy and
+    -- the replays, and one in its first frame keeps anything that reads
+    -- late off the frame when its own read would be in the next one.
+    first := start_issue > 0 & issue_q[0].first;
+    first_waited := first & issue_q[0].waited;
+    due := ENGINE_MARGIN & first_waited & b_since >= 2 & !(issue_q[0].bank = phase & last_late);
+    guard := ENGINE_MARGIN & first & !first_waited & issue_q[0].bank != phase;
+
     -- ISSUE
     -- copy first, once A has drained, then a replay, then the oldest queued
     -- operation that may go
@@ -414,8 +444,9 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
     issued_replay := false;
     issued_fill := false;
     row_bank := 2;
+    pick := ISSUE_DEPTH;
 
-    if start_phase = MIGR_PARK & last_row_bank != 0 &
+    if !due & !(guard & last_late) & start_phase = MIGR_PARK & last_row_bank != 0 &
        (a_since >= COPY_CLEAR | !COPY_WAITS_FILL & a_last_fill & a_since >= 2) &
        !exists n : 0..ISSUE_DEPTH-1 do n < start_issue & issue_q[n].source = IN_A endexists then
       if bound then launch(F_UNBIND, 0, false); else launch(F_BIND, 0, true); endif;
@@ -429,8 +460,8 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
       migr_phase := MIGR_REPLAY;
     endif;
 
-    if !issued & start_phase = MIGR_REPLAY & start_replay > 0 & !replay_young &
-       a_may_issue(replay_q[0].bank, bound) then
+    if !issued & !due & start_phase = MIGR_REPLAY & start_replay > 0 & !replay_young &
+       a_may_issue(replay_q[0].bank, bound) & !(guard & replay_q[0].bank != phase) then
       parked := replay_q[0];
       for n : 0..REPLAY_DEPTH-2 do
         if n + 1 < replay_count then replay_q[n] := replay_q[n+1]; endif;
@@ -457,8 +488,9 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
             older_a := true;
           else
             ok := !older_b & b_since >= 2 & !(issue_q[n].bank = phase & last_late) &
-                  last_row_bank != 1 &
-                  !(reserve & issue_q[n].bank != phase & replay_q[0].bank != phase);
+                  (b_hot | last_row_bank != 1) &
+                  (issue_q[n].waited & ENGINE_MARGIN |
+                   !(reserve & issue_q[n].bank != phase & replay_q[0].bank != phase));
             older_b := true;
           endif;
           if ok then pick := n; endif;
@@ -479,10 +511,18 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
           if !entry.hot then row_bank := 0; endif;
         else
           issued_b := true;
-          row_bank := 1;
+          if !b_hot then row_bank := 1; endif;
         endif;
       endif;
     endif;
+
+    -- The first entry of B has its frame now or in the next cycle.
+    if first & !(issued_b & pick = 0) then
+      assert !first_waited "engine message of B lost two frames";
+    endif;
+    for n : 0..ISSUE_DEPTH-1 do
+      if n < issue_count & issue_q[n].source = IN_B then issue_q[n].waited := true; endif;
+    endfor;
 
     -- FILL
     -- A fill of A takes a frame that nothing else uses, never while an
@@ -492,7 +532,7 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
     if fill_now & !issued & fills_left > 0 & start_phase = MIGR_IDLE &
        !(c1.valid & c1.source = IN_A) & !(c2.valid & c2.source = IN_A) &
        !(exists n : 0..ISSUE_DEPTH-1 do n < start_issue & issue_q[n].source = IN_A endexists) &
-       a_may_issue(1 - phase, bound) then
+       a_may_issue(1 - phase, bound) & !(guard & last_late) then
       launch(F_OP, next_seq, bound);
       fill_flying := true;
       fill_seq := next_seq;
@@ -578,6 +618,8 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
         issue_q[issue_count].bank := c2.bank;
         issue_q[issue_count].seq := c2.seq;
         issue_q[issue_count].hot := c2.source = IN_A & bound;
+        issue_q[issue_count].first := b_hot & c2.source = IN_B & issue_count = 0;
+        issue_q[issue_count].waited := false;
         issue_count := issue_count + 1;
       endif;
       undefine c2;
@@ -725,6 +767,10 @@ cover "every-message migration with a backlog reached its marked point"
 
 cover "start waited for an operation of A held in C2"
   start_waited;
+
+cover "engine message of B due while replays wait"
+  issue_count > 0 & issue_q[0].first & issue_q[0].waited & replay_count > 0 &
+  migr_phase = MIGR_REPLAY;
 
 cover "second marker during a migration"
   migr_phase = MIGR_PARK & hot_request = bound |
