@@ -687,6 +687,40 @@ comes a rescan fill or a walk visit that has waited ``OB_STARVE`` (64)
 cycles, the fill first, then the oldest queue candidate, and a fill or a
 walk visit only when no queue candidate can go.
 
+An engine message has one cycle of margin on its 14-cycle limit, which the
+pick may spend once but never twice. We protect every engine message that
+arrives from C2 while the issue queue is empty with two rules:
+
+* A candidate that reads late takes the cycle after its frame, which is the
+  read cycle of the next frame when the next frame's phase equals the
+  waiting message's bank. While such a message is the arriving candidate
+  and its bank equals ``phase`` (the next frame's phase), no copy, replay,
+  fill or walk visit that reads late takes the frame, urgent or not.
+  Copies and fills read no table, so they read late exactly when the
+  operation of frame F-1 is late.
+* If the message still loses its first frame, it lands in queue entry 0
+  with ``due_reg`` set. In its next frame it goes ahead of the copy, the
+  replays, fills and walk visits, and like every queued message it ignores
+  the replay reserve (Replay queue).
+
+The message is then on the issue bus in the cycle after it arrives or the
+one after that, as long as both credit counters are above zero. Engine
+messages of one bank two cycles apart can take every read of that bank, so
+the first rule could hold a walk visit or a replay of that bank for as long
+as they last. The rule therefore lapses (``guard_spent``) once it has held
+internal work back twice with no internal operation taken in between, and
+comes back when one is taken. A message that arrives while it has lapsed,
+or that finds the queue occupied, can lose two frames.
+
+Until the rule lapses, an operation it holds back loses two frames to it
+when it reads the table (a walk visit or a replay, whose early frame the
+message's late read then holds) and one when it does not (a copy or a
+fill), and it loses one more to a message that has lost a frame. A message
+that has lost a frame only arises when something else took that frame, so
+the second rule starves nothing. A walk request therefore waits at most
+``OB_STARVE`` + 7 cycles: two behind a late read and a copy, four behind
+the first rule and one behind the second.
+
 A fill also waits while an operation of its instrument is in C1, on the C2
 output, in the issue queue or in the replay queue. ob_check gives the C1
 instrument (``chk_next_valid``, ``chk_next_inst``) for this, because an
@@ -742,8 +776,15 @@ takes every message would refill the queue as fast as its replays leave it.
 The hold lasts two cycles per queued operation, because the frame after a
 replay is kept for the next one (``replay_reserve``). In that frame no walk
 visit is taken, and no operation whose table read would land in the next
-frame while the replay reads in it, nor one on the replay's row bank. A
-full queue therefore drains in 32 cycles while output credits last.
+frame while the replay reads in it, nor one on the replay's row bank. The
+exception is a queued message, which is of another instrument and has
+already lost a frame, so it goes and the next replay slips a frame. A
+replay also slips behind the two rules for engine messages in Issue
+frames. A full queue
+drains in 32 cycles while output credits last and no other instrument's
+message issues. With a full queue the check stage holds the stream behind
+the next message of i, so only the eight issue-queue entries can cost the
+drain a frame each.
 
 The stall figure of a migration (``migr_stall``, MIGR_WORST bits 31:16) is
 not the time C2 waits but the issue cycles the migration costs its

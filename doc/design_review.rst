@@ -306,8 +306,9 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        operations of other instruments, and the epoch in force at C0 is the
        one of its place in the instrument's order.
      - ``rescan_epoch``, ``rescan_epoch_hot``, and the latency of
-       ``rate_rescan_latency``, which still misses the hot limit with the
-       fix (worst 15 cycles, 4 of 10,042 hot records), cause not found
+       ``rate_rescan_latency``, which still missed the hot limit with this
+       fix alone (worst 15 cycles, 4 of 10,042 hot records) until the
+       issue-pick rules of R54
    * - R32
      - One instrument takes every message while it migrates. Its replays
        and its new messages share its one operation every two cycles, so
@@ -625,10 +626,18 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        because it may also count a message held while the issue queue was
        full.
      - serious
-     - Not fixed. The pick needs a rule that keeps a fill or a visit off a
-       frame whose late read would hold a hot message that has already
-       waited a cycle, within the starvation bound of the rebuild.
-     - ``rate_rescan_latency`` (known)
+     - While an engine message that found the issue queue empty is the
+       arriving candidate, no copy, replay, fill or walk visit that reads
+       late takes a frame whose late read would hold its next one, and once
+       it has lost a frame it goes ahead of all of them (Issue frames). The
+       rule lapses after holding internal work back twice with none going
+       in between, so a walk visit waits at most 71 cycles and a message
+       that arrives then can still wait two. A copy can now slip up to two
+       frames behind such messages, which the 24-cycle copy bound of
+       Migration does not allow for.
+     - ``rate_rescan_latency``, ``rate_hot_latency``, ``a_engine_wait`` of
+       ob_hzd_chk in every top-level test, migration_pipe model with B on
+       an engine
    * - R55
      - A marker finds a backlog of i in the FIFO, the issue queue or the
        check stages (R42, R49). The backlog reaches C2 at one message per
@@ -686,6 +695,26 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        bound then holds from the pause. A fill that takes a slot of its
        own instrument was not built.
      - ``migr_busy_refill``
+   * - R58
+     - During the drain hold of i the frame after a replay is kept for the
+       next replay. A message M of another instrument whose frame that is
+       would read late in the next replay's read cycle, so the reserve
+       holds it, and the next replay takes the frame after by priority.
+       With k replays in M's bank in a row M issues 2k cycles late, which
+       fails the 14-cycle limit at k = 1 and the 24-cycle limit at k = 6,
+       though the Migration section binds M to those limits.
+     - serious
+     - A queued message has already lost a frame, so it ignores the
+       reserve, and the next replay slips a frame instead. An engine
+       message that lost its first frame to the reserve goes ahead of the
+       next replay (R54). With a full replay queue the check stage holds
+       the stream behind the next message of i, so only the eight issue
+       queue entries can make the drain slip. The 64-cycle bound of the
+       marked point in Migration does not allow for those eight frames.
+       ``a_replay_pace`` lets a replay slip only behind a message of
+       another instrument.
+     - ``migr_target``, ``migr_busy_inst``, ``migr_share_100``,
+       ``a_engine_wait``, migration_pipe model
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions

@@ -405,7 +405,10 @@ instrument has passed the first check stage (C0) and not yet issued, and in
 the slot right after one of them issues, so no message of its instrument is
 held back by a fill. A fill that has waited 64 cycles takes the next slot
 it may use ahead of waiting messages of other instruments, which can hold
-one of them back by up to two cycles.
+one of them back by one cycle. It never holds back for a second cycle a
+message on a hot engine that found no message waiting to issue, except in
+the case of Latency and rate where the block has just held back internal
+work twice for such messages.
 
 .. list-table::
    :header-rows: 1
@@ -1544,7 +1547,13 @@ From the handshake of a message to ``m_bbo_tvalid`` of its record, with the
 outputs ready and the input at no more than the rated rate, the latency is at
 most 14 cycles for an instrument bound to a hot engine and at most 24 cycles
 on the cold path. With nothing ahead of it, a record is presented 13 cycles
-after the handshake on either path. Records of both paths enter one queue
+after the handshake on either path. The issue stage may delay a hot
+message by one cycle and never by two, as long as no earlier message is
+waiting to issue when it arrives. Two hot messages of one order-table bank
+arriving two cycles apart can each claim that bank's read, so the block
+lets internal work (a walk visit, fill, copy or replay) pass after it has
+held it back twice for them, and the hot message then waiting can be
+delayed by two cycles. Records of both paths enter one queue
 per stream in the order their operations issued, at most one per cycle, so
 a record never waits behind a record of the other path that issued after
 it, and a record ahead of it in the queue delays it only while that record

@@ -64,6 +64,7 @@ module ob_hzd (
   localparam [COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH[COUNT_W-1:0];
   localparam [CREDIT_W-1:0] CREDIT_INIT = `OB_OUTQ;
   localparam [WAIT_W-1:0] STARVE_LIMIT = `OB_STARVE;
+  localparam [1:0] GUARD_LIMIT = 2'd2;
 
   localparam integer REPLAY_DEPTH = `OB_REPLAY;
   localparam integer REPLAY_W = bits_for(REPLAY_DEPTH - 1);
@@ -90,6 +91,8 @@ module ob_hzd (
   reg [`OB_INST_W-1:0] track_inst_reg   [   1:TRACK_LAST];
   reg [  TRACK_LAST:1] track_copy_reg;
   reg                  iss_replay_reg;  // the operation on the bus is a replay
+  reg                  due_reg;  // entry 0 is an engine message that has lost one frame
+  reg [           1:0] guard_run_reg;  // internal operations held back since one last went
 
   // CANDIDATES
   // Entry 0 is the oldest queued operation and the incoming one is the
@@ -129,6 +132,23 @@ module ob_hzd (
     cand_valid[QUEUE_DEPTH] = chk_valid && !chk_park && !queue_full;
     cand_op[QUEUE_DEPTH]    = chk_op;
   end
+
+  // ENGINE MESSAGE MARGIN
+  // An engine message that reaches C2 with the queue empty has one cycle of
+  // margin on its latency limit. Once it has lost a frame it sits in entry 0
+  // with due_reg set and goes first. Its first frame goes to nothing that
+  // reads late while its own read would fall in the cycle that late read
+  // takes, because it would then lose the next frame as well.
+  wire incoming_engine = cand_valid[QUEUE_DEPTH] && chk_op[`OB_OP_IS_MSG] &&
+      (chk_op[`OB_OP_PATH] != `OB_PATH_COLD);
+
+  // Engine messages of one bank two cycles apart take every read of that
+  // bank, so a visit or replay of the bank could wait for as long as they
+  // last. The guard therefore lapses once it has held internal work back
+  // twice without any going in between.
+  wire guard_spent = (guard_run_reg == GUARD_LIMIT);
+  wire guard_next = incoming_engine && (count_reg == {COUNT_W{1'b0}}) && chk_op[`OB_OP_USE_OTAB] &&
+      (chk_op[`OB_OP_BANK] == phase_reg) && !guard_spent;
 
   // OPERATION ON THE BUS (FRAME F-1)
   // The choice made now is presented in the next cycle, frame F, so every
@@ -203,6 +223,11 @@ module ob_hzd (
     replay_reserve
   };
 
+  // A queued operation has lost a frame already, so it ignores the replay
+  // reserve, and the next replay slips a frame instead. Nothing of the
+  // draining instrument is queued while it has replays left.
+  wire [FRAME_W-1:0] frame_unreserved = {frame_state[FRAME_W-1:FS_RESERVE+1], 1'b0};
+
   /* verilator lint_off UNUSEDSIGNAL */
 
   function frame_late;
@@ -266,7 +291,8 @@ module ob_hzd (
 
   always @* begin
     for (young = 0; young < CANDIDATES; young = young + 1) begin
-      cand_ok[young] = cand_valid[young] && frame_ok(cand_op[young], frame_state);
+      cand_ok[young] = cand_valid[young] &&
+          frame_ok(cand_op[young], (young < QUEUE_DEPTH) ? frame_unreserved : frame_state);
       for (old = 0; old < young; old = old + 1) begin
         if (cand_valid[old] && conflict(cand_op[old], cand_op[young])) begin
           cand_ok[young] = 1'b0;
@@ -291,6 +317,7 @@ module ob_hzd (
   );
 
   wire [`OB_OP_W-1:0] head_op = cand_op[pick_index];
+  wire head_due = due_reg && cand_ok[0];
 
   // WALK CANDIDATES
   // A visit of either bank can go in any frame, the one of the phase bank
@@ -364,13 +391,17 @@ module ob_hzd (
     end
   end
 
-  wire copy_ok = copy_req_valid && !copy_busy && (copy_inst_busy == {(TRACK_LAST + 1) {1'b0}}) &&
+  // Copies and fills read no table, so they read late behind a late read.
+  wire copy_fits = copy_req_valid && !copy_busy && (copy_inst_busy == {(TRACK_LAST + 1) {1'b0}}) &&
       (copy_inst_queued == {CANDIDATES{1'b0}}) && frame_ok(copy_req_op, frame_state);
+  wire copy_ok = copy_fits && !(guard_next && slot_held);
 
   // REPLAY CANDIDATE
   // Parked operations go in order once the binding has switched. The frame
   // rules also hold them back until the copy has passed F+7.
-  wire replay_ok = park_release && replay_any && frame_ok(replay_op, frame_state);
+  wire replay_late = replay_op[`OB_OP_USE_OTAB] ? (replay_op[`OB_OP_BANK] != issue_phase) : slot_held;
+  wire replay_fits = park_release && replay_any && frame_ok(replay_op, frame_state);
+  wire replay_ok = replay_fits && !(guard_next && replay_late);
 
   // FILL CANDIDATE
   // A rescan fill needs both output credits like a message. It waits while
@@ -394,18 +425,21 @@ module ob_hzd (
     end
   end
 
-  wire fill_ok = fill_req_valid && !fill_behind && frame_ok(fill_req_op, frame_state);
+  wire fill_fits = fill_req_valid && !fill_behind && frame_ok(fill_req_op, frame_state);
+  wire fill_ok = fill_fits && !(guard_next && slot_held);
   wire fill_urgent = fill_ok && (wait_fill_reg == STARVE_LIMIT);
 
   // SELECTION
-  // Copy, then a replay, then an urgent fill or walk visit, then the queue,
-  // and a fill or walk visit when nothing else can go.
-  wire take_copy = !book_rst && copy_ok;
-  wire take_replay = !book_rst && !copy_ok && replay_ok;
-  wire take_fill = !book_rst && !copy_ok && !replay_ok && fill_ok && (fill_urgent || !head_ok);
-  wire take_walk = !book_rst && !copy_ok && !replay_ok && !take_fill &&
-      (walk_urgent || (walk_fill && !head_ok));
-  wire take_head = !book_rst && !copy_ok && !replay_ok && head_ok && !take_walk && !take_fill;
+  // A due message, then the copy, a replay, an urgent fill or walk visit,
+  // then the queue, and a fill or walk visit when nothing else can go.
+  wire walk_urgent_ok = walk_urgent && !(guard_next && walk_late);
+  wire take_copy = !book_rst && !head_due && copy_ok;
+  wire take_replay = !book_rst && !head_due && !copy_ok && replay_ok;
+  wire take_fill = !book_rst && !head_due && !copy_ok && !replay_ok && fill_ok &&
+      (fill_urgent || !head_ok);
+  wire take_walk = !book_rst && !head_due && !copy_ok && !replay_ok && !take_fill &&
+      (walk_urgent_ok || (walk_fill && !head_ok));
+  wire take_head = !book_rst && head_ok && !take_copy && !take_replay && !take_walk && !take_fill;
   wire take_msg = (take_head && head_op[`OB_OP_IS_MSG]) || take_replay;
   wire take_credit = take_msg || take_fill;
 
@@ -474,6 +508,34 @@ module ob_hzd (
       count_reg <= {COUNT_W{1'b0}};
     end else begin
       count_reg <= count_left + {{(COUNT_W - 1) {1'b0}}, push};
+    end
+  end
+
+  // GUARD COUNT
+  wire fill_wanted = fill_fits && ((wait_fill_reg == STARVE_LIMIT) || !head_ok);
+  wire guard_held = guard_next && (((copy_fits || fill_wanted) && slot_held) ||
+      (replay_fits && replay_late) || (walk_urgent && walk_late));
+  wire take_internal = take_copy || take_replay || take_fill || take_walk;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      guard_run_reg <= 2'd0;
+    end else if (guard_held) begin
+      guard_run_reg <= guard_run_reg + 2'd1;
+    end else if (take_internal) begin
+      guard_run_reg <= 2'd0;
+    end
+  end
+
+  // Only an operation pushed into an empty queue lands in entry 0 without
+  // taking it, and entry 0 changes only when it is taken.
+  always @(posedge clk) begin
+    if (book_rst) begin
+      due_reg <= 1'b0;
+    end else if (push && (count_reg == {COUNT_W{1'b0}})) begin
+      due_reg <= incoming_engine;
+    end else if (take_entry[0]) begin
+      due_reg <= 1'b0;
     end
   end
 

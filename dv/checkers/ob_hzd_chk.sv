@@ -27,7 +27,8 @@ module ob_hzd_chk (
     input logic                      iss_valid,
     input logic [      `OB_OP_W-1:0] iss_op,
     input logic                      phase,
-    input logic [               7:0] inflight
+    input logic [               7:0] inflight,
+    input logic                      guard_spent
 );
 
   // F to F+7, the frames counted in flight
@@ -36,8 +37,9 @@ module ob_hzd_chk (
   // Operations accepted and not yet presented: the queue and the issue register
   localparam int PendingMax = 9;
   // Cycles a walk request can wait: the starvation limit, one cycle behind a
-  // late read and one behind a copy
-  localparam int WalkWaitMax = `OB_STARVE + 2;
+  // late read, one behind a copy, four behind the late-read guard of ob_hzd
+  // before it lapses and one behind a message that has lost a frame
+  localparam int WalkWaitMax = `OB_STARVE + 7;
 
   // Nothing is checked before the first book_rst, because the state is
   // random until then.
@@ -396,13 +398,55 @@ module ob_hzd_chk (
   else $error("ob_hzd_chk a_credit_issue: message or fill issued without credit");
 
   // During the hold the replays leave two cycles apart while output credits
-  // last, so the hold lasts two cycles per parked operation. The credits
-  // here count at the bus, up to two operations behind the issue stage.
+  // last, so the hold lasts two cycles per parked operation. A replay slips
+  // only behind a message of another instrument, which takes its frame or
+  // holds its read. The credits here count at the bus, up to two operations
+  // behind the issue stage.
+  wire other_msg = iss_msg && !iss_replay;
+  int replay_gap;  // cycles since the last replay or message of another instrument
+
+  always_ff @(posedge clk) begin
+    if (book_rst || !park_hold) replay_gap <= -1;
+    else if (iss_replay || (other_msg && replay_gap >= 0)) replay_gap <= 0;
+    else if (replay_gap >= 0 && replay_gap < 7) replay_gap <= replay_gap + 1;
+  end
+
   a_replay_pace :
   assert property (@(posedge clk) disable iff (idle)
-      iss_replay && park_hold && parked_left != 0 && credit_depth > 2 && credit_bbo > 2 |->
-      ##2 iss_replay)
+      park_hold && parked.size() != 0 && credit_depth > 2 && credit_bbo > 2 |->
+      replay_gap < 2 || iss_replay || other_msg)
   else $error("ob_hzd_chk a_replay_pace: replay slipped a frame during the drain hold");
+
+  // ENGINE MESSAGE WAIT
+  // An engine message taken from C2 while the queue is empty is on the bus
+  // in one of the next two cycles while output credits last. The only
+  // exception is a message that arrives when the guard of ob_hzd has
+  // already held internal work back twice and lapsed (guard_spent).
+  wire engine_take = chk_take && chk_op[`OB_OP_IS_MSG] && chk_op[`OB_OP_PATH] != `OB_PATH_COLD;
+  wire queue_empty = pending_count == ((iss_from_queue && match_index >= 0) ? 1 : 0);
+  logic [2:1] fresh_valid;
+  logic [`OB_OP_W-1:0] fresh_op[1:2];
+
+  always_ff @(posedge clk) begin
+    if (book_rst) begin
+      fresh_valid <= '0;
+    end else begin
+      fresh_valid[1] <= engine_take && queue_empty && !guard_spent && credit_depth > 2 &&
+          credit_bbo > 2;
+      fresh_valid[2] <= fresh_valid[1] && !(iss_valid && iss_op == fresh_op[1]);
+    end
+    fresh_op[1] <= chk_op;
+    fresh_op[2] <= fresh_op[1];
+  end
+
+  a_engine_wait :
+  assert property (@(posedge clk) disable iff (idle)
+      fresh_valid[2] |-> iss_valid && iss_op == fresh_op[2])
+  else $error("ob_hzd_chk a_engine_wait: engine message of %0d waited more than one cycle",
+              fresh_op[2][`OB_OP_INST]);
+
+  c_engine_wait :
+  cover property (@(posedge clk) disable iff (idle) fresh_valid[2]);
 
   // IN-FLIGHT COUNT
   logic [TrackStages-2:0] issue_history;
@@ -446,5 +490,6 @@ bind ob_hzd ob_hzd_chk u_hzd_chk (
     .iss_valid       (iss_valid),
     .iss_op          (iss_op),
     .phase           (phase),
-    .inflight        (inflight)
+    .inflight        (inflight),
+    .guard_spent     (guard_spent)
 );
