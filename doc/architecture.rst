@@ -1443,6 +1443,14 @@ both. The sub acts before the add, which matters only at one key. An insert
 into a full array drops the worst entry and sets the cutoff to it, and a key
 worse than every entry of a full array sets the cutoff to itself.
 
+Quantity and count are kept at the widths of the beyond counters (51 and 19
+bits), which hold every order the table can, so an entry always carries the
+true total of its collected orders and a sub never finds too little. The
+head is pinned to the level fields as it is read (``head_over`` when the
+quantity is above 2^32-1 or the count above 65,535). The pin is formed from
+the head registers alone, so the wider adder drives only the entry registers
+and the update chain gains a few carry levels and loses the pin muxes.
+
 Fills
 ~~~~~
 

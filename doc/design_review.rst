@@ -686,6 +686,21 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        bound then holds from the pause. A fill that takes a slot of its
        own instrument was not built.
      - ``migr_busy_refill``
+   * - R58
+     - Two beyond ADDs of 0x8000_0000 at one price are collected, so the
+       refill entry was pinned at 2^32-1 and marked. A DELETE of one of them
+       during the fills took the entry to 0x7FFF_FFFF with the mark kept,
+       and the fill appended that quantity with a LEVEL_OVER fault, where
+       the live total is 0x8000_0000 with no fault. An entry pinned at
+       65,535 orders and then subbed to zero was removed while its orders
+       remained.
+     - serious (wrong published level, in a corner)
+     - The refill array keeps each entry at the beyond counter widths with
+       no mark, and the pin and LEVEL_OVER are formed at the head as it is
+       appended. A pinned fill takes the pinned values out of the beyond
+       counters, as the model does.
+     - ``refill_pin_sub``, ``refill_pin_sub_hot``, ``refill_field_limit``,
+       rescan unit bench (``pin_sub``)
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions

@@ -399,6 +399,16 @@ fill appends nothing when the side already keeps 64 levels or nothing is
 left in the array. The refill ends with the last of these fills, or with the
 fill that takes the last collected price.
 
+A fill appends the total quantity and count of the live orders at its price
+as the fill reaches the book, so every change made after the price was
+collected is included. When that total passes a level field (quantity above
+2^32-1 or more than 65,535 orders), the level is appended pinned at the limit
+and the fill is an integrity fault with cause LEVEL_OVER. The pinned quantity
+and count are what leave the beyond counters, and the excess stays in them
+until the CLEAR or SNAP_BEGIN that ends the fault. A total within the fields
+is appended as it is, with no fault, even when the price passed a limit
+earlier in the scan.
+
 Fills use the issue slots that messages leave, and a fill never goes ahead
 of a message of its own instrument. A fill waits while a message of its
 instrument has passed the first check stage (C0) and not yet issued, and in

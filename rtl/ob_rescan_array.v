@@ -29,15 +29,16 @@ module ob_rescan_array (
   // SIZES
   localparam integer N = `OB_LEVELS;
   localparam integer COUNT_W = `OB_LEVEL_W + 1;
+  localparam integer QTY_W = `OB_BQTY_W;
+  localparam integer CNT_W = `OB_BCNT_W;
   localparam [31:0] QTY_MAX = 32'hFFFF_FFFF;
   localparam [15:0] CNT_MAX = 16'hFFFF;
 
   // STATE
   reg [N-1:0] valid_reg;  // thermometer from entry 0
   reg [31:0] key_reg[0:N-1];
-  reg [31:0] qty_reg[0:N-1];
-  reg [15:0] cnt_reg[0:N-1];
-  reg [N-1:0] over_reg;  // the entry was pinned at a field limit
+  reg [QTY_W-1:0] qty_reg[0:N-1];  // beyond counter widths
+  reg [CNT_W-1:0] cnt_reg[0:N-1];
   reg [COUNT_W-1:0] count_reg;
   reg cut_valid_reg;
   reg [31:0] cut_key_reg;
@@ -73,52 +74,49 @@ module ob_rescan_array (
   // and an add at one key meet on one entry, and the add unit then applies
   // their net change in a single adder, so only one carry chain lies between
   // the compares and the shift.
-  reg [31:0] sub_old_qty;
-  reg [15:0] sub_old_cnt;
-  reg [31:0] add_old_qty;
-  reg [15:0] add_old_cnt;
-  reg sub_old_over;
+  reg [QTY_W-1:0] sub_old_qty;
+  reg [CNT_W-1:0] sub_old_cnt;
+  reg [QTY_W-1:0] add_old_qty;
+  reg [CNT_W-1:0] add_old_cnt;
 
   always @* begin
-    sub_old_qty = 32'd0;
-    sub_old_cnt = 16'd0;
-    add_old_qty = 32'd0;
-    add_old_cnt = 16'd0;
-    sub_old_over = 1'b0;
+    sub_old_qty = {QTY_W{1'b0}};
+    sub_old_cnt = {CNT_W{1'b0}};
+    add_old_qty = {QTY_W{1'b0}};
+    add_old_cnt = {CNT_W{1'b0}};
     for (entry = 0; entry < N; entry = entry + 1) begin
-      sub_old_qty = sub_old_qty | (qty_reg[entry] & {32{sub_match[entry]}});
-      sub_old_cnt = sub_old_cnt | (cnt_reg[entry] & {16{sub_match[entry]}});
-      add_old_qty = add_old_qty | (qty_reg[entry] & {32{add_match[entry]}});
-      add_old_cnt = add_old_cnt | (cnt_reg[entry] & {16{add_match[entry]}});
-      sub_old_over = sub_old_over | (over_reg[entry] & sub_match[entry]);
+      sub_old_qty = sub_old_qty | (qty_reg[entry] & {QTY_W{sub_match[entry]}});
+      sub_old_cnt = sub_old_cnt | (cnt_reg[entry] & {CNT_W{sub_match[entry]}});
+      add_old_qty = add_old_qty | (qty_reg[entry] & {QTY_W{add_match[entry]}});
+      add_old_cnt = add_old_cnt | (cnt_reg[entry] & {CNT_W{add_match[entry]}});
     end
   end
 
-  // sub unit, pinned at zero
-  wire sub_qty_under = sub_old_qty < sub_qty;
-  wire sub_cnt_under = (sub_old_cnt == 16'd0) && sub_cnt;
-  wire sub_cnt_spent = sub_old_cnt <= {15'd0, sub_cnt};  // no order left after the sub
-  wire sub_short = sub_qty_under || sub_cnt_under;
-  wire [31:0] sub_new_qty = sub_qty_under ? 32'd0 : sub_old_qty - sub_qty;
-  wire [15:0] sub_new_cnt = sub_cnt_under ? 16'd0 : sub_old_cnt - {15'd0, sub_cnt};
+  wire [QTY_W-1:0] sub_wide_qty = {{(QTY_W - 32) {1'b0}}, sub_qty};
+  wire [QTY_W-1:0] add_wide_qty = {{(QTY_W - 32) {1'b0}}, add_qty};
 
-  // add unit, pinned at the field limits
-  // A pinned entry is marked, and the fill that appends it faults the side
-  // with LEVEL_OVER. The mark stays through later changes, because the entry
-  // no longer holds the true total, so a sub that then finds too little is
-  // pinned at zero and is no array fault.
+  // sub unit, pinned at zero
+  wire sub_qty_under = sub_old_qty < sub_wide_qty;
+  wire sub_cnt_under = (sub_old_cnt == {CNT_W{1'b0}}) && sub_cnt;
+  wire sub_cnt_spent = sub_old_cnt <= {{(CNT_W - 1) {1'b0}}, sub_cnt};  // no order left
+  wire sub_short = sub_qty_under || sub_cnt_under;
+  wire [QTY_W-1:0] sub_new_qty = sub_qty_under ? {QTY_W{1'b0}} : sub_old_qty - sub_wide_qty;
+  wire [CNT_W-1:0] sub_new_cnt = sub_cnt_under ? {CNT_W{1'b0}} :
+      sub_old_cnt - {{(CNT_W - 1) {1'b0}}, sub_cnt};
+
+  // add unit
+  // The entries are as wide as the beyond counters, which hold every order
+  // the table can, so an add never wraps. The step is the signed net change
+  // of the add and a sub at the same key, formed from the inputs ahead of the
+  // compares, and only the one adder widens.
   wire [32:0] add_step_qty = same_key ? {1'b0, add_qty} - {1'b0, sub_qty} : {1'b0, add_qty};
-  wire [16:0] add_step_cnt = same_key ? {16'd0, add_cnt} - {16'd0, sub_cnt} : {16'd0, add_cnt};
-  wire [32:0] add_sum_qty = {1'b0, add_old_qty} + add_step_qty;
-  wire [16:0] add_sum_cnt = {1'b0, add_old_cnt} + add_step_cnt;
+  wire [1:0] add_step_cnt = same_key ? {1'b0, add_cnt} - {1'b0, sub_cnt} : {1'b0, add_cnt};
+  wire [QTY_W-1:0] add_sum_qty = add_old_qty + {{(QTY_W - 33) {add_step_qty[32]}}, add_step_qty};
+  wire [CNT_W-1:0] add_sum_cnt = add_old_cnt + {{(CNT_W - 2) {add_step_cnt[1]}}, add_step_cnt};
   wire add_floor_qty = same_key && sub_qty_under;  // the sub alone would pin at zero
   wire add_floor_cnt = same_key && sub_cnt_under;
-  wire add_over_qty = !add_floor_qty && add_sum_qty[32];
-  wire add_over_cnt = !add_floor_cnt && add_sum_cnt[16];
-  wire add_over = add_over_qty || add_over_cnt;
-  wire [31:0] add_new_qty = add_floor_qty ? add_qty : add_over_qty ? QTY_MAX : add_sum_qty[31:0];
-  wire [15:0] add_new_cnt = add_floor_cnt ? {15'd0, add_cnt} :
-      add_over_cnt ? CNT_MAX : add_sum_cnt[15:0];
+  wire [QTY_W-1:0] add_new_qty = add_floor_qty ? add_wide_qty : add_sum_qty;
+  wire [CNT_W-1:0] add_new_cnt = add_floor_cnt ? {{(CNT_W - 1) {1'b0}}, add_cnt} : add_sum_cnt;
 
   // REMOVE AND INSERT
   wire same_remove = same_key && sub_hit && !add_cnt && sub_cnt_spent;
@@ -160,10 +158,9 @@ module ob_rescan_array (
 
   // UPDATED ENTRIES
   reg [31:0] upd_key[0:N];
-  reg [31:0] upd_qty[0:N];
-  reg [15:0] upd_cnt[0:N];
+  reg [QTY_W-1:0] upd_qty[0:N];
+  reg [CNT_W-1:0] upd_cnt[0:N];
   reg [N:0] upd_valid;
-  reg [N:0] upd_over;
 
   always @* begin
     for (entry = 0; entry < N; entry = entry + 1) begin
@@ -171,30 +168,26 @@ module ob_rescan_array (
       upd_qty[entry]   = qty_reg[entry];
       upd_cnt[entry]   = cnt_reg[entry];
       upd_valid[entry] = valid_reg[entry];
-      upd_over[entry]  = over_reg[entry];
       if (sub_match[entry] && !same_key) begin
         upd_qty[entry] = sub_new_qty;
         upd_cnt[entry] = sub_new_cnt;
       end
       if (add_match[entry]) begin
-        upd_qty[entry]  = add_new_qty;
-        upd_cnt[entry]  = add_new_cnt;
-        upd_over[entry] = over_reg[entry] || add_over;
+        upd_qty[entry] = add_new_qty;
+        upd_cnt[entry] = add_new_cnt;
       end
     end
     upd_key[N]   = 32'd0;
-    upd_qty[N]   = 32'd0;
-    upd_cnt[N]   = 16'd0;
+    upd_qty[N]   = {QTY_W{1'b0}};
+    upd_cnt[N]   = {CNT_W{1'b0}};
     upd_valid[N] = 1'b0;
-    upd_over[N]  = 1'b0;
   end
 
   // SHIFT
   reg [31:0] next_key[0:N-1];
-  reg [31:0] next_qty[0:N-1];
-  reg [15:0] next_cnt[0:N-1];
+  reg [QTY_W-1:0] next_qty[0:N-1];
+  reg [CNT_W-1:0] next_cnt[0:N-1];
   reg [N-1:0] next_valid;
-  reg [N-1:0] next_over;
   reg take_new;
   reg take_up;
   reg take_down;
@@ -221,28 +214,24 @@ module ob_rescan_array (
       end
       if (take_new) begin
         next_key[entry]   = add_key;
-        next_qty[entry]   = add_qty;
-        next_cnt[entry]   = {15'd0, add_cnt};
+        next_qty[entry]   = add_wide_qty;
+        next_cnt[entry]   = {{(CNT_W - 1) {1'b0}}, add_cnt};
         next_valid[entry] = 1'b1;
-        next_over[entry]  = 1'b0;
       end else if (take_up) begin
         next_key[entry]   = upd_key[entry+1];
         next_qty[entry]   = upd_qty[entry+1];
         next_cnt[entry]   = upd_cnt[entry+1];
         next_valid[entry] = upd_valid[entry+1];
-        next_over[entry]  = upd_over[entry+1];
       end else if (take_down) begin
         next_key[entry]   = upd_key[(entry+N-1)%N];
         next_qty[entry]   = upd_qty[(entry+N-1)%N];
         next_cnt[entry]   = upd_cnt[(entry+N-1)%N];
         next_valid[entry] = upd_valid[(entry+N-1)%N];
-        next_over[entry]  = upd_over[(entry+N-1)%N];
       end else begin
         next_key[entry]   = upd_key[entry];
         next_qty[entry]   = upd_qty[entry];
         next_cnt[entry]   = upd_cnt[entry];
         next_valid[entry] = upd_valid[entry];
-        next_over[entry]  = upd_over[entry];
       end
     end
   end
@@ -250,10 +239,9 @@ module ob_rescan_array (
   // POP
   // A fill takes the head and every entry moves up by one.
   reg [31:0] pop_key[0:N-1];
-  reg [31:0] pop_qty[0:N-1];
-  reg [15:0] pop_cnt[0:N-1];
+  reg [QTY_W-1:0] pop_qty[0:N-1];
+  reg [CNT_W-1:0] pop_cnt[0:N-1];
   reg [N-1:0] pop_valid;
-  reg [N-1:0] pop_over;
 
   always @* begin
     for (entry = 0; entry < N; entry = entry + 1) begin
@@ -262,13 +250,11 @@ module ob_rescan_array (
         pop_qty[entry]   = qty_reg[(entry+1)%N];
         pop_cnt[entry]   = cnt_reg[(entry+1)%N];
         pop_valid[entry] = valid_reg[(entry+1)%N];
-        pop_over[entry]  = over_reg[(entry+1)%N];
       end else begin
         pop_key[entry]   = 32'd0;
-        pop_qty[entry]   = 32'd0;
-        pop_cnt[entry]   = 16'd0;
+        pop_qty[entry]   = {QTY_W{1'b0}};
+        pop_cnt[entry]   = {CNT_W{1'b0}};
         pop_valid[entry] = 1'b0;
-        pop_over[entry]  = 1'b0;
       end
     end
   end
@@ -282,13 +268,11 @@ module ob_rescan_array (
   always @(posedge clk) begin
     if (book_rst || clear) begin
       valid_reg     <= {N{1'b0}};
-      over_reg      <= {N{1'b0}};
       count_reg     <= {COUNT_W{1'b0}};
       cut_valid_reg <= 1'b0;
       cut_key_reg   <= 32'd0;
     end else begin
       valid_reg <= pop ? pop_valid : next_valid;
-      over_reg  <= pop ? pop_over : next_over;
       count_reg <= count_next;
       if (drop && !pop) begin
         cut_valid_reg <= 1'b1;
@@ -306,18 +290,23 @@ module ob_rescan_array (
   end
 
   // OUTPUTS
+  // A head whose total passes a level field is appended pinned at the limit,
+  // and its fill faults the side with LEVEL_OVER.
+  wire head_qty_over = |qty_reg[0][QTY_W-1:32];
+  wire head_cnt_over = |cnt_reg[0][CNT_W-1:16];
+
   assign head_valid = valid_reg[0];
   assign head_key = key_reg[0];
-  assign head_qty = qty_reg[0];
-  assign head_cnt = cnt_reg[0];
-  assign head_over = over_reg[0];
+  assign head_qty = head_qty_over ? QTY_MAX : qty_reg[0][31:0];
+  assign head_cnt = head_cnt_over ? CNT_MAX : cnt_reg[0][15:0];
+  assign head_over = head_qty_over || head_cnt_over;
   assign count = count_reg;
   assign cutoff_valid = cut_valid_reg;
   assign cutoff_key = cut_key_reg;
 
-  // A sub that finds no entry inside the window, or takes more than an
-  // unpinned entry holds, means the array has lost an order.
-  assign fault = !pop && ((sub_live && !sub_hit) || (sub_hit && sub_short && !sub_old_over) ||
+  // A sub that finds no entry inside the window, or takes more than its
+  // entry holds, means the array has lost an order.
+  assign fault = !pop && ((sub_live && !sub_hit) || (sub_hit && sub_short) ||
       (add_live && !add_hit && !same_key && !add_cnt));
 
 endmodule

@@ -11,8 +11,8 @@ module ob_refill_chk (
     input logic                 pop,
     input logic [`OB_LEVELS-1:0] valid_reg,
     input logic [         31:0] key_reg [0:`OB_LEVELS-1],
-    input logic [         31:0] qty_reg [0:`OB_LEVELS-1],
-    input logic [         15:0] cnt_reg [0:`OB_LEVELS-1],
+    input logic [`OB_BQTY_W-1:0] qty_reg [0:`OB_LEVELS-1],
+    input logic [`OB_BCNT_W-1:0] cnt_reg [0:`OB_LEVELS-1],
     input logic [ `OB_LEVEL_W:0] count_reg,
     input logic                 cut_valid_reg,
     input logic [         31:0] cut_key_reg,
@@ -22,10 +22,15 @@ module ob_refill_chk (
     input logic                 insert,
     input logic                 drop,
     input logic                 add_worst,
-    input logic                 add_over,
     input logic                 sub_short,
+    input logic [`OB_BQTY_W-1:0] sub_old_qty,
+    input logic [`OB_BCNT_W-1:0] sub_old_cnt,
     input logic [         31:0] sub_qty,
     input logic [         31:0] add_qty,
+    input logic                 head_valid,
+    input logic [         31:0] head_qty,
+    input logic [         15:0] head_cnt,
+    input logic                 head_over,
     input logic                 fault
 );
 
@@ -49,7 +54,7 @@ module ob_refill_chk (
     valid_n = 0;
     for (int k = 0; k < N; k++) begin
       if (valid_reg[k]) valid_n++;
-      if (valid_reg[k] && cnt_reg[k] == 16'd0) counted = 1'b0;
+      if (valid_reg[k] && cnt_reg[k] == '0) counted = 1'b0;
       if (valid_reg[k] && cut_valid_reg && key_reg[k] <= cut_key_reg) above_cut = 1'b0;
       if (k + 1 < N && valid_reg[k+1] && !(valid_reg[k] && key_reg[k] > key_reg[k+1]))
         sorted = 1'b0;
@@ -76,6 +81,25 @@ module ob_refill_chk (
   assert property (@(posedge clk) disable iff (checks_off) !fault)
   else $error("ob_refill_chk a_no_fault: a change found no entry or took more than it held");
 
+  // HEAD PIN
+  // An entry keeps the true total, and only the head seen by the fill is
+  // pinned at the level fields.
+  wire head_qty_over = qty_reg[0] > `OB_BQTY_W'(32'hFFFF_FFFF);
+  wire head_cnt_over = cnt_reg[0] > `OB_BCNT_W'(16'hFFFF);
+
+  a_head_pinned :
+  assert property (@(posedge clk) disable iff (checks_off) head_valid |->
+      head_over == (head_qty_over || head_cnt_over) &&
+      head_qty == (head_qty_over ? 32'hFFFF_FFFF : qty_reg[0][31:0]) &&
+      head_cnt == (head_cnt_over ? 16'hFFFF : cnt_reg[0][15:0]))
+  else $error("ob_refill_chk a_head_pinned: head %0d orders, %0d qty shown as %0d, %0d, over %0b",
+              cnt_reg[0], qty_reg[0], head_cnt, head_qty, head_over);
+
+  // A sub on an entry whose total passes a level field
+  c_sub_past_limit :
+  cover property (@(posedge clk) disable iff (checks_off) sub_hit &&
+      (sub_old_qty > `OB_BQTY_W'(32'hFFFF_FFFF) || sub_old_cnt > `OB_BCNT_W'(16'hFFFF)));
+
   // QUANTITY CONSERVATION
   // The array's total moves by exactly the quantity the update units and
   // the fill took or gave, less the worst entry when a full array drops it.
@@ -90,7 +114,7 @@ module ob_refill_chk (
       delta = valid_reg[0] ? -longint'(qty_reg[0]) : 0;
     end else begin
       if (sub_hit && !sub_short) delta -= longint'(sub_qty);
-      if ((add_hit || same_key && sub_hit || insert) && !add_over) delta += longint'(add_qty);
+      if (add_hit || same_key && sub_hit || insert) delta += longint'(add_qty);
       if (drop && !add_worst) delta -= longint'(qty_reg[N-1]);
     end
   end
@@ -102,9 +126,8 @@ module ob_refill_chk (
     if (book_rst || clear) begin
       expect_valid <= 1'b0;
     end else begin
-      // An add pinned at a field limit, or a sub pinned at zero on an entry
-      // pinned before, changes the total by other than its quantity.
-      expect_valid <= !fault && !add_over && !(sub_hit && sub_short);
+      // A sub pinned at zero changes the total by other than its quantity.
+      expect_valid <= !fault && !(sub_hit && sub_short);
       expect_total <= 64'(total + delta);
     end
   end

@@ -651,6 +651,118 @@ task automatic t_refill_field_limit();
   irq_clear("the refill fault");
 endtask
 
+// A refill of two collected prices, p1 better than p2, where p2 holds two beyond orders of
+// 0x8000_0000, so its total passes the quantity field. One p2 order is deleted between the two
+// FILL records, which the trials steer to as the fill race does. The model then appends
+// 0x8000_0000 with count 1 at p2 and raises no fault. Trial 0 has no DELETE and calibrates the
+// offsets, and its fill is pinned with LEVEL_OVER. +TRIALS sets the trials after it.
+task automatic t_refill_pin_sub();
+  int inst = 2;
+  int trials = 6;
+  int hits = 0;
+  longint tick;
+  bit [31:0] base;
+  bit [31:0] p1;
+  bit [31:0] p2;
+  longint first = -1;
+  longint t0;
+  longint steer = 0;
+  int step = 4;
+  int turn = 0;
+  void'($value$plusargs("TRIALS=%d", trials));
+  use_hot('{inst});
+  bringup(4);
+  rd_on = 1;
+  drv_period = 2;
+  model.check_cause = 1;
+  csr_write(`OB_A_IRQ_ENABLE, 1);
+  tick = longint'(model.active[inst].tick);
+  base = stim.mid_price(inst) - 32'(100 * tick);
+  p1 = 32'(base - tick * 10);
+  p2 = 32'(base - tick * 11);
+
+  for (int trial = 0; trial <= trials; trial++) begin
+    int lead;
+    int trail;
+    longint faults_before;
+    ob_book_side s;
+    int at;
+    bit found;
+    bit [63:0] id;
+
+    // 64 kept levels from base, p1 and p2 beyond
+    send_msg(`OB_T_CLEAR, inst, 0, 0, 0, 0);
+    for (int k = 63; k >= 0; k--) send_add(inst, 0, 64'(rescan_id++), 32'(base + tick * k), 10);
+    send_add(inst, 0, 64'(rescan_id++), p1, 10);
+    send_add(inst, 0, 64'(rescan_id++), p2, 32'h8000_0000);
+    send_add(inst, 0, 64'(rescan_id++), p2, 32'h8000_0000);
+    drain();
+    s = model.book[inst][0];
+    if (s.bcnt != 3 || s.lv.size() != LEVELS)
+      error($sformatf("trial %0d: model keeps %0d levels with %0d beyond orders before the deletes",
+                      trial, s.lv.size(), s.bcnt));
+    faults_before = model.total_fault;
+
+    // Every kept level but base goes, and the refill collects p1 and p2
+    watch_inst = inst;
+    watch_log.delete();
+    watch_fill_cyc = -1;
+    watch_fill_last = -1;
+    for (int k = 63; k >= 1; k--) delete_level(inst, 0, 32'(base + tick * k));
+    wait_sent();
+    t0 = last_hs;
+    if (trial > 0) begin
+      while (cyc < t0 + steer) @(posedge clk);
+      id = order_priced(inst, 0, p2, found);
+      if (!found) error($sformatf("trial %0d: no order at p2", trial));
+      else send_msg(`OB_T_DELETE, inst, 0, id, 0, 0);
+      wait_sent();
+    end
+    wait_refills();
+    drain();
+    watch_inst = -1;
+    if (watch_fill_cyc < 0) begin
+      error($sformatf("trial %0d: the refill produced no FILL record", trial));
+      return;
+    end
+
+    // The level at p2 as the model appended it and changed it after
+    s = model.book[inst][0];
+    at = s.find(p2);
+    if (trial == 0) begin
+      first = watch_fill_cyc - t0;
+      steer = first - 16;
+      $display("NOTE refill_pin_sub: FILL records from %0d to %0d cycles after the trigger", first,
+               watch_fill_last - t0);
+      if (at < 0 || s.lv[at].qty != 32'hFFFF_FFFF || s.lv[at].count != 2 || !s.fault)
+        error("trial 0: model did not pin the fill at p2 and fault the side");
+    end else begin
+      fills_around(`OB_T_DELETE, lead, trail);
+      $display("NOTE refill_pin_sub trial %0d offset %0d: %0d FILL records before the DELETE, %0d after",
+               trial, steer, lead, trail);
+      if (lead > 0 && trail > 0) begin
+        hits++;
+        if (at < 0 || s.lv[at].qty != 32'h8000_0000 || s.lv[at].count != 1)
+          error($sformatf("trial %0d: model appended p2 as %0d x %0d, expected 0x80000000 x 1",
+                          trial, (at < 0) ? 0 : s.lv[at].qty, (at < 0) ? 0 : s.lv[at].count));
+        if (s.fault || model.total_fault != faults_before)
+          error($sformatf("trial %0d: model faulted the side of the fill at p2", trial));
+      end else begin
+        int dir = (lead == 0) ? 1 : -1;
+        if (turn != 0 && dir != turn && step > 1) step = step / 2;
+        turn = dir;
+        steer = steer + dir * step;
+      end
+    end
+
+    // The fault registers against the model, then cleared for the next trial
+    irq_status_check($sformatf("trial %0d", trial));
+    if (model.irq()) irq_clear($sformatf("the fault of trial %0d", trial));
+  end
+  $display("NOTE refill_pin_sub: %0d of %0d trials between the two FILL records", hits, trials);
+  if (hits == 0) error("no DELETE landed between the two FILL records");
+endtask
+
 task automatic run_pub_test(string name, output bit found);
   found = 1;
   case (name)
@@ -661,6 +773,11 @@ task automatic run_pub_test(string name, output bit found);
     "refill_field_limit_hot": begin
       hot_mode = 1;
       t_refill_field_limit();
+    end
+    "refill_pin_sub": t_refill_pin_sub();
+    "refill_pin_sub_hot": begin
+      hot_mode = 1;
+      t_refill_pin_sub();
     end
     default: found = 0;
   endcase

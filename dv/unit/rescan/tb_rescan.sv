@@ -160,6 +160,7 @@ module tb_rescan;
     longint bqty;
     logic [31:0] bound;
     bit flag;
+    bit fault;  // a fill appended a level pinned at a field limit
     longint asked;  // cycle of the request, -1 when none
   } book_t;
 
@@ -256,6 +257,7 @@ module tb_rescan;
     int ocnt = 0;
     longint oqty = 0;
     logic [31:0] best = 0;
+    if (book[i][s].fault) return;
     for (int e = 0; e < CamEntries; e++)
     if (slot_live(cam[e]) && cam[e].inst == i && cam[e].side == s) begin
       lq[cam[e].price] = (lq.exists(cam[e].price) ? lq[cam[e].price] : 0) + cam[e].qty;
@@ -373,6 +375,7 @@ module tb_rescan;
   int rejects[16];
   int fills_made = 0;
   int fills_empty = 0;
+  int fills_pinned = 0;
   int msgs_done = 0;
   int inert_done = 0;  // EPOCH and SNAP_END
   int visits_done = 0;
@@ -520,6 +523,7 @@ module tb_rescan;
     if (r.kind == 2) begin
       bit any;
       bit appended = 0;
+      bit over;
       logic [31:0] bp;
       longint bq;
       int bc;
@@ -528,10 +532,19 @@ module tb_rescan;
       if (migr_busy && migr_inst == 16'(i)) migr_fill_err++;
       if (fill_append && book[i][s].kept < Levels) begin
         best_beyond(i, s, any, bp, bq, bc);
+        // A total past a level field is appended at the limit and faults the side
+        over = (bq > longint'(32'hFFFF_FFFF)) || (bc > 65535);
+        if (bq > longint'(32'hFFFF_FFFF)) bq = longint'(32'hFFFF_FFFF);
+        if (bc > 65535) bc = 65535;
         if (!any) fail($sformatf("fill of inst %0d side %0d with no beyond order", i, s));
-        else if (fill_price != bp || fill_qty != 32'(bq) || fill_cnt != 16'(bc))
-          fail($sformatf("fill of inst %0d side %0d gave %0d x %0d (%0d), best beyond is %0d x %0d (%0d)",
-                         i, s, fill_price, fill_qty, fill_cnt, bp, bq, bc));
+        else if (fill_price != bp || fill_qty != 32'(bq) || fill_cnt != 16'(bc) ||
+                 fill_over != over)
+          fail($sformatf("fill of inst %0d side %0d gave %0d x %0d (%0d) over %0b, best beyond is %0d x %0d (%0d) over %0b",
+                         i, s, fill_price, fill_qty, fill_cnt, fill_over, bp, bq, bc, over));
+        if (over) begin
+          book[i][s].fault = 1;
+          fills_pinned++;
+        end
         if (book[i][s].bcnt < fill_cnt || book[i][s].bqty < fill_qty)
           fail("fill takes more than the beyond counters hold");
         book[i][s].price[book[i][s].kept] = fill_price;
@@ -578,6 +591,7 @@ module tb_rescan;
         book[i][k].bcnt = 0;
         book[i][k].bqty = 0;
         book[i][k].flag = 0;
+        book[i][k].fault = 0;
         book[i][k].asked = -1;
       end
       reports.push_back('{cyc + (i == 1 ? 2 : 3), i == 1, i, 0, 0, 0, 0, 0});
@@ -830,6 +844,7 @@ module tb_rescan;
         book[i][s].bcnt = 0;
         book[i][s].bqty = 0;
         book[i][s].flag = 0;
+        book[i][s].fault = 0;
         book[i][s].bound = 0;
         book[i][s].asked = -1;
       end
@@ -932,6 +947,37 @@ module tb_rescan;
         msg(`OB_T_MODIFY, 0, next_id - 1, 60, 4);
         drain(5000);
         if (between_fills == 0) fail("no change met the fill phase");
+      end
+
+      // Two collected orders of 0x8000_0000 at 59 pin their entry at the
+      // quantity field. On instrument 0 one of them is deleted after the
+      // fill at 60, so the fill at 59 appends the one left with no fault.
+      // On instrument 1 nothing changes, and the fill appends the level
+      // pinned at 2^32-1 with the fault.
+      "pin_sub": begin
+        for (int i = 0; i < 2; i++) begin
+          ids[0] = add(i, 0, 80);
+          ids[1] = add(i, 0, 75);
+          ids[2] = add(i, 0, 72);
+          ids[3] = add(i, 0, 70);
+          void'(add(i, 0, 60));
+          ids[4] = add(i, 0, 59, 32'h8000_0000);
+          ids[5] = add(i, 0, 59, 32'h8000_0000);
+          run(40);
+          for (int k = 0; k < 3; k++) msg(`OB_T_DELETE, i, ids[k]);
+          wait_fill(5000);
+          if (i == 0) msg(`OB_T_DELETE, i, ids[4]);
+          drain(5000);
+          if (book[i][0].kept != 3 || book[i][0].price[2] != 59)
+            fail($sformatf("pin_sub inst %0d keeps %0d levels, the last at %0d", i,
+                           book[i][0].kept, book[i][0].price[2]));
+          else if (book[i][0].cnt[2] != ((i == 0) ? 1 : 2) ||
+                   book[i][0].qty[2] != ((i == 0) ? 64'h8000_0000 : 64'hFFFF_FFFF))
+            fail($sformatf("pin_sub inst %0d appended %0d x %0d at 59", i, book[i][0].qty[2],
+                           book[i][0].cnt[2]));
+        end
+        if (between_fills == 0) fail("the DELETE did not meet the fill phase");
+        if (fills_pinned != 1) fail($sformatf("pin_sub made %0d pinned fills, expected 1", fills_pinned));
       end
 
       // R7: P emptied and an ADD at P while the scan runs
