@@ -730,6 +730,17 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        counters, as the model does.
      - ``refill_pin_sub``, ``refill_pin_sub_hot``, ``refill_field_limit``,
        rescan unit bench (``pin_sub``)
+   * - R60
+     - An EPOCH keeps the instrument field of its beat and the message bit
+       of the operation format. A marker that names the moving instrument
+       and issues during its replays was taken by ob_migr and ob_migr_chk
+       for a message of that instrument, so the cycles it cost were not
+       counted in the migration budget.
+     - minor (the budget figure read low, no data fault)
+     - ob_migr and ob_migr_chk leave an EPOCH out of the issues of the
+       moving instrument.
+     - Found by reading. No test sends a marker naming the moving
+       instrument during its replays.
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions
