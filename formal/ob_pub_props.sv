@@ -135,7 +135,8 @@ module ob_pub_props (
       tag_age <= '0;
     end else begin
       if (tag_in) tag_sent <= 1'b1;
-      if (tag_in) tag_pending <= 1'b1;
+      // A cold record that finds the queue empty leaves in its own cycle.
+      if (tag_in && !tag_out) tag_pending <= 1'b1;
       else if (tag_out) tag_pending <= 1'b0;
       if (tag_in) tag_age <= 3'd1;
       else if (tag_pending && !tag_out && tag_age != '1) tag_age <= tag_age + 3'd1;
@@ -150,7 +151,7 @@ module ob_pub_props (
   assert property (@(posedge clk) book_rst || !tag_pending || tag_age <= PubLimit);
 
   p_pub_once :
-  assert property (@(posedge clk) book_rst || !tag_out || tag_pending);
+  assert property (@(posedge clk) book_rst || !tag_out || tag_pending || tag_in);
 
   p_pub_ram_empty :
   assert property (@(posedge clk)
