@@ -1,6 +1,6 @@
 // MIGRATION LIMITS
 localparam int MIGR_LIMIT = 4096;  // cycles from a marker to the end of its last replay
-localparam int MIGR_STALL_LIMIT = 32;  // check-stage stall cycles of one migration
+localparam int MIGR_STALL_LIMIT = 32;  // issue cycles one migration may cost its instrument
 // The marker reaches the check stage a few cycles after its handshake, and a status read takes
 // a few more, so a BUSY bit is judged late only past this margin.
 localparam int MIGR_SLACK = 64;
@@ -514,7 +514,7 @@ endtask
 // One instrument takes every message at the rated input while it moves back and forth, then
 // MIGR_SHARE_PCT of them. Its replays leave the queue no faster than its own messages come, so
 // every migration reaches its marked point only by the drain hold. Each one must end within
-// MIGR_LIMIT cycles of its marker with at most MIGR_STALL_LIMIT cycles of check-stage stall, and
+// MIGR_LIMIT cycles of its marker with at most MIGR_STALL_LIMIT issue cycles lost to its instrument, and
 // the instrument keeps taking every message until it has ended. The FIFO is emptied before each
 // marker, and the backlog that each hold leaves is read from FIFO_LEVEL.
 task automatic t_migr_busy_inst();
