@@ -453,10 +453,11 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        the hold passes 32 cycles although the FIFO was empty at the first
        marker.
      - serious
-     - Not fixed. Admitting one message of i to the replay queue every two
-       cycles would make the hold equal the time to the copy. Listed in the
-       known issues with the backlog case.
-     - none yet
+     - The hold passes 32 cycles, but it costs i no issue slot. The bound
+       now rests on the issue cycles lost to i from the start to its first
+       replay, at most 32 whatever the backlog (R55).
+     - ``migr_queue_backlog``, ``migr_share_100``, ``migr_share_90``,
+       ``migr_share_80``
    * - R43
      - The same review: the APPLY freeze holds the FIFO head while
        DIR_BUSY is high. If a message of i held in C2 could not leave
@@ -551,13 +552,10 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        for more than 32 cycles with the FIFO empty at the marker.
      - minor (a few cycles over, needs an instrument whose messages lag
        the input)
-     - Not fixed. The FIFO condition of the migration bounds does not see
-       a backlog held in the issue queue and the check stages. The
-       specification keeps the required bounds. Found by reading, not run.
-       ``migr_busy_inst`` resumes its input as soon as ``FIFO_LEVEL`` reads
-       0, so its markers can meet such a backlog, and its worst hold of 29
-       cycles may come from one (not traced).
-     - none yet
+     - The FIFO condition is gone from the bounds, which rest on the lost
+       issue cycles (R55). The hold of this case reached 47 cycles with an
+       input stall of 0.
+     - ``migr_queue_backlog``
    * - R50
      - A hot record reaches the publisher while its one-entry skid holds a
        cold record, and waits a cycle. Engine results came at F+6 and cold
@@ -750,8 +748,8 @@ SEQ_STALE messages that name i are held, a change of stale state checked
 during a migration acts on the held messages in stream order, lengths count
 from the cycle the marker leaves C0, moves owed from earlier markers go
 first, and the scan bound leaves out the cycles in which a migration holds
-the fills of its instrument. R42 and R49 are the cases in which the design
-does not meet these rules.
+the fills of its instrument. R42 and R49 broke the check-stage hold only,
+and the bounds now rest on the lost issue cycles (R55).
 
 Two more questions of that review are now settled by the start rule of R40
 (Migration, step 1): a message of i still in the input FIFO at the start is

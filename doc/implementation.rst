@@ -1,0 +1,136 @@
+Implementation notes
+====================
+
+The block is one clock domain at 533 MHz (1,876 ps) on ASAP7, built with the
+stock OpenROAD flow from one ``syn/config.mk`` and one SDC
+(``syn/ob_top.sdc``). The SDC puts an input and output delay of a fifth of
+the period on every port. The flow runs outside CI.
+
+Configurations
+--------------
+
+The configuration is chosen at build time by a define.
+
+.. list-table::
+   :header-rows: 1
+
+   * - define
+     - instruments
+     - engines
+     - levels (published)
+     - buckets x ways
+     - CAM
+     - use
+   * - none
+     - 2,048
+     - 8
+     - 64 (32)
+     - 16,384 x 16
+     - 256
+     - product, top-level tests, ``make synth``
+   * - ``OB_CFG_PNR``
+     - 256
+     - 2
+     - 64 (32)
+     - 1,024 x 16
+     - 16
+     - layout configuration, ``make synth-pnr``, ``make pnr``
+   * - ``OB_CFG_PNR`` and ``OB_CFG_PNR_REDUCED``
+     - 128
+     - 2
+     - 4 (2)
+     - 1,024 x 4
+     - 8
+     - layout of the units past 40,000 cells (``CFG=pnr_reduced``)
+   * - ``OB_CFG_FORMAL``
+     - 2
+     - 2
+     - 4 (2)
+     - 4 x 4
+     - 2
+     - proofs, unit benches, ``make gls``
+
+The layout configuration scales the CAM and the lap table of the purge state
+with the bucket count. The reduced size also cuts the replay queue to 8 and
+the row banks to one, because sixteen banks of four levels would be 20 bits
+wide and map onto flops.
+
+RAMs
+----
+
+Every RAM sits behind ``ob_ram_1rw`` or ``ob_ram_1r1w``. Arrays over 4,096
+bits map onto the PDK's fakeram7 and fakeregfile macros through the tile
+modules, and smaller ones stay in flops. The row and side-state RAMs are
+read ahead of their use, so a macro must hold its read data between reads.
+The wrappers assume that the macros do. The PDK's Verilog models drive X
+instead, so the gate-level check simulates its own models, which hold it.
+
+Synthesis in parts
+------------------
+
+slang gives every instance a module of its own, so one run of ob_top would
+map each hot engine again. ``make synth`` and ``make synth-pnr`` therefore
+synthesize the block in parts: every unit of ob_top alone, the engine once
+below ob_hot, the CAM once below ob_otab, and ob_top itself with its units
+as black boxes. OpenSTA links the part netlists into the whole block and
+times it as one design at the slow corner before placement, on data pins,
+so paths between units are timed as in a single run. The report fails if a
+black box is left after the link. Paths from the reset ports are left out,
+because a reset is one unbuffered net to every flop until placement. ABC
+maps every part against the clock period alone. Parts take the flow's speed
+script, except ob_rescan and the full-size CAM, which take its area script,
+because the speed script did not finish on them. With ``RESUME=1`` a
+finished part whose RTL commit matches is kept.
+
+``make synth-unit UNIT=m CFG=full|pnr|pnr_reduced|formal`` synthesizes one
+module alone with the SDC's port delay on every port, so a path that crosses
+the module is timed there only in part.
+
+Layout
+------
+
+``make pnr`` lays out the layout configuration unit by unit, because its
+netlist is far above the 40,000 cells that one layout run can take on a
+24 GB machine. Each unit goes alone through the flow, with the SDC's delays
+on all of its ports. A unit under 40,000 cells is laid out at the layout
+configuration (ob_migr, ob_csr, ob_rebuild, ob_pub, ob_ingress with ob_check
+inside it) and a larger one at the reduced size (ob_idir, ob_hzd, ob_otab,
+ob_rescan, ob_cold, and one hot engine for ob_hot, whose engines are alike).
+``make pnr-unit UNIT=m [CFG=pnr_reduced]`` lays out one unit.
+
+After the flow, ``syn/layout_timing.tcl`` times the final database with the
+parasitics that OpenRCX extracted at the slow (WC) and fast (BC) corners and
+counts the routed nets and the cells, and ``syn/layout_report.py`` reads that
+report, the router's log and its DRC report. It fails on a missing report or
+figure, a line it cannot parse, an unrouted net, a DRC violation, or negative
+setup or hold slack at either corner.
+
+A path between two units is timed in a unit run only up to the port delay of
+its unit, so the layout runs do not time the sum across units; the whole
+layout configuration is timed together only before placement, by ``make
+synth-pnr``. At the reduced size, logic whose depth grows with the cut
+defines (the per-instrument muxes of ob_idir and ob_hzd, the bucket images
+of ob_otab, the level arrays of the engines and ob_cold) is timed at its
+real size only before placement.
+
+Gate-level check
+----------------
+
+``make gls`` synthesizes the whole block in the formal configuration in one
+hierarchical run and simulates its netlist in Icarus Verilog with the RVT
+cell models of the platform. Nothing in the netlist is initialized, so every
+flop starts at X. The output queues map onto ``fakeregfile_32x46`` macros,
+and ``dv/gls/ob_gls_macros.v`` models them: they hold their read data until
+the next read, read X from a word never written, and corrupt the array on an
+unknown enable or address.
+
+The directed test (``dv/gls/ob_gls_tb.sv``) holds reset for 10 cycles,
+commits one cold and one hot instrument, and sends 14 messages (adds,
+executes, deletes, a crossed book, three rejects, and an engine's adds,
+cancel and delete) with the outputs ready two cycles of three. It compares
+every record field by field with values worked out from the interface
+specification, reads the BBO read port and the counters, and requires every
+control output (valids, readies, ``tlast``, ``irq``) to be 0 or 1 from the
+tenth reset cycle on. The same test runs first on the RTL, and the macro
+models first run against the synthesis view of the RAM wrappers
+(``dv/gls/ob_gls_ram_tb.sv``).

@@ -1,0 +1,294 @@
+Verification plan
+=================
+
+The block is checked at three levels. A directed and random top-level
+testbench drives the ports of ob_top and compares every output with a
+transaction-level reference model. Bound SystemVerilog checkers assert the
+rules of every internal interface and the invariants of the book in the same
+runs. SymbiYosys proves at the formal size the properties that simulation
+reaches least easily, and Murphi models check the migration and rescan
+protocols before their RTL (Protocol models). Only the hardest units have a
+bench of their own.
+
+Testbench
+---------
+
+The testbench (``dv/tb``) is plain SystemVerilog classes and tasks, built
+with Verilator. ``tb_top`` holds the design, a feed-handler driver, a risk
+gate and the monitors, and each test is one task in the ``tests_*.svh``
+files. The test list ``dv/tb/tests.txt`` gives every run with its seed, its
+cycle cap and its tier, and marks a run that is known to fail with its
+reason.
+
+* The feed driver sends beats from a queue at a spacing the test sets, with
+  bursts, gaps in the channel sequence, reserved types and ``tlast`` low.
+* The risk gate drives ``m_bbo_tready`` and ``m_depth_tready`` from the
+  test's pattern (always, never, or random on a seeded generator) and polls
+  the BBO read port.
+* A register master drives ``s_csr`` with the order of AW and W, the gap
+  between them and the BREADY and RREADY holds drawn from its own
+  generator, so the AXI4-Lite rules are exercised on every run.
+* A consumer rebuilds the published 32 levels of every instrument from
+  ``m_depth`` alone and compares them with the model's books.
+
+The reference model (``ob_model`` in ``dv/tb/ob_tb_pkg.sv``) is written from
+the interface specification with associative arrays keyed by instrument and
+order ID. It takes each message in stream order, and predicts the
+``m_depth`` record, the ``m_bbo`` record when the best price, size or a flag
+changes, the register counters and the integrity faults. The monitors compare
+``m_depth`` and ``m_bbo`` record by record, in order per instrument, and
+every read-port answer against the set of records that the read-port rule
+allows (the last record queued before the request, with the live stale
+state ORed in). A FILL record is checked in its place between the records of
+its instrument, because its slot follows the walk. Every run ends with final
+checks of the books, the counters and the drained state, and a run that
+measured nothing for a target it names fails.
+
+The design starts from random state (``--x-initial unique``), so nothing
+relies on an initial value. A cycle watchdog stops a run at its cap, and
+that counts as a failure.
+
+Tiers
+~~~~~
+
+The ci tier holds every directed test, every target measurement and the
+first seed of each random test, and ``make ci`` runs it with each unit bench
+in its smallest configuration. The regress tier adds the further seeds, the
+full sweeps of the steered rescan races, and ``rate_uniform`` and
+``rate_hot``, which are the latency runs without their latency check.
+``make regress`` runs both tiers and every bench configuration and seed.
+
+Top-level build
+~~~~~~~~~~~~~~~
+
+Every test task is inlined into the coroutines of the test process, about
+11 MB of C++ in one file. That file compiles without optimization and every
+other file at ``-O1`` (``BUILD_OPT``). The runner moves the functions of that
+file that run every cycle, among them the calls into the engine library,
+into a file of their own at ``BUILD_OPT``. The hot engine is verilated once
+as a library with its bound checker inside and placed at all eight engines,
+so verilation does not grow with the engine count. Every Verilator build of
+one build folder shares one ccache.
+
+Checkers
+--------
+
+The checkers in ``dv/checkers`` are bound into the design by
+``ob_binds.sv`` and ``ob_hot_binds.sv``. Each holds concurrent assertions on
+the handshakes, FIFOs and internal buses of its unit, and the book checkers
+hold the invariants of the requirements:
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - what it asserts
+   * - ob_book_chk, ob_hot_chk
+     - every side strictly sorted with unique prices, packed from level 0,
+       and its kept count; conservation of orders and quantity through
+       every operation
+   * - ob_level_chk
+     - every kept level's quantity and count equal the live orders of the
+       order table at that price, and the beyond counters equal the rest
+   * - ob_retire_chk
+     - every issued message and fill gets exactly one result within 39
+       cycles of issue
+   * - ob_migr_chk
+     - move order, stall budget, copy once, marked point
+   * - ob_rebuild_chk, ob_rescan_chk, ob_collect_chk, ob_refill_chk
+     - purge ranges, walk laps, scan boundary, collect once, fill contents
+   * - ob_flow_chk, ob_hzd_chk
+     - frame rules, bank phases, instrument spacing, credits
+   * - ob_ingress_chk, ob_idir_chk, ob_otab_chk, ob_cold_chk
+     - sequence check, FIFO, epoch flip, table forwarding, row forwarding
+   * - ob_pub_chk, ob_outq_chk
+     - merge order, queues, BBO table and read port
+   * - ob_csr_chk, ob_top_chk
+     - register bus rules, W1C and capture rules, port handshakes
+   * - ob_plan_chk
+     - the cover points of the test plan
+
+Planted faults
+~~~~~~~~~~~~~~
+
+The planted-fault table (``dv/checkers/faults.tsv``) lists deliberate test
+bugs, one line each, that show a named assertion fires in a named test.
+``dv/checkers/run_faults.sh --pnr`` applies each to a scratch copy and builds
+it in the layout configuration. It runs outside CI, because every line needs
+a build of its own. The table states which lines ran on which commit and
+what they showed.
+
+Cover points
+------------
+
+The cover points of the test plan are the cover properties whose label
+starts with ``p_``. They are reported by name, merged over the instances of
+one path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover points
+     - what is hit
+   * - ``p_cold_<type>``, ``p_hot_<type>``
+     - an accepted message of each type issued to the cold path and to an
+       engine (``p_hot_epoch`` is an EPOCH issued within four cycles of a
+       message issued to an engine, because an EPOCH always takes the cold
+       path)
+   * - ``p_reject_<reason>``
+     - a reject record with each of the eleven reasons
+   * - ``p_modify_across_32``, ``p_modify_across_64``
+     - a MODIFY that moves an order between the kept levels and the beyond
+       counters and leaves the side at 31 or 32 levels, or at 63 or 64
+   * - ``p_exec_after_insert``
+     - an EXECUTE of the whole order issued as the next operation of its
+       instrument, two cycles after the ADD that inserted the best level
+   * - ``p_delete_unknown``
+     - a DELETE rejected as UNKNOWN_ORDER
+   * - ``p_snap_inflight``, ``p_epoch_inflight``
+     - a SNAP_BEGIN or an EPOCH issued within four cycles of another
+       message
+   * - ``p_clear_migrating``
+     - a CLEAR of the instrument that is migrating
+   * - ``p_book_crossed``, ``p_book_locked``
+     - an ``m_bbo`` record with the crossed flag and one with the locked flag
+   * - ``p_bucket_cam_full``
+     - an ADD rejected as TABLE_FULL (bucket and CAM full)
+   * - ``p_migr_bind``, ``p_migr_unbind``
+     - the copy of a migration to an engine and back
+   * - ``p_refill_*``
+     - a refill ended by its fills, by a CLEAR, a SNAP_BEGIN or a book
+       reset, open during a migration, and ended because the side keeps 64
+       levels or has no beyond order
+   * - ``p_fault_<cause>``
+     - an integrity fault of each cause of the FAULT register
+   * - ``p_full_backpressure``
+     - ``m_depth`` and ``m_bbo`` held by ``tready`` while their queue is
+       full
+
+One instrument issues at most every other cycle, so the requirements'
+execute "the cycle after an insert" is taken as its next operation at that
+spacing. BEYOND_OVER and DUP_KEY cannot be reached from ``s_msg`` and are
+hit from state that a test wrote through a backdoor.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench with line, branch and user
+coverage and runs the ci tier in it, every test writing its own data file.
+``verilator_coverage`` merges the files and ``dv/coverage/report.py`` gives
+the figures per unit and gates them. The gate fails on a failed test, a test
+that passed with no data file, a unit or ``rtl/`` as a whole below 90% of
+lines or branches, or a cover point of the test plan never hit. A line or
+branch point counts once per source point, hit when any instance hit it.
+Every exclusion stands in ``dv/coverage/exclude.vlt`` with its reason. The
+testbench and the checkers are left out, and so are the constant functions
+that size parameters and run only at elaboration.
+
+``make ci`` runs the top-level tests once, in this build, so coverage costs
+no second run. The hot engine is verilated as a library (above), and
+Verilator's generated wrapper of a library deletes its model in the final
+block, before the coverage file is written, so the counts were read from
+freed memory. In coverage builds ``dv/tb/run_tests.sh`` edits that wrapper to
+keep the models until the end, and the build fails if the edit does not
+apply. The modules that the engine shares with the cold path are counted
+over both.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``formal/``, one ``.sby``
+file each, in the formal configuration (two instruments, four levels, two
+engines, four buckets of four ways). Each proof reads the RTL through the
+slang front end of Yosys into a wrapper that drives every input freely
+within the input rules below, and states its properties as clocked
+assertions of one expression over registered state. A proof passes only when
+sby ends with PASS, so a counterexample, an undecided induction step, an
+error or a time-out (``FORMAL_TIME``) fails the target. Each property is
+written again as concurrent SVA in a bound checker that runs in every
+top-level test. Each proof was run once by hand on a copy of the RTL with
+one planted fault, and failed there.
+
+The table of proofs, their depths and CPU times is in the README (Measured
+results) and in the ``.sby`` files.
+
+Retirement within 40 cycles is composed from three pieces: the wait from
+C2 to the issue bus, the fixed latency from issue to the result buses (7
+cycles cold, 6 on an engine, ``path_retire``), and the wait from a result
+bus to ``m_depth`` with the outputs ready (at most 2 cycles, ``pub_wait``).
+The first piece is asserted in simulation (``a_wait_issue`` of ob_wait_chk,
+31 cycles at full size) and its proof (``formal/issue_wait.sby``) is not
+decided, so it is kept out of ``FORMAL_PROOFS``.
+
+Input rules
+~~~~~~~~~~~
+
+Each wrapper assumes what the units around it guarantee. Where an assertion
+checks a rule in simulation, it is named beside the rule.
+
+* ``ob_side_props``: a row in shape at A1 (``a_side_sorted`` and its
+  neighbours at the cold path's output), no order change on a fill, one
+  order on every adding decision (read from the decisions of ob_otab), and
+  an appending fill into a side with a free level that brings at least one
+  order priced behind every kept level (``a_side_fill_behind``). The
+  quantity proofs also take a sub that removes the last order of a level to
+  carry the whole quantity of that level (``a_level_value``), and the MODIFY
+  classes take a decision with both a sub and an add to move exactly one
+  order.
+* ``ob_hot_props``: the bus rules of ob_hot_chk (``a_hot_spacing``,
+  ``a_hot_load_alone``, ``a_hot_bind_free``, ``a_hot_op_bound``), loads in
+  shape, and the same decision and fill rules (``a_hot_fill_behind``).
+  Engine 0 stands for every engine, because an engine uses its number only
+  to match the path field and the load engine.
+* ``ob_path_props``: the frame rules of ob_hzd (``a_iss_read_once``,
+  ``a_iss_bank_once``, ``a_iss_row``, ``a_iss_inst_spacing``), no issue
+  before both init walks end, a path field that names the cold path or an
+  engine, and the operation formats of ob_hzd, ob_migr, ob_rescan and
+  ob_check (``a_walk_format``, ``a_hot_no_row``, the others read from the
+  code).
+* ``ob_pub_props``: results from at most one issue per cycle at the latencies
+  of ``path_retire``. The RAM of the output queue is replaced by a stand-in
+  that reads zero, which is sound only because the same proof shows that the
+  RAM is never read while the outputs are ready.
+* ``ob_wait_props`` (not proved): the migration rules of ob_migr as seen by
+  ob_hzd and a credit model that gives every credit back a cycle after
+  issue, each asserted in simulation by ob_wait_chk (``a_wait_c2_hold``,
+  ``a_wait_credit``, ``a_wait_park_inst``, ``a_wait_park_all``,
+  ``a_wait_copy``, ``a_wait_release``, ``a_wait_end``,
+  ``a_wait_end_only``).
+
+Small values in the sums
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The side only compares and moves prices, so a run with prices of any width
+has a twin with the same order and equalities among its at most nine prices
+below 16, and the conservation proofs take prices below 16 without loss.
+Counts and quantities are added, so that argument does not hold for them,
+and at full width the solvers did not finish the sums. The conservation
+proofs of ob_side therefore hold for counts below 4 per level (beyond count
+below 16) and quantities below 16 per level (beyond quantity below 64), and
+the two MODIFY classes for quantities below 4. Carries into the upper bits
+are checked only in simulation, by ``a_side_conserve``.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line RTL faults,
+deliberate test bugs, drawn once by ``dv/mutants/draw.sh`` with ``shuf``
+over the statement lines of every unit, half in control logic. Each line
+gives the old text, the new text and the test that must catch it.
+``dv/mutants/run_mutants.sh`` applies each to a scratch copy, runs that test
+after it has passed on the unchanged tree, and fails on a survivor that is
+neither proved equivalent nor waived, on a line it cannot apply, on a build
+error or a time-out, or on more than two waivers. The ten top-level lines
+share one scratch copy and one testbench build in the layout configuration,
+each line taking its new text only while the run-time selector ``+MUTANT``
+holds its number (``dv/patch_line.py --select``). The lines of one bench
+test share one bench build the same way.
+
+* m08 (ob_hzd, reset value of the copy-owner bits) is waived. After a book
+  reset those bits can hold a copy request back for seven cycles only, and
+  no copy can be requested that soon, because a copy follows a directory
+  commit and an epoch marker.
+* m11 (ob_cam, the value of the read image before its loop) is proved
+  equivalent by eqy in the layout configuration (``dv/mutants/eqy``).
