@@ -209,8 +209,76 @@ written again as concurrent SVA in a bound checker that runs in every
 top-level test. Each proof was run once by hand on a copy of the RTL with
 one planted fault, and failed there.
 
-The table of proofs, their depths and CPU times is in the README (Measured
-results) and in the ``.sby`` files.
+Every proof below is unbounded, by k-induction in smtbmc (the depth is the
+induction length) or by abc pdr. CPU times are the process times that sby
+reports in ``make ci``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit
+     - property
+     - engine, depth
+     - SVA twin
+     - planted fault, result
+   * - ``side_shape``
+     - ob_side
+     - every result row packed from level 0, strictly sorted best first
+       with no price twice, empty levels all zero, and ``out_kept`` its
+       count of valid levels
+     - smtbmc, 6
+     - ``a_side_sorted``, ``a_side_contiguous``, ``a_side_empty_zero``,
+       ``a_side_kept``
+     - insert position taken from one compare bit, counterexample
+   * - ``hot_shape``
+     - ob_hot_engine
+     - both sides of a bound engine keep that shape through every message,
+       fill and load
+     - smtbmc, 6
+     - ``a_hot_bid_sorted``, ``a_hot_ask_sorted``
+     - the same fault, induction step fails
+   * - ``side_orders``
+     - ob_side
+     - the orders of the side after an operation are those before it, plus
+       the order the decision adds, less the one it removes, unless the
+       side faults
+     - smtbmc, 5
+     - ``a_side_conserve``
+     - count of a pushed level left out of the beyond count,
+       counterexample
+   * - ``side_qty_fill``, ``side_qty_add``, ``side_qty_sub``
+     - ob_side
+     - the same for the quantity, on fills, adding decisions and removing
+       decisions
+     - smtbmc, 5
+     - ``a_side_conserve``
+     - beyond quantity reduced by the wrong quantity, pushed quantity
+       replaced, beyond sub left out, each a counterexample
+   * - ``side_qty_same``, ``side_qty_move``
+     - ob_side
+     - the same on a MODIFY that keeps its price and on one to another
+       price, for quantities below 4
+     - smtbmc, 5 (base case in bitwuzla)
+     - ``a_side_conserve``
+     - not run
+   * - ``path_retire``
+     - ob_otab, ob_cold, ob_hot
+     - a message or fill issued to the cold path gets exactly one result 7
+       cycles after issue, one issued to an engine 6 cycles after, and no
+       result comes in any other cycle
+     - smtbmc, 12
+     - ``a_res_timing``, ``a_cold_retire``, ``a_hot_retire``,
+       ``a_hot_res_timing``
+     - none result of a fill inverted in the engine, counterexample
+   * - ``pub_wait``
+     - ob_pub
+     - with the outputs ready a result is taken on ``m_depth`` at most 2
+       cycles after its result bus, the queue RAM stays empty and the head
+       holds at most one record
+     - abc pdr
+     - ``a_wait_pub_head``
+     - engine result left out of the merge, counterexample at step 11
 
 Retirement within 40 cycles is composed from three pieces: the wait from
 C2 to the issue bus, the fixed latency from issue to the result buses (7
