@@ -106,7 +106,7 @@ figure, a line it cannot parse, an unrouted net, a DRC violation, or negative
 setup or hold slack at either corner.
 
 A path between two units is timed in a unit run only up to the port delay of
-its unit, so the layout runs do not time the sum across units; the whole
+its unit, so the layout runs do not time the sum across units. The whole
 layout configuration is timed together only before placement, by ``make
 synth-pnr``. At the reduced size, logic whose depth grows with the cut
 defines (the per-instrument muxes of ob_idir and ob_hzd, the bucket images
@@ -134,3 +134,129 @@ control output (valids, readies, ``tlast``, ``irq``) to be 0 or 1 from the
 tenth reset cycle on. The same test runs first on the RTL, and the macro
 models first run against the synthesis view of the RAM wrappers
 (``dv/gls/ob_gls_ram_tb.sv``).
+
+Synthesis results
+-----------------
+
+``make synth-pnr`` ran whole on the RTL of commit d47271d, before the
+publisher, issue-pick and refill-array changes of the release. ``make synth``
+has not finished whole, so the full size is given by its parts, each timed
+alone with the SDC's port delay (``make -C syn part PART=m PART_CFG=full``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``make synth-pnr`` (d47271d)
+   * - standard cells, macros
+     - 1,064,241, 403
+   * - area of cells and macros (um2)
+     - 133,917 and 225,652
+   * - worst setup slack, total negative slack
+     - +232.8 ps, 0 ps
+   * - worst path
+     - ``visit_count_reg`` of the collect queue to the count registers of the
+       refill array (39 levels)
+   * - Yosys CPU time of all parts, OpenSTA link
+     - 3,335 s (largest part 0.93 GB), 3.3 minutes and 4.2 GB
+
+The worst slack per unit of that linked run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - slack (ps)
+   * - ob_rescan
+     - +232.8
+   * - ob_hot
+     - +245.2
+   * - ob_ingress
+     - +277.7
+   * - ob_otab
+     - +334.5 (``park_inst`` through the issue pick to a bucket port register)
+   * - ob_csr
+     - +358.6
+   * - ob_rebuild
+     - +364.3
+   * - ob_hzd
+     - +392.1 (``c2_term1`` of ob_check to ``iss_op``)
+   * - ob_cold
+     - +403.3
+   * - ob_idir
+     - +559.9
+   * - ob_migr
+     - +801.1
+   * - ob_pub
+     - +1,012.1
+   * - ob_top ports
+     - +1,067.5
+
+Full-size parts, each alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - commit
+     - cells
+     - macros
+     - worst setup slack
+   * - ob_otab with ob_cam
+     - b7641ac
+     - 550,750
+     - 480
+     - +498.8 ps (the CAM)
+   * - ob_rescan
+     - bfdba8f
+     - 203,025
+     - 0
+     - +235.9 ps (``visit_count_reg`` to the change-ready test)
+   * - ob_cold
+     - bfdba8f
+     - 465,375
+     - 2,624
+     - -398.4 ps, TNS -308,282 ps (the row address select into 392 port
+       registers)
+   * - ob_hzd
+     - bfdba8f
+     - 41,412
+     - 0
+     - +49.0 ps (an input-to-output path of the unit run)
+   * - ob_ingress
+     - bfdba8f
+     - 23,315
+     - 2
+     - +14.6 ps (the hash key input port, a register of ob_csr in place)
+   * - ob_csr
+     - bfdba8f
+     - 17,680
+     - 0
+     - +498.4 ps
+   * - ob_migr
+     - bfdba8f
+     - 10,038
+     - 0
+     - +568.3 ps
+   * - ob_pub
+     - ec3279f
+     - 39,826
+     - not recorded
+     - +852.8 ps (``make synth-unit UNIT=ob_pub CFG=full``)
+   * - ob_rebuild
+     - 15e9af8
+     - 105,505
+     - 0
+     - +785.3 ps
+   * - ob_hot_engine
+     - 15e9af8
+     - 201,310
+     - 0
+     - +245.2 ps
+
+The bucket macros of ob_otab take their enables, write enables and
+addresses from port registers replicated per group of macros
+(``AHEAD`` of ``ob_ram_1rw``), formed a cycle ahead from the inputs of the
+issue register of ob_hzd. At full size ob_otab went from -11,446.4 ps to
++498.8 ps with that change. The BBO table of ob_pub is split into banks of
+one macro row with write registers of their own.
