@@ -260,3 +260,66 @@ addresses from port registers replicated per group of macros
 issue register of ob_hzd. At full size ob_otab went from -11,446.4 ps to
 +498.8 ps with that change. The BBO table of ob_pub is split into banks of
 one macro row with write registers of their own.
+
+Layout results
+--------------
+
+Figures come from ``syn/layout_timing.tcl`` on the final database with the
+extracted parasitics. Cells are the standard cells placed, with the buffers,
+tie cells and clock buffers that the flow adds and without fill and tap
+cells. No other unit of ``make pnr`` has finished a layout (README, Known
+issues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - commit
+     - cells
+     - utilization
+     - nets routed, unrouted
+     - DRC
+     - setup WNS at WC and BC (ps)
+     - hold WNS at WC and BC (ps)
+     - make target
+   * - ob_migr
+     - d8aeac1
+     - 1,449
+     - 30.2%
+     - 1,459, 0
+     - 0
+     - +700.2, +930.8
+     - +98.6, +50.7
+     - ``make pnr-unit UNIT=ob_migr``
+   * - ob_csr
+     - d2083fc
+     - 14,649
+     - 32.3%
+     - 15,781, 0
+     - 0
+     - +478.0, +1,019.9
+     - +96.6, +48.2
+     - ``make pnr-unit UNIT=ob_csr``
+   * - ob_rebuild
+     - e305060
+     - 13,821
+     - 29.5%
+     - 13,751, 0
+     - 0
+     - +546.3, +1,083.2
+     - +99.7, +48.4
+     - ``make pnr-unit UNIT=ob_rebuild``
+
+Total negative slack was 0 in every run. ``syn/layout_report.py`` also fails
+on a port without an SDC delay or a register without a clock, and reports
+the count of unconstrained endpoints without failing on it.
+
+Gate-level results
+------------------
+
+``make gls`` on commit 15e9af8 passed: the macro models against the
+wrappers (14 arrays), the RTL run and the netlist run, each with 14
+``m_depth`` and 10 ``m_bbo`` records and 2 read answers in 423 cycles. The
+netlist has 243,433 standard cells and 15 macros, and its worst setup slack
+before placement is +127.2 ps. Every control output is known from cycle 2 of
+the 10 reset cycles.

@@ -194,6 +194,142 @@ keep the models until the end, and the build fails if the edit does not
 apply. The modules that the engine shares with the cold path are counted
 over both.
 
+The figures of the ci tier in ``make ci`` on commit 30205b7 follow (145 runs,
+of which ``clear_older_ops`` and ``clear_older_ops_hot`` failed and wrote no
+data). The RAM tiles, which the simulation view does not use, and ob_rank, whose
+only statements are in its excluded constant function, have no coverage
+point. All 59 cover points of the test plan were hit, the
+fewest being ``p_fault_beyond_under`` (2), ``p_fault_beyond_over`` (4),
+``p_clear_migrating`` (9) and ``p_fault_dup_key`` and
+``p_fault_level_under`` (10 each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - ob_cam
+     - 18 of 18, 100.0%
+     - 8 of 8, 100.0%
+   * - ob_cam_bank
+     - 13 of 13, 100.0%
+     - 13 of 14, 92.9%
+   * - ob_check
+     - 25 of 25, 100.0%
+     - 32 of 32, 100.0%
+   * - ob_cold
+     - 27 of 27, 100.0%
+     - 66 of 66, 100.0%
+   * - ob_cold_record
+     - 2 of 2, 100.0%
+     - 4 of 4, 100.0%
+   * - ob_cold_rows
+     - 2 of 2, 100.0%
+     - 18 of 18, 100.0%
+   * - ob_csr
+     - 106 of 106, 100.0%
+     - 84 of 86, 97.7%
+   * - ob_daisy
+     - 4 of 4, 100.0%
+     - 2 of 2, 100.0%
+   * - ob_hash
+     - no points
+     - 2 of 2, 100.0%
+   * - ob_hot
+     - 2 of 2, 100.0%
+     - no points
+   * - ob_hot_engine
+     - 7 of 7, 100.0%
+     - 64 of 64, 100.0%
+   * - ob_hzd
+     - 53 of 53, 100.0%
+     - 66 of 66, 100.0%
+   * - ob_idir
+     - 36 of 38, 94.7%
+     - 57 of 62, 91.9%
+   * - ob_ingress
+     - 7 of 7, 100.0%
+     - 16 of 16, 100.0%
+   * - ob_migr
+     - 58 of 58, 100.0%
+     - 61 of 64, 95.3%
+   * - ob_msg_fifo
+     - 7 of 7, 100.0%
+     - 18 of 18, 100.0%
+   * - ob_otab
+     - 33 of 33, 100.0%
+     - 56 of 56, 100.0%
+   * - ob_outq
+     - 8 of 8, 100.0%
+     - 16 of 16, 100.0%
+   * - ob_plane_pick
+     - 2 of 2, 100.0%
+     - no points
+   * - ob_pub
+     - 15 of 15, 100.0%
+     - 38 of 38, 100.0%
+   * - ob_ram_1r1w
+     - 5 of 5, 100.0%
+     - 4 of 4, 100.0%
+   * - ob_ram_1rw
+     - 6 of 6, 100.0%
+     - 4 of 4, 100.0%
+   * - ob_rebuild
+     - 26 of 26, 100.0%
+     - 42 of 42, 100.0%
+   * - ob_record_format
+     - 8 of 8, 100.0%
+     - 18 of 18, 100.0%
+   * - ob_rescan
+     - 27 of 27, 100.0%
+     - 81 of 84, 96.4%
+   * - ob_rescan_array
+     - 22 of 22, 100.0%
+     - 44 of 46, 95.7%
+   * - ob_rescan_collect
+     - 17 of 17, 100.0%
+     - 28 of 28, 100.0%
+   * - ob_rescan_queue
+     - 6 of 6, 100.0%
+     - 16 of 16, 100.0%
+   * - ob_side
+     - 3 of 3, 100.0%
+     - 2 of 2, 100.0%
+   * - ob_side_acc
+     - no points
+     - 4 of 4, 100.0%
+   * - ob_side_decide
+     - no points
+     - 4 of 4, 100.0%
+   * - ob_side_lane
+     - 2 of 2, 100.0%
+     - 6 of 6, 100.0%
+   * - ob_side_report
+     - 2 of 2, 100.0%
+     - 8 of 8, 100.0%
+   * - ob_side_update
+     - 4 of 4, 100.0%
+     - 86 of 86, 100.0%
+   * - ob_tick_calc
+     - 9 of 9, 100.0%
+     - 10 of 10, 100.0%
+   * - ob_top
+     - 1 of 1, 100.0%
+     - 2 of 2, 100.0%
+   * - ``rtl/``
+     - 563 of 565, 99.6%
+     - 980 of 996, 98.4%
+
+The points left unhit are defensive or need sizes the tests do not reach:
+ERROR 5 and ERROR 4 cases of directory commands met in their busy cycles
+(ob_idir), the saturation of the migration age counters at 65,535 cycles
+(ob_migr), a migration ending in the cycle of a write to MIGR_WORST
+(ob_csr), a scan that ends with no fill due and a CLEAR that drops a refill
+while its fill is between issue and the book stage (ob_rescan), the
+count-overflow arm of the refill array, and the empty ways past a CAM bank
+that exist only where a bank is narrower than a bucket (ob_cam_bank).
+
 Formal proofs
 -------------
 

@@ -136,7 +136,7 @@ Latency is counted from the last beat of a message on `s_msg` to
 | line and branch coverage of `rtl/`, every unit | at least 90% | 563 of 565 lines (99.6%), 980 of 996 branches (98.4%), every unit at 91.9% or more, 59 of 59 test-plan cover points hit | `make ci` (`make coverage`) |
 | proofs at the formal size | every proof decided | 10 of 10 pass | `make formal` |
 | mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived | `make ci` (`ci-mutants`) |
-| `.ci/run` on eight cores | aim 30 minutes | 3,235 s (53.9 minutes) with other jobs on the machine, failing on two checks fixed since (below) | `.ci/run` |
+| `.ci/run` on eight cores | aim 30 minutes | @@CI3@@ | `.ci/run` |
 | `.ci/run` pinned to two cores | at most 100 minutes | not measured | `.ci/run` |
 | synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +232.8 ps, TNS 0, 1,064,241 cells, 403 macros (commit d47271d) | `make synth-pnr` |
 | synthesis at full size | no negative slack | not finished whole; parts from -398.4 ps (ob_cold) to +852.8 ps (Implementation notes) | `make synth` |
@@ -152,7 +152,14 @@ Implementation notes.
 Each line is a missed target, a check not run or not decided, or a weakness
 found by a run or by reasoning, with its reason.
 
-- A two-core `.ci/run` (`taskset -c 0,1`) has not been measured on this release, because the shared machine could not give it two free cores in the time left. From the CPU time of the parts it is estimated at 99 to 119 minutes with coverage, so the limit of 100 minutes is probably missed.
+- A two-core `.ci/run` (`taskset -c 0,1`) has not been measured on this revision, because the shared machine could not give it two free cores in the time left. From the CPU time of the parts it is estimated at 99 to 119 minutes with coverage, so the limit of 100 minutes is probably missed.
+- `clear_older_ops` and `clear_older_ops_hot` are listed known. `a_wait_issue` of ob_wait_chk fires in both, a queued message having waited 31 cycles from C2 to issue while CLEARs wait for incarnations behind bursts above the rated rate. Whether the checker's bound, which assumes the rated input, or the issue pick is at fault has not been found out.
+- `make synth` has not finished whole, so the paths between units at full size are not timed together. At full size ob_cold misses by 398.4 ps (TNS -308,282 ps), because the row address select of ob_cold_rows drives 392 port registers from one gate (Implementation notes). ob_otab, ob_rescan, ob_hzd, ob_ingress, ob_csr, ob_migr, ob_pub, ob_rebuild and the engine meet timing alone.
+- `make synth-pnr` ran whole on commit d47271d, before the publisher, issue-pick and refill-array changes, which have been synthesized only in their units (ob_pub at full size, +852.8 ps) or not at all (ob_hzd with the new pick, the wider refill array).
+- `make pnr` has not run to its end. Of its units only ob_migr, ob_csr and ob_rebuild have been laid out clean, on older commits. The reduced hot engine did not converge in detailed routing (8,920 violations after the first pass, 7,067 halfway through the second, 8.3 GB), and ob_idir at the reduced size was stopped by the out-of-memory killer with two layouts running. ob_idir had only +0.2 ps of hold slack after clock tree synthesis.
+- `make gls` last ran on commit 15e9af8, and its model bench covers the RAM wrappers without the per-group port registers (`AHEAD`) that ob_otab and ob_cold now use, which were checked by reading only.
+- `make regress` has not been run on this revision, and `rescan_fill_race` seed 2 has no result since the rescan changes.
+- The port-delay check of `syn/layout_report.py` was shown to fail only for a delay missing from the SDC. A delay removed with `unset_output_delay` was not reported by OpenSTA.
 - Not proved: quantity conservation between the order table and the levels of a whole book, migration and rebuild losing or duplicating no update, and retirement within 40 cycles. `issue_wait` (the C2-to-issue wait) stayed undecided in abc pdr at limits 24, 31 and 40 and in k-induction at depth 28, and abc bmc3 found no counterexample in 26 frames. These properties are checked in simulation only (ob_level_chk, ob_migr_chk, ob_rescan_chk, ob_refill_chk, ob_wait_chk).
 - The retirement bound is stated from C2, not from the `s_msg` handshake, because a FIFO backlog or a drain hold can hold a message before C2 for longer.
 - The migration budget and the input bound hold at full size by the models (queue depths of 2 and 4) and by tests, not by proof. No checker asserts the input bound per migration. The share tests check it cumulatively from a cycle with the FIFO empty and print the per-migration figure.
