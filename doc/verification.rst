@@ -194,9 +194,9 @@ keep the models until the end, and the build fails if the edit does not
 apply. The modules that the engine shares with the cold path are counted
 over both.
 
-The figures of the ci tier in ``make ci`` on commit 30205b7 follow (145 runs,
-of which ``clear_older_ops`` and ``clear_older_ops_hot`` failed and wrote no
-data). The RAM tiles, which the simulation view does not use, and ob_rank, whose
+The figures of the ci tier in ``make ci`` on commit 06c51b9 follow (145 runs,
+of which the known ``clear_older_ops`` and ``clear_older_ops_hot`` failed and
+wrote no data). The RAM tiles, which the simulation view does not use, and ob_rank, whose
 only statements are in its excluded constant function, have no coverage
 point. All 59 cover points of the test plan were hit, the
 fewest being ``p_fault_beyond_under`` (2), ``p_fault_beyond_over`` (4),

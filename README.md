@@ -109,8 +109,9 @@ and laid out unit by unit, the large units at the reduced size
 
 ## Measured results
 
-Figures are from the top-level tests as `make ci` runs them, on commit
-30205b7, whose RTL is that of this revision, unless another commit is named.
+Figures are from the top-level tests as `make ci` runs them in `.ci/run` on
+commit 06c51b9, whose RTL is that of this revision, unless another commit is
+named.
 Latency is counted from the last beat of a message on `s_msg` to
 `m_bbo_tvalid` of its record, with the outputs ready.
 
@@ -125,7 +126,7 @@ Latency is counted from the last beat of a message on `s_msg` to
 | (b) hot and cold issues in alternate cycles from a backlog, with refills open | at most 14 and 24 cycles | hot worst 14, cold worst 14, 36 FILL records | `make test` (`hot_cold_interleave`) |
 | (b) either path with nothing ahead | at most 14 and 24 cycles | 13 and 13 | `make test` (`latency_hot`, `latency_cold`) |
 | (c) at CI length, 206 migrations at 71 markers, uniform and 60% hot | each done within 4,096 cycles, input stall at most 32, no mismatch | worst duration 67, budget 17, `s_msg_tready` low in 0 cycles | `make test` (`migr_target`) |
-| (c) at full length, 1,000 migrations in each mix | the same | 1,003 uniform at 334 markers and 1,001 at 60% on one instrument at 355 markers, worst duration 69 and 88 cycles, budget 17 and 20, `s_msg_tready` low in 0 cycles, no mismatch (732,179 cycles) | `make test-migr` |
+| (c) at full length, 1,000 migrations in each mix | the same | 1,003 uniform at 334 markers and 1,001 at 60% on one instrument at 355 markers, worst duration 69 and 88 cycles, budget 17 and 20, `s_msg_tready` low in 0 cycles, no mismatch (732,179 cycles, its command run on the coverage build of commit 30205b7, same RTL) | `make test-migr` |
 | migration of an instrument taking 100% of the messages, markers back to back, FIFO full from the 72nd of 101 migrations | input stall at most 32 cycles per migration | at most 18 cycles of low `s_msg_tready` per migration (459 in all), budget 17, length 67 | `make test` (`migr_share_100`) |
 | the same at 90%, 80% and 60% | the same | input stall 0, budget 20, 23 and 17, length 69, 69 and 42 | `make test` (`migr_share_90`, `_80`, `_60`) |
 | a marker behind a backlog of the moving instrument in the issue queue and check stages | the same | input stall 0, budget 27, length 68 | `make test` (`migr_queue_backlog`) |
@@ -136,7 +137,7 @@ Latency is counted from the last beat of a message on `s_msg` to
 | line and branch coverage of `rtl/`, every unit | at least 90% | 563 of 565 lines (99.6%), 980 of 996 branches (98.4%), every unit at 91.9% or more, 59 of 59 test-plan cover points hit | `make ci` (`make coverage`) |
 | proofs at the formal size | every proof decided | 10 of 10 pass | `make formal` |
 | mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived | `make ci` (`ci-mutants`) |
-| `.ci/run` on eight cores | aim 30 minutes | @@CI3@@ | `.ci/run` |
+| `.ci/run` on eight cores | aim 30 minutes | 1,546 s (25.8 minutes) on a clean clone with an empty HOME, every target passing | `.ci/run` |
 | `.ci/run` pinned to two cores | at most 100 minutes | not measured | `.ci/run` |
 | synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +232.8 ps, TNS 0, 1,064,241 cells, 403 macros (commit d47271d) | `make synth-pnr` |
 | synthesis at full size | no negative slack | not finished whole; parts from -398.4 ps (ob_cold) to +852.8 ps (Implementation notes) | `make synth` |
