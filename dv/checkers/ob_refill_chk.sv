@@ -25,8 +25,14 @@ module ob_refill_chk (
     input logic                 sub_short,
     input logic [`OB_BQTY_W-1:0] sub_old_qty,
     input logic [`OB_BCNT_W-1:0] sub_old_cnt,
+    input logic                 sub_valid,
+    input logic [         31:0] sub_key,
     input logic [         31:0] sub_qty,
+    input logic                 sub_cnt,
+    input logic                 add_valid,
+    input logic [         31:0] add_key,
     input logic [         31:0] add_qty,
+    input logic                 add_cnt,
     input logic                 head_valid,
     input logic [         31:0] head_qty,
     input logic [         15:0] head_cnt,
@@ -69,6 +75,17 @@ module ob_refill_chk (
   assert property (@(posedge clk) disable iff (checks_off) above_cut)
   else $error("ob_refill_chk a_above_cutoff: refill array holds a price at or beyond the cutoff");
 
+  wire [31:0] worst_key = key_reg[N-1];
+
+  // A new cutoff is the key that left a full array, the new key or the
+  // worst entry (twin of p_refill_cut).
+  a_cut_full :
+  assert property (@(posedge clk) disable iff (checks_off || $past(book_rst || clear))
+      cut_valid_reg && !($past(cut_valid_reg) && cut_key_reg == $past(cut_key_reg)) |->
+      $past(valid_reg[N-1]) &&
+      (cut_key_reg == $past(add_key) || cut_key_reg == $past(worst_key)))
+  else $error("ob_refill_chk a_cut_full: cutoff moved to %0h without a full array", cut_key_reg);
+
   a_count :
   assert property (@(posedge clk) disable iff (checks_off) count_reg == ($bits(count_reg))'(valid_n))
   else $error("ob_refill_chk a_count: entry count differs from the valid entries");
@@ -80,6 +97,65 @@ module ob_refill_chk (
   a_no_fault :
   assert property (@(posedge clk) disable iff (checks_off) !fault)
   else $error("ob_refill_chk a_no_fault: a change found no entry or took more than it held");
+
+  // KEY MODEL
+  // Every key above the cutoff holds exactly the updates made at it since
+  // it entered, and a fill takes the head only (twin of p_refill_key).
+  longint model_qty[logic [31:0]];
+  longint model_cnt[logic [31:0]];
+  logic model_ok;
+
+  function automatic bit model_matches();
+    int found = 0;
+    for (int k = 0; k < N; k++) begin
+      if (!valid_reg[k]) continue;
+      if (!model_qty.exists(key_reg[k])) return 0;
+      if (longint'(qty_reg[k]) != model_qty[key_reg[k]] ||
+          longint'(cnt_reg[k]) != model_cnt[key_reg[k]])
+        return 0;
+      found++;
+    end
+    foreach (model_qty[key]) if (!(cut_valid_reg && key <= cut_key_reg)) found--;
+    return found == 0;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (book_rst || clear) begin
+      model_qty.delete();
+      model_cnt.delete();
+      model_ok <= 1'b1;
+    end else begin
+      model_ok <= model_matches();
+      if (pop) begin
+        if (valid_reg[0]) begin
+          model_qty.delete(key_reg[0]);
+          model_cnt.delete(key_reg[0]);
+        end
+      end else if (!fault) begin
+        if (sub_valid && !(cut_valid_reg && sub_key <= cut_key_reg) &&
+            model_qty.exists(sub_key)) begin
+          model_qty[sub_key] -= longint'(sub_qty);
+          model_cnt[sub_key] -= longint'(sub_cnt);
+        end
+        if (add_valid && !(cut_valid_reg && add_key <= cut_key_reg)) begin
+          if (!model_qty.exists(add_key)) begin
+            model_qty[add_key] = 0;
+            model_cnt[add_key] = 0;
+          end
+          model_qty[add_key] += longint'(add_qty);
+          model_cnt[add_key] += longint'(add_cnt);
+        end
+        if (sub_valid && model_cnt.exists(sub_key) && model_cnt[sub_key] == 0) begin
+          model_qty.delete(sub_key);
+          model_cnt.delete(sub_key);
+        end
+      end
+    end
+  end
+
+  a_key_model :
+  assert property (@(posedge clk) disable iff (checks_off || $past(checks_off)) model_ok)
+  else $error("ob_refill_chk a_key_model: an entry differs from the updates made at its key");
 
   // HEAD PIN
   // An entry keeps the true total, and only the head seen by the fill is
