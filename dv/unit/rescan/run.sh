@@ -15,7 +15,7 @@ verilator --binary --output-groups 0 --assert --timing -Wno-fatal -j 2 -O2 \
   "rtl/ob_ram_1rw.v" "rtl/ob_daisy.v" "rtl/ob_rescan_array.v" \
   "rtl/ob_rescan_collect.v" "rtl/ob_rescan_queue.v" "rtl/ob_rescan.v" \
   "dv/checkers/ob_refill_chk.sv" "dv/checkers/ob_collect_chk.sv" \
-  "dv/checkers/ob_rescan_chk.sv" \
+  "dv/checkers/ob_rescan_chk.sv" "dv/checkers/ob_scan_sum_chk.sv" \
   "dv/unit/rescan/tb_rescan.sv" >"$build/build.log" 2>&1 ||
   { tail -40 "$build/build.log"; echo "FAIL build"; exit 1; }
 

@@ -754,7 +754,75 @@ module tb_rescan;
     while (flight.size() > 0 && flight[0].f + 4 <= cyc) void'(flight.pop_front());
     #2;
     issue();
+    scan_expect();
   endtask
+
+  // SCAN SUMS
+  // Beyond levels of the scanned side above the cutoff, best first, from the
+  // bench's table, for ob_scan_sum_chk. A message of the instrument at T3 in
+  // this cycle has already written the table but not yet reached the array,
+  // so the check skips that cycle.
+  logic expect_valid[Levels];
+  logic [31:0] expect_key[Levels];
+  longint expect_qty[Levels];
+  logic expect_over;
+  logic scan_quiet;
+
+  task automatic scan_expect();
+    longint sum[logic [31:0]];
+    logic [31:0] key;
+    int i = int'(u_dut.inst_reg);
+    bit s = u_dut.side_reg;
+    logic [31:0] bound = u_dut.bound_key_reg;
+    bit cut = u_dut.u_collect.u_array.cut_valid_reg;
+    logic [31:0] cut_key = u_dut.u_collect.u_array.cut_key_reg;
+    int n = 0;
+    for (int e = 0; e < CamEntries + 2 * BankRows * Ways; e++) begin
+      slot_t x;
+      if (e < CamEntries) x = cam[e];
+      else begin
+        int m = e - CamEntries;
+        x = bucket[m/(BankRows*Ways)][(m/Ways)%BankRows][m%Ways];
+      end
+      if (!slot_live(x) || x.inst != i || x.side != s) continue;
+      key = s ? ~x.price : x.price;
+      if (key >= bound || (cut && key <= cut_key)) continue;
+      sum[key] = (sum.exists(key) ? sum[key] : 0) + longint'(x.qty);
+    end
+    for (int k = 0; k < Levels; k++) begin
+      expect_valid[k] = 0;
+      expect_key[k] = '0;
+      expect_qty[k] = 0;
+    end
+    expect_over = 0;
+    if (sum.last(key) == 1) begin
+      do begin
+        if (n < Levels) begin
+          expect_valid[n] = 1;
+          expect_key[n] = key;
+          expect_qty[n] = sum[key];
+        end else expect_over = 1;
+        n++;
+      end while (sum.prev(key) == 1);
+    end
+    scan_quiet = !(dec_valid && dec_op[`OB_OP_IS_MSG] && dec_op[16+:InstW] == InstW'(i));
+  endtask
+
+  ob_scan_sum_chk u_scan_sum_chk (
+      .clk         (clk),
+      .book_rst    (book_rst),
+      .state_reg   (u_dut.state_reg),
+      .collect_idle(u_dut.collect_idle),
+      .fill_pop    (u_dut.fill_pop),
+      .quiet       (scan_quiet),
+      .valid_reg   (u_dut.u_collect.u_array.valid_reg),
+      .key_reg     (u_dut.u_collect.u_array.key_reg),
+      .qty_reg     (u_dut.u_collect.u_array.qty_reg),
+      .expect_valid(expect_valid),
+      .expect_key  (expect_key),
+      .expect_qty  (expect_qty),
+      .expect_over (expect_over)
+  );
 
   task automatic run(int n);
     repeat (n) step();
