@@ -276,10 +276,12 @@ model: | $(BUILD)
 # induction step, an error, a missing tool and a time-out all fail. The move
 # class of the quantity proof takes far the longest, so it starts first.
 # issue_wait is left out of the list, because neither abc pdr nor
-# k-induction decided it (Formal proofs, Not proved).
+# k-induction decided it (Formal proofs, Not proved). rescan_track is left
+# out because its bounded runs did not finish within the CPU budget
+# (Verification plan, Formal proofs).
 SBY ?= sby
 FORMAL_PROOFS := side_qty_move side_shape hot_shape side_orders side_qty_fill side_qty_add \
-  side_qty_sub side_qty_same path_retire pub_wait
+  side_qty_sub side_qty_same path_retire pub_wait refill_key
 FORMAL_JOBS ?= 2
 FORMAL_TIME ?= 3600
 
@@ -288,14 +290,23 @@ formal: | $(BUILD)
 	mkdir -p $(BUILD)/formal
 	$(MAKE) -j $(FORMAL_JOBS) --output-sync=target $(addprefix formal-,$(FORMAL_PROOFS))
 
+# A proof with tasks (a bounded run and its covers) runs them one after the
+# other and passes only when every task passes.
 formal-%: | $(BUILD)
 	@mkdir -p $(BUILD)/formal
-	@rc=0; cd formal && TMPDIR=/tmp timeout $(FORMAL_TIME) $(SBY) -f -d $(abspath $(BUILD))/formal/$* \
+	@rc=0; cd formal && if grep -q '^\[tasks\]' $*.sby; then \
+	    dir="--sequential --prefix $(abspath $(BUILD))/formal/$*"; \
+	    tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' $*.sby | wc -l); \
+	  else dir="-d $(abspath $(BUILD))/formal/$*"; tasks=1; fi; \
+	  TMPDIR=/tmp timeout $(FORMAL_TIME) $(SBY) -f $$dir \
 	  $*.sby > $(abspath $(BUILD))/formal/$*.txt 2>&1 || rc=$$?; \
 	  log=$(abspath $(BUILD))/formal/$*.txt; \
-	  secs=$$(sed -n 's/.*Elapsed process time .*(\([0-9]*\)).*/\1/p' $$log | tail -1); \
+	  secs=$$(sed -n 's/.*summary: Elapsed process time .*(\([0-9]*\)).*/\1/p' $$log | \
+	    awk '{ t += $$1 } END { if (NR) print t }'); \
+	  passed=$$(grep -c 'DONE (PASS, rc=0)' $$log); \
 	  if [ $$rc -eq 124 ]; then verdict="FAIL (time-out after $(FORMAL_TIME) s)"; \
-	  elif [ $$rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $$log; then verdict=pass; \
+	  elif [ $$rc -eq 0 ] && [ $$passed -eq $$tasks ] && ! grep -q 'DONE ([A-Z]*, rc=[1-9]' $$log; then \
+	    verdict=pass; \
 	  else verdict="FAIL ($$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-), exit $$rc)"; fi; \
 	  printf '%-14s %6s s of CPU  %s\n' $* "$${secs:-?}" "$$verdict"; \
 	  case "$$verdict" in pass) ;; *) echo "formal: $* failed, see $$log"; exit 1;; esac

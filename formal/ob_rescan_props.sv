@@ -9,6 +9,7 @@ module ob_rescan_props (
     input logic [            `OB_INST_W-1:0] iss_inst,
     input logic                              iss_late,
     input logic                              iss_bank,
+    input logic                              iss_hot,
     // decision choice at T3
     input logic                              t3_tracked,
     input logic [                       3:0] t3_type,
@@ -65,7 +66,7 @@ module ob_rescan_props (
   localparam int Levels = `OB_LEVELS;
   localparam int PriceBits = 4;
   localparam int QtyBits = 3;
-  localparam int Stages = 5;  // choice to B0
+  localparam int Stages = 8;  // choice to the cold report, B0+3
 
   localparam logic [1:0] KindNone = 2'd0;
   localparam logic [1:0] KindMsg = 2'd1;
@@ -146,6 +147,7 @@ module ob_rescan_props (
   logic [Stages:1][InstW-1:0] p_inst;
   logic [Stages:1] p_bank;
   logic [Stages:1][RowW-1:0] p_row;
+  logic [Stages:1] p_hot;
   logic [`OB_OP_W-1:0] fill_op_reg;
   logic [1:0][RowW-1:0] cursor;
 
@@ -181,12 +183,14 @@ module ob_rescan_props (
     p_inst[1] <= choose_inst;
     p_bank[1] <= iss_bank;
     p_row[1]  <= cursor[iss_bank];
+    p_hot[1]  <= iss_hot;
     for (int s = 2; s <= Stages; s++) begin
       p_kind[s] <= p_kind[s-1];
       p_late[s] <= p_late[s-1];
       p_inst[s] <= p_inst[s-1];
       p_bank[s] <= p_bank[s-1];
       p_row[s]  <= p_row[s-1];
+      p_hot[s]  <= p_hot[s-1];
     end
     if (iss_kind == KindFill) fill_op_reg <= fill_req_op;
   end
@@ -385,7 +389,20 @@ module ob_rescan_props (
   end
 
   // REPORTS
-  // Free, but the two buses carry different instruments in one cycle.
+  // Every message and fill reports its instrument on the engine bus at
+  // B0+2 or on the cold bus at B0+3, with free side fields. A request may
+  // also come in any other cycle, on a report that did not act and is no
+  // fill, which the scan ignores, so that the first scan can open early.
+  // The two buses carry different instruments in one cycle.
+  wire cold_due = p_valid[8] && !p_hot[8] && p_kind[8] != KindWalk;
+  wire hot_due = p_valid[7] && p_hot[7] && p_kind[7] != KindWalk;
+
+  assume property (@(posedge clk)
+      cold_due ? rpt_valid && rpt_inst == p_inst[8] && rpt_fill == (p_kind[8] == KindFill) :
+      !rpt_valid || (rpt_request && !rpt_acted && !rpt_fill));
+  assume property (@(posedge clk)
+      hot_due ? hrpt_valid && hrpt_inst == p_inst[7] && hrpt_fill == (p_kind[7] == KindFill) :
+      !hrpt_valid || (hrpt_request && !hrpt_acted && !hrpt_fill));
   assume property (@(posedge clk) !(rpt_valid && hrpt_valid) || rpt_inst != hrpt_inst);
   assume property (@(posedge clk) small_price(rpt_bound) && small_price(hrpt_bound));
 
@@ -523,17 +540,23 @@ module ob_rescan_props (
   wire walk_b = !scan_mine || cut_b || (want_b && t_seen ? has_b && qty_b == `OB_BQTY_W'(t_qty) : !has_b);
 
   // PROPERTIES
+`ifdef PROVE_WALK
   p_rescan_walk_a :
   assert property (@(posedge clk) book_rst || !(tracking && collect_idle) || walk_a);
 
   p_rescan_walk_b :
   assert property (@(posedge clk) book_rst || !(tracking && collect_idle) || walk_b);
 
+`endif
+
+`ifdef PROVE_EXACT
   p_rescan_exact_a :
   assert property (@(posedge clk) book_rst || !settled || exact_a);
 
   p_rescan_exact_b :
   assert property (@(posedge clk) book_rst || !settled || exact_b);
+
+`endif
 
   // The cutoff moves only when an insert meets a full array.
   logic cut_valid_last;
@@ -575,6 +598,9 @@ module ob_rescan_props (
   cover property (@(posedge clk) !book_rst && lap_end && (want_a || want_b) && track_before);
   c_lap_end_changed_after :
   cover property (@(posedge clk) !book_rst && lap_end && (want_a || want_b) && track_counted);
+  c_walk_bucket :
+  cover property (@(posedge clk)
+      !book_rst && tracking && collect_idle && t_seen && !t_in_cam && (want_a || want_b));
   c_cam_same_cycle :
   cover property (@(posedge clk) !book_rst && track_t3 && t_in_cam && u_rescan.cam_read);
   c_fill_tracked :

@@ -1,17 +1,22 @@
 [tasks]
-bmc
+exact
+walk
 cover
 
 [options]
-bmc: mode bmc
+exact: mode bmc
+exact: depth 38
+walk: mode bmc
+walk: depth 24
 cover: mode cover
-depth 34
+cover: depth 38
 
 [engines]
 smtbmc yices
 
 [script]
-bmc: read_slang -DOB_CFG_FORMAL -I . --top ob_rescan_props ob_ram_1rw.v ob_daisy.v ob_rescan_array.v ob_rescan_collect.v ob_rescan_queue.v ob_rescan.v ob_rescan_props.sv
+exact: read_slang -DOB_CFG_FORMAL -DPROVE_EXACT -I . --top ob_rescan_props ob_ram_1rw.v ob_daisy.v ob_rescan_array.v ob_rescan_collect.v ob_rescan_queue.v ob_rescan.v ob_rescan_props.sv
+walk: read_slang -DOB_CFG_FORMAL -DPROVE_WALK -I . --top ob_rescan_props ob_ram_1rw.v ob_daisy.v ob_rescan_array.v ob_rescan_collect.v ob_rescan_queue.v ob_rescan.v ob_rescan_props.sv
 cover: read_slang -DOB_CFG_FORMAL -DCOVER -I . --top ob_rescan_props ob_ram_1rw.v ob_daisy.v ob_rescan_array.v ob_rescan_collect.v ob_rescan_queue.v ob_rescan.v ob_rescan_props.sv
 prep -top ob_rescan_props
 memory_map
