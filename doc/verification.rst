@@ -415,6 +415,19 @@ reports in ``make ci``.
      - abc pdr
      - ``a_wait_pub_head``
      - engine result left out of the merge, counterexample at step 11
+   * - ``refill_key``
+     - ob_rescan_array
+     - among free updates at other keys, the entry at a tracked key holds
+       exactly the quantity and count of the updates made at that key since
+       it entered, and leaves only with a fill of the head or below the
+       cutoff. The array stays sorted with unique keys above the cutoff, and
+       a new cutoff is the key that left a full array.
+     - smtbmc, 4
+     - ``a_key_model``, ``a_sorted_unique``, ``a_above_cutoff``,
+       ``a_no_empty_entry``, ``a_count``, ``a_cut_full``
+     - net step of a sub and an add at one key taken without the sub,
+       induction step fails, and a bounded run of the same wrapper gives a
+       counterexample at step 4
 
 Retirement within 40 cycles is composed from three pieces: the wait from
 C2 to the issue bus, the fixed latency from issue to the result buses (7
@@ -423,6 +436,63 @@ bus to ``m_depth`` with the outputs ready (at most 2 cycles, ``pub_wait``).
 The first piece is asserted in simulation (``a_wait_issue`` of ob_wait_chk,
 31 cycles at full size) and its proof (``formal/issue_wait.sby``) is not
 decided, so it is kept out of ``FORMAL_PROOFS``.
+
+The rebuild must lose or duplicate no update. ``refill_key`` proves the
+array's part of that for any traffic. The whole scan has its own wrapper,
+``formal/rescan_track.sby`` with ``ob_rescan_props``, over ob_rescan with
+its request queue, collect queue and array. The wrapper stands in for the
+issue stage, the order table and both book paths, and it tracks one order
+of one side: its bucket and way or its CAM entry, two prices and a
+quantity below 8. The order is added, modified to either price, executed
+in part and deleted at T3 in any cycle the issue rules allow, so its
+changes fall before its visit, after it and in the cycle of the CAM read.
+Every other order of the side keeps off the two prices. Whenever the
+collect queue is empty during the scan, the array must hold exactly the
+tracked quantity at the order's price once its CAM row or bucket has been
+collected, if the order is live and worse than P, and no entry there
+otherwise (``p_rescan_walk_a``, ``p_rescan_walk_b``). At the lap end, at
+every fill that appends and while the fills run, the same must hold
+without regard to the visits, so the lap has to cover every location
+(``p_rescan_exact_a``, ``p_rescan_exact_b``). A price at or below the
+cutoff is exempt, and ``refill_key`` shows that a cutoff is only ever the
+key that left a full array.
+
+The file has three tasks, each a bounded run of smtbmc with yices from
+book reset. ``exact`` checks the lap end and fill properties to 38 steps
+and ``walk`` checks the properties of the walk to 24 steps. ``cover``
+shows what those depths reach: a change of the order in the cycle of the
+CAM read at step 15, the lap end with the order counted, changed before
+its visit and changed after it at step 28, and a fill of its price, also
+after a change, at step 34 (the ``cover`` task passes in 144 s of CPU).
+
+Neither bounded task finished within the CPU budget, so the file is kept
+out of ``FORMAL_PROOFS``. The solver slows sharply at the first step where
+a checked state can be reached. These runs were made:
+
+* ``exact`` with smtbmc and yices passed 28 steps, up to the first lap end,
+  and had not finished step 28 after several minutes. With free report
+  buses, where the lap end comes at step 27, it passed 27 steps in about
+  40 s of elapsed time and stalled the same way. Boolector and bitwuzla
+  were slower from the start.
+* abc bmc3 on the free-report wrapper passed 27 steps in 94 s of CPU and
+  had not finished the next after three more minutes.
+* abc pdr on the free-report wrapper reached frame 7 in about two minutes
+  without converging, and was stopped.
+* ``walk`` passed 19 steps, up to the first idle queue after the CAM read,
+  and had not finished step 19 after four minutes.
+
+The lap-end and fill properties have a simulation twin in
+``a_scan_exact`` of ob_scan_sum_chk, which tb_rescan instantiates and feeds
+with the live orders of its own table, so it checks every price at once at
+the lap end, at every fill and while the fills run. The walk properties
+have no twin, because the bench does not record which locations a scan has
+collected.
+
+The planted fault (a CAM row read in the T3 cycle of a change not counted
+as scanned) gives a counterexample of ``walk`` at step 16 in 10 s of CPU.
+The rescan unit testbench passes all its runs with the same fault, which
+points to no run changing a CAM order of the scanned side in the cycle of
+the CAM read.
 
 Input rules
 ~~~~~~~~~~~
@@ -454,6 +524,25 @@ checks a rule in simulation, it is named beside the rule.
   of ``path_retire``. The RAM of the output queue is replaced by a stand-in
   that reads zero, which is sound only because the same proof shows that the
   RAM is never read while the outputs are ready.
+* ``ob_refill_props``: a fill pops only a head that is there (``fill_pop``
+  of ob_rescan, read from the code), at the tracked key a sub takes no more
+  than the entry holds and an add brings whole orders (``a_no_fault``), and
+  no add meets an entry at half its field range, because the table holds
+  far fewer orders than an entry counts. Every other key takes any update.
+* ``ob_rescan_props`` (not proved): one choice per cycle among a message, the
+  fill on offer and a walk visit while ``walk_hold`` is low, one bank at a
+  time (``a_walk_ready_valid``, ``a_walk_ready_one``), visits of a bank in
+  cursor order (``a_walk_issue``), no instrument in consecutive choices
+  (``a_inst_spacing``), a late lookup followed only by late ones
+  (``a_one_lookup``), T3 four or five cycles and B0 five cycles after the
+  choice (``a_latency``, ``a_bk_timing``), and no level change from a
+  reject or a CLEAR (``a_reject_no_change``, ``a_pass_through``). Every
+  message and fill reports its instrument once, at B0+2 on the engine bus
+  or at B0+3 on the cold bus, with free side fields, and the two buses
+  carry different instruments in one cycle (read from ob_cold, ob_hot and
+  the binding rule). The images and decisions of the tracked order follow
+  the order-table rules that tb_rescan models, and prices stay below 16 as
+  in the side proofs.
 * ``ob_wait_props`` (not proved): the migration rules of ob_migr as seen by
   ob_hzd and a credit model that gives every credit back a cycle after
   issue, each asserted in simulation by ob_wait_chk (``a_wait_c2_hold``,
