@@ -422,7 +422,7 @@ reports in ``make ci``.
        it entered, and leaves only with a fill of the head or below the
        cutoff. The array stays sorted with unique keys above the cutoff, and
        a new cutoff is the key that left a full array.
-     - smtbmc, 4
+     - smtbmc, 4 (182 s of CPU in ``make formal-refill_key``)
      - ``a_key_model``, ``a_sorted_unique``, ``a_above_cutoff``,
        ``a_no_empty_entry``, ``a_count``, ``a_cut_full``
      - net step of a sub and an add at one key taken without the sub,
