@@ -474,8 +474,9 @@ a checked state can be reached. These runs were made:
   buses, where the lap end comes at step 27, it passed 27 steps in about
   40 s of elapsed time and stalled the same way. Boolector and bitwuzla
   were slower from the start.
-* abc bmc3 on the free-report wrapper passed 27 steps in 94 s of CPU and
-  had not finished the next after three more minutes.
+* abc bmc3 passed the same 28 steps of ``exact`` in 83 s and had not
+  finished step 28 after six more minutes. On the free-report wrapper it
+  passed 27 steps in 94 s and stalled the same way.
 * abc pdr on the free-report wrapper reached frame 7 in about two minutes
   without converging, and was stopped.
 * ``walk`` passed 19 steps, up to the first idle queue after the CAM read,
