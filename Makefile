@@ -279,7 +279,7 @@ model: | $(BUILD)
 # k-induction decided it (Formal proofs, Not proved).
 SBY ?= sby
 FORMAL_PROOFS := side_qty_move side_shape hot_shape side_orders side_qty_fill side_qty_add \
-  side_qty_sub side_qty_same path_retire pub_wait
+  side_qty_sub side_qty_same path_retire pub_wait migr_issue
 FORMAL_JOBS ?= 2
 FORMAL_TIME ?= 3600
 
