@@ -415,6 +415,19 @@ reports in ``make ci``.
      - abc pdr
      - ``a_wait_pub_head``
      - engine result left out of the merge, counterexample at step 11
+   * - ``migr_issue``
+     - ob_migr, ob_hzd
+     - a message that leaves C2 is held exactly once (issue queue, replay
+       queue or issue bus) until it issues once, a later message of its
+       instrument never issues ahead of it, every message of an instrument
+       issues on the path that holds its book, a bind copy takes a cold book
+       to a free engine and an unbind copy takes it back from its engine,
+       and no operation of the instrument issues in the 8 bus cycles before
+       or after its copy
+     - smtbmc, 4
+     - ``a_move_once``, ``a_move_held``, ``a_move_path``,
+       ``a_move_copy_source``, ``a_move_drained``, ``a_move_clear``
+     - three faults, below
 
 Retirement within 40 cycles is composed from three pieces: the wait from
 C2 to the issue bus, the fixed latency from issue to the result buses (7
@@ -423,6 +436,65 @@ bus to ``m_depth`` with the outputs ready (at most 2 cycles, ``pub_wait``).
 The first piece is asserted in simulation (``a_wait_issue`` of ob_wait_chk,
 31 cycles at full size) and its proof (``formal/issue_wait.sby``) is not
 decided, so it is kept out of ``FORMAL_PROOFS``.
+
+Migration at the issue side
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``migr_issue`` proves the migration requirement (no update lost,
+duplicated or reordered) on ob_migr and ob_hzd wired as in ob_top, with the
+check stage C2 modelled after ob_check. Two tracked messages, A and a later
+B of the same instrument, are chosen freely among the messages that belong
+to an instrument, and they carry their tags in low bits of the channel
+sequence, which neither unit reads. Every path after the issue bus is left
+out. The proof instead keeps where the book of each instrument is: a bind
+copy on the issue bus moves it to the engine it names, and an unbind copy
+moves it back to the cold rows. The 8 bus cycles on each side of a copy
+stand for the drain of the old path and the copy write, since the paths
+retire an operation at a fixed latency (``path_retire``).
+
+The properties are inductive together with lemmas over the state of both
+units, which the same run proves: the binding table of ob_migr against the
+book location, the state and written count of ob_migr against the copy in
+the scoreboard of ob_hzd, the scoreboard against the bus history, the
+contents of the issue and replay queues, and the places of A and B in them.
+The lemmas read the units through hierarchical references and have no twin
+in simulation. At the formal size the replay queue holds 2 operations.
+``make formal-migr_issue`` reports 13 s of CPU for the whole run.
+
+The proof covers the issue side only. Two parts of the requirement are
+left to other checks:
+
+* A held message is shown never to be dropped or doubled, but not to issue
+  within a bound. That bound is the wait of ``issue_wait`` (not decided),
+  and in simulation ``a_wait_issue``, ``a_replay_drained`` of ob_hzd_chk
+  and ``a_migr_bound`` of ob_migr_chk.
+* The copy datapath (every level of both sides moved once between the cold
+  rows and an engine) is not proved. The migration Murphi model moves the
+  book as one unit. In simulation the top-level tests compare every
+  ``m_depth`` and ``m_bbo`` record with the reference model, so a level
+  that a copy loses or doubles shows only once a record of it is published.
+
+The twin ``ob_move_chk`` is bound to ob_top and runs in every top-level
+test. It keeps every message that leaves C2 as the whole operation, those of
+an instrument in stream order, and matches each message on the issue bus
+against them, so a message issued twice, out of order or never sent fails
+``a_move_once``. ``a_move_held`` counts the pending messages against the
+issue queue, the replay queue and the bus. A message belongs to an
+instrument by the rule of ``a_chk_park`` of ob_ingress_chk, read at C2 with
+the configured instrument count, and two equal operations are
+interchangeable there.
+
+Three faults were planted by hand, each as one line in a copy of the RTL,
+and each bounded run (smtbmc, depth 40) stopped at a counterexample in a
+lemma:
+
+* the copy taken with an operation of its instrument still in the issue
+  queue (ob_hzd): step 7, ``h_queue`` (an old-path operation queued behind
+  the copy);
+* the replay head left in place when a replay issues (ob_hzd): step 16,
+  ``h_replay``;
+* the marked point reached with replays still queued (ob_migr): step 16,
+  ``h_replay``.
 
 Input rules
 ~~~~~~~~~~~
@@ -454,6 +526,13 @@ checks a rule in simulation, it is named beside the rule.
   of ``path_retire``. The RAM of the output queue is replaced by a stand-in
   that reads zero, which is sound only because the same proof shows that the
   RAM is never read while the outputs are ready.
+* ``ob_migr_props``: only the book reset in the first cycle is assumed.
+  C2 holds a message until ob_hzd takes it and forms its parking and path
+  in every cycle from the binding of that cycle, as ob_check does
+  (``a_chk_hold``, ``a_chk_park``, ``a_chk_path`` and ``a_hot_no_row`` of
+  ob_ingress_chk). The hot list, the C1 instrument, the walk requests, the
+  fills and the credit returns are free, which takes in more than ob_idir,
+  ob_rebuild, ob_rescan and ob_pub can give.
 * ``ob_wait_props`` (not proved): the migration rules of ob_migr as seen by
   ob_hzd and a credit model that gives every credit back a cycle after
   issue, each asserted in simulation by ob_wait_chk (``a_wait_c2_hold``,
