@@ -490,7 +490,8 @@ lemma:
 
 * the copy taken with an operation of its instrument still in the issue
   queue (ob_hzd): step 7, ``h_queue`` (an old-path operation queued behind
-  the copy);
+  the copy). Run on with ``--keep-going``, the same run fails ``p_path``
+  and ``p_order`` at step 16;
 * the replay head left in place when a replay issues (ob_hzd): step 16,
   ``h_replay``;
 * the marked point reached with replays still queued (ob_migr): step 16,
