@@ -482,7 +482,10 @@ against them, so a message issued twice, out of order or never sent fails
 issue queue, the replay queue and the bus. A message belongs to an
 instrument by the rule of ``a_chk_park`` of ob_ingress_chk, read at C2 with
 the configured instrument count, and two equal operations are
-interchangeable there.
+interchangeable there. With the replay head left in place (the second
+planted fault below) in a copy of the RTL, ``migr_park_at_copy`` fails
+``a_move_once`` at the first repeated replay, in the same cycle as
+``a_order`` of ob_hzd_chk, and ``a_move_held`` one cycle later.
 
 Three faults were planted by hand, each as one line in a copy of the RTL,
 and each bounded run (smtbmc, depth 40) stopped at a counterexample in a
