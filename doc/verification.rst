@@ -459,7 +459,10 @@ the scoreboard of ob_hzd, the scoreboard against the bus history, the
 contents of the issue and replay queues, and the places of A and B in them.
 The lemmas read the units through hierarchical references and have no twin
 in simulation. At the formal size the replay queue holds 2 operations.
-``make formal-migr_issue`` reports 13 s of CPU for the whole run.
+``make formal-migr_issue`` reports 13 s of CPU for the whole run. The
+wrapper also carries three covers, which a run by hand in cover mode
+(smtbmc, depth 30) reaches: a bind copy at step 7, A issued on an engine
+at step 16 and B on an engine after A at step 18.
 
 The proof covers the issue side only. Two parts of the requirement are
 left to other checks:

@@ -365,6 +365,19 @@ module ob_migr_props (
   assert property (@(posedge clk) book_rst || !(iss_owner && !iss_copy) ||
       copy_seen[iss_inst] == '0);
 
+  // REACHED STATES
+  // A cover run by hand (mode cover) shows that the tracked messages meet
+  // migrations: a bind copy, A issued on an engine, and B on an engine
+  // after A.
+  c_copy :
+  cover property (@(posedge clk) !book_rst && iss_copy && copy_bind);
+
+  c_a_engine :
+  cover property (@(posedge clk) !book_rst && a_on_bus && iss_path != `OB_PATH_COLD);
+
+  c_b_engine :
+  cover property (@(posedge clk) !book_rst && b_on_bus && iss_path != `OB_PATH_COLD && a_issued);
+
   // INDUCTION LEMMAS
   // Invariants over the state of ob_migr and ob_hzd under which the
   // properties above are inductive. They are proved with them.
