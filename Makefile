@@ -281,7 +281,7 @@ model: | $(BUILD)
 # (Verification plan, Formal proofs).
 SBY ?= sby
 FORMAL_PROOFS := side_qty_move side_shape hot_shape side_orders side_qty_fill side_qty_add \
-  side_qty_sub side_qty_same path_retire pub_wait refill_key
+  side_qty_sub side_qty_same path_retire pub_wait refill_key migr_issue
 FORMAL_JOBS ?= 2
 FORMAL_TIME ?= 3600
 
