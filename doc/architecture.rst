@@ -685,7 +685,40 @@ The copy goes first when it meets its rule below, then the head of the
 replay queue once ob_migr releases it and it meets the frame rules. Next
 comes a rescan fill or a walk visit that has waited ``OB_STARVE`` (64)
 cycles, the fill first, then the oldest queue candidate, and a fill or a
-walk visit only when no queue candidate can go.
+walk visit only when no queue candidate can go. An old first entry
+(below) changes this order.
+
+Old entries
+~~~~~~~~~~~
+
+The daisy chain alone can starve the oldest entry. With the queue full
+from a backlog, a younger operation that reads late holds the oldest one's
+read in the next frame, and a younger one of its row bank takes the frame
+after that, and the two kinds can take turns for as long as C2 brings them.
+``clear_older_ops`` showed it: a cold MODIFY in entry 0 waited 32 cycles
+while operations of other instruments issued in every frame.
+
+Each entry therefore carries its age (``age_reg``, cycles since it was
+pushed, saturating at ``HEAD_LIMIT`` = 8). While entry 0 has reached that
+age (``head_old``):
+
+* no candidate is taken that would keep entry 0 from its next frame, that
+  is, one that reads late when entry 0 would read early in the next frame,
+  or one of entry 0's row bank when entry 0 uses a row. This holds for
+  younger queue entries, the arriving operation, replays, fills and walk
+  visits (``cand_clear``, ``replay_clear``, ``fill_clear``,
+  ``walk_clear``). The copy is exempt;
+* in a frame that entry 0 can take, it goes ahead of the copy and the
+  replays (``head_first``). An urgent fill or walk visit still goes first,
+  but only one that leaves entry 0 free to go next;
+* in a frame that entry 0 cannot take, the copy may go, so a backlog of old
+  entries holds the copy back only in frames that one of them takes.
+
+An old entry 0 is then on the bus within two cycles, because whatever took
+the frame before it left it free to go, unless that was the copy, an urgent
+fill or an urgent visit. The ages follow the entries as they move up, and
+an operation pushed into the queue starts at one. Only entry 0 is looked at,
+and every entry behind it is younger.
 
 An engine message has one cycle of margin on its 14-cycle limit, which the
 pick may spend once but never twice. We protect every engine message that
@@ -717,9 +750,14 @@ when it reads the table (a walk visit or a replay, whose early frame the
 message's late read then holds) and one when it does not (a copy or a
 fill), and it loses one more to a message that has lost a frame. A message
 that has lost a frame only arises when something else took that frame, so
-the second rule starves nothing. A walk request therefore waits at most
+the second rule starves nothing. Apart from old entries (above), a walk
+request therefore waits at most
 ``OB_STARVE`` + 7 cycles: two behind a late read and a copy, four behind
-the first rule and one behind the second.
+the first rule and one behind the second. An old entry 0 holds a visit back
+only when the visit would read late and the entry early in the next frame,
+and the entry then reads late in the held frame itself, so each such cycle
+costs the visit two frames. ``a_walk_starve`` allows two cycles more for
+each of them.
 
 A fill also waits while an operation of its instrument is in C1, on the C2
 output, in the issue queue or in the replay queue. ob_check gives the C1
@@ -810,6 +848,76 @@ that it made no record. A take, one pushed result and one such fill can meet,
 so up to three credits of a kind come back in a cycle.
 ob_hzd keeps the instrument of every operation from F to F+7 for the copy
 rule, and ``inflight`` counts the operations in those cycles.
+
+Issue bounds
+~~~~~~~~~~~~
+
+These sums give the bounds of the interface specification that depend on
+the pick. Every one assumes that both credit counters stay above zero,
+which they do with the outputs ready, and counts cycles.
+
+A queued operation is on the issue bus at most 30 cycles after C2 hands it
+over, whatever the input rate:
+
+* 8 until it has reached ``HEAD_LIMIT``, after which every older entry is
+  old too;
+* 15 for at most eight old entries, the older ones and itself, each taken
+  within two cycles of becoming entry 0 (one cycle may be lost to the
+  operation just issued), less one;
+* 3 for one urgent fill and one urgent visit of each bank, each at most
+  once in 64 cycles and each costing one frame;
+* 3 for copies, each costing one frame, because copies of two migrations
+  are at least ten cycles apart;
+* 1 from the choice to the bus.
+
+With 7 cycles to the result bus and 2 to ``m_depth`` that gives 39 of the
+40 cycles of retirement. ob_wait_chk asserts 31 for this part.
+
+The copy of a migration started in cycle S is taken by S + 47:
+
+* 8 until every entry queued at the start is old, since none entered after S;
+* 15 for those at most eight entries, two cycles each as entry 0, less one;
+* 3 for urgent fills and visits;
+* 1 for the last operation of i to reach the bus;
+* 8 of clearance, because the copy waits until that operation has passed
+  F+7;
+* 8 for one run of old entries of other instruments that can go in
+  consecutive frames, which goes first. A run ends after at most eight,
+  because an entry that enters behind a full queue is taken at age seven
+  when the queue moves every cycle;
+* 1 for a row-bank clash with the frame before;
+* 2 for the two holds of the engine guard before it lapses, and 1 for a
+  due engine message.
+
+A second run can follow when the frame between two runs has a row-bank
+clash with the copy, and such repetitions are not bounded by this sum. No
+test has shown one.
+
+The marked point comes by S + 90 plus two cycles for each message not of i
+issued during the drain hold: the copy by S + 47, 9
+cycles until the copy has passed F+7 and the first replay can go, 30 for
+sixteen replays two cycles apart and 1 for the last one, and 3 for the
+engine rules. A message not of i issued during the hold can
+take two frames of the drain as an old entry, or slip a replay by one as a
+queued message that ignores the reserve. While C2 holds the next message of
+i, only the at most eight entries already queued can do so. When the stream
+brings no further message of i, messages of other instruments keep
+reaching the queue during the hold.
+
+A migration costs its instrument the cycles from the last old-path
+operation of i to its first replay: 8 of clearance, up to 12 that the
+copy waits (old entries, row bank, engine rules), 9 until the first replay,
+and up to 19 that the first replay waits behind old entries and the engine
+rules. That is 48 in the worst case, above the 32 of the specification,
+although a run has to find a full queue of old entries at both the copy and
+the first replay for it. The top-level tests measure the figure
+(``migr_stall``), and ``a_stall_bound`` of ob_migr_chk asserts 32.
+
+Each cycle in which an old entry 0 holds an urgent visit or fill back
+costs it two frames (Old entries). Old entries of one bank that keep coming
+from a backlog can repeat this, so no constant bound is derived for that
+case, and the rescan step of 136 cycles holds only with those cycles left
+out.
 
 Check stage
 -----------
@@ -1349,11 +1457,11 @@ length, ob_migr keeps a 16-bit age for every engine (its unbind) and every
 hot slot (its bind). An age is 1 in the cycle after a change of the list or
 ``hot_apply``, goes on counting while its move is owed and is cleared
 otherwise. Ages stop at 65,535, and moves owed that long count as equal,
-which is far past the 1,540 cycles within which the specification ends
-every move. A move stays owed while a migration of the same instrument in the
-other direction runs. A change that puts a listed instrument in another slot
-carries its age across from the old slot, which takes an 8-by-8 compare of
-the new list with the registered one. A migration loads the age of its move
+which is far past the 2,164 cycles (and the drain-hold terms) within which
+the specification ends every move. A move stays owed while a migration of
+the same instrument in the other direction runs. A change that puts a
+listed instrument in another slot carries its age across from the old slot,
+which takes an 8-by-8 compare of the new list with the registered one. A migration loads the age of its move
 when it starts and counts on to its marked point, so it includes its wait
 behind the other migrations of its marker and nothing before that marker.
 An APPLY moves the same way, with the FIFO head held by
