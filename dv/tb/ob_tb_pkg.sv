@@ -2113,6 +2113,27 @@ package ob_tb_pkg;
     bit     fill;
   } exp_bbo_t;
 
+  // m_bbo record of a message, kept for the migration latency split at the end of a test
+  typedef struct {
+    longint hs;
+    longint pos;
+    longint present;
+    int     inst;
+    bit     hot;
+  } lat_rec_t;
+
+  // Records that the migrations of one marker may hold. The start and the marked point of each
+  // migration cannot be seen at the ports, so the window runs from the marker's handshake to
+  // register reads that show its last marked point and then an empty FIFO.
+  class ob_mlat_window;
+    longint marker;  // handshake of the marker
+    longint count;  // marked points since the measurement began, up to its last one
+    longint ended = -1;  // first MIGR_COUNT answer that shows count
+    longint drained = -1;  // first FIFO_LEVEL answer showing it empty, at or after ended
+    longint first_pos = -1;  // first message of a moving instrument in flight at the marker or later
+    bit moving[int];
+  endclass
+
   // m_bbo record presented and not yet matched
   typedef struct {
     brec_t  brec;

@@ -187,6 +187,22 @@ module tb_top;
   longint lat_max[2];
   longint dlat_max = 0;
 
+  // Latency across migrations (mlat_start). Records outside every hold window are held to the
+  // limits of their path, and the others are given apart.
+  localparam int MLAT_SHOW = 8;  // records over a limit printed in full
+  bit mlat_on = 0;
+  bit mlat_want[2];
+  bit [31:0] mlat_base = 0;  // MIGR_COUNT when the measurement began
+  longint mlat_due = 0;  // marked points owed by the windows opened so far
+  lat_rec_t mlat_recs[$];
+  ob_mlat_window mlat_windows[$];
+  longint mlat_prev_hs = -10;
+  // Runs of handshakes less than two cycles apart, from the second of them to the first
+  // FIFO_LEVEL answer of zero after the last (-1 while open)
+  longint mlat_fast_from[$];
+  longint mlat_fast_last[$];
+  longint mlat_fast_to[$];
+
   // REPORTING
   function automatic void error(string text);
     errors++;
@@ -451,6 +467,8 @@ module tb_top;
         lat_sum[path] += lat;
         if (lat > lat_max[path]) lat_max[path] = lat;
       end
+      if (mlat_on && !e.fill)
+        mlat_recs.push_back('{hs: e.hs, pos: e.pos, present: g.present, inst: inst, hot: e.hot});
     end
     if (t.rq.size() > 256) begin
       error($sformatf("%0d m_bbo records of inst %0d match nothing", t.rq.size(), inst));
@@ -625,7 +643,10 @@ module tb_top;
     result_t res;
     ob_inst_track t;
     exp_depth_t e;
+    bit was_v[ENGINES] = model.bind_v;
+    bit [15:0] was_i[ENGINES] = model.bind_i;
     res = model.apply(data, tlast);
+    if (mlat_on) mlat_take(data, res, hs, was_v, was_i);
     if (data[`OB_MSG_TYPE] == `OB_T_EPOCH) epoch_hs = hs;
     t = get_track(res.key);
     e.drec = res.drec;
@@ -803,6 +824,7 @@ module tb_top;
 
   task automatic csr_read(input bit [11:0] addr, output bit [31:0] data);
     ctl.read(addr, data);
+    if (mlat_on) mlat_read(addr, data);
   endtask
 
   task automatic csr_check(input bit [11:0] addr);
@@ -1108,6 +1130,7 @@ module tb_top;
     check_books();
     read_sweep();
     report_latency();
+    mlat_finish();
     report_bus();
     $display(
         "STATS msgs %0d accepted %0d rejected %0d depth %0d bbo %0d reads %0d pushouts %0d beyond %0d cam_high %0d stall %0d fills %0d",
@@ -1142,6 +1165,179 @@ module tb_top;
     end
     $display("LATENCY m_depth worst %0d", dlat_max);
   endtask
+
+  // MIGRATION LATENCY
+  // The start and the marked point of a migration cannot be seen at the ports, so each marker
+  // that moves instruments opens a window that is closed by register reads. The specification
+  // frees from the latency limits the messages of the moving instrument taken between its start
+  // and its marked point, and the messages held behind them (Migration). It does not say how
+  // far behind, so the widest reading is taken:
+  // - held: a record of a moving instrument presented after the marker's handshake whose
+  //   message was taken up to the first MIGR_COUNT answer showing the window's last marked point
+  //   (this also takes in messages that left the check stage before the start);
+  // - behind: any other record presented after the handshake whose message comes later in the
+  //   stream than the first message of a moving instrument still in flight at the marker or
+  //   taken after it, and was taken up to the first FIFO_LEVEL answer of zero after that read.
+  // A window with no message of a moving instrument holds nothing behind it, because no drain
+  // hold or full replay queue then stops the check stage. The limits also assume the input at
+  // no more than one message every two cycles, so a record whose message was taken from a
+  // handshake one cycle after the previous one up to the next FIFO_LEVEL answer of zero is
+  // given apart as above rate. Every other record is checked.
+  task automatic mlat_start(bit want_cold, bit want_hot, bit [31:0] count);
+    mlat_on = 1;
+    mlat_want = '{want_cold, want_hot};
+    mlat_base = count;
+    mlat_due = 0;
+    mlat_recs.delete();
+    mlat_windows.delete();
+    mlat_fast_from.delete();
+    mlat_fast_last.delete();
+    mlat_fast_to.delete();
+  endtask
+
+  function automatic void mlat_take(beat_t data, result_t res, longint hs, bit was_v[ENGINES],
+                                    bit [15:0] was_i[ENGINES]);
+    int last = mlat_fast_to.size() - 1;
+    if (hs - mlat_prev_hs < 2) begin
+      if (last >= 0 && mlat_fast_to[last] < 0) mlat_fast_last[last] = hs;
+      else begin
+        mlat_fast_from.push_back(hs);
+        mlat_fast_last.push_back(hs);
+        mlat_fast_to.push_back(-1);
+      end
+    end
+    mlat_prev_hs = hs;
+
+    if (data[`OB_MSG_TYPE] == `OB_T_EPOCH) begin
+      ob_mlat_window w = new();
+      int moves = 0;
+      for (int e = 0; e < ENGINES; e++) begin
+        bit changed = was_v[e] != model.bind_v[e] || (was_v[e] && was_i[e] != model.bind_i[e]);
+        if (!changed) continue;
+        if (was_v[e]) begin
+          w.moving[int'(was_i[e])] = 1;
+          moves++;
+        end
+        if (model.bind_v[e]) begin
+          w.moving[int'(model.bind_i[e])] = 1;
+          moves++;
+        end
+      end
+      if (moves == 0) return;
+      mlat_due += moves;
+      w.marker = hs;
+      w.count  = mlat_due;
+      foreach (w.moving[i]) begin
+        ob_inst_track t = get_track(i);
+        if (t.dq.size() > 0 && (w.first_pos < 0 || t.dq[0].pos < w.first_pos))
+          w.first_pos = t.dq[0].pos;
+      end
+      mlat_windows.push_back(w);
+      return;
+    end
+
+    // Windows end in marker order, so the open ones are at the back
+    for (int k = mlat_windows.size() - 1; k >= 0 && mlat_windows[k].ended < 0; k--) begin
+      if (mlat_windows[k].first_pos < 0 && mlat_windows[k].moving.exists(res.key))
+        mlat_windows[k].first_pos = res.pos;
+    end
+  endfunction
+
+  function automatic void mlat_read(bit [11:0] addr, bit [31:0] data);
+    if (addr == `OB_A_MIGR_COUNT) begin
+      longint done = longint'(data - mlat_base);
+      foreach (mlat_windows[k])
+      if (mlat_windows[k].ended < 0 && mlat_windows[k].count <= done) mlat_windows[k].ended = cyc;
+    end
+    if (addr == `OB_A_FIFO_LEVEL && data[9:0] == 0) begin
+      foreach (mlat_windows[k])
+      if (mlat_windows[k].ended >= 0 && mlat_windows[k].drained < 0) mlat_windows[k].drained = cyc;
+      foreach (mlat_fast_to[k]) if (mlat_fast_to[k] < 0 && mlat_fast_last[k] < cyc) mlat_fast_to[k] = cyc;
+    end
+  endfunction
+
+  // Reads FIFO_LEVEL until it shows the FIFO empty, which closes the windows that have ended.
+  // Every other read waits one more cycle, because a read period that matches the two-cycle
+  // message period can keep seeing the one message passing through. A FIFO never read empty
+  // leaves its windows open, and their records stay in the behind class.
+  localparam int MLAT_DRAIN_READS = 256;
+  int mlat_drain_worst = 0;  // most reads before FIFO_LEVEL showed empty
+  int mlat_drain_missed = 0;
+
+  task automatic mlat_wait_drained();
+    bit [31:0] v;
+    int reads = 0;
+    do begin
+      if (reads % 2 == 1) @(posedge clk);
+      csr_read(`OB_A_FIFO_LEVEL, v);
+      reads++;
+    end while (v[9:0] != 0 && reads < MLAT_DRAIN_READS);
+    if (v[9:0] != 0) mlat_drain_missed++;
+    else if (reads > mlat_drain_worst) mlat_drain_worst = reads;
+  endtask
+
+  // Sorts the records into the paths and the two hold classes, then prints and checks them
+  function automatic void mlat_finish();
+    string names[6] = '{"cold", "hot", "held", "behind cold", "behind hot", "above rate"};
+    longint limit[2] = '{LAT_LIMIT_COLD, LAT_LIMIT_HOT};
+    longint n[6] = '{0, 0, 0, 0, 0, 0};
+    longint sum[6] = '{0, 0, 0, 0, 0, 0};
+    longint worst[6] = '{0, 0, 0, 0, 0, 0};
+    longint over[2] = '{0, 0};
+    int open = 0;
+    int undrained = 0;
+    string line;
+    if (!mlat_on) return;
+    mlat_on = 0;
+    foreach (mlat_windows[k]) begin
+      if (mlat_windows[k].ended < 0) open++;
+      else if (mlat_windows[k].drained < 0) undrained++;
+    end
+    foreach (mlat_recs[r]) begin
+      lat_rec_t x = mlat_recs[r];
+      longint lat = x.present - x.hs;
+      bit held = 0;
+      bit behind = 0;
+      bit fast = 0;
+      int cls;
+      foreach (mlat_fast_from[k])
+      if (x.hs >= mlat_fast_from[k] && (mlat_fast_to[k] < 0 || x.hs <= mlat_fast_to[k])) fast = 1;
+      foreach (mlat_windows[k]) begin
+        ob_mlat_window w = mlat_windows[k];
+        if (w.marker >= x.present) break;
+        if (w.moving.exists(x.inst) && (w.ended < 0 || x.hs <= w.ended)) held = 1;
+        else if (w.first_pos >= 0 && x.pos > w.first_pos && (w.drained < 0 || x.hs <= w.drained))
+          behind = 1;
+      end
+      cls = held ? 2 : fast ? 5 : behind ? 3 + int'(x.hot) : int'(x.hot);
+      n[cls]++;
+      sum[cls] += lat;
+      if (lat > worst[cls]) worst[cls] = lat;
+      if (cls < 2 && lat > limit[cls]) begin
+        if (over[0] + over[1] < MLAT_SHOW)
+          $display("MLAT %s record of inst %0d over its limit: handshake %0d, presented %0d, %0d cycles, stream position %0d",
+                   names[cls], x.inst, x.hs, x.present, lat, x.pos);
+        over[cls]++;
+      end
+    end
+    line = $sformatf("NOTE %s m_bbo latency:", test_name);
+    for (int c = 0; c < 6; c++)
+      line = {line, $sformatf(" %s worst %0d mean %0.2f over %0d records,", names[c], worst[c],
+              n[c] ? real'(sum[c]) / real'(n[c]) : 0.0, n[c])};
+    $display("%s %0d windows, %0d never read drained", line, mlat_windows.size(), undrained);
+    if (mlat_drain_worst + mlat_drain_missed > 0)
+      $display("NOTE %s FIFO_LEVEL polls: empty within %0d reads, %0d polls of %0d reads never saw it empty",
+               test_name, mlat_drain_worst, mlat_drain_missed, MLAT_DRAIN_READS);
+    for (int c = 0; c < 2; c++) begin
+      if (mlat_want[c] && n[c] == 0)
+        error($sformatf("no %s-path m_bbo record outside the migration holds", names[c]));
+      if (over[c] > 0)
+        error($sformatf("%0d %s-path m_bbo records outside the migration holds over %0d cycles, worst %0d",
+                        over[c], names[c], limit[c], worst[c]));
+    end
+    if (open > 0) error($sformatf("%0d migration windows never read as ended", open));
+    if (mlat_windows.size() == 0) error("no marker moved an instrument while latency was measured");
+  endfunction
 
   // Fails each path whose worst case is over its limit, and a run that measured nothing
   task automatic check_latency(bit want_cold, bit want_hot);
