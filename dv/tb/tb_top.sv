@@ -191,6 +191,7 @@ module tb_top;
   // limits of their path, and the others are given apart.
   localparam int MLAT_SHOW = 8;  // records over a limit printed in full
   bit mlat_on = 0;
+  bit mlat_check = 0;  // clear to print the figures without failing on them
   bit mlat_want[2];
   bit [31:0] mlat_base = 0;  // MIGR_COUNT when the measurement began
   longint mlat_due = 0;  // marked points owed by the windows opened so far
@@ -1183,8 +1184,9 @@ module tb_top;
   // no more than one message every two cycles, so a record whose message was taken from a
   // handshake one cycle after the previous one up to the next FIFO_LEVEL answer of zero is
   // given apart as above rate. Every other record is checked.
-  task automatic mlat_start(bit want_cold, bit want_hot, bit [31:0] count);
+  task automatic mlat_start(bit want_cold, bit want_hot, bit [31:0] count, bit check = 1);
     mlat_on = 1;
+    mlat_check = check;
     mlat_want = '{want_cold, want_hot};
     mlat_base = count;
     mlat_due = 0;
@@ -1328,6 +1330,10 @@ module tb_top;
     if (mlat_drain_worst + mlat_drain_missed > 0)
       $display("NOTE %s FIFO_LEVEL polls: empty within %0d reads, %0d polls of %0d reads never saw it empty",
                test_name, mlat_drain_worst, mlat_drain_missed, MLAT_DRAIN_READS);
+    if (!mlat_check) begin
+      $display("NOTE %s: m_bbo latency not checked in this test", test_name);
+      return;
+    end
     for (int c = 0; c < 2; c++) begin
       if (mlat_want[c] && n[c] == 0)
         error($sformatf("no %s-path m_bbo record outside the migration holds", names[c]));
