@@ -287,6 +287,7 @@ task automatic migr_mix(int want, int busy, string what);
     if (leave.size() + enter.size() == 0) continue;
 
     migr_move(leave, enter, $sformatf("%s round %0d", what, round));
+    mlat_wait_drained();
     asked += leave.size() + enter.size();
     wait_taken(100 + $urandom() % 400);
     round++;
@@ -297,14 +298,16 @@ task automatic migr_mix(int want, int busy, string what);
 endtask
 
 // Target (c) at the rated input, first uniform over every instrument, then with 60% of the
-// messages on one instrument
-task automatic t_migr_target();
+// messages on one instrument. migr_target_latency runs the same traffic and also fails on the
+// m_bbo latency outside the migration holds, which migr_target only prints.
+task automatic t_migr_target(bit latency_limit);
   int per_mix = 100;
   int worst_time;
   int worst_stall;
   void'($value$plusargs("MIGRATIONS=%d", per_mix));
   bringup(INSTS);
   migr_start();
+  mlat_start(1, 1, migr_count_seen, latency_limit);
   rd_on = 1;
   drv_period = 2;
   stim.w_add = 400;
@@ -2024,6 +2027,7 @@ task automatic t_migr_share(int pct);
   hot_list = '{1, 2, 3};
   bringup(SHARE_INSTS);
   migr_start();
+  mlat_start(1, pct < 100, migr_count_seen);
   count = migr_count_seen;
   rd_on = 1;
   drv_period = 2;
@@ -2169,6 +2173,7 @@ task automatic t_migr_queue_backlog();
   hot_list = '{1, 2};
   bringup(16);
   migr_start();
+  mlat_start(1, 1, migr_count_seen);
   count = migr_count_seen;
   rd_on = 1;
   drv_period = 2;
