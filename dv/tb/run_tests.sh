@@ -137,6 +137,60 @@ opt_makefile() {
   rm -f "$dir/opt.mk.old"
 }
 
+# ENGINE EXCHANGE
+# The wrapper of --lib-create calls into the library on both clock edges and
+# again on every change of an input, each call copying every port, the four
+# rows of 5,120 bits among them. Every engine output is a register or an AND
+# of registers, so the outputs only change at the rising edge. The wrapper is
+# cut down to one call per rising edge, which takes the inputs as they stand
+# before the edge and evaluates the model at a low clock and then at a high
+# one, so the model sees the same edge with the same inputs as before.
+engine_exchange() {
+  python3 - "$1/$2.sv" "$1/$2.cpp" "$2" <<'PY'
+import re, sys
+sv_path, cpp_path, name = sys.argv[1:4]
+sv, cpp = open(sv_path).read(), open(cpp_path).read()
+mark = "// engine exchange on the rising edge only"
+if mark in sv and mark in cpp:
+    sys.exit(0)
+
+def one(pattern, text, what):
+    found = list(re.finditer(pattern, text, re.S))
+    if len(found) != 1:
+        sys.exit("engine_exchange: %d matches of %s" % (len(found), what))
+    return found[0]
+
+# WRAPPER
+combo = one(r"\n    always_comb begin\n        last_combo_seqnum__V = %s_protectlib_combo_update\(.*?\n        \);\n    end\n" % name,
+            sv, "the combo_update call")
+sv = sv[:combo.start()] + "\n" + sv[combo.end():]
+edge = one(r"\n    always @\(clk\) begin\n", sv, "the clock process")
+sv = sv[:edge.start()] + "\n    " + mark + "\n    always @(posedge clk) begin\n" + sv[edge.end():]
+pick = one(r"\n    always_comb begin\n        if \(last_seq_seqnum__V > last_combo_seqnum__V\) begin\n(.*?)"
+           r"        end else begin\n.*?        end\n    end\n", sv, "the output select")
+lines = [line[4:] for line in pick.group(1).split("\n") if line.strip()]
+if not lines or not all(re.fullmatch(r"        \w+ = \w+_seq__V;", line) for line in lines):
+    sys.exit("engine_exchange: unexpected output select")
+sv = sv[:pick.start()] + "\n    always_comb begin\n" + "\n".join(lines) + "\n    end\n" + sv[pick.end():]
+
+# LIBRARY
+update = one(r"long long %s_protectlib_combo_update\(.*?static_cast<\w+\*>\(vhandlep__V\);\n(.*?)        handlep__V->eval\(\);\n" % name,
+             cpp, "the combo_update body")
+inputs = update.group(1)
+if "clk" in inputs or not inputs.strip():
+    sys.exit("engine_exchange: unexpected combo_update inputs")
+ignore = one(r"(void %s_protectlib_combo_ignore\(.*?\n    \))\n    \{ \}\n" % name, cpp, "the empty combo_ignore")
+body = ("    {\n        V%s_container* const handlep__V = static_cast<V%s_container*>(vhandlep__V);\n"
+        % (name, name) + inputs + "    }\n")
+cpp = cpp[:ignore.start()] + ignore.group(1) + "\n" + body + cpp[ignore.end():]
+clock = one(r"\n        handlep__V->clk = \(clk\);\n        handlep__V->eval\(\);\n", cpp, "the clock update")
+cpp = (cpp[:clock.start()] + "\n        " + mark + "\n        handlep__V->clk = 0;\n        handlep__V->eval();\n"
+       "        handlep__V->clk = (clk);\n        handlep__V->eval();\n" + cpp[clock.end():])
+open(sv_path, "w").write(sv)
+open(cpp_path, "w").write(cpp)
+PY
+}
+
 if [ -n "$prebuilt" ]; then
   if [ ! -x "$obj/Vtb_top" ]; then
     echo "TEST_PREBUILT: no testbench binary in $obj" >"$build/build.log"
@@ -180,6 +234,7 @@ else
         build_failed "$build/build_engine.log"
       fi
     fi
+    engine_exchange "$lib" "$engine" >>"$build/build_engine.log" 2>&1 || build_failed "$build/build_engine.log"
     if [ "$(cat "$lib/opt.stamp" 2>/dev/null)" != "$opt" ]; then rm -f "$lib"/*.o "$lib"/*.gch "$lib"/*.a; fi
     echo "$opt" >"$lib/opt.stamp"
     make -C "$lib" -f "V$engine.mk" -j "$jobs" VM_PREFIX="V$engine" OPT_FAST="$opt" "${cache[@]}" \
