@@ -103,3 +103,28 @@ function automatic logic row_values_below(input logic [`OB_ROW_W-1:0] row, input
   end
   return ok;
 endfunction
+
+// Count and quantity of the valid level at a price, zero where there is none
+function automatic logic [47:0] level_at(input logic [`OB_ROW_W-1:0] row, input logic [31:0] price);
+  logic [47:0] found;
+  logic [`OB_LVL_W-1:0] a;
+  found = '0;
+  for (int i = 0; i < `OB_LEVELS; i++) begin
+    a = row[i*`OB_LVL_W+:`OB_LVL_W];
+    if (a[`OB_LVL_COUNT] != '0 && a[`OB_LVL_PRICE] == price)
+      found = {a[`OB_LVL_COUNT], a[`OB_LVL_QTY]};
+  end
+  return found;
+endfunction
+
+// A valid level sits at the price
+function automatic logic kept_at(input logic [`OB_ROW_W-1:0] row, input logic [31:0] price);
+  logic hit;
+  logic [`OB_LVL_W-1:0] a;
+  hit = 1'b0;
+  for (int i = 0; i < `OB_LEVELS; i++) begin
+    a = row[i*`OB_LVL_W+:`OB_LVL_W];
+    if (a[`OB_LVL_COUNT] != '0 && a[`OB_LVL_PRICE] == price) hit = 1'b1;
+  end
+  return hit;
+endfunction

@@ -22,7 +22,8 @@ module ob_side_props (
     input logic                  in_fill_end,
     input logic [          31:0] in_fill_price,
     input logic [          31:0] in_fill_qty,
-    input logic [          15:0] in_fill_cnt
+    input logic [          15:0] in_fill_cnt,
+    input logic [          31:0] in_key_price  // symbolic price of the level proof
 );
 
 `include "ob_formal_shape.svh"
@@ -104,7 +105,8 @@ module ob_side_props (
   // SMALL PRICES
   // The side only compares and moves prices, so a run with prices of any
   // width has a twin with the same order and equalities among its at most
-  // eight prices (four levels, sub, add, fill and boundary) below 16. The
+  // nine prices (four levels, sub, add, fill, boundary and the price of the
+  // level proof) below 16. The
   // conservation proofs take that twin, which keeps the price compares out
   // of the solver's way.
 `ifdef PRICE_SMALL
@@ -113,7 +115,7 @@ module ob_side_props (
   assume property (@(posedge clk)
       row_prices_below(in_row, PriceBits) && (in_sub_price >> PriceBits) == 32'd0 &&
       (in_add_price >> PriceBits) == 32'd0 && (in_fill_price >> PriceBits) == 32'd0 &&
-      (in_state[`OB_SIDE_BOUND] >> PriceBits) == 32'd0);
+      (in_state[`OB_SIDE_BOUND] >> PriceBits) == 32'd0 && (in_key_price >> PriceBits) == 32'd0);
 `endif
 
   // SMALL VALUES
@@ -204,6 +206,40 @@ module ob_side_props (
   assert property (@(posedge clk)
       !started || !out_valid || out_cleared || out_faulted ||
       side_orders(out_row, out_state) == orders_a3);
+`endif
+
+`ifdef PROVE_LEVEL
+  // LEVEL AT ONE PRICE
+  // The price is chosen freely with each operation and travels with it. A
+  // kept level at that price after the operation holds what it held before
+  // plus the change the decision makes at that price, or the values of an
+  // appending fill at its price.
+  wire [47:0] level_before = level_at(in_row, in_key_price);
+  wire sub_here = in_sub_v && in_sub_price == in_key_price;
+  wire add_here = in_add_v && in_add_price == in_key_price;
+  wire [15:0] count_expected = level_before[47:32] + 16'(add_here && in_add_cnt) -
+      16'(sub_here && in_sub_cnt);
+  wire [31:0] level_qty_expected = level_before[31:0] + (add_here ? in_add_qty : 32'd0) -
+      (sub_here ? in_sub_qty : 32'd0);
+  wire [47:0] level_expected = !in_fill ? {count_expected, level_qty_expected} :
+      (fill_appends && in_fill_price == in_key_price) ? {in_fill_cnt, in_fill_qty} : level_before;
+
+  logic [31:0] key_a2;
+  logic [31:0] key_a3;
+  logic [47:0] level_a2;
+  logic [47:0] level_a3;
+
+  always @(posedge clk) begin
+    key_a2 <= in_key_price;
+    key_a3 <= key_a2;
+    level_a2 <= level_expected;
+    level_a3 <= level_a2;
+  end
+
+  p_side_level :
+  assert property (@(posedge clk)
+      !started || !out_valid || out_cleared || out_faulted || !kept_at(out_row, key_a3) ||
+      level_at(out_row, key_a3) == level_a3);
 `endif
 
 `ifdef PROVE_QTY
