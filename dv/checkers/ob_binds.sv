@@ -93,7 +93,21 @@ bind ob_top ob_level_chk u_level_chk (
     .fault_valid(u_cold.fault_valid),
     .fault_inst (u_cold.fault_inst),
     .hfault_valid(u_hot.fault_valid),
-    .hfault_inst (u_hot.fault_inst)
+    .hfault_inst (u_hot.fault_inst),
+    .hres_valid  (u_hot.res_valid),
+    .hres_depth  (u_hot.res_depth),
+    .dec_valid   (u_otab.dec_valid),
+    .dec_op      (u_otab.dec_op),
+    .dec_info    (u_otab.dec_info),
+    .bucket_we   (u_otab.t3_we_reg),
+    .bucket_old  (u_otab.t3_bank_reg ? u_otab.g_bank[1].u_ram.mem[u_otab.t3_row_reg] :
+                  u_otab.g_bank[0].u_ram.mem[u_otab.t3_row_reg]),
+    .bucket_new  (u_otab.t3_image_reg),
+    .cam_we      (u_otab.t3_cam_we_reg),
+    .cam_index   (u_otab.t3_cam_index_reg),
+    .cam_slot    (u_otab.t3_cam_slot_reg),
+    .cam_kill    (u_otab.t3_commit_reg),
+    .cam_kill_inst(u_otab.t3_commit_inst)
 );
 
 // BOOK PATH

@@ -20,7 +20,22 @@ module ob_level_chk (
     input logic [          15:0] fault_inst,
     // faults of the engines, two cycles after their operation's book stage
     input logic                  hfault_valid,
-    input logic [          15:0] hfault_inst
+    input logic [          15:0] hfault_inst,
+    // results of the engines, two cycles after their book stage
+    input logic                  hres_valid,
+    input logic [`OB_DREC_W-1:0] hres_depth,
+    // table writes of ob_otab, with the decision of the same operation
+    input logic                            dec_valid,
+    input logic [            `OB_OP_W-1:0] dec_op,
+    input logic [           `OB_DEC_W-1:0] dec_info,
+    input logic                            bucket_we,
+    input logic [`OB_WAYS*`OB_SLOT_W-1:0] bucket_old,   // RAM row before the write
+    input logic [`OB_WAYS*`OB_SLOT_W-1:0] bucket_new,
+    input logic                            cam_we,
+    input logic [           `OB_CAM_W-1:0] cam_index,
+    input logic [          `OB_SLOT_W-1:0] cam_slot,
+    input logic                            cam_kill,
+    input logic [          `OB_SLOT_INST] cam_kill_inst
 );
 
   localparam int KeyW = 16 + 1 + 32;  // instrument, side, price
@@ -44,15 +59,31 @@ module ob_level_chk (
   // Sums of the live orders per (instrument, side, price). A cold operation
   // is applied in the cycle its record leaves the book path, so later
   // decisions of the same instrument that are still in flight are not yet
-  // counted. An engine's records are checked in the engine, but its
-  // decisions keep the sums here at once, so a book that moves back to the
-  // cold path stays exact. A fill moves orders between the beyond counters
+  // counted. An engine's decisions are applied at their book stage, which
+  // keeps the sums exact for its records two cycles later and for a book
+  // that moves back to the cold path. A fill moves orders between the beyond counters
   // and a kept level, so it changes no sum, and the level of its FILL record
   // must equal the live orders at its price.
   decision_t        pending                  [    $];
   longint           level_qty                [key_t];
   longint           level_count              [key_t];
   bit               faulted                  [logic   [15:0]];
+
+  // TABLE MODEL
+  // A slot is live when it is valid and carries the live incarnation of its
+  // instrument, which moves at each committed CLEAR or SNAP_BEGIN. The CAM
+  // entries are kept here from the write port, because the banked CAM
+  // cannot be indexed from a bind.
+  logic      [`OB_INC_W-1:0] live_inc  [logic [15:0]];
+  logic      [`OB_SLOT_W-1:0] cam_model [logic [`OB_CAM_W-1:0]];
+  longint           table_qty                [key_t];
+  longint           table_count              [key_t];
+  bit               table_bad;
+  bit               inc_bad;
+  logic      [15:0] table_inst;
+  logic      [31:0] table_price;
+  longint           table_seen_qty;
+  longint           table_seen_count;
 
   // Results of the last record, held for one cycle for the assertions
   bit               orphan_bad;
@@ -150,18 +181,24 @@ module ob_level_chk (
   endtask
 
   task automatic compare_changes(input decision_t d);
+    logic side;
+    side = res_depth[`OB_DREC_SIDE];
+    if ((d.fill || d.info[`OB_DEC_SUB_V] || d.info[`OB_DEC_ADD_V]) && side != d.side)
+      side_bad = 1'b1;
+    compare_record(res_depth, d.inst);
+  endtask
+
+  task automatic compare_record(input logic [`OB_DREC_W-1:0] depth, input logic [15:0] inst);
     logic [`OB_CHG_W-1:0] change;
     logic side;
     key_t key;
     longint expected_qty;
     longint expected_count;
-    side = res_depth[`OB_DREC_SIDE];
-    if ((d.fill || d.info[`OB_DEC_SUB_V] || d.info[`OB_DEC_ADD_V]) && side != d.side)
-      side_bad = 1'b1;
+    side = depth[`OB_DREC_SIDE];
     for (int c = 0; c < Changes; c++) begin
-      change = res_depth[`OB_DREC_CHG0+c*`OB_CHG_W+:`OB_CHG_W];
+      change = depth[`OB_DREC_CHG0+c*`OB_CHG_W+:`OB_CHG_W];
       if (change[`OB_CHG_OP] != `OB_CHG_NONE) begin
-        key = make_key(d.inst, side, change[`OB_CHG_PRICE]);
+        key = make_key(inst, side, change[`OB_CHG_PRICE]);
         expected_qty = level_qty.exists(key) ? level_qty[key] : 0;
         expected_count = level_count.exists(key) ? level_count[key] : 0;
         if (change[`OB_CHG_OP] == `OB_CHG_DELETE ?
@@ -179,6 +216,97 @@ module ob_level_chk (
     end
   endtask
 
+  function automatic logic slot_live(input logic [`OB_SLOT_W-1:0] slot);
+    logic [15:0] inst;
+    inst = 16'(slot[`OB_SLOT_INST]);
+    return slot[`OB_SLOT_VALID] &&
+        slot[`OB_SLOT_INC] == (live_inc.exists(inst) ? live_inc[inst] : '0);
+  endfunction
+
+  task automatic table_move(input logic [`OB_SLOT_W-1:0] slot, input longint sign);
+    key_t key;
+    if (!slot_live(slot)) return;
+    key = make_key(16'(slot[`OB_SLOT_INST]), slot[`OB_SLOT_SIDE], slot[`OB_SLOT_PRICE]);
+    if (!table_count.exists(key)) begin
+      table_count[key] = 0;
+      table_qty[key]   = 0;
+    end
+    table_count[key] += sign;
+    table_qty[key] += sign * longint'(slot[`OB_SLOT_QTY]);
+  endtask
+
+  task automatic table_expect(input key_t key, input longint count, input longint qty);
+    if (!table_count.exists(key)) begin
+      table_count[key] = 0;
+      table_qty[key]   = 0;
+    end
+    table_count[key] -= count;
+    table_qty[key] -= qty;
+  endtask
+
+  // Every bucket and CAM write changes the live orders at each key by the
+  // decision of its operation at that key, and by nothing elsewhere.
+  task automatic check_table_write();
+    key_t key;
+    logic side;
+    table_qty.delete();
+    table_count.delete();
+    if (bucket_we) begin
+      for (int way = 0; way < `OB_WAYS; way++) begin
+        table_move(bucket_old[way*`OB_SLOT_W+:`OB_SLOT_W], -1);
+        table_move(bucket_new[way*`OB_SLOT_W+:`OB_SLOT_W], 1);
+      end
+    end
+    if (cam_we) begin
+      if (cam_model.exists(cam_index)) table_move(cam_model[cam_index], -1);
+      table_move(cam_slot, 1);
+    end
+    if (dec_valid && dec_info[`OB_DEC_REJ] == `OB_R_NONE) begin
+      side = dec_info[`OB_DEC_SIDE];
+      if (dec_info[`OB_DEC_SUB_V])
+        table_expect(make_key(dec_op[`OB_OP_INST], side, dec_info[`OB_DEC_SUB_PRICE]),
+                     -longint'(dec_info[`OB_DEC_SUB_CNT]), -longint'(dec_info[`OB_DEC_SUB_QTY]));
+      if (dec_info[`OB_DEC_ADD_V])
+        table_expect(make_key(dec_op[`OB_OP_INST], side, dec_info[`OB_DEC_ADD_PRICE]),
+                     longint'(dec_info[`OB_DEC_ADD_CNT]), longint'(dec_info[`OB_DEC_ADD_QTY]));
+    end
+    foreach (table_count[key]) begin
+      if (!table_bad && (table_count[key] != 0 || table_qty[key] != 0) &&
+          !(dec_valid && dec_info[`OB_DEC_FAULT])) begin
+        table_bad = 1'b1;
+        table_inst = key[KeyW-1-:16];
+        table_price = key[31:0];
+        table_seen_count = table_count[key];
+        table_seen_qty = table_qty[key];
+      end
+    end
+  endtask
+
+  // The CAM model takes the write ahead of a kill, as the CAM does, and the
+  // commit of a CLEAR or SNAP_BEGIN moves the live incarnation. Every other
+  // accepted message carries the live incarnation of its instrument, which
+  // the proof of the table takes as its input rule.
+  task automatic update_table_model();
+    logic [15:0] inst;
+    inst = dec_op[`OB_OP_INST];
+    if (dec_valid && dec_op[`OB_OP_IS_MSG] && dec_op[`OB_OP_REJ] == `OB_R_NONE &&
+        !is_clear(dec_op[`OB_OP_TYPE]) &&
+        dec_op[`OB_OP_INC] != (live_inc.exists(inst) ? live_inc[inst] : '0)) begin
+      inc_bad = 1'b1;
+      table_inst = inst;
+    end
+    if (cam_we) cam_model[cam_index] = cam_slot;
+    if (cam_kill) begin
+      foreach (cam_model[index]) begin
+        if (!(cam_we && index == cam_index) && cam_model[index][`OB_SLOT_INST] == cam_kill_inst)
+          cam_model[index][`OB_SLOT_VALID] = 1'b0;
+      end
+    end
+    if (dec_valid && dec_op[`OB_OP_IS_MSG] && dec_op[`OB_OP_REJ] == `OB_R_NONE &&
+        is_clear(dec_op[`OB_OP_TYPE]))
+      live_inc[dec_op[`OB_OP_INST]] = dec_op[`OB_OP_INC];
+  endtask
+
   // verilator lint_off BLKSEQ
   // The model is procedural testbench code updated in clock order, so its
   // state is written with blocking assignments.
@@ -192,12 +320,20 @@ module ob_level_chk (
     side_bad = 1'b0;
     sum_bad = 1'b0;
     level_bad = 1'b0;
+    table_bad = 1'b0;
+    inc_bad = 1'b0;
     if (rst) begin
       pending.delete();
       level_qty.delete();
       level_count.delete();
       faulted.delete();
+      live_inc.delete();
+      cam_model.delete();
     end else begin
+      // TABLE WRITES
+      check_table_write();
+      update_table_model();
+
       // FAULTS OF THE ENGINES
       // A faulted side keeps its fault through an unbind, so its levels are
       // no longer compared once it is back on the cold path. The fault is
@@ -234,6 +370,19 @@ module ob_level_chk (
             end
           end
         end
+      end
+
+      // RESULTS OF THE ENGINES
+      // The decisions of an engine are in the sums from their book stage, and
+      // the next operation of the instrument comes no earlier than this cycle
+      // and is taken below, so the sums are those after the record's own
+      // operation.
+      if (hres_valid && (hres_depth[`OB_DREC_KIND] == `OB_KIND_LEVEL ||
+                         hres_depth[`OB_DREC_KIND] == `OB_KIND_FILL)) begin
+        bad_inst = hres_depth[`OB_DREC_INST];
+        bad_seq = hres_depth[`OB_DREC_SEQ];
+        if (!faulted.exists(hres_depth[`OB_DREC_INST]))
+          compare_record(hres_depth, hres_depth[`OB_DREC_INST]);
       end
 
       // OPERATIONS AT THE BOOK STAGE
@@ -315,6 +464,25 @@ module ob_level_chk (
         bad_seen_count,
         bad_expected_qty,
         bad_expected_count
+    );
+
+  a_level_table :
+  assert property (@(posedge clk) disable iff (rst) !table_bad)
+  else
+    $error(
+        "ob_level_chk a_level_table: table write moves inst %0d price %0d by count %0d qty %0d beyond its decision",
+        table_inst,
+        table_price,
+        table_seen_count,
+        table_seen_qty
+    );
+
+  a_level_inc :
+  assert property (@(posedge clk) disable iff (rst) !inc_bad)
+  else
+    $error(
+        "ob_level_chk a_level_inc: message of instrument %0d carries another incarnation than its live one",
+        table_inst
     );
 
   // COVERAGE
