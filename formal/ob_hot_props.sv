@@ -17,7 +17,8 @@ module ob_hot_props (
     input logic [   `OB_ROW_W-1:0] load_bid_row,
     input logic [   `OB_ROW_W-1:0] load_ask_row,
     input logic [  `OB_SIDE_W-1:0] load_bid_state,
-    input logic [  `OB_SIDE_W-1:0] load_ask_state
+    input logic [  `OB_SIDE_W-1:0] load_ask_state,
+    input logic [            31:0] key_price  // symbolic price of the level proof
 );
 
 `include "ob_formal_shape.svh"
@@ -158,6 +159,91 @@ module ob_hot_props (
 
   p_hot_ask_shape :
   assert property (@(posedge clk) !started || !bound || row_in_shape(ask_row, `OB_SIDE_ASK));
+`endif
+
+`ifdef PROVE_LEVEL
+  // LEVEL AT ONE PRICE
+  // An operation on the book bus writes its side at the end of B0+1, and the
+  // spacing rule keeps the next one away until then. A kept level at the
+  // price two cycles later holds what it held before plus the change the
+  // decision makes at that price, or the values of an appending fill there.
+  // Only an accepted order message carries a change (a_pass_through and
+  // a_reject_no_change of ob_otab_chk), and a CLEAR empties the side.
+  wire [3:0] msg_type = bk_op[`OB_OP_TYPE];
+  wire order_type = msg_type == `OB_T_ADD || msg_type == `OB_T_MODIFY ||
+      msg_type == `OB_T_EXECUTE || msg_type == `OB_T_CANCEL || msg_type == `OB_T_DELETE ||
+      msg_type == `OB_T_SNAP_LEVEL;
+
+  assume property (@(posedge clk)
+      !(bk_info[`OB_DEC_SUB_V] || bk_info[`OB_DEC_ADD_V]) ||
+      (bk_op[`OB_OP_IS_MSG] && order_type && bk_info[`OB_DEC_REJ] == `OB_R_NONE &&
+       bk_op[`OB_OP_REJ] == `OB_R_NONE));
+
+  // SMALL PRICES
+  // As for the side, the engine only compares and moves prices, so prices
+  // below 16 stand for any run with at most sixteen prices in play.
+`ifdef PRICE_SMALL
+  localparam int PriceBits = 4;
+
+  assume property (@(posedge clk)
+      (key_price >> PriceBits) == 32'd0 && (fill_price >> PriceBits) == 32'd0 &&
+      (bk_info[`OB_DEC_SUB_PRICE] >> PriceBits) == 32'd0 &&
+      (bk_info[`OB_DEC_ADD_PRICE] >> PriceBits) == 32'd0 &&
+      (bk_op[`OB_OP_PRICE] >> PriceBits) == 32'd0 && row_prices_below(load_bid_row, PriceBits) &&
+      row_prices_below(load_ask_row, PriceBits) &&
+      (load_bid_state[`OB_SIDE_BOUND] >> PriceBits) == 32'd0 &&
+      (load_ask_state[`OB_SIDE_BOUND] >> PriceBits) == 32'd0);
+
+  p_hot_prices_small :
+  assert property (@(posedge clk)
+      !started || !bound ||
+      (row_prices_below(bid_row, PriceBits) && row_prices_below(ask_row, PriceBits)));
+`endif
+
+  wire [`OB_SIDE_W-1:0] op_state = op_side ? u_engine.ask_state_reg : u_engine.bid_state_reg;
+  wire op_accepted = bk_info[`OB_DEC_REJ] == `OB_R_NONE && bk_op[`OB_OP_REJ] == `OB_R_NONE;
+  wire [47:0] level_before = level_at(fill_row, key_price);
+  wire sub_here = op_accepted && bk_info[`OB_DEC_SUB_V] && bk_info[`OB_DEC_SUB_PRICE] == key_price;
+  wire add_here = op_accepted && bk_info[`OB_DEC_ADD_V] && bk_info[`OB_DEC_ADD_PRICE] == key_price;
+  wire [15:0] count_expected = level_before[47:32] + 16'(add_here && bk_info[`OB_DEC_ADD_CNT]) -
+      16'(sub_here && bk_info[`OB_DEC_SUB_CNT]);
+  wire [31:0] qty_expected = level_before[31:0] +
+      (add_here ? bk_info[`OB_DEC_ADD_QTY] : 32'd0) - (sub_here ? bk_info[`OB_DEC_SUB_QTY] : 32'd0);
+  wire fill_appends = fill_append && !row_full(fill_row);
+  wire [47:0] level_expected = !op_fill ? {count_expected, qty_expected} :
+      (fill_appends && fill_price == key_price) ? {fill_cnt, fill_qty} : level_before;
+
+  logic [1:0] level_pending;
+  logic [1:0] level_side;
+  logic [1:0] level_faulted;
+  logic [31:0] key_b1;
+  logic [31:0] key_b2;
+  logic [47:0] level_b1;
+  logic [47:0] level_b2;
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      level_pending <= '0;
+    end else begin
+      level_pending <= {level_pending[0], op_msg || op_fill};
+    end
+    level_side <= {level_side[0], op_side};
+    level_faulted <= {level_faulted[0], op_state[`OB_SIDE_FAULT] || bk_info[`OB_DEC_FAULT]};
+    key_b1 <= key_price;
+    key_b2 <= key_b1;
+    level_b1 <= level_expected;
+    level_b2 <= level_b1;
+  end
+
+  wire [`OB_ROW_W-1:0] level_row = level_side[1] ? ask_row : bid_row;
+  wire [`OB_SIDE_W-1:0] level_state = level_side[1] ? u_engine.ask_state_reg :
+      u_engine.bid_state_reg;
+  wire level_skip = level_faulted[1] || level_state[`OB_SIDE_FAULT] || fault_valid;
+
+  p_hot_level :
+  assert property (@(posedge clk)
+      !started || book_rst || !level_pending[1] || level_skip ||
+      !kept_at(level_row, key_b2) || level_at(level_row, key_b2) == level_b2);
 `endif
 
 endmodule
