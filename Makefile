@@ -275,11 +275,13 @@ model: | $(BUILD)
 # proof passes only when sby reports PASS. A counterexample, an undecided
 # induction step, an error, a missing tool and a time-out all fail. The move
 # class of the quantity proof takes far the longest, so it starts first.
-# issue_wait is left out of the list, because neither abc pdr nor
-# k-induction decided it (Formal proofs, Not proved).
+# issue_wait, table_delta and hot_level are left out of the list, because
+# neither abc pdr nor k-induction decided them (Formal proofs). The bounded
+# runs table_delta_bmc and hot_level_bmc are left out too, because they are
+# no proofs and take far longer than a CI run allows.
 SBY ?= sby
 FORMAL_PROOFS := side_qty_move side_shape hot_shape side_orders side_qty_fill side_qty_add \
-  side_qty_sub side_qty_same path_retire pub_wait
+  side_qty_sub side_qty_same side_level path_retire pub_wait
 FORMAL_JOBS ?= 2
 FORMAL_TIME ?= 3600
 

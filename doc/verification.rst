@@ -88,8 +88,11 @@ hold the invariants of the requirements:
        and its kept count; conservation of orders and quantity through
        every operation
    * - ob_level_chk
-     - every kept level's quantity and count equal the live orders of the
-       order table at that price, and the beyond counters equal the rest
+     - every level in a record of the cold path or of an engine has the
+       quantity and count of the live orders at its price, summed from the
+       decisions of the order table, and every bucket or CAM write of the
+       order table changes the live orders at each price by exactly the
+       decision of its operation
    * - ob_retire_chk
      - every issued message and fill gets exactly one result within 39
        cycles of issue
@@ -398,6 +401,16 @@ reports in ``make ci``.
      - smtbmc, 5 (base case in bitwuzla)
      - ``a_side_conserve``
      - not run
+   * - ``side_level``
+     - ob_side
+     - a kept level at a price chosen freely with each operation holds, after
+       the operation, its count and quantity from before plus the change the
+       decision makes at that price, or the values of an appending fill at
+       the fill price, unless the side faults
+     - smtbmc, 5 (25 s)
+     - ``a_level_value``
+     - add quantity of a MODIFY that keeps its price left out of the level,
+       counterexample at step 4
    * - ``path_retire``
      - ob_otab, ob_cold, ob_hot
      - a message or fill issued to the cold path gets exactly one result 7
@@ -423,6 +436,85 @@ bus to ``m_depth`` with the outputs ready (at most 2 cycles, ``pub_wait``).
 The first piece is asserted in simulation (``a_wait_issue`` of ob_wait_chk,
 31 cycles at full size) and its proof (``formal/issue_wait.sby``) is not
 decided, so it is kept out of ``FORMAL_PROOFS``.
+
+Quantity conservation
+~~~~~~~~~~~~~~~~~~~~~
+
+We split the requirement that each kept level equal the live orders of the
+order table at its price at the decision of ob_otab, which both halves share.
+A slot is live when it is valid and carries the live incarnation of its
+instrument. Each half takes one price, instrument and side chosen freely per
+run or per operation, so a proof for that key is a proof for every key.
+
+* ``formal/table_delta.sby`` (ob_otab with its RAMs and CAM): every bucket
+  write and CAM write changes the live count and quantity at the key by
+  exactly the change its decision names at that price, and nothing else
+  changes the live orders at the key. The sums are taken per bucket and per
+  CAM entry,
+  so the change of the whole table is their total. The same run holds a key
+  in at most one valid way of its bucket and the CAM.
+* ``side_level`` (ob_side): after every operation a kept level at the price
+  holds what it held before plus the decision's change there, or the values
+  of an appending fill at the fill price.
+* ``formal/hot_level.sby`` (ob_hot_engine): the same for a bound engine, two
+  cycles after the book bus.
+
+Each is written again in ob_level_chk and runs in every top-level test:
+``a_level_table`` for the table, with ``a_level_inc`` for its input rule on
+incarnations, and ``a_level_value`` for the levels of records from the cold
+path and from the engines.
+
+From an empty book after a book reset, induction over the operations of one
+instrument then gives each kept level the live table orders at its price.
+That step also needs the following, which no proof here covers:
+
+* each operation reads the row the previous operation of its instrument left
+  (cold row forwarding and storage, and on an engine the row that its bind
+  loads, both checked through ``a_level_value`` in simulation);
+* the book bus carries the decision of ob_otab unchanged (``a_bk_info``);
+* a fill brings exactly the live orders at its price (``a_conserved`` of
+  ob_refill_chk);
+* no live order of the side lies at a price that is not kept but better than
+  the worst kept level, or than the boundary while a refill is open, which
+  follows from the insert rules of ob_side but is not proved;
+* no committed CLEAR or SNAP_BEGIN of the instrument, because the table
+  proof holds the live incarnation fixed (the emptying of the instrument at
+  a commit is checked by ``a_level_sum`` and the CLEAR tests);
+* the side does not fault.
+
+The beyond counters are covered only through the totals. The side_qty proofs
+give kept levels plus beyond counters the decision's total change, so with
+the per-level result the beyond counters equal the live orders at the prices
+that are not kept, for counts below 4 per level and quantities below 16.
+
+The table proof was tried by k-induction in smtbmc (yices at depths 6 and 3,
+boolector at depth 6, and with the RAMs mapped to flops), adding helper
+invariants after each induction counterexample: the bank parity of each
+pipeline stage, the port registers of the bank RAMs, the init walk, the
+bucket and CAM entry each stage holds, and the issue rules kept by the
+operations in flight. The runs in the repository take order IDs below 16,
+which is a restriction of the proof, because the table hashes IDs as well as
+comparing them. None of the runs decided the property. The last induction, at depth 3
+with every helper, still ended in a counterexample to induction after about
+13 minutes of wall-clock time, and abc pdr with the RAMs as flops had not
+decided after about 6 minutes, so ``table_delta`` is kept out of ``FORMAL_PROOFS``. Its bounded
+form (``formal/table_delta_bmc.sby``, abc bmc3) passes 12 steps from the book
+reset, in 789 s of CPU as abc reports it. The first decision of an order is
+checked at step 8, so the bounded run covers only the first few operations
+after a reset. With the T3 image no longer forwarded to the T1 lookup in a copy of ob_otab,
+the bounded run fails at step 8 (``p_t2_bucket``, the bucket held in T2
+differs from the RAM row).
+
+The engine proof (``formal/hot_level.sby``, prices below 16, with the shape
+properties of ``hot_shape`` as helpers) was tried by k-induction in smtbmc at
+depth 6, which had not finished after 5 minutes with full prices and was
+stopped after 1 minute with small ones, and by abc pdr, which had not decided
+after about 8 minutes of CPU, so it is kept out of
+``FORMAL_PROOFS`` as well. Its bounded form (``formal/hot_level_bmc.sby``,
+smtbmc) passes 7 steps from the book reset in 79 s of CPU, which reaches one
+operation after a bind and its load. With the add quantity of a MODIFY that
+keeps its price left out of the level in a copy of ob_side_update, the
+bounded run fails at step 6 (``p_hot_level``).
 
 Input rules
 ~~~~~~~~~~~
@@ -450,6 +542,18 @@ checks a rule in simulation, it is named beside the rule.
   engine, and the operation formats of ob_hzd, ob_migr, ob_rescan and
   ob_check (``a_walk_format``, ``a_hot_no_row``, the others read from the
   code).
+* ``ob_table_props``: the frame rules of the path proof, an accepted
+  message with an instrument below ``OB_INST`` and the bucket of its key under
+  a fixed hash (both read from ob_check, with no assertion), the live
+  incarnation of its instrument on every accepted message (``a_level_inc``),
+  walk visits to any bucket, and no live incarnation in the purge table
+  (``a_mask_live``). Rejected messages are free. A committed CLEAR or
+  SNAP_BEGIN of the key's instrument is left out, which is a limit of the
+  proof, not a rule of a neighbour.
+* ``ob_side_props`` and ``ob_hot_props`` for the level proofs: the rules
+  above, prices below 16 (see below), and, on an engine, a change only on an
+  accepted order message (``a_pass_through`` and ``a_reject_no_change`` of
+  ob_otab_chk).
 * ``ob_pub_props``: results from at most one issue per cycle at the latencies
   of ``path_retire``. The RAM of the output queue is replaced by a stand-in
   that reads zero, which is sound only because the same proof shows that the
@@ -472,7 +576,9 @@ and at full width the solvers did not finish the sums. The conservation
 proofs of ob_side therefore hold for counts below 4 per level (beyond count
 below 16) and quantities below 16 per level (beyond quantity below 64), and
 the two MODIFY classes for quantities below 4. Carries into the upper bits
-are checked only in simulation, by ``a_side_conserve``.
+are checked only in simulation, by ``a_side_conserve``. The level proofs
+(``side_level``, ``hot_level``) add within one level only and take counts
+and quantities at full width.
 
 Mutants
 -------
