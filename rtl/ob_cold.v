@@ -129,13 +129,15 @@ module ob_cold (
   reg               f3_use_reg;
   reg  [INST_W-1:0] f3_inst_reg;
 
+  wire iss_use = iss_valid && row_user(iss_op);
+
   always @(posedge clk) begin
     if (book_rst) begin
       f1_use_reg <= 1'b0;
       f2_use_reg <= 1'b0;
       f3_use_reg <= 1'b0;
     end else begin
-      f1_use_reg <= iss_valid && row_user(iss_op);
+      f1_use_reg <= iss_use;
       f2_use_reg <= f1_use_reg;
       f3_use_reg <= f2_use_reg;
     end
@@ -148,15 +150,15 @@ module ob_cold (
   end
 
   // ROW READ PLACEMENT (F+2, F+3)
-  // The row ports are registered in ob_cold_rows, so the read is placed one
-  // cycle early for the next phase, which is always the inverse of this one.
-  wire phase_next = ~phase;
+  // The row port controls are registered twice before the access, once in
+  // ob_cold_rows and once in the RAM wrappers, so the read is placed two
+  // cycles early from the operations about to enter F+1 and F+2. The phase
+  // only toggles, so the phase of the access is the phase now.
+  wire read_f2_early = iss_use && (phase == iss_inst[0]);
+  wire read_f3_early = f1_use_reg && (phase == f1_inst_reg[0]);
 
-  wire read_f2_next = f1_use_reg && (phase_next == f1_inst_reg[0]);
-  wire read_f3_next = f2_use_reg && (phase_next == f2_inst_reg[0]);
-
-  wire rd_valid_next = read_f2_next || read_f3_next;
-  wire [INST_W-1:0] rd_inst_next = read_f2_next ? f1_inst_reg : f2_inst_reg;
+  wire rd_valid_early = read_f2_early || read_f3_early;
+  wire [INST_W-1:0] rd_inst_early = read_f2_early ? iss_inst[INST_W-1:0] : f1_inst_reg;
 
   // STAGE TAGS (B0+1 TO B0+4)
   reg b1_use_reg;
@@ -250,10 +252,10 @@ module ob_cold (
   end
 
   // ROW STORE
-  wire                wr_valid_next;
-  wire [  INST_W-1:0] wr_inst_next;
-  wire                wr_bid_row_en_next;
-  wire                wr_ask_row_en_next;
+  wire                wr_valid_early;
+  wire [  INST_W-1:0] wr_inst_early;
+  wire                wr_bid_row_en_early;
+  wire                wr_ask_row_en_early;
   wire [   ROW_W-1:0] wr_bid_row;
   wire [   ROW_W-1:0] wr_ask_row;
   wire [  SIDE_W-1:0] wr_bid_state;
@@ -264,23 +266,23 @@ module ob_cold (
   wire [2*SIDE_W-1:0] rd_ask_state;
 
   ob_cold_rows u_rows (
-      .clk               (clk),
-      .book_rst          (book_rst),
-      .rd_valid_next     (rd_valid_next),
-      .rd_inst_next      (rd_inst_next),
-      .wr_valid_next     (wr_valid_next),
-      .wr_inst_next      (wr_inst_next),
-      .wr_bid_row_en_next(wr_bid_row_en_next),
-      .wr_ask_row_en_next(wr_ask_row_en_next),
-      .wr_bid_row        (wr_bid_row),
-      .wr_ask_row        (wr_ask_row),
-      .wr_bid_state      (wr_bid_state),
-      .wr_ask_state      (wr_ask_state),
-      .rd_bid_row        (rd_bid_row),
-      .rd_ask_row        (rd_ask_row),
-      .rd_bid_state      (rd_bid_state),
-      .rd_ask_state      (rd_ask_state),
-      .init_done         (init_done)
+      .clk                (clk),
+      .book_rst           (book_rst),
+      .rd_valid_early     (rd_valid_early),
+      .rd_inst_early      (rd_inst_early),
+      .wr_valid_early     (wr_valid_early),
+      .wr_inst_early      (wr_inst_early),
+      .wr_bid_row_en_early(wr_bid_row_en_early),
+      .wr_ask_row_en_early(wr_ask_row_en_early),
+      .wr_bid_row         (wr_bid_row),
+      .wr_ask_row         (wr_ask_row),
+      .wr_bid_state       (wr_bid_state),
+      .wr_ask_state       (wr_ask_state),
+      .rd_bid_row         (rd_bid_row),
+      .rd_ask_row         (rd_ask_row),
+      .rd_bid_state       (rd_bid_state),
+      .rd_ask_state       (rd_ask_state),
+      .init_done          (init_done)
   );
 
   // A row read in F+2 is taken in B0 straight from the RAM output, which holds
@@ -322,6 +324,8 @@ module ob_cold (
   wire bk_fill = bk_use && !bk_op[`OB_OP_IS_MSG] && (bk_op[`OB_OP_KIND] == `OB_K_FILL);
   wire bk_act = (bk_accept && !bk_clear_type && !bk_info_type) || bk_fill;
   wire bk_write = (bk_use && bk_msg) || bk_unbind || bk_fill;
+  wire bk_mod_bid = bk_clr || (bk_act && !bk_side);
+  wire bk_mod_ask = bk_clr || (bk_act && bk_side);
 
   // A1 ROW SELECT
   // Every pair of levels has its own copy of the select flops, so the side
@@ -611,8 +615,8 @@ module ob_cold (
       b1_unbind_reg  <= bk_unbind;
       b1_act_reg     <= bk_act;
       b1_clr_reg     <= bk_clr;
-      b1_mod_bid_reg <= bk_clr || (bk_act && !bk_side);
-      b1_mod_ask_reg <= bk_clr || (bk_act && bk_side);
+      b1_mod_bid_reg <= bk_mod_bid;
+      b1_mod_ask_reg <= bk_mod_ask;
       b1_fault_reg   <= bk_msg && bk_info[`OB_DEC_FAULT];
       b2_msg_reg     <= b1_msg_reg;
       b2_fill_reg    <= b1_fill_reg;
@@ -785,17 +789,22 @@ module ob_cold (
   end
 
   // ROW WRITE (B0+2 or B0+3)
-  // Placed one cycle early like the read, from the operations about to enter
-  // B0+2 and B0+3. A copy from an engine writes both rows.
-  wire write_b2_next = b1_write_reg && (phase_next != b1_inst_reg[0]);
-  wire write_b3_next = b2_write_reg && (phase_next != b2_inst_reg[0]);
+  // Placed two cycles early like the read, from the operations about to
+  // enter B0+1 and B0+2. A copy from an engine writes both rows.
+  wire write_b2_early = bk_write && (phase != bk_inst[0]);
+  wire write_b3_early = b1_write_reg && (phase != b1_inst_reg[0]);
 
-  assign wr_valid_next = write_b2_next || write_b3_next;
-  assign wr_inst_next = write_b2_next ? b1_inst_reg : b2_inst_reg;
-  assign wr_bid_row_en_next = write_b2_next ? (b1_mod_bid_reg || b1_unbind_reg) :
-      (b2_mod_bid_reg || b2_unbind_reg);
-  assign wr_ask_row_en_next = write_b2_next ? (b1_mod_ask_reg || b1_unbind_reg) :
-      (b2_mod_ask_reg || b2_unbind_reg);
+  assign wr_valid_early = write_b2_early || write_b3_early;
+  assign wr_inst_early = write_b2_early ? bk_inst[INST_W-1:0] : b1_inst_reg;
+  assign wr_bid_row_en_early = write_b2_early ? (bk_mod_bid || bk_unbind) :
+      (b1_mod_bid_reg || b1_unbind_reg);
+  assign wr_ask_row_en_early = write_b2_early ? (bk_mod_ask || bk_unbind) :
+      (b1_mod_ask_reg || b1_unbind_reg);
+
+  // The write data is chosen in the cycle of the access, from the placement
+  // one cycle early.
+  wire write_b2_next = b1_write_reg && (phase == b1_inst_reg[0]);
+  wire write_b3_next = b2_write_reg && (phase == b2_inst_reg[0]);
 
   reg write_b2_reg;
   reg write_unbind_reg;

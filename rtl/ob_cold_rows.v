@@ -4,12 +4,12 @@
 module ob_cold_rows (
     input  wire                    clk,
     input  wire                    book_rst,
-    input  wire                    rd_valid_next,
-    input  wire [  `OB_INST_W-1:0] rd_inst_next,
-    input  wire                    wr_valid_next,
-    input  wire [  `OB_INST_W-1:0] wr_inst_next,
-    input  wire                    wr_bid_row_en_next,
-    input  wire                    wr_ask_row_en_next,
+    input  wire                    rd_valid_early,
+    input  wire [  `OB_INST_W-1:0] rd_inst_early,
+    input  wire                    wr_valid_early,
+    input  wire [  `OB_INST_W-1:0] wr_inst_early,
+    input  wire                    wr_bid_row_en_early,
+    input  wire                    wr_ask_row_en_early,
     input  wire [   `OB_ROW_W-1:0] wr_bid_row,
     input  wire [   `OB_ROW_W-1:0] wr_ask_row,
     input  wire [  `OB_SIDE_W-1:0] wr_bid_state,
@@ -36,6 +36,8 @@ module ob_cold_rows (
   reg [ADDR_W-1:0] init_addr_reg;
 
   localparam integer LAST_ROW = `OB_ROW_DEPTH - 1;
+  localparam [0:0] WALK_SECOND = (`OB_ROW_DEPTH > 1);
+  localparam integer SECOND_ROW = (`OB_ROW_DEPTH > 1) ? 1 : 0;
 
   wire init_last = (init_addr_reg == LAST_ROW[ADDR_W-1:0]);
 
@@ -55,22 +57,24 @@ module ob_cold_rows (
 
   assign init_done = init_done_reg;
 
-  // Init state of the next cycle, for the early port registers. A book reset
-  // asks for the first init write.
-  wire init_busy_next = book_rst || (init_busy_reg && !init_last);
-  wire [ADDR_W-1:0] init_addr_next = book_rst ? {ADDR_W{1'b0}} : init_addr_reg + 1'b1;
+  // Init walk two cycles on, for the early port registers. A book reset is
+  // handled where those registers load.
+  wire [ADDR_W-1:0] init_addr_step = init_addr_reg + 1'b1;
+  wire init_next_last = (init_addr_step == LAST_ROW[ADDR_W-1:0]);
+  wire init_busy_early = init_busy_reg && !init_last && !init_next_last;
+  wire [ADDR_W-1:0] init_addr_early = init_addr_step + 1'b1;
 
   // ROW ADDRESS
-  wire [ADDR_W-1:0] rd_addr_next;
-  wire [ADDR_W-1:0] wr_addr_next;
+  wire [ADDR_W-1:0] rd_addr_early;
+  wire [ADDR_W-1:0] wr_addr_early;
 
   generate
     if (`OB_INST_W > 1) begin : g_addr
-      assign rd_addr_next = rd_inst_next[`OB_INST_W-1:1];
-      assign wr_addr_next = wr_inst_next[`OB_INST_W-1:1];
+      assign rd_addr_early = rd_inst_early[`OB_INST_W-1:1];
+      assign wr_addr_early = wr_inst_early[`OB_INST_W-1:1];
     end else begin : g_addr_single
-      assign rd_addr_next = {ADDR_W{1'b0}};
-      assign wr_addr_next = {ADDR_W{1'b0}};
+      assign rd_addr_early = {ADDR_W{1'b0}};
+      assign wr_addr_early = {ADDR_W{1'b0}};
     end
   endgenerate
 
@@ -81,24 +85,55 @@ module ob_cold_rows (
   wire [`OB_SIDE_W-1:0] ask_state_data = init_busy_reg ? {`OB_SIDE_W{1'b0}} : wr_ask_state;
 
   // PHASE BANKS
-  // The port controls are given one cycle ahead from the requests of the
-  // next cycle, so the phase bit reaches no macro pin.
+  // The wrappers take their port controls one cycle ahead of the access. We
+  // form them a cycle before that and register them in one copy per row
+  // slice, so that no gate here drives more than a few dozen register pins.
+  // Synthesis would merge the copies, so they are marked keep.
+  //
+  // A book reset must write row 0 in the next cycle, which the copies cannot
+  // know a cycle early, so it overrides their outputs. The copies load the
+  // second walk write meanwhile.
   genvar bank;
   genvar slice;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      wire rd_here_next = rd_valid_next && (rd_inst_next[0] == bank[0]);
-      wire wr_here_next = wr_valid_next && (wr_inst_next[0] == bank[0]);
+      wire rd_here_early = rd_valid_early && (rd_inst_early[0] == bank[0]);
+      wire wr_here_early = wr_valid_early && (wr_inst_early[0] == bank[0]);
 
-      wire bid_row_we_next = init_busy_next || (wr_here_next && wr_bid_row_en_next);
-      wire ask_row_we_next = init_busy_next || (wr_here_next && wr_ask_row_en_next);
-      wire state_we_next = init_busy_next || wr_here_next;
+      wire bid_row_we_early = init_busy_early || (wr_here_early && wr_bid_row_en_early);
+      wire ask_row_we_early = init_busy_early || (wr_here_early && wr_ask_row_en_early);
+      wire state_we_early = init_busy_early || wr_here_early;
 
-      wire [ADDR_W-1:0] addr_next = init_busy_next ? init_addr_next :
-          (wr_here_next ? wr_addr_next : rd_addr_next);
+      wire [ADDR_W-1:0] addr_early = init_busy_early ? init_addr_early :
+          (wr_here_early ? wr_addr_early : rd_addr_early);
 
       // ROW SLICES
       for (slice = 0; slice < `OB_ROW_BANKS; slice = slice + 1) begin : g_slice
+        reg              bid_en_reg;
+        reg              bid_we_reg;
+        reg              ask_en_reg;
+        reg              ask_we_reg;
+        reg [ADDR_W-1:0] addr_reg;
+
+        (* keep *)
+        always @(posedge clk) begin
+          if (book_rst) begin
+            bid_en_reg <= WALK_SECOND;
+            bid_we_reg <= WALK_SECOND;
+            ask_en_reg <= WALK_SECOND;
+            ask_we_reg <= WALK_SECOND;
+            addr_reg   <= SECOND_ROW[ADDR_W-1:0];
+          end else begin
+            bid_en_reg <= rd_here_early || bid_row_we_early;
+            bid_we_reg <= bid_row_we_early;
+            ask_en_reg <= rd_here_early || ask_row_we_early;
+            ask_we_reg <= ask_row_we_early;
+            addr_reg   <= addr_early;
+          end
+        end
+
+        wire [ADDR_W-1:0] port_addr = book_rst ? {ADDR_W{1'b0}} : addr_reg;
+
         ob_ram_1rw #(
             .DEPTH   (`OB_ROW_DEPTH),
             .WIDTH   (BANK_W),
@@ -108,9 +143,9 @@ module ob_cold_rows (
             .GROUP   (RAM_GROUP)
         ) u_bid_row (
             .clk  (clk),
-            .en   (rd_here_next || bid_row_we_next),
-            .we   (bid_row_we_next),
-            .addr (addr_next),
+            .en   (book_rst || bid_en_reg),
+            .we   (book_rst || bid_we_reg),
+            .addr (port_addr),
             .wdata(bid_row_data[slice*BANK_W+:BANK_W]),
             .rdata(rd_bid_row[bank*`OB_ROW_W+slice*BANK_W+:BANK_W])
         );
@@ -124,15 +159,36 @@ module ob_cold_rows (
             .GROUP   (RAM_GROUP)
         ) u_ask_row (
             .clk  (clk),
-            .en   (rd_here_next || ask_row_we_next),
-            .we   (ask_row_we_next),
-            .addr (addr_next),
+            .en   (book_rst || ask_en_reg),
+            .we   (book_rst || ask_we_reg),
+            .addr (port_addr),
             .wdata(ask_row_data[slice*BANK_W+:BANK_W]),
             .rdata(rd_ask_row[bank*`OB_ROW_W+slice*BANK_W+:BANK_W])
         );
       end
 
       // SIDE STATES
+      reg              state_en_reg;
+      reg              state_we_reg;
+      reg [ADDR_W-1:0] state_addr_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (book_rst) begin
+          state_en_reg   <= WALK_SECOND;
+          state_we_reg   <= WALK_SECOND;
+          state_addr_reg <= SECOND_ROW[ADDR_W-1:0];
+        end else begin
+          state_en_reg   <= rd_here_early || state_we_early;
+          state_we_reg   <= state_we_early;
+          state_addr_reg <= addr_early;
+        end
+      end
+
+      wire state_en = book_rst || state_en_reg;
+      wire state_we = book_rst || state_we_reg;
+      wire [ADDR_W-1:0] state_addr = book_rst ? {ADDR_W{1'b0}} : state_addr_reg;
+
       ob_ram_1rw #(
           .DEPTH   (`OB_ROW_DEPTH),
           .WIDTH   (`OB_SIDE_W),
@@ -142,9 +198,9 @@ module ob_cold_rows (
           .GROUP   (RAM_GROUP)
       ) u_bid_state (
           .clk  (clk),
-          .en   (rd_here_next || state_we_next),
-          .we   (state_we_next),
-          .addr (addr_next),
+          .en   (state_en),
+          .we   (state_we),
+          .addr (state_addr),
           .wdata(bid_state_data),
           .rdata(rd_bid_state[bank*`OB_SIDE_W+:`OB_SIDE_W])
       );
@@ -158,9 +214,9 @@ module ob_cold_rows (
           .GROUP   (RAM_GROUP)
       ) u_ask_state (
           .clk  (clk),
-          .en   (rd_here_next || state_we_next),
-          .we   (state_we_next),
-          .addr (addr_next),
+          .en   (state_en),
+          .we   (state_we),
+          .addr (state_addr),
           .wdata(ask_state_data),
           .rdata(rd_ask_state[bank*`OB_SIDE_W+:`OB_SIDE_W])
       );

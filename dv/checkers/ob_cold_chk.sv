@@ -41,15 +41,15 @@ module ob_cold_chk (
     input logic [`OB_ENGINE_W-1:0] load_engine,
     input logic                    unload_valid,
     input logic                    init_done,
-    // row port requests inside ob_cold, one cycle ahead of the RAM
-    input logic                    read_f2_next,
-    input logic                    read_f3_next,
-    input logic                    write_b2_next,
-    input logic                    write_b3_next,
-    input logic                    rd_valid_next,
-    input logic [  `OB_INST_W-1:0] rd_inst_next,
-    input logic                    wr_valid_next,
-    input logic [  `OB_INST_W-1:0] wr_inst_next
+    // row port requests inside ob_cold, two cycles ahead of the RAM
+    input logic                    read_f2_early,
+    input logic                    read_f3_early,
+    input logic                    write_b2_early,
+    input logic                    write_b3_early,
+    input logic                    rd_valid_early,
+    input logic [  `OB_INST_W-1:0] rd_inst_early,
+    input logic                    wr_valid_early,
+    input logic [  `OB_INST_W-1:0] wr_inst_early
 );
 
   // Checks start once a reset has been seen, because book_rst is itself a
@@ -211,28 +211,30 @@ module ob_cold_chk (
   else $error("ob_cold_chk a_copy_alone: copy within four frames of its own instrument");
 
   // ROW PORTS
+  // The access comes two cycles after these requests, in a cycle with the
+  // phase of this one.
   a_read_once :
-  assert property (@(posedge clk) disable iff (checks_off) !(read_f2_next && read_f3_next))
+  assert property (@(posedge clk) disable iff (checks_off) !(read_f2_early && read_f3_early))
   else $error("ob_cold_chk a_read_once: two row reads placed in one cycle");
 
   a_write_once :
-  assert property (@(posedge clk) disable iff (checks_off) !(write_b2_next && write_b3_next))
+  assert property (@(posedge clk) disable iff (checks_off) !(write_b2_early && write_b3_early))
   else $error("ob_cold_chk a_write_once: two row writes placed in one cycle");
 
   a_read_write_apart :
   assert property (@(posedge clk) disable iff (checks_off)
-      rd_valid_next && wr_valid_next |-> rd_inst_next[0] != wr_inst_next[0])
+      rd_valid_early && wr_valid_early |-> rd_inst_early[0] != wr_inst_early[0])
   else $error("ob_cold_chk a_read_write_apart: row bank %0d read and written in one cycle",
-              rd_inst_next[0]);
+              rd_inst_early[0]);
 
   a_read_phase :
   assert property (@(posedge clk) disable iff (checks_off)
-      rd_valid_next |-> rd_inst_next[0] == !phase)
+      rd_valid_early |-> rd_inst_early[0] == phase)
   else $error("ob_cold_chk a_read_phase: row bank read outside its read phase");
 
   a_write_phase :
   assert property (@(posedge clk) disable iff (checks_off)
-      wr_valid_next |-> wr_inst_next[0] == phase)
+      wr_valid_early |-> wr_inst_early[0] == !phase)
   else $error("ob_cold_chk a_write_phase: row bank written outside its write phase");
 
   // COPIES
