@@ -146,8 +146,13 @@ after the write of the operation in T3.
 The book rows are two phase banks per side, split by ``instrument[0]``.
 ob_cold places the row read in F+2 or F+3, whichever has ``phase`` equal to
 the row bank, and the write in B0+2 or B0+3, whichever has ``phase`` unequal
-to it. The RAM port controls are registered one cycle ahead from the
-requests of the next cycle, so the phase bit reaches no macro pin. ob_hzd
+to it. The RAM port controls are formed two cycles before the access, from
+the operations about to enter F+1 and F+2 for the read and B0+1 and B0+2 for
+the write, and registered twice, once per row slice in ob_cold_rows and once
+in the wrapper. The phase two cycles on is the phase now, so the phase bit
+reaches no macro pin, and no select drives the port registers of a whole
+bank. A book reset overrides the per-slice registers, because the first
+init write follows it in the next cycle. ob_hzd
 keeps row users of one bank out of consecutive frames, so two reads or two
 writes of a bank never meet. The read data is taken in B0 straight from the
 RAM output, which holds until the next read of that RAM.
@@ -1627,7 +1632,8 @@ macros of one macro row, eight for the buckets and four for the rows, and
 the write data arrives in the cycle of the access. ob_otab forms the
 controls of the next cycle from the issue register inputs of ob_hzd
 (``iss_next_valid``, ``iss_next_op``), the issue bus for a late lookup, T2
-for the write and the init walk. ob_cold gives them as before. Both use a
+for the write and the init walk. ob_cold forms them a cycle earlier still
+and registers them once per row slice, as described above. Both use a
 charge of 4 um2 per bit and extra row, so at full size the buckets are
 tiled from fakeram7_2048x39 in four rows and the rows and side states from
 fakeram7_256x32 in four rows, and a write data bit drives four macro pins

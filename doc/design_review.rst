@@ -739,6 +739,21 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        moving instrument.
      - Found by reading. No test sends a marker naming the moving
        instrument during its replays.
+   * - R61
+     - At full size one address select per row bank, between the init
+       walk, the write and the read, drove the port registers of every row
+       slice and side state (392 register pins from one gate), and ob_cold
+       missed the clock by 398.4 ps before placement.
+     - serious
+     - ob_cold places the row read and write one cycle earlier, from the
+       stages before the ones that use them, and ob_cold_rows registers
+       the port controls in one copy per row slice ahead of the wrapper's
+       own registers, so the access cycle and every latency stay as they
+       were. A book reset overrides the copies, because the first init
+       write follows it in the next cycle.
+     - ``make synth-unit UNIT=ob_cold CFG=full``, ``latency_cold``,
+       ``book_reset``, ``migr_target``, ob_cold unit bench and checker
+       (``a_read_phase``, ``a_write_phase``)
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions
