@@ -526,8 +526,9 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        100 never starts, far past 4,096 cycles.
      - serious (target (c) under a legal sequence of markers)
      - The specification takes moves owed from earlier markers first
-       (Migration), which bounds every move at 1,540 cycles from its
-       marker. ob_migr picks the oldest owed unbind and the oldest owed
+       (Migration), which bounds every move from its marker (2,164 cycles
+       and the drain-hold terms of the microarchitecture, Issue bounds).
+       ob_migr picks the oldest owed unbind and the oldest owed
        bind by their ages in two registered comparison trees, with the
        earlier order among moves of one marker. ob_migr_chk
        (``a_start_order``) and the ob_migr unit bench stamp every owed move
@@ -754,11 +755,40 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - ``make synth-unit UNIT=ob_cold CFG=full``, ``latency_cold``,
        ``book_reset``, ``migr_target``, ob_cold unit bench and checker
        (``a_read_phase``, ``a_write_phase``)
+   * - R62
+     - ``clear_older_ops`` sends CLEARs at one beat per cycle, so C2 offers
+       a message every cycle and the issue queue stays at seven or eight
+       entries. Younger messages of other instruments take turns at holding
+       entry 0 back, one reading late and so holding its early read in the
+       next frame, the next using its row bank. The pick takes the oldest
+       candidate that can go in this frame, so entry 0 (a cold MODIFY)
+       waited 32 cycles from C2 and ``a_wait_issue`` fired.
+     - serious (a wait with no bound while a backlog feeds the queue)
+     - Every queue entry carries its age. Once entry 0 has waited
+       ``HEAD_LIMIT`` (8) cycles nothing that would block its next frame is
+       taken, and it goes ahead of the copy and the replays in any frame it
+       can take. The wait from C2 to the issue bus is at most 30 cycles
+       (microarchitecture, Issue bounds). The pipeline model keeps an old
+       entry clear the same way.
+     - ``clear_older_ops``, ``clear_older_ops_hot`` (``a_wait_issue``),
+       ``a_walk_starve`` with the old-entry term, migration_pipe model
+   * - R63
+     - Old entries of other instruments are taken ahead of the copy and
+       of the first replay of a moving instrument (R62). Adding up the
+       runs of old entries, the clearance of the copy and the engine guard
+       gives up to 48 issue cycles lost to the moving instrument, over the
+       budget of 32 in Migration.
+     - serious (a bound of the requirements, by reasoning)
+     - None yet. The worst budget measured is 23 cycles (``migr_target``)
+       and 16 at 100% on one instrument (``migr_share_100``). Listed in the
+       known issues.
+     - Found by reasoning. ``a_stall_bound`` of ob_migr_chk asserts 32 in
+       every migration test.
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions
 of the migration bounds are taken at the marker and cover every migration
-that it owes, the copy comes within 24 cycles of the start, BAD_TYPE and
+that it owes, the copy comes within 47 cycles of the start, BAD_TYPE and
 SEQ_STALE messages that name i are held, a change of stale state checked
 during a migration acts on the held messages in stream order, lengths count
 from the cycle the marker leaves C0, moves owed from earlier markers go

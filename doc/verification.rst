@@ -44,6 +44,30 @@ its instrument, because its slot follows the walk. Every run ends with final
 checks of the books, the counters and the drained state, and a run that
 measured nothing for a target it names fails.
 
+Latency is measured from the last beat of a message to ``m_bbo_tvalid`` of
+its record. The rate tests check every record against 14 cycles on an
+engine and 24 on the cold path. The migration tests (``migr_target``, the
+share tests and ``migr_queue_backlog``) sort each record into one class
+before they check it, because the specification frees the messages held by
+a migration and the messages behind them from those limits:
+
+* held, a record of a moving instrument whose message was taken between
+  the marker's handshake and the ``MIGR_COUNT`` read that shows its last
+  marked point;
+* behind, any other record whose message follows the first held message
+  in the stream, up to the first later ``FIFO_LEVEL`` read of zero;
+* above rate, a record whose message came one cycle after the one before,
+  up to the next ``FIFO_LEVEL`` read of zero;
+* every other record, checked against the limit of its path.
+
+The held, behind and above-rate classes are printed and not checked,
+because the specification gives them no bound from the handshake. The
+windows open at the marker, since the start of a migration cannot be seen
+at the ports, and close at register answers that come several cycles after
+the event, so both classes are wider than the specification's. The check
+of the last class runs in ``migr_target_latency``, the twin of
+``migr_target`` that is listed known.
+
 The design starts from random state (``--x-initial unique``), so nothing
 relies on an initial value. A cycle watchdog stops a run at its cap, and
 that counts as a failure.
