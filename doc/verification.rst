@@ -65,7 +65,7 @@ because the specification gives them no bound from the handshake. The
 windows open at the marker, since the start of a migration cannot be seen
 at the ports, and close at register answers that come several cycles after
 the event, so both classes are wider than the specification's. The share
-tests and ``migr_queue_backlog`` check the last class. ``migr_target``
+tests below 100% and ``migr_queue_backlog`` check the last class. ``migr_target``
 prints it, and its twin ``migr_target_latency``, listed known, checks it.
 
 The design starts from random state (``--x-initial unique``), so nothing
