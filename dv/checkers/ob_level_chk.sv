@@ -285,12 +285,14 @@ module ob_level_chk (
   // The CAM model takes the write ahead of a kill, as the CAM does, and the
   // commit of a CLEAR or SNAP_BEGIN moves the live incarnation. Every other
   // accepted message carries the live incarnation of its instrument, which
-  // the proof of the table takes as its input rule.
+  // the proof of the table takes as its input rule. An EPOCH keeps the
+  // instrument field of its beat but belongs to no instrument, so it is left
+  // out.
   task automatic update_table_model();
     logic [15:0] inst;
     inst = dec_op[`OB_OP_INST];
     if (dec_valid && dec_op[`OB_OP_IS_MSG] && dec_op[`OB_OP_REJ] == `OB_R_NONE &&
-        !is_clear(dec_op[`OB_OP_TYPE]) &&
+        !is_clear(dec_op[`OB_OP_TYPE]) && dec_op[`OB_OP_TYPE] != `OB_T_EPOCH &&
         dec_op[`OB_OP_INC] != (live_inc.exists(inst) ? live_inc[inst] : '0)) begin
       inc_bad = 1'b1;
       table_inst = inst;
