@@ -138,10 +138,13 @@ models first run against the synthesis view of the RAM wrappers
 Synthesis results
 -----------------
 
-``make synth-pnr`` ran whole on the RTL of commit d47271d, before the
-publisher, issue-pick and refill-array changes of the release. ``make synth``
-has not finished whole, so the full size is given by its parts, each timed
-alone with the SDC's port delay (``make -C syn part PART=m PART_CFG=full``).
+``make synth-pnr`` last ran whole on the RTL of commit d47271d, before the
+publisher, issue-pick, refill-array and cold-row changes. ``make synth``
+has not been linked whole: on commit 7cf45bf every full-size part but
+ob_idir finished, and the link did not run (README, Known issues). The
+full size is therefore given by its parts, each timed alone with the SDC's
+port delay on every port, so a path that crosses a unit is timed only in
+part.
 
 .. list-table::
    :header-rows: 1
@@ -160,39 +163,8 @@ alone with the SDC's port delay (``make -C syn part PART=m PART_CFG=full``).
    * - Yosys CPU time of all parts, OpenSTA link
      - 3,335 s (largest part 0.93 GB), 3.3 minutes and 4.2 GB
 
-The worst slack per unit of that linked run:
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - slack (ps)
-   * - ob_rescan
-     - +232.8
-   * - ob_hot
-     - +245.2
-   * - ob_ingress
-     - +277.7
-   * - ob_otab
-     - +334.5 (``park_inst`` through the issue pick to a bucket port register)
-   * - ob_csr
-     - +358.6
-   * - ob_rebuild
-     - +364.3
-   * - ob_hzd
-     - +392.1 (``c2_term1`` of ob_check to ``iss_op``)
-   * - ob_cold
-     - +403.3
-   * - ob_idir
-     - +559.9
-   * - ob_migr
-     - +801.1
-   * - ob_pub
-     - +1,012.1
-   * - ob_top ports
-     - +1,067.5
-
-Full-size parts, each alone:
+Full-size parts, each alone. The worst slack is from ``syn/report.tcl`` on
+the part's netlist, and the commit is the last one that changed the unit.
 
 .. list-table::
    :header-rows: 1
@@ -202,64 +174,119 @@ Full-size parts, each alone:
      - cells
      - macros
      - worst setup slack
+     - make target
+   * - ob_cold
+     - 3506dc1
+     - 464,825
+     - 2,624
+     - +386.2 ps (``bk_info`` to the beyond add of the side lane, 22
+       levels), row port controls +895.5 ps
+     - ``make -C syn part PART=ob_cold PART_CFG=full``
+   * - ob_hzd
+     - f81250d
+     - 41,859
+     - 0
+     - +65.3 ps (``chk_op`` to ``iss_next_op``, an input-to-output path of
+       the unit run with the port delay at both ends, 24 levels)
+     - ``make synth-unit UNIT=ob_hzd CFG=full``
    * - ob_otab with ob_cam
      - b7641ac
      - 550,750
      - 480
      - +498.8 ps (the CAM)
+     - ``make -C syn part``, linked by ``syn/report.tcl``
    * - ob_rescan
      - bfdba8f
      - 203,025
      - 0
      - +235.9 ps (``visit_count_reg`` to the change-ready test)
-   * - ob_cold
-     - bfdba8f
-     - 465,375
-     - 2,624
-     - -398.4 ps, TNS -308,282 ps (the row address select into 392 port
-       registers)
-   * - ob_hzd
-     - bfdba8f
-     - 41,412
-     - 0
-     - +49.0 ps (an input-to-output path of the unit run)
+     - ``make -C syn part PART=ob_rescan PART_CFG=full``
    * - ob_ingress
      - bfdba8f
      - 23,315
      - 2
      - +14.6 ps (the hash key input port, a register of ob_csr in place)
+     - ``make -C syn part PART=ob_ingress PART_CFG=full``
    * - ob_csr
      - bfdba8f
      - 17,680
      - 0
      - +498.4 ps
+     - ``make -C syn part PART=ob_csr PART_CFG=full``
    * - ob_migr
      - bfdba8f
      - 10,038
      - 0
      - +568.3 ps
+     - ``make -C syn part PART=ob_migr PART_CFG=full``
    * - ob_pub
      - ec3279f
      - 39,826
-     - not recorded
-     - +852.8 ps (``make synth-unit UNIT=ob_pub CFG=full``)
+     - 79
+     - +852.8 ps
+     - ``make synth-unit UNIT=ob_pub CFG=full``
    * - ob_rebuild
      - 15e9af8
      - 105,505
      - 0
      - +785.3 ps
+     - ``make synth-unit UNIT=ob_rebuild CFG=full``
    * - ob_hot_engine
      - 15e9af8
      - 201,310
      - 0
      - +245.2 ps
+     - ``make synth-unit UNIT=ob_hot_engine CFG=full``
+
+At the layout configuration ob_cold alone has +327.3 ps on commit 3506dc1
+(``make synth-unit UNIT=ob_cold CFG=pnr``).
 
 The bucket macros of ob_otab take their enables, write enables and
 addresses from port registers replicated per group of macros
 (``AHEAD`` of ``ob_ram_1rw``), formed a cycle ahead from the inputs of the
-issue register of ob_hzd. At full size ob_otab went from -11,446.4 ps to
-+498.8 ps with that change. The BBO table of ob_pub is split into banks of
-one macro row with write registers of their own.
+issue register of ob_hzd. The row macros of ob_cold take theirs from one
+copy per row slice, formed two cycles ahead of the access from the stages
+before the ones that use them. The BBO table of ob_pub is split into banks
+of one macro row with write registers of their own.
+
+The full-size parts of commit 7cf45bf that finished for the link took
+these resources (``make -C syn part``, two cores each, on a loaded machine):
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - Yosys CPU time
+     - peak memory
+     - cells with macros
+   * - ob_cold
+     - 1,905 s
+     - 1.18 GB
+     - 465,652
+   * - ob_rescan (area script)
+     - 1,682 s
+     - 1.03 GB
+     - 219,345
+   * - ob_hot_engine
+     - 1,258 s
+     - 0.76 GB
+     - 202,955
+   * - ob_cam (area script)
+     - 880 s
+     - 1.16 GB
+     - 473,358
+   * - ob_rebuild
+     - 647 s
+     - 0.38 GB
+     - 105,505
+   * - ob_otab
+     - 575 s
+     - 0.27 GB
+     - 77,873
+   * - ob_hzd, ob_ingress, ob_hot, ob_migr, ob_csr, ob_pub, ob_top
+     - 737 s together
+     - 0.48 GB or less
+     - 155,000 together
 
 Layout results
 --------------
