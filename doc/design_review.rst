@@ -779,14 +779,14 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        gives up to 48 issue cycles lost to the moving instrument, over the
        budget of 32 in Migration.
      - serious (a bound of the requirements, by reasoning)
-     - None yet. Listed in the known issues. In the ci tier the worst
-       budget is 18 cycles (``migr_target``), but once the FIFO keeps to
-       its bypass after a backlog (R64) one migration in the 60% mix of
-       ``migr_target_latency`` seed 2, and of ``migr_target`` at 300
-       migrations, costs 33.
-     - Found by reasoning, then seen. ``a_stall_bound`` of ob_migr_chk
-       asserts 32 in every migration test, and ``migr_target_latency``
-       seed 2 is listed known.
+     - None yet. Listed in the known issues. The worst budget measured in
+       the ci tier is 18 cycles (``migr_target``). With the FIFO change of
+       R64 one migration costs 33 in ``epoch_inflight_hot``,
+       ``migr_epoch_inflight``, ``migr_target_latency`` seed 2 and
+       ``migr_target`` at 300 migrations.
+     - Found by reasoning, then seen with the change of R64.
+       ``a_stall_bound`` of ob_migr_chk asserts 32 in every migration
+       test.
    * - R64
      - After any backlog, with beats exactly two cycles apart, every write
        into the message FIFO found the bank read of the beat before still
@@ -795,11 +795,14 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ``migr_target`` engine records then took a mean of 16.7 cycles and
        up to 26 after the drain holds.
      - serious (target (b) after any stall)
-     - A write that meets the arrival of the last bank entry goes into the
-       prefetch queue behind it in the same cycle, so the FIFO falls back
-       to its bypass.
-     - ``migr_target`` (every window drains), ``fifo_fill``,
-       ``fifo_level``, ``rate_hot_latency``
+     - Not fixed. A write that meets the arrival of the last bank entry can
+       go into the prefetch queue behind it in the same cycle, so the FIFO
+       falls back to its bypass. That change passed ``migr_target`` (every
+       window drained), ``fifo_fill``, ``fifo_level`` and the rate tests,
+       but the faster drain made three ci tests cost a migration 33 cycles
+       (R63), so it was taken back until the budget is fixed.
+     - ``migr_target`` prints the windows that never read drained and the
+       behind-hot latency; no test fails on it.
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions

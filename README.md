@@ -90,7 +90,8 @@ gls` needs Icarus Verilog 13.
 | `make gls` | the formal-size netlist run from X in Icarus (outside CI) |
 
 `make synth-unit UNIT=m CFG=full|pnr|pnr_reduced|formal` and `make pnr-unit
-UNIT=m [CFG=pnr_reduced]` run one unit alone.
+UNIT=m [CFG=pnr_reduced]` run one unit alone, and `PART_JOBS=n` lets `make
+synth` and `make synth-pnr` run n parts at once.
 
 ## Configurations
 
