@@ -202,12 +202,11 @@ the part's netlist, and the commit is the last one that changed the unit.
      - +235.9 ps (``visit_count_reg`` to the change-ready test)
      - ``make -C syn part PART=ob_rescan PART_CFG=full``
    * - ob_ingress
-     - 47a8431
-     - 23,719
+     - bfdba8f
+     - 23,315
      - 2
-     - +8.9 ps (the hash key input port, a register of ob_csr in place,
-       to the prefetch queue of the message FIFO, 30 levels)
-     - ``make synth-unit UNIT=ob_ingress CFG=full``
+     - +14.6 ps (the hash key input port, a register of ob_csr in place)
+     - ``make -C syn part PART=ob_ingress PART_CFG=full``
    * - ob_csr
      - bfdba8f
      - 17,680
