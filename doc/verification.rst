@@ -232,14 +232,17 @@ keep the models until the end, and the build fails if the edit does not
 apply. The modules that the engine shares with the cold path are counted
 over both.
 
-The figures of the ci tier in ``make ci`` on commit 06c51b9 follow (145 runs,
-of which the known ``clear_older_ops`` and ``clear_older_ops_hot`` failed and
-wrote no data). The RAM tiles, which the simulation view does not use, and ob_rank, whose
-only statements are in its excluded constant function, have no coverage
-point. All 59 cover points of the test plan were hit, the
-fewest being ``p_fault_beyond_under`` (2), ``p_fault_beyond_over`` (4),
-``p_clear_migrating`` (9) and ``p_fault_dup_key`` and
-``p_fault_level_under`` (10 each).
+The figures of the ci tier in ``make ci`` on commit 47a8431 follow (146
+runs, of which ``epoch_inflight_hot``, ``migr_epoch_inflight``,
+``migr_worst`` and the known ``migr_target_latency`` failed and wrote no
+data). That commit has a change of the message FIFO that this revision
+takes back (design review R64). Without it ob_msg_fifo had 7 of 7 lines
+and 18 of 18 branches on commit 06c51b9. The RAM tiles, which the simulation view does not
+use, and ob_rank, whose only statements are in its excluded constant
+function, have no coverage point. All 59 cover points of the test plan
+were hit, the fewest being ``p_refill_book_reset`` (1),
+``p_fault_beyond_under``, ``p_refill_clear`` and ``p_refill_snap_begin``
+(2 each), ``p_fault_beyond_over`` (4) and ``p_clear_migrating`` (9).
 
 .. list-table::
    :header-rows: 1
@@ -263,8 +266,8 @@ fewest being ``p_fault_beyond_under`` (2), ``p_fault_beyond_over`` (4),
      - 2 of 2, 100.0%
      - 4 of 4, 100.0%
    * - ob_cold_rows
-     - 2 of 2, 100.0%
-     - 18 of 18, 100.0%
+     - 4 of 4, 100.0%
+     - 24 of 24, 100.0%
    * - ob_csr
      - 106 of 106, 100.0%
      - 84 of 86, 97.7%
@@ -281,8 +284,8 @@ fewest being ``p_fault_beyond_under`` (2), ``p_fault_beyond_over`` (4),
      - 7 of 7, 100.0%
      - 64 of 64, 100.0%
    * - ob_hzd
-     - 53 of 53, 100.0%
-     - 66 of 66, 100.0%
+     - 63 of 63, 100.0%
+     - 68 of 68, 100.0%
    * - ob_idir
      - 36 of 38, 94.7%
      - 57 of 62, 91.9%
@@ -293,7 +296,7 @@ fewest being ``p_fault_beyond_under`` (2), ``p_fault_beyond_over`` (4),
      - 58 of 58, 100.0%
      - 61 of 64, 95.3%
    * - ob_msg_fifo
-     - 7 of 7, 100.0%
+     - 8 of 8, 100.0%
      - 18 of 18, 100.0%
    * - ob_otab
      - 33 of 33, 100.0%
@@ -355,9 +358,9 @@ fewest being ``p_fault_beyond_under`` (2), ``p_fault_beyond_over`` (4),
    * - ob_top
      - 1 of 1, 100.0%
      - 2 of 2, 100.0%
-   * - ``rtl/``
-     - 563 of 565, 99.6%
-     - 980 of 996, 98.4%
+   * - ``rtl/`` as a whole
+     - 576 of 578, 99.7%
+     - 988 of 1,004, 98.4%
 
 The points left unhit are defensive or need sizes the tests do not reach:
 ERROR 5 and ERROR 4 cases of directory commands met in their busy cycles
