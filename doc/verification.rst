@@ -387,8 +387,9 @@ top-level test. Each proof was run once by hand on a copy of the RTL with
 one planted fault, and failed there.
 
 Every proof below is unbounded, by k-induction in smtbmc (the depth is the
-induction length) or by abc pdr. CPU times are the process times that sby
-reports in ``make ci``.
+induction length) or by abc pdr. CPU times, in parentheses, are the process
+times that sby reported in ``make ci`` on commit 47a8431, two proofs at a
+time beside the other targets on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -404,7 +405,7 @@ reports in ``make ci``.
      - every result row packed from level 0, strictly sorted best first
        with no price twice, empty levels all zero, and ``out_kept`` its
        count of valid levels
-     - smtbmc, 6
+     - smtbmc, 6 (31 s)
      - ``a_side_sorted``, ``a_side_contiguous``, ``a_side_empty_zero``,
        ``a_side_kept``
      - insert position taken from one compare bit, counterexample
@@ -412,7 +413,7 @@ reports in ``make ci``.
      - ob_hot_engine
      - both sides of a bound engine keep that shape through every message,
        fill and load
-     - smtbmc, 6
+     - smtbmc, 6 (14 s)
      - ``a_hot_bid_sorted``, ``a_hot_ask_sorted``
      - the same fault, induction step fails
    * - ``side_orders``
@@ -420,7 +421,7 @@ reports in ``make ci``.
      - the orders of the side after an operation are those before it, plus
        the order the decision adds, less the one it removes, unless the
        side faults
-     - smtbmc, 5
+     - smtbmc, 5 (24 s)
      - ``a_side_conserve``
      - count of a pushed level left out of the beyond count,
        counterexample
@@ -428,7 +429,7 @@ reports in ``make ci``.
      - ob_side
      - the same for the quantity, on fills, adding decisions and removing
        decisions
-     - smtbmc, 5
+     - smtbmc, 5 (3, 84 and 15 s)
      - ``a_side_conserve``
      - beyond quantity reduced by the wrong quantity, pushed quantity
        replaced, beyond sub left out, each a counterexample
@@ -436,7 +437,7 @@ reports in ``make ci``.
      - ob_side
      - the same on a MODIFY that keeps its price and on one to another
        price, for quantities below 4
-     - smtbmc, 5 (base case in bitwuzla)
+     - smtbmc, 5, base case in bitwuzla (11 and 1,341 s)
      - ``a_side_conserve``
      - not run
    * - ``side_level``
@@ -445,7 +446,7 @@ reports in ``make ci``.
        the operation, its count and quantity from before plus the change the
        decision makes at that price, or the values of an appending fill at
        the fill price, unless the side faults
-     - smtbmc, 5 (25 s)
+     - smtbmc, 5 (34 s)
      - ``a_level_value``
      - add quantity of a MODIFY that keeps its price left out of the level,
        counterexample at step 4
@@ -454,7 +455,7 @@ reports in ``make ci``.
      - a message or fill issued to the cold path gets exactly one result 7
        cycles after issue, one issued to an engine 6 cycles after, and no
        result comes in any other cycle
-     - smtbmc, 12
+     - smtbmc, 12 (40 s)
      - ``a_res_timing``, ``a_cold_retire``, ``a_hot_retire``,
        ``a_hot_res_timing``
      - none result of a fill inverted in the engine, counterexample
@@ -463,7 +464,7 @@ reports in ``make ci``.
      - with the outputs ready a result is taken on ``m_depth`` at most 2
        cycles after its result bus, the queue RAM stays empty and the head
        holds at most one record
-     - abc pdr
+     - abc pdr (3 s)
      - ``a_wait_pub_head``
      - engine result left out of the merge, counterexample at step 11
    * - ``refill_key``
@@ -473,7 +474,7 @@ reports in ``make ci``.
        it entered, and leaves only with a fill of the head or below the
        cutoff. The array stays sorted with unique keys above the cutoff, and
        a new cutoff is the key that left a full array.
-     - smtbmc, 4 (182 s of CPU in ``make formal-refill_key``)
+     - smtbmc, 4 (197 s)
      - ``a_key_model``, ``a_sorted_unique``, ``a_above_cutoff``,
        ``a_no_empty_entry``, ``a_count``, ``a_cut_full``
      - net step of a sub and an add at one key taken without the sub,
@@ -488,7 +489,7 @@ reports in ``make ci``.
        to a free engine and an unbind copy takes it back from its engine,
        and no operation of the instrument issues in the 8 bus cycles before
        or after its copy
-     - smtbmc, 4
+     - smtbmc, 4 (15 s)
      - ``a_move_once``, ``a_move_held``, ``a_move_path``,
        ``a_move_copy_source``, ``a_move_drained``, ``a_move_clear``
      - three faults, below
