@@ -1465,8 +1465,8 @@ otherwise. Ages stop at 65,535, and moves owed that long count as equal,
 which is far past the 2,164 cycles (and the drain-hold terms) within which
 the specification ends every move. A move stays owed while a migration of
 the same instrument in the other direction runs. A change that puts a
-listed instrument in another slot carries its age across from the old slot,
-which takes an 8-by-8 compare of the new list with the registered one. A migration loads the age of its move
+listed instrument in another slot carries its age across from the old slot, which takes an 8-by-8 compare of
+the new list with the registered one. A migration loads the age of its move
 when it starts and counts on to its marked point, so it includes its wait
 behind the other migrations of its marker and nothing before that marker.
 An APPLY moves the same way, with the FIFO head held by
