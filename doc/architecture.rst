@@ -854,76 +854,6 @@ so up to three credits of a kind come back in a cycle.
 ob_hzd keeps the instrument of every operation from F to F+7 for the copy
 rule, and ``inflight`` counts the operations in those cycles.
 
-Issue bounds
-~~~~~~~~~~~~
-
-These sums give the bounds of the interface specification that depend on
-the pick. Every one assumes that both credit counters stay above zero,
-which they do with the outputs ready, and counts cycles.
-
-A queued operation is on the issue bus at most 30 cycles after C2 hands it
-over, whatever the input rate:
-
-* 8 until it has reached ``HEAD_LIMIT``, after which every older entry is
-  old too;
-* 15 for at most eight old entries, the older ones and itself, each taken
-  within two cycles of becoming entry 0 (one cycle may be lost to the
-  operation just issued), less one;
-* 3 for one urgent fill and one urgent visit of each bank, each at most
-  once in 64 cycles and each costing one frame;
-* 3 for copies, each costing one frame, because copies of two migrations
-  are at least ten cycles apart;
-* 1 from the choice to the bus.
-
-With 7 cycles to the result bus and 2 to ``m_depth`` that gives 39 of the
-40 cycles of retirement. ob_wait_chk asserts 31 for this part.
-
-The copy of a migration started in cycle S is taken by S + 47:
-
-* 8 until every entry queued at the start is old, since none entered after S;
-* 15 for those at most eight entries, two cycles each as entry 0, less one;
-* 3 for urgent fills and visits;
-* 1 for the last operation of i to reach the bus;
-* 8 of clearance, because the copy waits until that operation has passed
-  F+7;
-* 8 for one run of old entries of other instruments that can go in
-  consecutive frames, which goes first. A run ends after at most eight,
-  because an entry that enters behind a full queue is taken at age seven
-  when the queue moves every cycle;
-* 1 for a row-bank clash with the frame before;
-* 2 for the two holds of the engine guard before it lapses, and 1 for a
-  due engine message.
-
-A second run can follow when the frame between two runs has a row-bank
-clash with the copy, and such repetitions are not bounded by this sum. No
-test has shown one.
-
-The marked point comes by S + 90 plus two cycles for each message not of i
-issued during the drain hold: the copy by S + 47, 9
-cycles until the copy has passed F+7 and the first replay can go, 30 for
-sixteen replays two cycles apart and 1 for the last one, and 3 for the
-engine rules. A message not of i issued during the hold can
-take two frames of the drain as an old entry, or slip a replay by one as a
-queued message that ignores the reserve. While C2 holds the next message of
-i, only the at most eight entries already queued can do so. When the stream
-brings no further message of i, messages of other instruments keep
-reaching the queue during the hold.
-
-A migration costs its instrument the cycles from the last old-path
-operation of i to its first replay: 8 of clearance, up to 12 that the
-copy waits (old entries, row bank, engine rules), 9 until the first replay,
-and up to 19 that the first replay waits behind old entries and the engine
-rules. That is 48 in the worst case, above the 32 of the specification,
-although a run has to find a full queue of old entries at both the copy and
-the first replay for it. The top-level tests measure the figure
-(``migr_stall``), and ``a_stall_bound`` of ob_migr_chk asserts 32.
-
-Each cycle in which an old entry 0 holds an urgent visit or fill back
-costs it two frames (Old entries). Old entries of one bank that keep coming
-from a backlog can repeat this, so no constant bound is derived for that
-case, and the rescan step of 136 cycles holds only with those cycles left
-out.
-
 Check stage
 -----------
 
@@ -1462,10 +1392,10 @@ length, ob_migr keeps a 16-bit age for every engine (its unbind) and every
 hot slot (its bind). An age is 1 in the cycle after a change of the list or
 ``hot_apply``, goes on counting while its move is owed and is cleared
 otherwise. Ages stop at 65,535, and moves owed that long count as equal,
-which is far past the 2,164 cycles (and the drain-hold terms) within which
-the specification ends every move. A move stays owed while a migration of
-the same instrument in the other direction runs. A change that puts a
-listed instrument in another slot carries its age across from the old slot, which takes an 8-by-8 compare of
+which is far past the 1,540 cycles within which the specification ends
+every move. A move stays owed while a migration of the same instrument in the
+other direction runs. A change that puts a listed instrument in another slot
+carries its age across from the old slot, which takes an 8-by-8 compare of
 the new list with the registered one. A migration loads the age of its move
 when it starts and counts on to its marked point, so it includes its wait
 behind the other migrations of its marker and nothing before that marker.

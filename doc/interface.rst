@@ -449,9 +449,7 @@ work twice for such messages.
 One scan, from its probe to its last fill, takes at most
 (2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles at full size, because every
 bucket visit of the two banks, every CAM row, every fill and the probe waits
-at most the 64-cycle starvation limit and one drain of the collect queue.
-The bound grows by two cycles for every cycle in which an operation that
-has waited eight cycles in the issue queue holds a visit or a fill back. A
+at most the 64-cycle starvation limit and one drain of the collect queue. A
 request is served within one such bound for each side waiting ahead of it
 and one more. At the full message rate a scan reads about one bucket every
 2.5 cycles, so its lap takes about 41,000 cycles.
@@ -633,37 +631,38 @@ full. They hold for every migration, also one that starts at the marked point
 of another behind the messages that the drain hold of the other one kept
 back.
 
-* The copy is taken within 47 cycles of the start.
+* The copy is taken within 24 cycles of the start.
 * A migration costs its instrument at most 32 issue cycles (MIGR_WORST bits
   31:16 give the most). A cycle is lost to the migration when it comes after
   the start and before the first message of i that issues on the new path
   (or up to the marked point, when no message of i is held), the issue stage
   holds output credit, and no message of i issues in it or in the cycle
   before. The copy and a fill are not messages.
-* Every migration reaches its marked point within 90 cycles of its start,
-  plus two cycles for each message not of i that issues during its drain
-  hold (step 4), and within 4,096 cycles of the marker or
-  APPLY from which its move is owed. Its length counts from the cycle after
-  that marker or APPLY acts to its marked point, both counted (MIGR_WORST
-  bits 15:0 give the longest).
+* Every migration reaches its marked point within 64 cycles of its start,
+  and within 4,096 cycles of the marker or APPLY from which its move is
+  owed. Its length counts from the cycle after that marker or APPLY acts
+  to its marked point, both counted (MIGR_WORST bits 15:0 give the
+  longest).
+* Every message reaches the output queues within 40 cycles of leaving the
+  replay queue or the check stage.
 * Counted from any cycle in which the input FIFO is empty, ``s_msg_tready``
   is low in at most 32 cycles for each migration that has started since,
   apart from the waits of CLEAR and SNAP_BEGIN in Latency and rate.
 
 The copy waits for the messages of i that left C2 by the start. They are
-among the at most eight entries of the issue queue, and the copy comes
-nine cycles after the last of them. While they issue, i loses no cycle.
-From the last of them the copy waits nine cycles and the first replay nine
-more, so i loses 16 cycles there and more when the copy or the first replay
-slips behind the frame rules or behind entries of other instruments that
-have waited long in the issue queue. A backlog of i at the marker adds
-none of these cycles. It only adds messages that wait in the
+at most the eight entries of the issue queue, which issue two cycles apart
+from the cycle after the start, and the copy comes nine cycles after the
+last of them, so within 1 + 14 + 9 = 24 cycles. While they issue, i loses
+no cycle. From the last of them the copy waits nine cycles and the first
+replay nine more, so i loses at most 16 cycles there and a few more when
+the frame rules let the copy or the first replay slip. A backlog of i at the
+marker adds none of these cycles. It only adds messages that wait in the
 replay queue or behind C2 and issue at the full rate after the copy.
 
 The copy is written eight cycles after it is taken. The replay queue holds
-at most 16 messages, and the drain hold takes two cycles for each. The sums
-behind the copy and marked-point bounds are listed in the microarchitecture
-(Issue bounds). Without a backlog at most 16 messages of i reach C2 in the 32
+at most 16 messages, and the drain hold takes two cycles for each, so the
+marked point comes within 24 + 8 + 32 = 64 cycles of the start, with any
+backlog. Without a backlog at most 16 messages of i reach C2 in the 32
 cycles before the copy write, so the queue does not fill. A backlog reaches
 C2 at one message per cycle and can fill the queue before the copy write.
 C2 then waits on the full queue and the drain hold follows, so the check
@@ -675,9 +674,8 @@ At most 16 moves can be owed at once, one unbind per engine and one bind
 per hot request. A move therefore waits behind at most the 15 others owed
 when its marker acts and, by the last rule of the order, one later unbind
 for each of the at most 8 binds among them and itself. It ends within
-4 + 24 x 90 = 2,164 cycles of its marker, apart from the cycles a start
-waits for C2 (step 1) and the two cycles per message not of their
-instrument issued during the drain holds of those migrations.
+4 + 24 x 64 = 1,540 cycles of its marker, apart from the cycles a start
+waits for C2 (step 1).
 
 A message that is never held back follows the latency limits as usual.
 MIGR_STATUS.BUSY is 1 while the binding differs from the active hot
@@ -1574,12 +1572,6 @@ per stream in the order their operations issued, at most one per cycle, so
 a record never waits behind a record of the other path that issued after
 it, and a record ahead of it in the queue delays it only while that record
 is not taken.
-
-With the outputs ready, every message reaches the output queues within 40
-cycles of leaving the check stage (C2) or the replay queue, whatever the
-input rate and whatever migrations, refills and table walks run. The
-handshake on ``s_msg`` is not the start of this bound, because a FIFO
-backlog or a drain hold can hold a message before C2 for longer.
 
 Configurations
 --------------

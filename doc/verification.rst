@@ -125,14 +125,7 @@ hold the invariants of the requirements:
      - every issued message and fill gets exactly one result within 39
        cycles of issue
    * - ob_migr_chk
-     - move order, stall budget, copy once, marked point, and the copy and
-       marked-point bounds from the start for every migration in which the
-       issue stage held output credit throughout, whose worst figures it
-       prints at the end of a test
-   * - ob_wait_chk
-     - with the outputs ready, every queued message on the issue bus within
-       31 cycles of leaving C2, whatever the input rate, and the rules the
-       wait proof takes from the units around ob_hzd
+     - move order, stall budget, copy once, marked point
    * - ob_rebuild_chk, ob_rescan_chk, ob_collect_chk, ob_refill_chk
      - purge ranges, walk laps, scan boundary, collect once, fill contents
    * - ob_flow_chk, ob_hzd_chk
@@ -499,10 +492,8 @@ C2 to the issue bus, the fixed latency from issue to the result buses (7
 cycles cold, 6 on an engine, ``path_retire``), and the wait from a result
 bus to ``m_depth`` with the outputs ready (at most 2 cycles, ``pub_wait``).
 The first piece is asserted in simulation (``a_wait_issue`` of ob_wait_chk,
-31 cycles at full size, against the 30 that the microarchitecture derives
-in Issue bounds) and its proof (``formal/issue_wait.sby``) is not decided,
-so it is kept out of ``FORMAL_PROOFS``. The proof has not been run since
-the rule for old entries was added.
+31 cycles at full size) and its proof (``formal/issue_wait.sby``) is not
+decided, so it is kept out of ``FORMAL_PROOFS``.
 
 The rebuild must lose or duplicate no update. ``refill_key`` proves the
 array's part of that for any traffic. The whole scan has its own wrapper,

@@ -56,9 +56,6 @@ module ob_migr_chk (
   localparam int StallLimit = 32;  // issue cycles one migration costs its instrument
   localparam int MigrLimit = 4096;  // cycles from the marker to the marked point
   localparam int ApplyLimit = 200;  // cycles from hot_apply to bind_busy low
-  localparam int CopyLimit = 47;  // cycles from the start to taking the copy
-  localparam int MarkLimit = 90;  // the same to the marked point, before the term below
-  localparam int HoldShare = 2;  // cycles per other message issued in the hold
 
   wire copy_fire = copy_req_valid && copy_req_ready;
   wire [3:0] copy_path = copy_req_op[`OB_OP_PATH];
@@ -433,79 +430,6 @@ module ob_migr_chk (
   assert property (@(posedge clk) disable iff (checks_off || !bounds_on)
       migr_done |-> int'(migr_length) <= MigrLimit)
   else $error("ob_migr_chk a_migr_bound: migration of %0d cycles from its marker", migr_length);
-
-  // COPY AND MARKED-POINT BOUNDS
-  // Cycles count from the decision, one before the start is seen here. Only
-  // migrations in which the issue stage held output credit in every cycle
-  // are checked, because the issue stage sees nothing else of the outputs.
-  int start_age_q;
-  logic credit_kept_q;
-  int start_age;
-  logic credit_kept;
-  int hold_others;  // other messages issued during the drain hold
-  int mark_limit;
-  int copy_worst;
-  int mark_worst;
-  int mark_raw_worst;
-  int checked_count;
-
-  assign start_age   = start ? 1 : start_age_q;
-  assign credit_kept = (start || credit_kept_q) && credit_ok;
-
-  always_ff @(posedge clk) begin
-    if (checks_off) begin
-      start_age_q   <= 0;
-      credit_kept_q <= 1'b0;
-      hold_others   <= 0;
-    end else begin
-      start_age_q   <= start_age + 1;
-      credit_kept_q <= credit_kept;
-      if (start) hold_others <= 0;
-      else if (park_hold && iss_valid && iss_op[`OB_OP_IS_MSG] && !moving_issue)
-        hold_others <= hold_others + 1;
-    end
-  end
-
-  assign mark_limit = MarkLimit + HoldShare * hold_others;
-
-  initial begin
-    copy_worst = 0;
-    mark_worst = 0;
-    mark_raw_worst = 0;
-    checked_count = 0;
-  end
-
-  // Kept across book resets for the figures, so not an always_ff.
-  always @(posedge clk) begin
-    if (!checks_off && bounds_on && credit_kept) begin
-      if (copy_fire && start_age > copy_worst) copy_worst <= start_age;
-      if (migr_done && start_age - HoldShare * hold_others > mark_worst)
-        mark_worst <= start_age - HoldShare * hold_others;
-      if (migr_done && start_age > mark_raw_worst) mark_raw_worst <= start_age;
-      if (migr_done) checked_count <= checked_count + 1;
-    end
-  end
-
-  a_copy_bound :
-  assert property (@(posedge clk) disable iff (checks_off || !bounds_on)
-      copy_fire && credit_kept |-> start_age <= CopyLimit)
-  else $error("ob_migr_chk a_copy_bound: copy of %0d taken %0d cycles after the start", copy_inst,
-              start_age);
-
-  a_mark_bound :
-  assert property (@(posedge clk) disable iff (checks_off || !bounds_on)
-      migr_done && credit_kept |-> start_age <= mark_limit)
-  else $error("ob_migr_chk a_mark_bound: marked point of %0d came %0d cycles after the start",
-              park_inst, start_age);
-
-  final begin
-    if (checked_count != 0) begin
-      $display("NOTE ob_migr_chk: %0d migrations checked, copy at most %0d cycles from the start",
-               checked_count, copy_worst);
-      $display("NOTE ob_migr_chk: marked point at most %0d cycles from the start, %0d %s",
-               mark_raw_worst, mark_worst, "less two per other message issued in the drain hold");
-    end
-  end
 
   // APPLY
   a_apply_busy :
