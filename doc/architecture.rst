@@ -690,40 +690,7 @@ The copy goes first when it meets its rule below, then the head of the
 replay queue once ob_migr releases it and it meets the frame rules. Next
 comes a rescan fill or a walk visit that has waited ``OB_STARVE`` (64)
 cycles, the fill first, then the oldest queue candidate, and a fill or a
-walk visit only when no queue candidate can go. An old first entry
-(below) changes this order.
-
-Old entries
-~~~~~~~~~~~
-
-The daisy chain alone can starve the oldest entry. With the queue full
-from a backlog, a younger operation that reads late holds the oldest one's
-read in the next frame, and a younger one of its row bank takes the frame
-after that, and the two kinds can take turns for as long as C2 brings them.
-``clear_older_ops`` showed it: a cold MODIFY in entry 0 waited 32 cycles
-while operations of other instruments issued in every frame.
-
-Each entry therefore carries its age (``age_reg``, cycles since it was
-pushed, saturating at ``HEAD_LIMIT`` = 8). While entry 0 has reached that
-age (``head_old``):
-
-* no candidate is taken that would keep entry 0 from its next frame, that
-  is, one that reads late when entry 0 would read early in the next frame,
-  or one of entry 0's row bank when entry 0 uses a row. This holds for
-  younger queue entries, the arriving operation, replays, fills and walk
-  visits (``cand_clear``, ``replay_clear``, ``fill_clear``,
-  ``walk_clear``). The copy is exempt;
-* in a frame that entry 0 can take, it goes ahead of the copy and the
-  replays (``head_first``). An urgent fill or walk visit still goes first,
-  but only one that leaves entry 0 free to go next;
-* in a frame that entry 0 cannot take, the copy may go, so a backlog of old
-  entries holds the copy back only in frames that one of them takes.
-
-An old entry 0 is then on the bus within two cycles, because whatever took
-the frame before it left it free to go, unless that was the copy, an urgent
-fill or an urgent visit. The ages follow the entries as they move up, and
-an operation pushed into the queue starts at one. Only entry 0 is looked at,
-and every entry behind it is younger.
+walk visit only when no queue candidate can go.
 
 An engine message has one cycle of margin on its 14-cycle limit, which the
 pick may spend once but never twice. We protect every engine message that
@@ -755,14 +722,9 @@ when it reads the table (a walk visit or a replay, whose early frame the
 message's late read then holds) and one when it does not (a copy or a
 fill), and it loses one more to a message that has lost a frame. A message
 that has lost a frame only arises when something else took that frame, so
-the second rule starves nothing. Apart from old entries (above), a walk
-request therefore waits at most
+the second rule starves nothing. A walk request therefore waits at most
 ``OB_STARVE`` + 7 cycles: two behind a late read and a copy, four behind
-the first rule and one behind the second. An old entry 0 holds a visit back
-only when the visit would read late and the entry early in the next frame,
-and the entry then reads late in the held frame itself, so each such cycle
-costs the visit two frames. ``a_walk_starve`` allows two cycles more for
-each of them.
+the first rule and one behind the second.
 
 A fill also waits while an operation of its instrument is in C1, on the C2
 output, in the issue queue or in the replay queue. ob_check gives the C1

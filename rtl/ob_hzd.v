@@ -65,9 +65,6 @@ module ob_hzd (
   localparam [CREDIT_W-1:0] CREDIT_INIT = `OB_OUTQ;
   localparam [WAIT_W-1:0] STARVE_LIMIT = `OB_STARVE;
   localparam [1:0] GUARD_LIMIT = 2'd2;
-  localparam integer AGE_W = 4;
-  localparam [AGE_W-1:0] AGE_ONE = 1;
-  localparam [AGE_W-1:0] HEAD_LIMIT = 8;  // age from which entry 0 is kept clear
 
   localparam integer REPLAY_DEPTH = `OB_REPLAY;
   localparam integer REPLAY_W = bits_for(REPLAY_DEPTH - 1);
@@ -80,7 +77,6 @@ module ob_hzd (
   // STATE
   reg                  phase_reg;
   reg [  `OB_OP_W-1:0] queue_reg        [0:QUEUE_DEPTH-1];
-  reg [     AGE_W-1:0] age_reg          [0:QUEUE_DEPTH-1];  // cycles since the push
   reg [   COUNT_W-1:0] count_reg;
   reg                  iss_valid_reg;
   reg                  iss_late_reg;  // the operation on the bus reads in F+1
@@ -289,50 +285,13 @@ module ob_hzd (
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // OLD HEAD
-  // Younger operations can take turns at holding entry 0 back, one with a
-  // late read and the next on its row bank, for as long as a backlog feeds
-  // them. Once entry 0 has waited HEAD_LIMIT cycles, nothing but the copy
-  // that would hold it back in the next frame is taken.
-  wire head_old = (count_reg != {COUNT_W{1'b0}}) && (age_reg[0] >= HEAD_LIMIT);
-  wire head_reads_next = queue_reg[0][`OB_OP_USE_OTAB] && (queue_reg[0][`OB_OP_BANK] == phase_reg);
-  wire head_uses_row = queue_reg[0][`OB_OP_USE_ROW];
-  wire head_row_bank = queue_reg[0][INST_LSB];
-
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  function head_blocked;
-    input [`OB_OP_W-1:0] op;
-    input [FRAME_W-1:0] frame;
-    input reads_next;
-    input uses_row;
-    input row_bank;
-    begin
-      head_blocked =
-          (reads_next && (op[`OB_OP_USE_OTAB] ? (op[`OB_OP_BANK] != frame[FS_PHASE]) :
-                                                frame[FS_HELD])) ||
-          (uses_row && op[`OB_OP_USE_ROW] && (op[INST_LSB] == row_bank));
-    end
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
   reg     [CANDIDATES-1:0] cand_ok;
-  reg     [CANDIDATES-1:0] cand_clear;  // leaves an old entry 0 free to go next frame
   integer                  young;
   integer                  old;
 
   always @* begin
-    cand_clear[0] = 1'b1;
-    for (young = 1; young < CANDIDATES; young = young + 1) begin
-      cand_clear[young] = !(head_old && head_blocked(cand_op[young], frame_state, head_reads_next,
-                                                     head_uses_row, head_row_bank));
-    end
-  end
-
-  always @* begin
     for (young = 0; young < CANDIDATES; young = young + 1) begin
-      cand_ok[young] = cand_valid[young] && cand_clear[young] &&
+      cand_ok[young] = cand_valid[young] &&
           frame_ok(cand_op[young], (young < QUEUE_DEPTH) ? frame_unreserved : frame_state);
       for (old = 0; old < young; old = old + 1) begin
         if (cand_valid[old] && conflict(cand_op[old], cand_op[young])) begin
@@ -359,7 +318,6 @@ module ob_hzd (
 
   wire [`OB_OP_W-1:0] head_op = cand_op[pick_index];
   wire head_due = due_reg && cand_ok[0];
-  wire head_first = head_due || (head_old && cand_ok[0]);
 
   // WALK CANDIDATES
   // A visit of either bank can go in any frame, the one of the phase bank
@@ -443,9 +401,7 @@ module ob_hzd (
   // rules also hold them back until the copy has passed F+7.
   wire replay_late = replay_op[`OB_OP_USE_OTAB] ? (replay_op[`OB_OP_BANK] != issue_phase) : slot_held;
   wire replay_fits = park_release && replay_any && frame_ok(replay_op, frame_state);
-  wire replay_clear = !(head_old && head_blocked(replay_op, frame_state, head_reads_next,
-                                                 head_uses_row, head_row_bank));
-  wire replay_ok = replay_fits && replay_clear && !(guard_next && replay_late);
+  wire replay_ok = replay_fits && !(guard_next && replay_late);
 
   // FILL CANDIDATE
   // A rescan fill needs both output credits like a message. It waits while
@@ -470,27 +426,18 @@ module ob_hzd (
   end
 
   wire fill_fits = fill_req_valid && !fill_behind && frame_ok(fill_req_op, frame_state);
-  wire fill_clear = !(head_old && head_blocked(fill_req_op, frame_state, head_reads_next,
-                                               head_uses_row, head_row_bank));
-  wire fill_ok = fill_fits && fill_clear && !(guard_next && slot_held);
+  wire fill_ok = fill_fits && !(guard_next && slot_held);
   wire fill_urgent = fill_ok && (wait_fill_reg == STARVE_LIMIT);
 
   // SELECTION
   // A due message, then the copy, a replay, an urgent fill or walk visit,
   // then the queue, and a fill or walk visit when nothing else can go.
-  // An old entry 0 that can go goes ahead of the copy and the replays, but
-  // not of an urgent fill or visit, which is taken only if it leaves the
-  // entry free to go next. A copy may still take a frame in which the entry
-  // cannot go, and costs it a frame at most, because the copy is not held to
-  // that rule and would otherwise wait behind old entries for as long as a
-  // backlog refills the queue.
-  wire walk_clear = !(head_old && head_reads_next && walk_late);
-  wire walk_urgent_ok = walk_urgent && walk_clear && !(guard_next && walk_late);
-  wire take_copy = !book_rst && !head_first && copy_ok;
-  wire take_replay = !book_rst && !head_first && !copy_ok && replay_ok;
-  wire take_fill = !book_rst && !head_due && !take_copy && !take_replay && fill_ok &&
+  wire walk_urgent_ok = walk_urgent && !(guard_next && walk_late);
+  wire take_copy = !book_rst && !head_due && copy_ok;
+  wire take_replay = !book_rst && !head_due && !copy_ok && replay_ok;
+  wire take_fill = !book_rst && !head_due && !copy_ok && !replay_ok && fill_ok &&
       (fill_urgent || !head_ok);
-  wire take_walk = !book_rst && !head_due && !take_copy && !take_replay && !take_fill &&
+  wire take_walk = !book_rst && !head_due && !copy_ok && !replay_ok && !take_fill &&
       (walk_urgent_ok || (walk_fill && !head_ok));
   wire take_head = !book_rst && head_ok && !take_copy && !take_replay && !take_walk && !take_fill;
   wire take_msg = (take_head && head_op[`OB_OP_IS_MSG]) || take_replay;
@@ -534,13 +481,6 @@ module ob_hzd (
   // ISSUE QUEUE
   // Entries behind the taken one move up by one, and a new operation lands
   // behind the last one left.
-  function [AGE_W-1:0] age_step;
-    input [AGE_W-1:0] age;
-    begin
-      age_step = (age >= HEAD_LIMIT) ? HEAD_LIMIT : age + AGE_ONE;
-    end
-  endfunction
-
   reg     [    COUNT_W-1:0] count_left;
   reg     [QUEUE_DEPTH-1:0] behind_taken;
   integer                   slot;
@@ -559,21 +499,6 @@ module ob_hzd (
         queue_reg[slot] <= chk_op;
       end else if (behind_taken[slot] && (slot + 1 < QUEUE_DEPTH)) begin
         queue_reg[slot] <= queue_reg[(slot+1)%QUEUE_DEPTH];
-      end
-    end
-  end
-
-  // Entry ages follow the same moves, and a pushed entry starts at one.
-  always @(posedge clk) begin
-    for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin
-      if (book_rst) begin
-        age_reg[slot] <= {AGE_W{1'b0}};
-      end else if (push && (slot == {{(32 - COUNT_W) {1'b0}}, count_left})) begin
-        age_reg[slot] <= AGE_ONE;
-      end else if (behind_taken[slot] && (slot + 1 < QUEUE_DEPTH)) begin
-        age_reg[slot] <= age_step(age_reg[(slot+1)%QUEUE_DEPTH]);
-      end else begin
-        age_reg[slot] <= age_step(age_reg[slot]);
       end
     end
   end

@@ -28,10 +28,7 @@ module ob_hzd_chk (
     input logic [      `OB_OP_W-1:0] iss_op,
     input logic                      phase,
     input logic [               7:0] inflight,
-    input logic                      guard_spent,
-    input logic                      walk_urgent,
-    input logic                      walk_clear,
-    input logic                      walk_bank
+    input logic                      guard_spent
 );
 
   // F to F+7, the frames counted in flight
@@ -41,10 +38,8 @@ module ob_hzd_chk (
   localparam int PendingMax = 9;
   // Cycles a walk request can wait: the starvation limit, one cycle behind a
   // late read, one behind a copy, four behind the late-read guard of ob_hzd
-  // before it lapses and one behind a message that has lost a frame, and two
-  // more for every cycle in which an old first queue entry held it back
+  // before it lapses and one behind a message that has lost a frame
   localparam int WalkWaitMax = `OB_STARVE + 7;
-  localparam int OldHeadCost = 2;
 
   // Nothing is checked before the first book_rst, because the state is
   // random until then.
@@ -159,36 +154,22 @@ module ob_hzd_chk (
 
   // WALK STARVATION
   int walk_wait[2];
-  int walk_held[2];
-  int walk_limit[2];
 
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < 2; bank++) begin
       if (book_rst || !walk_req_valid[bank] || walk_req_ready[bank]) begin
         walk_wait[bank] <= 0;
-        walk_held[bank] <= 0;
       end else begin
         walk_wait[bank] <= walk_wait[bank] + 1;
-        if (walk_urgent && !walk_clear && int'(walk_bank) == bank)
-          walk_held[bank] <= walk_held[bank] + 1;
       end
-    end
-  end
-
-  always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
-      walk_limit[bank] = WalkWaitMax + OldHeadCost * walk_held[bank];
     end
   end
 
   a_walk_starve :
   assert property (@(posedge clk) disable iff (idle)
-      walk_wait[0] <= walk_limit[0] && walk_wait[1] <= walk_limit[1])
+      walk_wait[0] <= WalkWaitMax && walk_wait[1] <= WalkWaitMax)
   else
     $error("ob_hzd_chk a_walk_starve: walk waited %0d and %0d cycles", walk_wait[0], walk_wait[1]);
-
-  c_walk_held :
-  cover property (@(posedge clk) disable iff (idle) walk_urgent && !walk_clear);
 
   // CHECK-STAGE HANDSHAKE
   a_chk_hold :
@@ -510,8 +491,5 @@ bind ob_hzd ob_hzd_chk u_hzd_chk (
     .iss_op          (iss_op),
     .phase           (phase),
     .inflight        (inflight),
-    .guard_spent     (guard_spent),
-    .walk_urgent     (walk_urgent),
-    .walk_clear      (walk_clear),
-    .walk_bank       (walk_bank)
+    .guard_spent     (guard_spent)
 );
