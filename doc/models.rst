@@ -512,7 +512,7 @@ them. That is 0.5% more states than before the rule, and most of the time
 went to the liveness pass under that load, but it is past the 300 s limit
 of ``make model``, so the target would fail on such a machine. The variant
 gave its counterexample (engine message of B lost two frames) after
-579,011 states in 41 s. ``make model`` has not been run whole since.
+579,224 states in 36 s. ``make model`` has not been run whole since.
 
 The last ``make model`` run, after the margin rules for engine messages of
 B were added to migration_pipe, passed on a machine whose load stood near
