@@ -166,9 +166,8 @@ RTL's cycles:
   needs three messages of B in lockstep, and so are walk visits;
 * the rule for an old first entry of the issue queue (``OLD_HEAD``): once
   it has waited ``HEAD_AGE`` cycles it goes ahead of the copy and the
-  replays in a frame it can take, and no replay, fill or younger entry
-  that would hold it back in the next frame takes the frame before. The
-  copy may still take a frame the entry cannot use. ``HEAD_AGE`` is 2 here
+  replays, and no copy, replay, fill or younger entry that would hold it
+  back in the next frame takes the frame before. ``HEAD_AGE`` is 2 here
   against 8 in the RTL, so that the short runs reach the rule often. The
   case the rule is for, younger entries of two other instruments taking
   turns at holding the first one back, needs three instruments in the
@@ -506,7 +505,7 @@ Runs
 After the rule for an old first entry of the issue queue was added,
 migration_pipe and its ``ENGINE_MARGIN`` variant were compiled and run on
 their own with the options of ``make model``, on a machine whose load stood
-near 31 on 8 cores. migration_pipe visited 3,417,344 states in 867 s with
+near 31 on 8 cores. migration_pipe visited 3,417,344 states in 570 s with
 no error and every cover hit, the new cover of an old first entry among
 them. That is 0.5% more states than before the rule, and most of the time
 went to the liveness pass under that load, but it is past the 300 s limit

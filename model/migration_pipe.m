@@ -47,9 +47,8 @@ const
   ENGINE_MARGIN : true;
 
   -- Whether the first issue-queue entry, once it has waited HEAD_AGE
-  -- cycles, goes ahead of the copy and the replays when it can go, and
-  -- nothing but the copy that would hold it back in the next frame takes the
-  -- frame before.
+  -- cycles, goes ahead of the copy and the replays, and nothing that would
+  -- hold it back in the next frame takes the frame before.
   OLD_HEAD : true;
   HEAD_AGE : 2;         -- 8 in the RTL, cut down so that short runs reach it
 
@@ -486,7 +485,7 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
     pick := ISSUE_DEPTH;
 
     if !due & !(guard & last_late) & start_phase = MIGR_PARK & last_row_bank != 0 &
-       !(head_old & head_ok) &
+       !(head_old & head_ok) & !(head_old & (last_late & head_next | head_row = 0)) &
        (a_since >= COPY_CLEAR | !COPY_WAITS_FILL & a_last_fill & a_since >= 2) &
        !exists n : 0..ISSUE_DEPTH-1 do n < start_issue & issue_q[n].source = IN_A endexists then
       if bound then launch(F_UNBIND, 0, false); else launch(F_BIND, 0, true); endif;
