@@ -164,15 +164,6 @@ RTL's cycles:
   (``HOT_B_MESSAGES``) and no fill, to stay within the run-time limit. The
   lapse of the rule after two held operations is left out, because it
   needs three messages of B in lockstep, and so are walk visits;
-* the rule for an old first entry of the issue queue (``OLD_HEAD``): once
-  it has waited ``HEAD_AGE`` cycles it goes ahead of the copy and the
-  replays, and no copy, replay, fill or younger entry that would hold it
-  back in the next frame takes the frame before. ``HEAD_AGE`` is 2 here
-  against 8 in the RTL, so that the short runs reach the rule often. The
-  case the rule is for, younger entries of two other instruments taking
-  turns at holding the first one back, needs three instruments in the
-  queue and is left out, because B stands for every other instrument and
-  never passes an older entry of B;
 * in runs of their own with four messages (``FILL_MESSAGES``), one fill of
   A, offered in either of the last two cycles before a start can come. It
   takes a frame that nothing else uses, reads no table,
@@ -501,17 +492,6 @@ Counterexamples and tests
 
 Runs
 ----
-
-After the rule for an old first entry of the issue queue was added,
-migration_pipe and its ``ENGINE_MARGIN`` variant were compiled and run on
-their own with the options of ``make model``, on a machine whose load stood
-near 31 on 8 cores. migration_pipe visited 3,417,344 states in 570 s with
-no error and every cover hit, the new cover of an old first entry among
-them. That is 0.5% more states than before the rule, and most of the time
-went to the liveness pass under that load, but it is past the 300 s limit
-of ``make model``, so the target would fail on such a machine. The variant
-gave its counterexample (engine message of B lost two frames) after
-579,224 states in 36 s. ``make model`` has not been run whole since.
 
 The last ``make model`` run, after the margin rules for engine messages of
 B were added to migration_pipe, passed on a machine whose load stood near

@@ -46,12 +46,6 @@ const
   -- first frame when its own read would then be held.
   ENGINE_MARGIN : true;
 
-  -- Whether the first issue-queue entry, once it has waited HEAD_AGE
-  -- cycles, goes ahead of the copy and the replays, and nothing that would
-  -- hold it back in the next frame takes the frame before.
-  OLD_HEAD : true;
-  HEAD_AGE : 2;         -- 8 in the RTL, cut down so that short runs reach it
-
   -- Messages of a run with B on an engine, which has no fill
   HOT_B_MESSAGES : 5;
 
@@ -76,7 +70,6 @@ type
     hot : boolean;        -- path taken from the binding at C2
     first : boolean;      -- an engine message of B that found the queue empty
     waited : boolean;     -- a message of B that has lost a frame
-    age : 0..HEAD_AGE;    -- cycles since it left C2
   end;
 
   flight_t : record
@@ -188,15 +181,6 @@ begin
          (hot | last_row_bank != 0) &
          a_since >= 2 &
          (!COPY_HOLD | !a_last_copy | a_since >= COPY_CLEAR);
-end;
-
--- Row bank of a queued operation, 2 for none
-function queued_row(q : queued_t) : 0..2;
-begin
-  if q.source = IN_A then
-    if q.hot then return 2; else return 0; endif;
-  endif;
-  if b_hot then return 2; else return 1; endif;
 end;
 
 procedure launch(kind : flight_kind_t; seq : seq_t; hot : boolean);
@@ -335,10 +319,6 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
   var first_waited : boolean;
   var due : boolean;
   var guard : boolean;
-  var head_old : boolean;
-  var head_ok : boolean;
-  var head_next : boolean;
-  var head_row : 0..2;
   begin
     start_phase := migr_phase;
     start_replay := replay_count;
@@ -453,24 +433,6 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
     due := ENGINE_MARGIN & first_waited & b_since >= 2 & !(issue_q[0].bank = phase & last_late);
     guard := ENGINE_MARGIN & first & !first_waited & issue_q[0].bank != phase;
 
-    -- An old first entry reads early in the next frame when its bank is the
-    -- phase of that frame, and it can go now when it meets the queue rules.
-    head_old := OLD_HEAD & start_issue > 0 & issue_q[0].age >= HEAD_AGE;
-    head_next := start_issue > 0 & issue_q[0].bank != phase;
-    head_row := 2;
-    head_ok := false;
-    if start_issue > 0 then
-      head_row := queued_row(issue_q[0]);
-      if issue_q[0].source = IN_A then
-        head_ok := a_may_issue(issue_q[0].bank, issue_q[0].hot);
-      else
-        head_ok := b_since >= 2 & !(issue_q[0].bank = phase & last_late) &
-                   (b_hot | last_row_bank != 1) &
-                   (issue_q[0].waited & ENGINE_MARGIN |
-                    !(reserve & issue_q[0].bank != phase & replay_q[0].bank != phase));
-      endif;
-    endif;
-
     -- ISSUE
     -- copy first, once A has drained, then a replay, then the oldest queued
     -- operation that may go
@@ -485,7 +447,6 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
     pick := ISSUE_DEPTH;
 
     if !due & !(guard & last_late) & start_phase = MIGR_PARK & last_row_bank != 0 &
-       !(head_old & head_ok) & !(head_old & (last_late & head_next | head_row = 0)) &
        (a_since >= COPY_CLEAR | !COPY_WAITS_FILL & a_last_fill & a_since >= 2) &
        !exists n : 0..ISSUE_DEPTH-1 do n < start_issue & issue_q[n].source = IN_A endexists then
       if bound then launch(F_UNBIND, 0, false); else launch(F_BIND, 0, true); endif;
@@ -500,9 +461,7 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
     endif;
 
     if !issued & !due & start_phase = MIGR_REPLAY & start_replay > 0 & !replay_young &
-       a_may_issue(replay_q[0].bank, bound) & !(guard & replay_q[0].bank != phase) &
-       !(head_old & head_ok) &
-       !(head_old & (replay_q[0].bank != phase & head_next | !bound & head_row = 0)) then
+       a_may_issue(replay_q[0].bank, bound) & !(guard & replay_q[0].bank != phase) then
       parked := replay_q[0];
       for n : 0..REPLAY_DEPTH-2 do
         if n + 1 < replay_count then replay_q[n] := replay_q[n+1]; endif;
@@ -534,11 +493,6 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
                    !(reserve & issue_q[n].bank != phase & replay_q[0].bank != phase));
             older_b := true;
           endif;
-          if n > 0 & head_old &
-             (issue_q[n].bank != phase & head_next |
-              queued_row(issue_q[n]) != 2 & queued_row(issue_q[n]) = head_row) then
-            ok := false;
-          endif;
           if ok then pick := n; endif;
         endif;
       endfor;
@@ -568,7 +522,6 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
     endif;
     for n : 0..ISSUE_DEPTH-1 do
       if n < issue_count & issue_q[n].source = IN_B then issue_q[n].waited := true; endif;
-      if n < issue_count & issue_q[n].age < HEAD_AGE then issue_q[n].age := issue_q[n].age + 1; endif;
     endfor;
 
     -- FILL
@@ -579,8 +532,7 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
     if fill_now & !issued & fills_left > 0 & start_phase = MIGR_IDLE &
        !(c1.valid & c1.source = IN_A) & !(c2.valid & c2.source = IN_A) &
        !(exists n : 0..ISSUE_DEPTH-1 do n < start_issue & issue_q[n].source = IN_A endexists) &
-       a_may_issue(1 - phase, bound) & !(guard & last_late) &
-       !(head_old & (last_late & head_next | !bound & head_row = 0)) then
+       a_may_issue(1 - phase, bound) & !(guard & last_late) then
       launch(F_OP, next_seq, bound);
       fill_flying := true;
       fill_seq := next_seq;
@@ -668,7 +620,6 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
         issue_q[issue_count].hot := c2.source = IN_A & bound;
         issue_q[issue_count].first := b_hot & c2.source = IN_B & issue_count = 0;
         issue_q[issue_count].waited := false;
-        issue_q[issue_count].age := 1;
         issue_count := issue_count + 1;
       endif;
       undefine c2;
@@ -820,10 +771,6 @@ cover "start waited for an operation of A held in C2"
 cover "engine message of B due while replays wait"
   issue_count > 0 & issue_q[0].first & issue_q[0].waited & replay_count > 0 &
   migr_phase = MIGR_REPLAY;
-
-cover "old first entry of the issue queue while the copy or a replay waits"
-  issue_count > 0 & issue_q[0].age = HEAD_AGE &
-  (migr_phase = MIGR_PARK | migr_phase = MIGR_REPLAY & replay_count > 0);
 
 cover "second marker during a migration"
   migr_phase = MIGR_PARK & hot_request = bound |
