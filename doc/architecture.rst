@@ -827,7 +827,12 @@ read and the next write both go to the other bank. Bank reads feed a
 three-entry prefetch queue whose head is the FIFO output, so the FIFO drains
 one entry per cycle. A beat goes straight into the prefetch queue while the
 banks are empty, and into C0 in its own I1 cycle when the whole FIFO is
-empty. ``s_msg_tready`` is registered from the free count, which must exceed
+empty. A beat that meets the bank read of the last entry in the banks also
+goes into the prefetch queue, behind that entry, in the cycle it arrives.
+Otherwise beats two cycles apart would each find the read of the one before
+in flight, and after any backlog every beat would take the bank path, three
+cycles slower than the bypass, for as long as the input stays at its rated
+rate. ``s_msg_tready`` is registered from the free count, which must exceed
 the beats of the handshake, I0 and I1.
 
 The head moves into C0 in every cycle in which C1 moves. The message in C0

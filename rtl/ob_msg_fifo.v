@@ -51,11 +51,16 @@ module ob_msg_fifo #(
 
   // WRITE PLACEMENT
   // A beat goes straight to the prefetch queue while nothing older sits in
-  // the banks. The choice ignores the pop of this cycle, so the bank write
-  // enables never wait for the check stage.
+  // the banks, or behind the last bank entry in the cycle its read arrives.
+  // Without the second case, beats two cycles apart each find the read of
+  // the one before in flight and keep to the bank path after any backlog.
+  // The choice ignores the pop of this cycle, so the bank write enables
+  // never wait for the check stage.
   wire pf_room = pf_count_reg != PF_FULL;
-  wire store_bank = wr_valid && !(banks_empty && pf_room);
-  wire store_pf = wr_valid && banks_empty && pf_room && !bypass;
+  wire pf_two = pf_count_reg < 2'd2;
+  wire store_behind = wr_valid && (count_reg == COUNT_ZERO) && fetch_reg && pf_two;
+  wire store_bank = wr_valid && !(banks_empty && pf_room) && !store_behind;
+  wire store_pf = wr_valid && ((banks_empty && pf_room && !bypass) || store_behind);
 
   // BANK READ
   // Reads come from registered state only and take the port ahead of a
@@ -113,12 +118,16 @@ module ob_msg_fifo #(
   wire                push = arrive || store_pf;
   wire    [WIDTH-1:0] push_data = arrive ? bank_rdata[fetch_bank_reg] : wr_data;
   wire    [      1:0] pf_left = pf_count_reg - {1'b0, pop_pf};
+  wire                push_two = arrive && store_pf;
+  wire    [      1:0] pf_after = pf_left + {1'b0, push};
 
   integer             slot;
   always @(posedge clk) begin
     for (slot = 0; slot < PREFETCH; slot = slot + 1) begin
       if (push && (pf_left == slot[1:0])) begin
         pf_data_reg[slot] <= push_data;
+      end else if (push_two && (pf_after == slot[1:0])) begin
+        pf_data_reg[slot] <= wr_data;
       end else if (pop_pf && (slot + 1 < PREFETCH)) begin
         pf_data_reg[slot] <= pf_data_reg[(slot+1)%PREFETCH];
       end
@@ -148,7 +157,7 @@ module ob_msg_fifo #(
       end
       fetch_reg <= fetch;
       fetch_bank_reg <= rd_bank;
-      pf_count_reg <= pf_left + {1'b0, push};
+      pf_count_reg <= pf_after + {1'b0, push_two};
     end
   end
 
