@@ -1564,10 +1564,7 @@ waiting to issue when it arrives. Two hot messages of one order-table bank
 arriving two cycles apart can each claim that bank's read, so the block
 lets internal work (a walk visit, fill, copy or replay) pass after it has
 held it back twice for them, and the hot message then waiting can be
-delayed by two cycles. Once the oldest operation of the issue queue has
-waited 8 cycles, an operation that would hold it back in its next frame is
-not issued, so a hot message that arrives behind such a queue can be
-delayed further. Records of both paths enter one queue
+delayed by two cycles. Records of both paths enter one queue
 per stream in the order their operations issued, at most one per cycle, so
 a record never waits behind a record of the other path that issued after
 it, and a record ahead of it in the queue delays it only while that record
