@@ -764,29 +764,14 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        candidate that can go in this frame, so entry 0 (a cold MODIFY)
        waited 32 cycles from C2 and ``a_wait_issue`` fired.
      - serious (a wait with no bound while a backlog feeds the queue)
-     - Every queue entry carries its age. Once entry 0 has waited
-       ``HEAD_LIMIT`` (8) cycles nothing that would block its next frame is
-       taken, and it goes ahead of the copy and the replays in any frame it
-       can take. The wait from C2 to the issue bus is at most 30 cycles
-       (microarchitecture, Issue bounds). The pipeline model keeps an old
-       entry clear the same way.
-     - ``clear_older_ops``, ``clear_older_ops_hot`` (``a_wait_issue``),
-       ``a_walk_starve`` with the old-entry term, migration_pipe model
-   * - R63
-     - Old entries of other instruments are taken ahead of the copy and
-       of the first replay of a moving instrument (R62). Adding up the
-       runs of old entries, the clearance of the copy and the engine guard
-       gives up to 48 issue cycles lost to the moving instrument, over the
-       budget of 32 in Migration.
-     - serious (a bound of the requirements, by reasoning)
-     - None yet. Listed in the known issues. The worst budget measured in
-       the ci tier is 18 cycles (``migr_target``). With the FIFO change of
-       R64 one migration costs 33 in ``epoch_inflight_hot``,
-       ``migr_epoch_inflight``, ``migr_target_latency`` seed 2 and
-       ``migr_target`` at 300 migrations.
-     - Found by reasoning, then seen with the change of R64.
-       ``a_stall_bound`` of ob_migr_chk asserts 32 in every migration
-       test.
+     - Not fixed. A rule that ages every queue entry and, once entry 0 has
+       waited 8 cycles, takes nothing that would block its next frame and
+       lets it go ahead of the copy and the replays, passed both CLEAR
+       tests, but made a migration cost its instrument 33 cycles in
+       ``epoch_inflight_hot`` and ``migr_epoch_inflight`` and broke
+       ``migr_worst``, and by reasoning up to 48 (budget of 32), so it was
+       taken back.
+     - ``clear_older_ops``, ``clear_older_ops_hot`` (listed known)
    * - R64
      - After any backlog, with beats exactly two cycles apart, every write
        into the message FIFO found the bank read of the beat before still
@@ -795,14 +780,11 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        ``migr_target`` engine records then took a mean of 16.7 cycles and
        up to 26 after the drain holds.
      - serious (target (b) after any stall)
-     - Not fixed. A write that meets the arrival of the last bank entry can
-       go into the prefetch queue behind it in the same cycle, so the FIFO
-       falls back to its bypass. That change passed ``migr_target`` (every
-       window drained), ``fifo_fill``, ``fifo_level`` and the rate tests,
-       but the faster drain made three ci tests cost a migration 33 cycles
-       (R63), so it was taken back until the budget is fixed.
-     - ``migr_target`` prints the windows that never read drained and the
-       behind-hot latency; no test fails on it.
+     - A write that meets the arrival of the last bank entry goes into the
+       prefetch queue behind it in the same cycle, so the FIFO falls back
+       to its bypass.
+     - ``migr_target`` (every window drains), ``fifo_fill``,
+       ``fifo_level``, ``rate_hot_latency``
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions

@@ -183,12 +183,12 @@ the part's netlist, and the commit is the last one that changed the unit.
        levels), row port controls +895.5 ps
      - ``make -C syn part PART=ob_cold PART_CFG=full``
    * - ob_hzd
-     - f81250d
-     - 41,859
+     - bfdba8f
+     - 41,412
      - 0
-     - +65.3 ps (``chk_op`` to ``iss_next_op``, an input-to-output path of
-       the unit run with the port delay at both ends, 24 levels)
-     - ``make synth-unit UNIT=ob_hzd CFG=full``
+     - +49.0 ps (``chk_op`` to ``iss_next_valid``, an input-to-output path
+       of the unit run with the port delay at both ends, 23 levels)
+     - ``make -C syn part PART=ob_hzd PART_CFG=full``
    * - ob_otab with ob_cam
      - b7641ac
      - 550,750
@@ -202,11 +202,12 @@ the part's netlist, and the commit is the last one that changed the unit.
      - +235.9 ps (``visit_count_reg`` to the change-ready test)
      - ``make -C syn part PART=ob_rescan PART_CFG=full``
    * - ob_ingress
-     - bfdba8f
-     - 23,315
+     - 11fc073
+     - 23,719
      - 2
-     - +14.6 ps (the hash key input port, a register of ob_csr in place)
-     - ``make -C syn part PART=ob_ingress PART_CFG=full``
+     - +8.9 ps (the hash key input port, a register of ob_csr in place,
+       to the prefetch queue of the message FIFO, 30 levels)
+     - ``make synth-unit UNIT=ob_ingress CFG=full``
    * - ob_csr
      - bfdba8f
      - 17,680

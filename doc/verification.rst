@@ -228,9 +228,9 @@ over both.
 The figures of the ci tier in ``make ci`` on commit 47a8431 follow (146
 runs, of which ``epoch_inflight_hot``, ``migr_epoch_inflight``,
 ``migr_worst`` and the known ``migr_target_latency`` failed and wrote no
-data). That commit has a change of the message FIFO that this revision
-takes back (design review R64). Without it ob_msg_fifo had 7 of 7 lines
-and 18 of 18 branches on commit 06c51b9. The RAM tiles, which the simulation view does not
+data). That commit has a rule of the issue pick that this revision takes back
+(design review R62). Without it ob_hzd had 53 of 53 lines and 66 of 66
+branches on commit 06c51b9. The RAM tiles, which the simulation view does not
 use, and ob_rank, whose only statements are in its excluded constant
 function, have no coverage point. All 59 cover points of the test plan
 were hit, the fewest being ``p_refill_book_reset`` (1),
