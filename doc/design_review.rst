@@ -526,9 +526,8 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        100 never starts, far past 4,096 cycles.
      - serious (target (c) under a legal sequence of markers)
      - The specification takes moves owed from earlier markers first
-       (Migration), which bounds every move from its marker (2,164 cycles
-       and the drain-hold terms of the microarchitecture, Issue bounds).
-       ob_migr picks the oldest owed unbind and the oldest owed
+       (Migration), which bounds every move at 1,540 cycles from its
+       marker. ob_migr picks the oldest owed unbind and the oldest owed
        bind by their ages in two registered comparison trees, with the
        earlier order among moves of one marker. ob_migr_chk
        (``a_start_order``) and the ob_migr unit bench stamp every owed move
@@ -789,7 +788,7 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions
 of the migration bounds are taken at the marker and cover every migration
-that it owes, the copy comes within 47 cycles of the start, BAD_TYPE and
+that it owes, the copy comes within 24 cycles of the start, BAD_TYPE and
 SEQ_STALE messages that name i are held, a change of stale state checked
 during a migration acts on the held messages in stream order, lengths count
 from the cycle the marker leaves C0, moves owed from earlier markers go
