@@ -110,11 +110,12 @@ and laid out unit by unit, the large units at the reduced size
 
 ## Measured results
 
-Figures are from the top-level tests as `make ci` runs them in `.ci/run` on
-commit 06c51b9, whose RTL is that of this revision, unless another commit is
-named.
-Latency is counted from the last beat of a message on `s_msg` to
-`m_bbo_tvalid` of its record, with the outputs ready.
+Test figures are from the ci-tier runs of `dv/tb/run_tests.sh` on commit
+11fc073, whose RTL and tests are those of this revision. Coverage, proofs,
+mutants and the `.ci/run` time are from `.ci/run` on commit 47a8431, which
+also had an issue-pick rule that this revision takes back (design review
+R62). Another commit is named where a figure is older. Latency is counted from the last beat of a message
+on `s_msg` to `m_bbo_tvalid` of its record, with the outputs ready.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -124,24 +125,25 @@ Latency is counted from the last beat of a message on `s_msg` to
 | (b) hot latency, the 60% of `rate_hot_latency` on the engine | at most 14 cycles | mean 13.64, worst 14 (10,205 records) | `make test` (`rate_hot_latency`) |
 | (b) cold latency, uniform traffic | at most 24 cycles | mean 13.53, worst 14 (42,296 records) | `make test` (`rate_uniform_latency`) |
 | (b) hot and cold latency with refills kept open | at most 14 and 24 cycles | hot worst 14 (10,212 records), cold worst 17 | `make test` (`rate_rescan_latency`) |
-| (b) hot and cold issues in alternate cycles from a backlog, with refills open | at most 14 and 24 cycles | hot worst 14, cold worst 14, 36 FILL records | `make test` (`hot_cold_interleave`) |
+| (b) hot and cold issues in alternate cycles from a backlog, with refills open | at most 14 and 24 cycles | hot worst 14 (12,319 records), cold worst 14, 36 FILL records | `make test` (`hot_cold_interleave`) |
 | (b) either path with nothing ahead | at most 14 and 24 cycles | 13 and 13 | `make test` (`latency_hot`, `latency_cold`) |
-| (c) at CI length, 206 migrations at 71 markers, uniform and 60% hot | each done within 4,096 cycles, input stall at most 32, no mismatch | worst duration 67, budget 17, `s_msg_tready` low in 0 cycles | `make test` (`migr_target`) |
-| (c) at full length, 1,000 migrations in each mix | the same | 1,003 uniform at 334 markers and 1,001 at 60% on one instrument at 355 markers, worst duration 69 and 88 cycles, budget 17 and 20, `s_msg_tready` low in 0 cycles, no mismatch (732,179 cycles, its command run on the coverage build of commit 30205b7, same RTL) | `make test-migr` |
-| migration of an instrument taking 100% of the messages, markers back to back, FIFO full from the 72nd of 101 migrations | input stall at most 32 cycles per migration | at most 18 cycles of low `s_msg_tready` per migration (459 in all), budget 17, length 67 | `make test` (`migr_share_100`) |
-| the same at 90%, 80% and 60% | the same | input stall 0, budget 20, 23 and 17, length 69, 69 and 42 | `make test` (`migr_share_90`, `_80`, `_60`) |
-| a marker behind a backlog of the moving instrument in the issue queue and check stages | the same | input stall 0, budget 27, length 68 | `make test` (`migr_queue_backlog`) |
+| (b) during migrations, records outside the holds | at most 14 and 24 cycles | hot worst 15 (534 records), cold worst 18 (missed, Known issues) | `make test` (`migr_target_latency`) |
+| (c) at CI length, uniform and 60% hot | each migration within 4,096 cycles, input stall at most 32, no mismatch | 201 migrations at 69 markers, worst duration 69 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained | `make test` (`migr_target`) |
+| (c) at full length, 1,000 migrations in each mix | the same | not run on this revision (Known issues) | `make test-migr` |
+| migration of an instrument taking 100% of the messages, markers back to back | input stall at most 32 cycles per migration | at most 16 cycles of low `s_msg_tready` per migration (454 in all over 101), budget 17, length 67, FIFO full from the 72nd | `make test` (`migr_share_100`) |
+| the same at 90%, 80% and 60% | the same | input stall 0, budget 20, 21 and 17, length 69, 68 and 35 | `make test` (`migr_share_90`, `_80`, `_60`) |
+| a marker behind a backlog of the moving instrument in the issue queue and check stages | the same | input stall 0, budget 20, length 68 | `make test` (`migr_queue_backlog`) |
 | (d) 65,536 live orders with IDs built to collide under the hash with its key at zero, random key | within Theorem 1's bound, 2.48 CAM entries expected at h = 4, d = 16 | mean CAM occupancy 0.000 over 977 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | (d) the same IDs with the key at zero | must overflow | CAM_HWM 256, 10,330 TABLE_FULL | `make test` (`cam_theorem_zero`) |
-| rescan lap at the `rate_rescan_latency` traffic, 6 scans | at most 2,239,376 cycles | mean 62,174, worst 63,092 cycles | `make test` (`rate_rescan_latency`) |
+| rescan lap at the `rate_rescan_latency` traffic | at most 2,239,376 cycles | 6 scans, mean 62,174, worst 63,092 cycles | `make test` (`rate_rescan_latency`) |
 | gap, then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles | `make test` (`purge_burst`) |
-| line and branch coverage of `rtl/`, every unit | at least 90% | 563 of 565 lines (99.6%), 980 of 996 branches (98.4%), every unit at 91.9% or more, 59 of 59 test-plan cover points hit | `make ci` (`make coverage`) |
-| proofs at the formal size | every proof decided | 10 of 10 pass | `make formal` |
-| mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived | `make ci` (`ci-mutants`) |
-| `.ci/run` on eight cores | aim 30 minutes | 1,546 s (25.8 minutes) on a clean clone with an empty HOME, every target passing | `.ci/run` |
-| `.ci/run` pinned to two cores | at most 100 minutes | not measured | `.ci/run` |
+| line and branch coverage of `rtl/`, every unit | at least 90% | 576 of 578 lines (99.7%), 988 of 1,004 branches (98.4%), every unit at 91.9% or more, 59 of 59 cover points (commit 47a8431) | `make ci` (`make coverage`) |
+| proofs at the formal size | every proof decided | 13 of 13 pass (commit 47a8431) | `make formal` |
+| mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived (commit 47a8431) | `make ci` (`ci-mutants`) |
+| `.ci/run` on eight cores | aim 30 minutes | 2,713 s (45 minutes) on commit 47a8431, failing three tests of the issue-pick rule since taken back, beside a synthesis run | `.ci/run` |
+| `.ci/run` pinned to two cores | at most 100 minutes | 7,500 s (125 minutes) on commit 7cf45bf, missed | `taskset -c 0,1 .ci/run` |
 | synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +232.8 ps, TNS 0, 1,064,241 cells, 403 macros (commit d47271d) | `make synth-pnr` |
-| synthesis at full size | no negative slack | not finished whole; parts from -398.4 ps (ob_cold) to +852.8 ps (Implementation notes) | `make synth` |
+| synthesis at full size | no negative slack | not linked whole. Every part alone meets the clock, from +14.6 ps (ob_ingress, from a port delay) to +852.8 ps (Implementation notes) | `make synth` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | ob_migr, ob_csr, ob_rebuild clean on older commits, no other unit finished | `make pnr` |
 | gate-level run of the formal-size netlist from X (commit 15e9af8) | passes, control outputs known | passes, 243,433 cells, outputs known from cycle 2 of 10 reset cycles | `make gls` |
 
@@ -154,46 +156,40 @@ Implementation notes.
 Each line is a missed target, a check not run or not decided, or a weakness
 found by a run or by reasoning, with its reason.
 
-- A two-core `.ci/run` (`taskset -c 0,1`) has not been measured on this revision, because the shared machine could not give it two free cores in the time left. From the CPU time of the parts it is estimated at 99 to 119 minutes with coverage, so the limit of 100 minutes is probably missed.
-- `clear_older_ops` and `clear_older_ops_hot` are listed known. `a_wait_issue` of ob_wait_chk fires in both, a queued message having waited 31 cycles from C2 to issue while CLEARs wait for incarnations behind bursts above the rated rate. Whether the checker's bound, which assumes the rated input, or the issue pick is at fault has not been found out.
-- `make synth` has not finished whole, so the paths between units at full size are not timed together. At full size ob_cold misses by 398.4 ps (TNS -308,282 ps), because the row address select of ob_cold_rows drives 392 port registers from one gate (Implementation notes). ob_otab, ob_rescan, ob_hzd, ob_ingress, ob_csr, ob_migr, ob_pub, ob_rebuild and the engine meet timing alone.
-- `make synth-pnr` ran whole on commit d47271d, before the publisher, issue-pick and refill-array changes, which have been synthesized only in their units (ob_pub at full size, +852.8 ps) or not at all (ob_hzd with the new pick, the wider refill array).
-- `make pnr` has not run to its end. Of its units only ob_migr, ob_csr and ob_rebuild have been laid out clean, on older commits. The reduced hot engine did not converge in detailed routing (8,920 violations after the first pass, 7,067 halfway through the second, 8.3 GB), and ob_idir at the reduced size was stopped by the out-of-memory killer with two layouts running. ob_idir had only +0.2 ps of hold slack after clock tree synthesis.
-- `make gls` last ran on commit 15e9af8, and its model bench covers the RAM wrappers without the per-group port registers (`AHEAD`) that ob_otab and ob_cold now use, which were checked by reading only.
-- `make regress` has not been run on this revision, and `rescan_fill_race` seed 2 has no result since the rescan changes.
-- The port-delay check of `syn/layout_report.py` was shown to fail only for a delay missing from the SDC. A delay removed with `unset_output_delay` was not reported by OpenSTA.
-- Not proved: quantity conservation between the order table and the levels of a whole book, migration and rebuild losing or duplicating no update, and retirement within 40 cycles. `issue_wait` (the C2-to-issue wait) stayed undecided in abc pdr at limits 24, 31 and 40 and in k-induction at depth 28, and abc bmc3 found no counterexample in 26 frames. These properties are checked in simulation only (ob_level_chk, ob_migr_chk, ob_rescan_chk, ob_refill_chk, ob_wait_chk).
+- `.ci/run` pinned to two cores took 7,500 s (125 minutes) on commit 7cf45bf, over the limit of 100, because the top-level runs in the coverage build alone take about 6,900 s of CPU. The engine exchange on the rising edge only cuts a top-level run by 12 to 17%, which is not enough, and the two-core run was not repeated.
+- `make synth` has not linked the full size whole: every part finished on commit 7cf45bf, and the OpenSTA link was stopped at 11.5 GB to leave memory for a test run, so no paths between units are timed together at full size. The parts alone meet the clock (Implementation notes).
+- `make synth-pnr` last ran whole on commit d47271d. The publisher, issue-pick, refill-array and cold-row changes since were synthesized in their units only.
+- `make pnr` has not finished a layout on this revision. Only ob_migr, ob_csr and ob_rebuild were laid out clean, on older commits. The reduced hot engine did not converge in detailed routing (M2 pin-access violations at a placement density of 0.60), ob_idir at the reduced size was stopped by the out-of-memory killer, and the ob_pub layout of this revision was stopped in detailed routing.
+- `make gls` last ran on commit 15e9af8, before the per-slice row port registers of ob_cold and the per-group port registers of ob_otab, which were checked by reading only.
+- `make regress` has not been run on this revision.
+- `clear_older_ops` and `clear_older_ops_hot` are listed known (the first passes on this revision): younger messages of other instruments take turns at holding the oldest queued message back, so it waited 32 cycles from C2 and `a_wait_issue` fired (design review R62). A fix that ages the queue entries cured it but made a migration cost 33 cycles in three other tests, so it was taken back.
+- `migr_share_80` seed 2 (regress tier) fails on `a_wait_issue` after 116 migrations, probably the same starvation.
+- `migr_target_latency` is listed known: in the 60% mix two engine records take 15 cycles outside every migration hold, against 14, because the engine guard of the issue pick lapses after it has held internal work twice and the waiting hot message then loses two frames.
+- After the first-frame guard of the issue pick, the copy can slip up to two frames behind protected engine messages and a full replay queue can slip the drain hold by up to eight frames. The 24-cycle copy bound, the 64-cycle marked-point bound and the 136-cycle rescan step bound of the specification were not derived again, and the 64-cycle bound is not checked at the top level, because the start of a migration cannot be seen at the ports.
+- Not proved: conservation between the order table and the levels of a whole book (`table_delta` and `hot_level` not decided, bounded to 12 and 7 steps), the rescan over a whole lap (`rescan_track` not decided, bounded to 28 steps), the purge and walk (no proof), the copy datapath of a migration, and the wait from C2 to issue (`issue_wait` not decided). These are checked in simulation only (ob_level_chk, ob_scan_sum_chk, ob_rebuild_chk, ob_wait_chk).
 - The retirement bound is stated from C2, not from the `s_msg` handshake, because a FIFO backlog or a drain hold can hold a message before C2 for longer.
-- The migration budget and the input bound hold at full size by the models (queue depths of 2 and 4) and by tests, not by proof. No checker asserts the input bound per migration. The share tests check it cumulatively from a cycle with the FIFO empty and print the per-migration figure.
-- The migration budget leaves out cycles with no output credit, so it is meaningful only with the outputs ready.
-- The 64-cycle bound from the start of a migration to its marked point is not checked at the top level, because the start cannot be seen at the ports.
-- A fill never takes a slot of its own instrument, so an instrument that takes every message gets no refill until its stream pauses (design review R57). Refill requests are served one at a time, so a side queued behind such an instrument's request waits as long as that stream runs, which the scan bound does not exempt (found by reasoning).
-- A hot message that arrives while the first-frame guard of the issue pick has lapsed (after it has held internal work back twice in a row), or behind earlier queued messages, can still lose two frames and reach 15 cycles. No run has shown it, and `a_engine_wait` leaves those cases out.
-- After the change of the issue pick, the copy can slip up to two frames behind protected engine messages and a full replay queue can slip the drain hold by up to eight frames. The 24-cycle copy bound, the 64-cycle marked-point bound and the 136-cycle rescan step bound of the specification were not derived again. Measured migration lengths stayed at 66 to 68 cycles.
-- The refill array now holds each entry at the beyond-counter widths (51-bit quantity, 19-bit count), and its update chain has not been synthesized at full size since. A count pinned at 65,535 and then reduced is not tested, because the unit bench cannot hold 65,536 orders.
-- `refill_pin_sub` steers a DELETE into a window a few cycles wide between two FILL records. A change of the fill timing can leave it with no hit, and it then fails.
-- `hot_cold_interleave` never starves the fills of its engine instrument, so it does not reach the two-frame case of design review R54. `rate_rescan_latency` does.
-- The count-overflow arm of the refill array's add is not hit, because it needs 65,536 beyond orders at one price.
-- No proof or unit bench covers a fill pinned at the level limit. Only the top-level refill tests run it.
-- Engine coverage relies on an edit of Verilator's generated library wrapper. A Verilator version that changes that line stops the coverage build.
-- `m_depth_tdata` and `m_bbo_tdata` are driven through the merge select and the pass-through mux of an empty queue, not straight from a flop. Before placement ob_pub keeps over +850 ps, but the outputs are a layout risk.
-- The read address of the BBO table still fans out from `s_bbo_rd_instrument` to every table macro. It does not show before placement, because input ports are ideal drivers.
-- The per-bank write registers of the BBO table add about 4,100 flops at full size.
-- `migr_target` does not measure `m_bbo` latency, so there is no hot figure during migrations apart from `hot_cold_interleave`.
+- `migr_issue` models C2 after ob_check rather than using its RTL, and its lemmas read internal registers of ob_hzd and ob_migr. The rules of C2 are asserted in simulation by ob_ingress_chk.
+- The migration budget and the input bound hold at full size by the models (queue depths of 2 and 4) and by tests, not by proof, and the budget leaves out cycles with no output credit, so it is meaningful only with the outputs ready.
+- The migration tests print and do not check the latency of held records and of records behind a hold, because the specification gives them no bound from the handshake. Their windows open at the marker and close at register answers, so they are wider than the specification's.
+- A fill never takes a slot of its own instrument, so an instrument that takes every message gets no refill until its stream pauses (design review R57), and a side queued behind its request waits as long as that stream runs.
+- A count pinned at 65,535 and then reduced, the count-overflow arm of the refill array's add and a fill pinned at the level limit are not run by a unit bench or a proof, because they need 65,536 orders at one price.
+- `refill_pin_sub` steers a DELETE into a window a few cycles wide between two FILL records, so a change of the fill timing can leave it with no hit.
+- The rescan unit bench passes with a planted fault that misses a CAM change in the cycle of the CAM read, so no bench run changes a CAM order of the scanned side in that cycle.
+- The top-level build rewrites two files that Verilator 5.052 generates (the engine library wrapper, for coverage and for the exchange on the rising edge). Another Verilator version stops the build.
+- The book reset override of the row port copies adds about 800 gate inputs to the `book_rst` net of ob_cold, which is untimed before placement, and the copies rely on `keep` being honoured.
+- `m_depth_tdata` and `m_bbo_tdata` are driven through the merge select and the pass-through mux of an empty queue, not straight from a flop, a layout risk. The read address of the BBO table fans out from `s_bbo_rd_instrument` to every table macro, which input ports hide before placement.
 - The read-port check accepts any record between the last one presented and the newest message taken, so it cannot check the exact cycle in which a record was queued.
-- The reference model takes the fault of a fill when its FILL record leaves `m_depth` and the fault of a message when the message is taken, so in a race it may disagree on which fault came first. No test makes that race.
-- An EPOCH whose instrument field names the migrating instrument is held back behind its copy and replays, because the same-instrument rules of ob_hzd read that field (found by reasoning, not seen in a test).
+- The reference model takes the fault of a fill when its FILL record leaves `m_depth` and that of a message when the message is taken, so in a race it may disagree on which came first. No test makes that race.
+- An EPOCH whose instrument field names the migrating instrument is held behind its copy and replays, because the same-instrument rules of ob_hzd read that field (found by reasoning).
 - `FIFO_LEVEL` read while the FIFO fills can show its high mark one below the present count, which the lag rule of the counters allows and `fifo_level()` of the testbench refuses. No test has hit it.
 - `migr_held_rejects` and `migr_stale_copy` show only some of their messages between the start and the copy (12 of 120 rejects, 5 of 6 stale changes), because the copy comes within about ten cycles of the marker.
-- ob_migr ages an owed move in a 16-bit counter that stops at 65,535 cycles, so older moves are then taken in the order of one marker. Every move ends within 1,540 cycles by the specification, and ob_migr_chk compares exact stamps.
-- Where held messages of a migrating instrument and later messages of other instruments compete for one bucket or the CAM, the outcome follows the order in which they reach the table (interface specification, Meeting points). The model follows stream order, so only `migr_table_order` checks such a case, and a random test that fills the CAM could disagree with no fault in the design.
-- The eighth CLEAR of one instrument within about ceil(n/16)+1 walk laps holds the input, as the specification allows (`clear_older_ops` had `s_msg_tready` low in 163,770 cycles, longest 32,776).
+- ob_migr ages an owed move in a 16-bit counter that stops at 65,535 cycles, so older moves are then taken in the order of one marker.
+- Where held messages of a migrating instrument and later messages of other instruments compete for one bucket or the CAM, the outcome follows the order in which they reach the table, and the model follows stream order, so only `migr_table_order` checks such a case.
 - Where the specification leaves a way to the walk's progress, the model takes it and counts the case, so `cam_hwm` and `cam_theorem` compare the CAM only where no new order shares a bucket with removed orders of another instrument.
-- A sub that removes the last order of a kept level with less than the level's quantity deletes the level and drops the rest without an integrity fault. The order table never makes that decision while it agrees with the levels, and no test reaches it.
-- BEYOND_OVER and DUP_KEY cannot be raised from `s_msg`, so their tests write the state through a backdoor. A key found in a bucket and in the CAM on a rejected message shows stale only on the instrument's next record.
-- The specification does not order an overlapping AXI4-Lite read and write or W before AW, so the testbench checks only what the handshake fixes. No test carries an ACC_COUNT into its high word, and a fault in the cycle of an IRQ_STATUS clear is not reached.
-- The register tests run only on the full configuration.
-- The row and side-state RAMs need the macros to hold their read data between reads. That is an assumption of the wrappers, not taken from the PDK, and `make gls` runs it only in its model bench.
-- `make lint` checks the simulation view. The synthesis view of the RAM wrappers is read only by `make elab`, which once stopped with a segmentation fault of Yosys in `opt_clean` (not reproduced in three later runs).
-- The engine library exchanges its ports through DPI on both clock edges, about half of the run time of a hot test. A library of ob_hot with all eight engines did not verilate in ten minutes.
-- Of the planted-fault table, 73 lines ran on commit 861370a and 70 fired. The seven lines rewritten for ob_pub and ob_outq and 16 later lines have not run, and 158 assertions have no planted fault.
+- A sub that removes the last order of a kept level with less than the level's quantity deletes the level without an integrity fault. The order table never makes that decision while it agrees with the levels, and no test reaches it.
+- BEYOND_OVER and DUP_KEY cannot be raised from `s_msg`, so their tests write the state through a backdoor.
+- The specification does not order an overlapping AXI4-Lite read and write or W before AW, so the testbench checks only what the handshake fixes, and the register tests run only on the full configuration.
+- The row and side-state RAMs need the macros to hold their read data between reads, an assumption of the wrappers that `make gls` runs only in its model bench.
+- `make lint` checks the simulation view. The synthesis view of the RAM wrappers is read only by `make elab`.
+- Of the planted-fault table, 73 lines ran on commit 861370a and 70 fired. The lines written since have not run, and 158 assertions have no planted fault. `a_level_table` has not been shown to fire on a planted fault.
+- The port-delay check of `syn/layout_report.py` catches a delay missing from the SDC but not one removed with `unset_output_delay`.
