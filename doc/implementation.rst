@@ -140,8 +140,9 @@ Synthesis results
 
 ``make synth-pnr`` last ran whole on the RTL of commit d47271d, before the
 publisher, issue-pick, refill-array and cold-row changes. ``make synth``
-has not been linked whole: on commit 7cf45bf every full-size part but
-ob_idir finished, and the link did not run (README, Known issues). The
+has not been linked whole: on commit 7cf45bf every full-size part
+finished, and the OpenSTA link was stopped at 11.5 GB before its report
+(README, Known issues). The
 full size is therefore given by its parts, each timed alone with the SDC's
 port delay on every port, so a path that crosses a unit is timed only in
 part.
