@@ -8,15 +8,15 @@ rules of every internal interface and the invariants of the book in the same
 runs. SymbiYosys proves at the formal size the properties that simulation
 reaches least easily, and Murphi models check the migration and rescan
 protocols before their RTL (Protocol models). Only the hardest units have a
-bench of their own.
+bench of their own (Unit benches).
 
 Testbench
 ---------
 
 The testbench (``dv/tb``) is plain SystemVerilog classes and tasks, built
 with Verilator. ``tb_top`` holds the design, a feed-handler driver, a risk
-gate and the monitors, and each test is one task in the ``tests_*.svh``
-files. The test list ``dv/tb/tests.txt`` gives every run with its seed, its
+gate and the monitors, and each test is one task in ``tb_tests.svh`` or
+one of the ``tests_*.svh`` files. The test list ``dv/tb/tests.txt`` gives every run with its seed, its
 cycle cap and its tier, and marks a run that is known to fail with its
 reason.
 
@@ -86,7 +86,7 @@ Top-level build
 ~~~~~~~~~~~~~~~
 
 Every test task is inlined into the coroutines of the test process, about 11
-MB of C++ in one file. That file compiles without optimization and every
+MB of C++ in one or two files. Those files compile at ``-O0`` and every
 other file at ``-O1`` (``BUILD_OPT``). The runner moves the functions of
 that file that run every cycle, among them the calls into the engine
 library, into a file of their own at ``BUILD_OPT``. The hot engine is
@@ -98,11 +98,68 @@ as they stand before the edge. The wrapper as written calls into the library
 on both edges and on every input change. Every Verilator build of one build
 folder shares one ccache.
 
+Unit benches
+------------
+
+Seven units have a bench of their own in ``dv/unit``, each with its own
+reference and its checkers bound. ``dv/unit/run_units.sh`` runs them side by
+side. The ci tier (``make test-unit``, and ``make ci`` through
+``ci-mutants``) runs each in its smallest configuration on the first seed,
+and ``make regress`` runs every configuration and seed that the bench script
+lists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - unit and reference
+     - ci tier
+     - regress tier
+   * - ``otab``
+     - ob_otab with ob_rebuild, against a model of the table that takes the
+       operations in stream order, directed and random
+     - formal
+     - formal configuration with seeds 1 to 3, and the layout configuration
+   * - ``side``
+     - ob_side against a side model and a published list, and three
+       ob_rank variants (combinational, registered at every step, at a mix
+       of steps) against a model
+     - formal
+     - formal and full size
+   * - ``cold``
+     - ob_cold against a book model and the published lists of a consumer,
+       row forwarding and copy ports included
+     - formal, seed 1
+     - formal and layout configurations, seeds 1 to 3
+   * - ``hot``
+     - ob_hot against a book model of every engine, loads and unloads
+       included
+     - formal, seeds 1 and 2
+     - formal and layout configurations, seeds 1 and 2
+   * - ``migr``
+     - ob_migr against an issue-stage model, and a pair of whole blocks in
+       the formal configuration that must give the same records, one
+       migrating at every marker and one on the cold path
+     - formal and pair, seed 1
+     - full size, layout and formal configurations and the pair, seeds 1
+       to 3
+   * - ``pub``
+     - ob_pub with its output queues, against records rebuilt from their
+       instrument and a per-instrument count
+     - layout configuration, seed 1
+     - full size and layout configuration, seeds 1 to 3
+   * - ``rescan``
+     - ob_rescan with its queues and refill array, standing in for the issue
+       stage, the order table and both book paths, with ob_scan_sum_chk
+     - formal, directed and seed 1
+     - the same with seeds 2 and 3
+
 Checkers
 --------
 
-The checkers in ``dv/checkers`` are bound into the design by
-``ob_binds.sv`` and ``ob_hot_binds.sv``. Each holds concurrent assertions on
+The checkers in ``dv/checkers`` (file list ``checkers.f``) are bound into
+the design by a bind statement at the end of each checker file or in
+``ob_binds.sv``, ``ob_hot_binds.sv`` and ``ob_otab_bind.sv``. Each holds concurrent assertions on
 the handshakes, FIFOs and internal buses of its unit, and the book checkers
 hold the invariants of the requirements:
 
@@ -124,6 +181,12 @@ hold the invariants of the requirements:
    * - ob_retire_chk
      - every issued message and fill gets exactly one result within 39
        cycles of issue
+   * - ob_wait_chk
+     - a message issues within 31 cycles of leaving C2, and the rules of
+       the units around ob_hzd that the issue-wait proof assumes
+   * - ob_move_chk
+     - every message of a migrating instrument issued exactly once, in
+       stream order, on the path that holds its book
    * - ob_migr_chk
      - move order, stall budget, copy once, marked point
    * - ob_rebuild_chk, ob_rescan_chk, ob_collect_chk, ob_refill_chk
@@ -138,16 +201,44 @@ hold the invariants of the requirements:
      - register bus rules, W1C and capture rules, port handshakes
    * - ob_plan_chk
      - the cover points of the test plan
+   * - ob_scan_sum_chk
+     - the refill array against the live orders of the scanned side, at the
+       lap end and at every fill (bound only in the rescan unit bench)
 
 Planted faults
 ~~~~~~~~~~~~~~
 
 The planted-fault table (``dv/checkers/faults.tsv``) lists deliberate test
-bugs, one line each, that show a named assertion fires in a named test.
+bugs, one line each, that show the named assertions fire in a named test.
 ``dv/checkers/run_faults.sh --pnr`` applies each to a scratch copy and builds
 it in the layout configuration. It runs outside CI, because every line needs
-a build of its own. The table states which lines ran on which commit and
-what they showed.
+a build of its own. The table holds 106 lines, grouped by what their last
+run showed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - lines
+     - last run
+     - result
+   * - 17 (f2 to h2)
+     - layout configuration, before ob_plane_pick was added
+     - every one fired, not run since
+   * - 44 (t8 to b5)
+     - commit 861370a
+     - 41 fired, q4, h7 and b5 did not fire
+   * - 29 (p3 to h13)
+     - commit 861370a, added then
+     - every one fired
+   * - 16 (t12 to e3)
+     - not run
+     - not run
+
+The lines f3, f4, h1, r1, r3, q1, q2, q3, q5 and p1 were rewritten to the
+matching lines of newer RTL after they ran and have not run in that form.
+The table gives the reason for each line that did not fire, lists the 158
+assertions that have no line, and names 4 assertions that no RTL fault can
+show, each with its reason. No line is known to make ``a_level_table`` fire.
 
 Cover points
 ------------
@@ -168,17 +259,19 @@ one path.
        path)
    * - ``p_reject_<reason>``
      - a reject record with each of the eleven reasons
-   * - ``p_modify_across_32``, ``p_modify_across_64``
+   * - ``p_modify_across_32``, ``p_modify_across_64`` and their
+       ``p_hot_`` twins
      - a MODIFY that moves an order between the kept levels and the beyond
-       counters and leaves the side at 31 or 32 levels, or at 63 or 64
+       counters and leaves the side at 31 or 32 levels, or at 63 or 64, on
+       the cold path and on an engine
    * - ``p_exec_after_insert``
      - an EXECUTE of the whole order issued as the next operation of its
        instrument, two cycles after the ADD that inserted the best level
    * - ``p_delete_unknown``
      - a DELETE rejected as UNKNOWN_ORDER
    * - ``p_snap_inflight``, ``p_epoch_inflight``
-     - a SNAP_BEGIN or an EPOCH issued within four cycles of another
-       message
+     - a SNAP_BEGIN issued within four cycles of another message of its
+       instrument, and an EPOCH within four cycles of any message
    * - ``p_clear_migrating``
      - a CLEAR of the instrument that is migrating
    * - ``p_book_crossed``, ``p_book_locked``
@@ -213,8 +306,9 @@ that passed with no data file, a unit or ``rtl/`` as a whole below 90% of
 lines or branches, or a cover point of the test plan never hit. A line or
 branch point counts once per source point, hit when any instance hit it.
 Every exclusion stands in ``dv/coverage/exclude.vlt`` with its reason. The
-testbench and the checkers are left out, and so are the constant functions
-that size parameters and run only at elaboration.
+testbench and the checkers are left out (their cover properties are kept),
+and so are the constant functions of ob_rank and ob_hzd, which size
+parameters and run only at elaboration.
 
 ``make ci`` runs the top-level tests once, in this build, so coverage costs
 no second run. The hot engine is verilated as a library (above), and
@@ -225,13 +319,14 @@ keep the models until the end, and the build fails if the edit does not
 apply. The modules that the engine shares with the cold path are counted
 over both.
 
-The figures of the ci tier in ``make ci`` on commit 47a8431 follow (146
-runs, of which ``epoch_inflight_hot``, ``migr_epoch_inflight``,
-``migr_worst`` and the known ``migr_target_latency`` failed and wrote no
-data). That commit has a rule of the issue pick that this revision takes back
-(design review R62). Without it ob_hzd had 53 of 53 lines and 66 of 66
-branches on commit 06c51b9. The RAM tiles, which the simulation view does not
-use, and ob_rank, whose only statements are in its excluded constant
+The figures below are from the ci tier in ``make ci`` on commit 47a8431,
+whose RTL differs from the release only in a rule of the issue pick in
+ob_hzd that was taken back (design review R62). That rule failed
+``epoch_inflight_hot``, ``migr_epoch_inflight`` and ``migr_worst``, which
+wrote no data, and the known ``migr_target_latency`` wrote none either, so
+142 of the 146 runs count. The ob_hzd row is from commit 06c51b9, whose
+ob_hzd is that of the release, and the total is that of 47a8431. The RAM
+tiles, which the simulation view does not use, and ob_rank, whose only statements are in its excluded constant
 function, have no coverage point. All 59 cover points of the test plan
 were hit, the fewest being ``p_refill_book_reset`` (1),
 ``p_fault_beyond_under``, ``p_refill_clear`` and ``p_refill_snap_begin``
@@ -276,9 +371,9 @@ were hit, the fewest being ``p_refill_book_reset`` (1),
    * - ob_hot_engine
      - 7 of 7, 100.0%
      - 64 of 64, 100.0%
-   * - ob_hzd
-     - 63 of 63, 100.0%
-     - 68 of 68, 100.0%
+   * - ob_hzd (commit 06c51b9)
+     - 53 of 53, 100.0%
+     - 66 of 66, 100.0%
    * - ob_idir
      - 36 of 38, 94.7%
      - 57 of 62, 91.9%
@@ -351,7 +446,7 @@ were hit, the fewest being ``p_refill_book_reset`` (1),
    * - ob_top
      - 1 of 1, 100.0%
      - 2 of 2, 100.0%
-   * - ``rtl/`` as a whole
+   * - ``rtl/`` as a whole (commit 47a8431)
      - 576 of 578, 99.7%
      - 988 of 1,004, 98.4%
 
@@ -367,22 +462,23 @@ that exist only where a bank is narrower than a bucket (ob_cam_bank).
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/``, one ``.sby``
-file each, in the formal configuration (two instruments, four levels, two
-engines, four buckets of four ways). Each proof reads the RTL through the
+``make formal`` runs the SymbiYosys proofs named in ``FORMAL_PROOFS`` of
+the Makefile, one ``.sby`` file each in ``formal/``, in the formal
+configuration (two instruments, four levels, two engines, four buckets of
+four ways). Each proof reads the RTL through the
 slang front end of Yosys into a wrapper that drives every input freely
 within the input rules below, and states its properties as clocked
 assertions of one expression over registered state. A proof passes only when
 sby ends with PASS, so a counterexample, an undecided induction step, an
 error or a time-out (``FORMAL_TIME``) fails the target. Each property is
 written again as concurrent SVA in a bound checker that runs in every
-top-level test. Each proof was run once by hand on a copy of the RTL with
-one planted fault, and failed there.
+top-level test. Each proof but ``side_qty_same`` and ``side_qty_move`` was
+run once by hand on a copy of the RTL with one planted fault, and failed
+there.
 
 Every proof below is unbounded, by k-induction in smtbmc (the depth is the
 induction length) or by abc pdr. CPU times, in parentheses, are the process
-times that sby reported in ``make ci`` on commit 47a8431, two proofs at a
-time beside the other targets on eight cores.
+times that sby reported in ``make ci`` on commit 47a8431.
 
 .. list-table::
    :header-rows: 1
@@ -574,8 +670,7 @@ book location, the state and written count of ob_migr against the copy in
 the scoreboard of ob_hzd, the scoreboard against the bus history, the
 contents of the issue and replay queues, and the places of A and B in them.
 The lemmas read the units through hierarchical references and have no twin
-in simulation. At the formal size the replay queue holds 2 operations.
-``make formal-migr_issue`` reports 13 s of CPU for the whole run. The
+in simulation. At the formal size the replay queue holds 2 operations. The
 wrapper also carries three covers, which a run by hand in cover mode
 (smtbmc, depth 30) reaches: a bind copy at step 7, A issued on an engine
 at step 16 and B on an engine after A at step 18.
@@ -803,6 +898,171 @@ share one scratch copy and one testbench build in the layout configuration,
 each line taking its new text only while the run-time selector ``+MUTANT``
 holds its number (``dv/patch_line.py --select``). The lines of one bench
 test share one bench build the same way.
+
+The table below gives each line in short. Its old and new text stand in
+``mutants.tsv``. A test in quotes runs at the top level, and a bench is the
+unit bench of that folder in the configuration that the line names. On
+commit 47a8431 ``make ci`` (``ci-mutants``) killed 28 lines, m11 was proved
+equivalent and m08 was waived, so none survived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - file
+     - class
+     - fault
+     - test
+   * - m01
+     - ob_msg_fifo
+     - control
+     - count decremented on a push
+     - ``fifo_fill``
+   * - m02
+     - ob_check
+     - control
+     - DELETE left out of the order-table types
+     - ``msg_types``
+   * - m03
+     - ob_check
+     - datapath
+     - quantity in the price field of the operation
+     - ``smoke``
+   * - m04
+     - ob_check
+     - datapath
+     - DISABLED reject given as BAD_INST
+     - ``disabled_stale``
+   * - m05
+     - ob_tick_calc
+     - control
+     - default arm of the state machine goes to the done state
+     - ``smoke``
+   * - m06
+     - ob_idir
+     - control
+     - hot list valid taken from the next list, not the active one
+     - ``msg_types_hot``
+   * - m07
+     - ob_tick_calc
+     - datapath
+     - tick limit held at zero
+     - ``rejects``
+   * - m08
+     - ob_hzd
+     - control
+     - copy-owner bits reset to ones
+     - ``book_reset`` (waived)
+   * - m09
+     - ob_hzd
+     - datapath
+     - walk visit without its order-table flag
+     - ``clear_wrap``
+   * - m10
+     - ob_cam_bank
+     - control
+     - every entry of the bank written on any write
+     - otab bench
+   * - m11
+     - ob_cam
+     - datapath
+     - read image preset to ones before its loop
+     - eqy (proved equivalent)
+   * - m12
+     - ob_rebuild
+     - datapath
+     - staged base takes the read base on a retirement
+     - otab bench
+   * - m13
+     - ob_cold_record
+     - control
+     - fault record valid held high
+     - cold bench
+   * - m14
+     - ob_cold
+     - control
+     - unbind copy decoded as a bind
+     - cold bench
+   * - m15
+     - ob_cold
+     - datapath
+     - a cleared B3 row loaded from the side output
+     - cold bench
+   * - m16
+     - ob_cold
+     - datapath
+     - B2 message flag held high
+     - cold bench
+   * - m17
+     - ob_side_report
+     - control
+     - refill request reported for every operation that acted
+     - cold bench
+   * - m18
+     - ob_side_update
+     - control
+     - side state zeroed in place of passed on
+     - side bench
+   * - m19
+     - ob_side_update
+     - datapath
+     - AND of the list-shortening terms made an OR
+     - side bench
+   * - m20
+     - ob_side_decide
+     - datapath
+     - fill insert taken from the message insert
+     - side bench
+   * - m21
+     - ob_hot_engine
+     - control
+     - unload of the bid state takes the ask state
+     - hot bench
+   * - m22
+     - ob_hot_engine
+     - datapath
+     - bid row not cleared by a CLEAR
+     - hot bench
+   * - m23
+     - ob_outq
+     - control
+     - second head loaded from the arriving record
+     - pub bench
+   * - m24
+     - ob_migr
+     - datapath
+     - copy operation marked as a message
+     - migr bench
+   * - m25
+     - ob_rescan
+     - control
+     - report-probe arm of the state machine labelled as the book probe
+     - rescan bench
+   * - m26
+     - ob_rescan
+     - control
+     - CAM probe and finish swapped
+     - rescan bench
+   * - m27
+     - ob_rescan_array
+     - control
+     - entry count not cleared
+     - rescan bench
+   * - m28
+     - ob_rescan_collect
+     - datapath
+     - slot 0 in place of the picked slot
+     - rescan bench
+   * - m29
+     - ob_rescan
+     - datapath
+     - probe incarnation taken from the decision, not the table
+     - rescan bench
+   * - m30
+     - ob_csr
+     - datapath
+     - read data driven from the next-value logic, not the register
+     - ``csr_regs``
 
 * m08 (ob_hzd, reset value of the copy-owner bits) is waived. After a book
   reset those bits can hold a copy request back for seven cycles only, and
