@@ -3,9 +3,13 @@ Design review
 
 The plan was worked through with concrete cases before the RTL was written:
 operations that meet on one bucket, row or instrument, full queues, and
-errors and resets in mid-operation. Each row gives the failing case, its
-severity, the fix that is now in the design, and the test or run that covers
-it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
+errors and resets in mid-operation. Rows R1 to R17 come from that review.
+The later rows come from the landed RTL, the protocol models and the same
+kind of review of each later change to the architecture. Each row gives the
+failing case, its severity, the fix that is now in the design or the reason
+for none, and the test or run that covers it. Tests are named as in
+``dv/tb/tests.txt`` or by their unit bench. Which of them are known to fail
+is stated in the test list.
 
 .. list-table::
    :header-rows: 1
@@ -100,7 +104,7 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - serious
      - Per-cell logic kept to compare, shift and load. Output queues in RAM.
        Layout unit by unit if still too large.
-     - ``make synth`` cell count of the pnr configuration
+     - ``make synth-pnr`` cell count
    * - R10
      - Two large ADDs at one price overflow a 32-bit level, and 65,536
        orders overflow a 16-bit count.
@@ -121,8 +125,7 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        already issued appends nothing.
      - ob_rescan unit bench (``abort_clear``, ``abort_snap``); top level
        ``rescan_abort_snap`` (snapshot during a rescan),
-       ``rescan_abort_clear``, ``rescan_abort_reset`` (``rescan_abort_reset``
-       passes, the other two are listed known)
+       ``rescan_abort_clear``, ``rescan_abort_reset``
    * - R13
      - A directory flip at the check stage comes after a later message has
        read the old entry.
@@ -146,7 +149,7 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - The hot budget had no cycle for the bank phase wait.
      - minor
      - Budget recounted with the wait.
-     - ``latency_cold``
+     - ``latency_hot``, ``rate_hot_latency``
    * - R17
      - Row forwarding three rows deep with the row read at issue.
      - minor
@@ -182,7 +185,7 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        sub empties the array with its new price worse than P ends the fills.
      - ``make model`` (the rescan model finds both faults with the old
        rules), ob_rescan unit bench (``fill_race``, ``modify_emptied``);
-       top level ``rescan_fill_race`` and ``rescan_modify64`` (not yet run)
+       top level ``rescan_fill_race`` and ``rescan_modify64``
    * - R21
      - A CLEAR that makes its incarnation dead at the check stage kills an
        order that an older parked EXECUTE still needs, and a walk visit can
@@ -243,9 +246,9 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - The marked point also needs that no parked operation leaves C2 in
        its cycle.
      - ``migr_park_at_copy``, ob_hzd checker (``a_replay_drained``). The
-       drain hold (R29) parks nothing once the copy has been written, so
-       ``MARK_WAITS_C2`` false no longer gives a counterexample and its
-       model run was dropped
+       drain hold (R32) parks nothing once the copy has been written, so
+       ``MARK_WAITS_C2`` false gives no counterexample and ``make model``
+       has no variant of it
    * - R27
      - The first replay after an unbind copy reads the row RAM before the
        copy has written it and loses the engine's updates. Found by the
@@ -306,9 +309,8 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        operations of other instruments, and the epoch in force at C0 is the
        one of its place in the instrument's order.
      - ``rescan_epoch``, ``rescan_epoch_hot``, and the latency of
-       ``rate_rescan_latency``, which still missed the hot limit with this
-       fix alone (worst 15 cycles, 4 of 10,042 hot records) until the
-       issue-pick rules of R54
+       ``rate_rescan_latency``, which also needs the issue-pick rules of
+       R54
    * - R32
      - One instrument takes every message while it migrates. Its replays
        and its new messages share its one operation every two cycles, so
@@ -442,10 +444,10 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - serious in the specification
      - The specification now names C2 and says that the incarnation wait
        lies in the stage before it and does not delay the start, as in the
-       RTL (``c1_wrap_wait`` in C1, ``chk_wait_valid`` from C2), read there
-       and not run. The longest start delay is not stated, because a C2
-       message waits on the output credits too.
-     - none yet
+       RTL (``c1_wrap_wait`` in C1, ``chk_wait_valid`` from C2). The
+       longest start delay is not stated, because a C2 message waits on the
+       output credits too.
+     - No test. The RTL was read for the rule, not run on the case.
    * - R42
      - The same review: a bind of i owed from a second marker during an
        unbind of i starts when the held message leaves, and a FIFO backlog
@@ -466,9 +468,8 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - serious if built that way
      - The specification now states that the freeze acts at the FIFO output
        and that messages past it drain, as in the RTL (``head_ready`` of
-       ob_check is the only term that ``bind_busy`` holds), read there and
-       not run.
-     - none yet
+       ob_check is the only term that ``bind_busy`` holds).
+     - No test. The RTL was read for the rule, not run on the case.
    * - R44
      - The same review: the plan advances the incarnation at the check stage
        while the specification kills the orders of i only when the CLEAR
@@ -477,9 +478,9 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - serious in the plan
      - Each operation carries the incarnation read at its own C1, so a held
        EXECUTE looks for its order with the incarnation before the CLEAR.
-       Read in the RTL. ``migr_clear`` runs CLEARs during migrations; no
-       test places a held EXECUTE right ahead of a held CLEAR.
-     - ``migr_clear`` (in part)
+     - ``migr_exec_clear`` (an EXECUTE held ahead of its CLEAR while an ADD
+       of another instrument to the same bucket issues first, with the CAM
+       free and full), ``migr_clear``
    * - R45
      - The same review: FAULT captures the first fault in book order, not
        in stream order, so a held ADD of i and a later ADD of j that both
@@ -488,7 +489,7 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
      - minor
      - The specification states that FAULT captures the first fault at
        the book stage.
-     - none yet
+     - No test makes two faults race.
    * - R46
      - A reject, an EPOCH or a SNAP_END of the instrument reports its header
        with zero side fields. ob_rescan read such a report as a side without
@@ -513,7 +514,7 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        bench stream pins both beyond counters on every seed, and one book
        stage block of ob_level_chk serves both paths.
      - ``csr_bus`` (seeds 1 and 2) and every test that uses the register
-       bus, planted faults x1 to x8, ob_hot unit bench seeds 1 to 3
+       bus, planted faults x1 to x8, ob_hot unit bench seeds 1 and 2
    * - R48
      - Markers in quick succession. Instrument 1 is bound and requested
        and takes every message, and instrument 100 is requested with an
@@ -618,11 +619,7 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        frame. In the next one the visit reads late or a fill takes the
        slot, or the frame rules hold it again. With the 13 cycles of the
        path this gives 15 against the limit of 14, for 16 of 9,999 hot
-       m_bbo records of ``rate_rescan_latency``. A probe of ob_hzd, run
-       outside the repository, shows these waits in the slots that the
-       pick gave each held message. Its count of them was not made exact,
-       because it may also count a message held while the issue queue was
-       full.
+       m_bbo records of ``rate_rescan_latency``.
      - serious
      - While an engine message that found the issue queue empty is the
        arriving candidate, no copy, replay, fill or walk visit that reads
@@ -763,13 +760,13 @@ it. Tests are named as in ``dv/tb/tests.txt`` or by their unit bench.
        candidate that can go in this frame, so entry 0 (a cold MODIFY)
        waited 32 cycles from C2 and ``a_wait_issue`` fired.
      - serious (a wait with no bound while a backlog feeds the queue)
-     - Not fixed. A rule that ages every queue entry and, once entry 0 has
-       waited 8 cycles, takes nothing that would block its next frame and
-       lets it go ahead of the copy and the replays, passed both CLEAR
-       tests, but made a migration cost its instrument 33 cycles in
-       ``epoch_inflight_hot`` and ``migr_epoch_inflight`` and broke
-       ``migr_worst``, and by reasoning up to 48 (budget of 32), so it was
-       taken back.
+     - Not fixed. Ageing the queue entries, so that once entry 0 has waited
+       8 cycles nothing that would block its next frame is taken and it goes
+       ahead of the copy and the replays, bounds the wait but lets old
+       entries of other instruments take issue cycles from a migrating
+       instrument. A migration then cost its instrument 33 cycles in
+       ``epoch_inflight_hot`` and ``migr_epoch_inflight``, and by reasoning
+       up to 48, against the budget of 32 in Migration.
      - ``clear_older_ops``, ``clear_older_ops_hot`` (listed known)
    * - R64
      - After any backlog, with beats exactly two cycles apart, every write
