@@ -900,8 +900,11 @@ Order table
 A slot (``OB_SLOT_*``) is live for an operation when it is valid, its key
 matches and its incarnation equals the operation's. A slot is free when it
 is not valid or when it is dead for the operation (below). The first free
-way and the first free CAM entry come from daisy-chain concentrators after
-the reference paper's space-division constructions (section 4.1). A hit in
+way and the first free CAM entry come from daisy-chain concentrators, after
+Concentrator Construction 1 in section 4.1 (Space Division Constructions) of
+Szymanski, "Design Principles for Practical Self-Routing Nonblocking
+Switching Networks with O(N log N) Bit-Complexity", IEEE Transactions on
+Computers, October 1997. A hit in
 both a way and the CAM is an integrity fault (``OB_DEC_FAULT``), and the way
 is used. ob_otab then also sets ``OB_DEC_SIDE`` of an ADD or SNAP_LEVEL,
 which is rejected as DUP_ORDER, to the side held in the way, so the
@@ -914,6 +917,21 @@ rejected ADD does this too. The cold path writes the side states of every
 row message anyway, while an engine writes its side states for such a
 reject only to keep the fault, and leaves ``OB_SIDE_PSTALE`` unchanged
 because the reject has no m_bbo record.
+
+Table sizing
+~~~~~~~~~~~~
+
+We size the buckets and the CAM by Theorem 1 of the same paper (section
+2.1, Blocking Probability in a Multipath Delta Network). A bucket is taken
+as a dilated output with d = 16 ways, and the rated 65,536 live orders over
+16,384 buckets are a load of h = 4. The keyed hash spreads any ID sequence
+over the buckets as random traffic does, which is the randomization of
+section 2.2, so the share of orders that find their bucket full is at most
+(eh/d)^d e^-h, about 3.8 x 10^-5. That is 2.48 orders in the CAM at the
+rated load, against its 256 entries. ``cam_theorem`` checks the mean CAM
+occupancy under an ID sequence built to collide under the hash with its key
+at zero against this figure, and ``cam_theorem_zero`` shows that the same
+IDs overflow the CAM with the key at zero.
 
 Dead incarnations
 ~~~~~~~~~~~~~~~~~
@@ -1020,7 +1038,9 @@ registers the vectors themselves, and every rank test of A2 (shift select,
 published or not, refill of the last published index) is a single vector
 bit. A2 applies the two update units and the shift, and ob_rank gives the
 binary level indices of the change records and the kept depth beside them,
-off the row path. MODIFY at a new price
+off the row path. ob_rank is the pipelined binary-tree ranker of
+Concentrator Construction 2 in section 4.1 of the same paper, made bit
+parallel, with a register stage wherever the instance asks for one. MODIFY at a new price
 is a sub at the old level and an add at the new one in the same pass, with
 the add placed against the row after the sub. MODIFY at the same price is
 done in the sub unit alone, which takes the old quantity off and adds the
