@@ -720,7 +720,7 @@ The special cases have these outcomes:
   migration, and with the same stale flag.
 * A side of i with a refill open keeps it. The scan goes on across the
   copy, the boundary price P travels with the side state, and the fills
-  issue after the marked point on the new path (Refill above). No fill of
+  issue after the marked point on the new path (Rebuild above). No fill of
   i issues from the start to the marked point, and the scan bound of
   Rebuild leaves those cycles out. Each migration of i during a scan adds
   at most its own length from the start and one more starvation limit of
