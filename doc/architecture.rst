@@ -4,7 +4,7 @@ Balsam-OBB microarchitecture
 The block is one clock domain at 533 MHz (1,876 ps). Messages arrive at most
 one every two cycles, and the issue stage can start one operation per cycle.
 The spare half of the issue capacity carries internal work: the order-table
-walk and the copies and replays of migrations. After issue every
+walk, the fills of the rescan, and the copies and replays of migrations. After issue every
 path has a fixed latency to its result bus and nothing stalls, so all flow
 control sits ahead of issue.
 
@@ -17,6 +17,9 @@ control sits ahead of issue.
               |   ^         ^   ^     ^          (engines)
               |   |         |   |     |
               |   |         |   +-----+-- ob_rebuild (purge table, walk)
+              |   |         |   |     |
+              |   |         |   +-----+-- ob_rescan (refill scan, fills),
+              |   |         |                reports from ob_cold and ob_hot
               |   |         |
               |   +---------+-- ob_migr (binding table, copies)
               |                   ^
@@ -179,7 +182,7 @@ Internal interfaces
 
 The bus formats are fixed in ``ob_defs.vh``. An operation (``OB_OP_*``,
 240 bits) carries the message fields and the results of the check stage. The
-decision (``OB_DEC_*``, 138 bits) carries what the book path must do. The
+decision (``OB_DEC_*``, 139 bits) carries what the book path must do. The
 tables leave out ``clk`` and ``book_rst``. E is the number of engines.
 
 .. list-table:: ob_ingress
@@ -1325,8 +1328,7 @@ change of path.
    * - ``migr_busy``, ``migr_inst[15:0]``
      - out
      - high from the start of a migration of ``migr_inst`` to its marked
-       point (``park_valid`` and ``park_inst``), for the rescan of
-       ob_rebuild
+       point (``park_valid`` and ``park_inst``), for ob_rescan
    * - ``migr_pending``
      - out
      - MIGR_STATUS.BUSY

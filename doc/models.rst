@@ -4,7 +4,7 @@ Protocol models
 Two protocols of the block are checked in Murphi before their RTL is
 written: migration of an instrument between the cold path and a hot engine
 under traffic (ob_migr with the issue stage of ob_hzd), and the rebuild
-rescan of the order table with its refill array and fills (ob_rebuild).
+rescan of the order table with its refill array and fills (ob_rescan).
 Each model is small enough for the requests to collide and for the checker
 to visit every reachable state. ``make model`` runs them outside CI with the
 rumur checker, which it installs from the Debian package when missing.
@@ -73,9 +73,8 @@ migrating instrument makes its move back owed from that marker. The oldest
 move starts first, and the moves of one marker keep the order of unbinds by
 engine and then binds by instrument. A cover asks for a bind owed from an
 earlier marker that starts while an unbind owed from a later one waits.
-The model passed with the earlier order, which took every unbind first,
-and passes with this one, so its checks of book, order and path hold for
-both.
+The model also passed with an earlier order that took every unbind first,
+so its checks of book, order and path do not depend on the order.
 
 Because its paths have no fixed latency, its scoreboard counts an operation
 until the operation's book stage, which the RTL reaches by counting it until
@@ -95,8 +94,7 @@ ownership of the book they reach, and the other runs check stream order.
 With the hold turned off the queue never empties, because each tick parks
 one message and replays at most one, and the liveness property fails.
 
-Two kinds of every-message run were added for the case of a backlog at the
-marker. In one the issue queue of instrument 0 is full at the marker with
+Two kinds of every-message run cover a backlog at the marker. In one the issue queue of instrument 0 is full at the marker with
 operations checked before it on the old path, as a FIFO backlog at the
 rated input leaves it (design review R42 and R49). In both kinds the
 stream may carry a second marker that moves instrument 0 back, at any
@@ -110,17 +108,14 @@ any time and a purge entry retires once no slot or operation holds its
 incarnation), the publisher merge, snapshots beyond SNAP_BEGIN, the epoch
 field, and order-table buckets shared by two instruments (each instrument
 has its own slot, so the TABLE_FULL race of the specification's meeting
-points cannot occur). Five messages gave 13,084,039 states in 632 s on one
-thread, so the run was cut to four. With the start rule and the fill, the
-four-message run visits 3,253,600 states with the order by age, against
-3,135,872 with the earlier order, and 3,257,068 with the every-message runs
-of a backlog and a second marker (Runs, below).
+points cannot occur). Five messages ran past five minutes (13,084,039
+states in 632 s on one thread), so the runs have four.
 
 With ``START_WAITS_CHECK`` false the model stops at a held message that
-changes its path. With that check also left out, it finds no error of
-book, order or path in 3,163,220 states (a run with the earlier order,
-not repeated since), so a migration that starts under
-a held message breaks only the hold rule of the check stage.
+changes its path. With that check also left out, the model with the
+earlier order of moves found no error of book, order or path, so a
+migration that starts under a held message breaks only the hold rule of
+the check stage. That run has not been repeated with the order by age.
 
 Migration, cycle by cycle
 -------------------------
@@ -206,25 +201,23 @@ EPOCH markers, each at most four beats of A after the one before, until the
 binding has followed the second marker.
 With these sizes the longest stall of one migration, counting the drain
 hold, is 17 cycles in the six-message runs and 21 in the every-message run
-(``STALL_LIMIT`` 21, and 20 fails). An every-message migration reaches its
-marked point within 24 cycles of its start (``FLOOD_CYCLES``, and 23
-fails), and with the hold turned off it never does. Both limits were found
-failing at 20 and 23 before the start rule and the fill, and the runs at 20
-and 23 have not been made since.
+(``STALL_LIMIT`` 21). An every-message migration reaches its marked point
+within 24 cycles of its start (``FLOOD_CYCLES``), and with the hold turned
+off it never does. Both limits are tight only as far as runs at 20 and 23
+failed on the model before the start rule and the fill, and those runs have
+not been repeated.
 
 The exploration also passes with ``BUDGET_LIMIT`` at 16 and, in a second
-run, with ``BACKLOG_CYCLES`` at 30, so at these sizes no migration costs A
-more than 16 cycles and none with a backlog ends later than 30 cycles after
-its start. Those two runs were stopped after the exploration, before the
-liveness proof, and smaller values were not tried.
+run, with ``BACKLOG_CYCLES`` at 30 (the model has 40), so at these sizes no
+migration costs A more than 16 cycles and none with a backlog ends later
+than 30 cycles after its start. Those two runs were stopped after the
+exploration, so their liveness property was not checked, and smaller values
+were not tried.
 
-With the start rule, a start at the marked point and the runs with a fill,
-the model visited 2,689,827 states, and with the runs with a backlog and the
-cost count it visits 2,717,508 (Runs, below). With
-``START_WAITS_C2`` false it stops at an operation held in C2 that changes
-its path. With that check also left out, it finds no error of book, order,
-path or stall in 2,682,059 states, and only the cover of a start that
-waited for C2 stays unhit. With ``COPY_WAITS_FILL`` false it stops at a
+With ``START_WAITS_C2`` false it stops at an operation held in C2 that changes
+its path. With that check also left out, a run before the runs with a backlog
+found no error of book, order, path or stall, and only the cover of a
+start that waited for C2 stayed unhit. With ``COPY_WAITS_FILL`` false it stops at a
 bind copy that read the row before the fill had written it.
 
 The cost bound does not depend on the queue sizes. It is made of the
@@ -234,7 +227,8 @@ frame rules let either of them slip, none of which grows with the replay or
 issue queue, so the figure of this model is argued to carry to full size.
 The top-level tests measure it there. The check-stage stall bound at 16
 entries without a backlog is not checked here, because 17 parked messages
-are far past what the checker can visit. It follows from the same rules. The queue fills at no more than one entry every two cycles, so it
+are far past what the checker can visit. It follows from the same rules.
+The queue fills at no more than one entry every two cycles, so it
 peaks at the messages parked between the start and the copy write, which
 is the drain (at most eight frames of flight plus the issue-queue entries
 ahead of the copy), the copy's nine-frame hold and the start delay. Under
@@ -453,7 +447,9 @@ Counterexamples and tests
        older than the CLEAR, is taken instead of rejected as DUP_ORDER.
      - ``clear_older_ops``: ADD, then ADD or EXECUTE of the same ID, then
        CLEAR, back to back with the walk running, on the cold path and
-       during a migration.
+       during a migration (listed known for the issue wait of design review
+       R62). ``migr_exec_clear``: an EXECUTE held ahead of its CLEAR while an
+       ADD of another instrument to the same bucket issues first.
    * - migration, ``DRAIN_HOLD`` false
      - Instrument 0 takes every message while it migrates. After the copy
        each tick parks one message and replays one, so the replay queue
