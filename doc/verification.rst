@@ -65,8 +65,9 @@ because the specification gives them no bound from the handshake. The
 windows open at the marker, since the start of a migration cannot be seen
 at the ports, and close at register answers that come several cycles after
 the event, so both classes are wider than the specification's. The share
-tests below 100% and ``migr_queue_backlog`` check the last class. ``migr_target``
-prints it, and its twin ``migr_target_latency``, listed known, checks it.
+tests and ``migr_queue_backlog`` check the last class, and at 100% the
+share test does not require an engine record in it. ``migr_target`` prints it, and its twin ``migr_target_latency``,
+listed known, checks it.
 
 The design starts from random state (``--x-initial unique``), so nothing
 relies on an initial value. A cycle watchdog stops a run at its cap, and
@@ -76,8 +77,8 @@ Tiers
 ~~~~~
 
 The ci tier holds every directed test, every target measurement and the
-first seed of each random test, and ``make ci`` runs it with each unit bench
-in its smallest configuration. The regress tier adds the further seeds, the
+first seed of each random test, and ``make ci`` runs it with the ci tier of
+the unit benches (below). The regress tier adds the further seeds, the
 full sweeps of the steered rescan races, and ``rate_uniform`` and
 ``rate_hot``, which are the latency runs without their latency check.
 ``make regress`` runs both tiers and every bench configuration and seed.
@@ -104,8 +105,8 @@ Unit benches
 Seven units have a bench of their own in ``dv/unit``, each with its own
 reference and its checkers bound. ``dv/unit/run_units.sh`` runs them side by
 side. The ci tier (``make test-unit``, and ``make ci`` through
-``ci-mutants``) runs each in its smallest configuration on the first seed,
-and ``make regress`` runs every configuration and seed that the bench script
+``ci-mutants``) runs each in the configurations and seeds of the table
+below, and ``make regress`` runs every configuration and seed that the bench script
 lists.
 
 .. list-table::
