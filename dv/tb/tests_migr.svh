@@ -2302,7 +2302,7 @@ function automatic void ids_in_bucket(bit [127:0] key, int inst, int target, int
   end
 endfunction
 
-// Design review M4. A migration of x holds an EXECUTE of its order o and then its CLEAR in the
+// Design review R44. A migration of x holds an EXECUTE of its order o and then its CLEAR in the
 // replay queue, while an ADD of y to the bucket of o, sent right behind them, issues ahead of
 // both. The bucket holds o and fifteen orders of k, and in the last two trials the CAM is full
 // as well. In the order of the table the ADD finds o live, so it goes to the CAM or is rejected
