@@ -489,9 +489,10 @@ Counterexamples and tests
 Runs
 ----
 
-The last ``make model`` run, after the margin rules for engine messages of
-B were added to migration_pipe, passed on a machine whose load stood near
-25 on 8 cores. The seconds are wall-clock time of each check:
+``make model`` on the models of commit bae23cf passed. Each check ran on
+two threads within the limit of 300 s (``MODEL_TIME``), and the seconds are
+its wall-clock time. The state counts of the runs that stop at a
+counterexample vary with thread timing.
 
 .. list-table::
    :header-rows: 1
@@ -502,118 +503,57 @@ B were added to migration_pipe, passed on a machine whose load stood near
      - result
    * - migration
      - 3,257,068
-     - 135
+     - 160
      - no error, every cover hit
    * - migration_pipe
      - 3,401,315
-     - 200
+     - 238
      - no error, every cover hit
    * - rescan
      - 1,033,056
-     - 134
-     - no error, every cover hit
-   * - migration_pipe, ``ENGINE_MARGIN`` false
-     - 605,477
-     - 7
-     - counterexample, engine message of B lost two frames
-
-The other nine variants gave their expected counterexamples in the same
-run.
-
-Figures from one run of ``make model`` on the models before the runs with a
-backlog, with the order by age in the migration model, on one core
-(``taskset -c 5``) while other runs used the rest of the machine. It passed,
-and its checks took 744 s in all. The seconds are wall-clock time of each
-check, and the state counts of the runs that stop at a counterexample vary
-with thread timing.
-
-The two migration models with the runs of a backlog and a second marker
-were then run on their own, compiled and run with the options of ``make
-model`` (two threads), on a machine whose load stood near 27 on 8 cores, so
-their seconds are far above what an idle core gives:
-
-.. list-table::
-   :header-rows: 1
-
-   * - model
-     - states
-     - seconds
-     - result
-   * - migration, with the backlog runs
-     - 3,257,068
-     - 314
-     - no error, every cover hit
-   * - migration_pipe, with the backlog runs and the cost count
-     - 2,717,508
-     - 285
-     - no error, every cover hit
-
-A run of ``make model`` on these models in the same conditions passed the
-migration model (3,257,068 states, 258 s) and stopped the cycle model and
-the unchanged rescan model at the time-out of 300 s, so that run failed.
-The rescan model had taken 133 s in the earlier run, which points to the
-load of the machine rather than to the size of the models, but the target
-has not been run again on a quiet machine.
-
-The earlier run:
-
-.. list-table::
-   :header-rows: 1
-
-   * - model
-     - states
-     - seconds
-     - result
-   * - migration
-     - 3,253,600
-     - 198
-     - no error, every cover hit
-   * - migration_pipe
-     - 2,689,827
-     - 171
-     - no error, every cover hit
-   * - rescan
-     - 1,033,056
-     - 133
+     - 153
      - no error, every cover hit
    * - rescan, ``FILL_MOVES_BOUNDARY`` false
-     - 341,608
-     - 30
+     - 350,189
+     - 33
      - counterexample, new order placed in the wrong region
    * - rescan, ``STOP_ON_EMPTIED`` false
-     - 346,658
-     - 36
+     - 344,493
+     - 39
      - counterexample, fill is not the best beyond level
    * - migration, ``PURGE_AT_TABLE`` false
-     - 37,626
-     - 1
+     - 142,297
+     - 3
      - counterexample, order-table outcome differs from stream order
    * - migration, ``DRAIN_HOLD`` false
-     - 3,108,012
-     - 136
+     - 3,111,108
+     - 141
      - counterexample, the liveness property fails
    * - migration, ``START_WAITS_CHECK`` false
-     - 480
+     - 1,439
      - 0
      - counterexample, a held message changes its path
    * - migration, ``COPY_WAITS_FILL`` false
-     - 4,344
+     - 3,670
      - 0
      - counterexample, copy issued before the old path drained
    * - migration_pipe, ``COPY_HOLD`` false
-     - 573,039
-     - 9
+     - 1,242,618
+     - 20
      - counterexample, cold operation saw a stale row
    * - migration_pipe, ``DRAIN_HOLD`` false
-     - 1,561,063
-     - 25
-     - counterexample, marked point or input stall past its bound
+     - 1,043,400
+     - 16
+     - counterexample, marked point past its bound
    * - migration_pipe, ``START_WAITS_C2`` false
-     - 255,844
-     - 3
+     - 460,008
+     - 7
      - counterexample, an operation held in C2 changes its path
    * - migration_pipe, ``COPY_WAITS_FILL`` false
-     - 99,376
-     - 2
+     - 218,592
+     - 3
      - counterexample, copy took a book that had not drained
-
+   * - migration_pipe, ``ENGINE_MARGIN`` false
+     - 569,987
+     - 8
+     - counterexample, engine message of B lost two frames
