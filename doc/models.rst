@@ -428,14 +428,14 @@ Counterexamples and tests
      - ``rescan_modify64``: a rescan in its fill phase with one beyond
        price left, then a MODIFY of that order to a price worse than P just
        ahead of the fill.
-   * - rescan, first run (earlier model)
+   * - rescan, an earlier form of the model
      - A fill has moved P to 59, and the side keeps 80, 70 and 59. The order
        at 59 moves to 60, so level 59 goes and level 60 fills the side. An
        order then moved to 59 is at P but worse than every level of a full
        side.
      - ``rescan_full_side``: rescan with fills, then while fills are still
        due, move the order at P one tick better and another order to P.
-   * - migration, first run
+   * - migration, an earlier form of the model
      - An unbind's copy is still in flight on the cold path when a second
        EPOCH rebinds the instrument. The new bind copy reaches its engine
        first and finds no book in the cold row.
@@ -468,10 +468,25 @@ Counterexamples and tests
        The migration ends, and the operation stays in the queue with no
        migration to release it. With the drain hold nothing is parked once
        the copy has been written, so this variant finds no counterexample
-       now and is no longer run. The rule stays in the model and the RTL.
+       and ``make model`` does not run it. The rule stays in the model and
+       the RTL.
      - ``migr_park_at_copy``: EPOCH binding an instrument with its messages
        every two cycles, swept over the offset between the marker and the
        messages.
+   * - migration, ``START_WAITS_CHECK`` false, and migration_pipe,
+       ``START_WAITS_C2`` false
+     - A migration of i starts while C2 holds a message of i that cannot
+       leave. The message is then parked and shows the new path instead of
+       the one it showed while it waited.
+     - ``migr_rebind``: at the marked point of an unbind, a bind owed from a
+       later marker starts while the drain hold keeps the next message of
+       the instrument in C2. The ob_migr unit bench holds C2 at random.
+   * - migration and migration_pipe, ``COPY_WAITS_FILL`` false
+     - A copy is taken while a fill of its instrument, issued before
+       the start, is still on the old path, so the new path's book lacks
+       the level the fill appended.
+     - ``migr_fill_copy``: migrations started with a fill in flight and
+       the copy waiting for it.
    * - migration_pipe, ``COPY_HOLD`` false
      - The first replay after an unbind copy reads the row RAM before the
        copy has written it and loses the engine's updates.
