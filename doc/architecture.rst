@@ -4,9 +4,9 @@ Balsam-OBB microarchitecture
 The block is one clock domain at 533 MHz (1,876 ps). Messages arrive at most
 one every two cycles, and the issue stage can start one operation per cycle.
 The spare half of the issue capacity carries internal work: the order-table
-walk, the fills of the rescan, and the copies and replays of migrations. After issue every
-path has a fixed latency to its result bus and nothing stalls, so all flow
-control sits ahead of issue.
+walk, the fills of the rescan, and the copies and replays of migrations.
+After issue every path has a fixed latency to its result bus and nothing
+stalls, so all flow control sits ahead of issue.
 
 .. code-block:: text
 
@@ -142,9 +142,9 @@ therefore reaches T1 at the earliest when the earlier one is in T3 with the
 bucket image it writes, and ob_otab forwards that whole image. Every older
 operation of the bank wrote before the read in T0. The CAM is flops and is
 written in T3. It is built from banks of one read row (``OB_WAYS`` entries)
-each, with the lookup, the free search and the row image formed per bank
-and reduced across the banks by balanced trees. The T1 lookup and the free-entry search both see the state
-after the write of the operation in T3.
+each, with the lookup, the free search and the row image formed per bank and
+reduced across the banks by balanced trees. The T1 lookup and the free-entry
+search both see the state after the write of the operation in T3.
 
 The book rows are two phase banks per side, split by ``instrument[0]``.
 ob_cold places the row read in F+2 or F+3, whichever has ``phase`` equal to
@@ -878,24 +878,24 @@ incarnation.
 
 C2 takes the path from the binding table in the cycle the operation leaves
 C2, so an operation behind a copy sees the new binding. While ob_migr parks
-an instrument, its operations leaving C2 take ``park_path``, the path of
-the running migration, and go to the replay queue (``chk_park``). A
-migration does not start in a cycle in which C2 holds an operation of its
-instrument that is not taken (``chk_wait_valid``), because parking would
-change the path that operation shows while it waits. At a marked point the
-held operation's park bit falls and its path stays, since the binding
-already names the new path. A second migration of the same instrument then
-starts in the cycle the held operation leaves, and that operation goes on
-the path of the first one. EPOCH and
-BAD_INSTRUMENT messages always take the cold path and are never parked. An operation reads the
-order table (``OB_OP_USE_OTAB``) when it is an ADD, MODIFY, EXECUTE, CANCEL,
-DELETE or SNAP_LEVEL with no reject from C1 and a non-zero quantity. It
-uses a row (``OB_OP_USE_ROW``) when it is one of these or a CLEAR,
-SNAP_BEGIN or SNAP_END, passes the same test and takes the cold path. The
-TICK reject of C2 is left out of both bits, because the tick product would
-otherwise reach the issue pick in the cycle it is formed (the critical path
-of ``make synth-pnr``). A TICK-rejected message therefore reads its bucket
-and row and passes both as a bubble, as a reject of the order table does.
+an instrument, its operations leaving C2 take ``park_path``, the path of the
+running migration, and go to the replay queue (``chk_park``). A migration
+does not start in a cycle in which C2 holds an operation of its instrument
+that is not taken (``chk_wait_valid``), because parking would change the
+path that operation shows while it waits. At a marked point the held
+operation's park bit falls and its path stays, since the binding already
+names the new path. A second migration of the same instrument then starts in
+the cycle the held operation leaves, and that operation goes on the path of
+the first one. EPOCH and BAD_INSTRUMENT messages always take the cold path
+and are never parked. An operation reads the order table
+(``OB_OP_USE_OTAB``) when it is an ADD, MODIFY, EXECUTE, CANCEL, DELETE or
+SNAP_LEVEL with no reject from C1 and a non-zero quantity. It uses a row
+(``OB_OP_USE_ROW``) when it is one of these or a CLEAR, SNAP_BEGIN or
+SNAP_END, passes the same test and takes the cold path. The TICK reject of
+C2 is left out of both bits, because the tick product would otherwise reach
+the issue pick in the cycle it is formed (the critical path of ``make
+synth-pnr``). A TICK-rejected message therefore reads its bucket and row and
+passes both as a bubble, as a reject of the order table does.
 
 Order table
 -----------
@@ -1024,35 +1024,35 @@ directory and instrument state, and follows a retirement while a CLEAR waits
 in C1, because C0 makes no other read while C1 is held.
 
 Every instrument with dead incarnations is pending or in the table, and
-every entry retires one lap after allocation. With n instruments pending,
-an instrument gets an entry within about ``ceil(n/16)`` laps, and its
-``base`` moves one lap later. Only the wrap wait remains, for the eighth CLEAR of one instrument
-within that time.
+every entry retires one lap after allocation. With n instruments pending, an
+instrument gets an entry within about ``ceil(n/16)`` laps, and its ``base``
+moves one lap later. Only the wrap wait remains, for the eighth CLEAR of one
+instrument within that time.
 
 Book rows
 ---------
 
 Each side row is 64 levels of 80 bits split over 16 RAM banks of 320 bits,
-and each side state is 105 bits beside it. One side datapath, ob_side, acts on
-the side named by the decision for LEVEL-kind messages. Every cell compares
-the sub and add prices in A1. A sorted row packed from cell 0 makes the
-valid vector and the two better-than vectors thermometer codes, so A1
+and each side state is 105 bits beside it. One side datapath, ob_side, acts
+on the side named by the decision for LEVEL-kind messages. Every cell
+compares the sub and add prices in A1. A sorted row packed from cell 0 makes
+the valid vector and the two better-than vectors thermometer codes, so A1
 registers the vectors themselves, and every rank test of A2 (shift select,
 published or not, refill of the last published index) is a single vector
 bit. A2 applies the two update units and the shift, and ob_rank gives the
 binary level indices of the change records and the kept depth beside them,
 off the row path. ob_rank is the pipelined binary-tree ranker of
 Concentrator Construction 2 in section 4.1 of the same paper, made bit
-parallel, with a register stage wherever the instance asks for one. MODIFY at a new price
-is a sub at the old level and an add at the new one in the same pass, with
-the add placed against the row after the sub. MODIFY at the same price is
-done in the sub unit alone, which takes the old quantity off and adds the
-new one. The other side passes through unchanged. ob_cold handles a CLEAR or
-SNAP_BEGIN itself by writing both rows empty and clearing both side states
-except ``OB_SIDE_PSTALE``. Every cold message that uses a row writes its
-side states back, and row data only for the side it changed (both for a
-clear). An unbind copy writes both rows and side states, and a bind copy
-writes nothing.
+parallel, with a register stage wherever the instance asks for one. MODIFY
+at a new price is a sub at the old level and an add at the new one in the
+same pass, with the add placed against the row after the sub. MODIFY at the
+same price is done in the sub unit alone, which takes the old quantity off
+and adds the new one. The other side passes through unchanged. ob_cold
+handles a CLEAR or SNAP_BEGIN itself by writing both rows empty and clearing
+both side states except ``OB_SIDE_PSTALE``. Every cold message that uses a
+row writes its side states back, and row data only for the side it changed
+(both for a clear). An unbind copy writes both rows and side states, and a
+bind copy writes nothing.
 
 The m_bbo record is produced when the BBO state after the operation differs
 from the one before it, with the stale bit before it taken from the
@@ -1495,15 +1495,15 @@ waiting in the buffer.
 Two cuts keep the array's update chain short. The next slot of the head
 visit is picked one cycle ahead, from the mask the head will hold, and its
 key and quantity are registered with the pick, so the array reads its add
-key from a register. The fill is left out of
-the choice, because it is known only late in B0 from the report buses. The
-collect queue offers the change or the slot in every cycle, the array forms
-its update without the fill, and a fill selects the array moved up by one
-entry at the array's registers instead. The offered update then stays in
-the queue for the next cycle, so every update meets the array in the same
-cycle as when the fill took part in the choice. A visit is taken from the walk only while the buffer
-and the visits in flight leave it an entry and no change waits, which bounds
-the change queue by the slots of two visits.
+key from a register. The fill is left out of the choice, because it is known
+only late in B0 from the report buses. The collect queue offers the change
+or the slot in every cycle, the array forms its update without the fill, and
+a fill selects the array moved up by one entry at the array's registers
+instead. The offered update then stays in the queue for the next cycle, so
+every update meets the array in the same cycle as when the fill took part in
+the choice. A visit is taken from the walk only while the buffer and the
+visits in flight leave it an entry and no change waits, which bounds the
+change queue by the slots of two visits.
 
 Refill array
 ~~~~~~~~~~~~

@@ -535,10 +535,10 @@ is stated in the test list.
        with the list change that made it owed and check the order at every
        start. The migration model starts moves in the same order.
      - ob_migr unit bench (directed toggles of the request of a bound
-       instrument during its own migrations at eight offsets, each checking that the older
-       bind starts before the later unbind, and random markers), ob_migr
-       checker (``a_start_order``), ``make model`` (cover of a bind owed
-       from an earlier marker ahead of a later unbind)
+       instrument during its own migrations at eight offsets, each checking
+       that the older bind starts before the later unbind, and random
+       markers), ob_migr checker (``a_start_order``), ``make model`` (cover
+       of a bind owed from an earlier marker ahead of a later unbind)
    * - R49
      - Every message is on i at the rated input. A drain hold of i leaves
        13 to 16 messages of i in the FIFO. The input then pauses until

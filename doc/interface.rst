@@ -863,11 +863,11 @@ place among the records of its instrument, that epoch is placed against the
 markers like its neighbours: it was put in force by a marker no earlier than
 the one in force for the record of the instrument ahead of it on
 ``m_depth``, and no later than the one in force for the record behind it.
-Its type, reason, channel and sequence are zero. Change 1 is an insert at index k of the
-appended level when its kept index k is below 32, and the record has no
-change otherwise. Changes 0 and 2 are none. A fill that finds the side
-keeping 64 levels, or has no level to append, appends nothing and produces
-no record.
+Its type, reason, channel and sequence are zero. Change 1 is an insert at
+index k of the appended level when its kept index k is below 32, and the
+record has no change otherwise. Changes 0 and 2 are none. A fill that finds
+the side keeping 64 levels, or has no level to append, appends nothing and
+produces no record.
 
 m_bbo record
 ~~~~~~~~~~~~
@@ -923,34 +923,35 @@ m_bbo record
 
 Other bits are zero. The BBO state of an instrument is the fields from bit
 36 to bit 41 and from bit 80 to bit 207. After reset and book reset every
-instrument's last published BBO state is all zero. An accepted message
-or a fill produces an ``m_bbo`` record exactly when the BBO state after it
+instrument's last published BBO state is all zero. An accepted message or a
+fill produces an ``m_bbo`` record exactly when the BBO state after it
 differs from the last published BBO state of its instrument, which then
 becomes the new one. The record of a fill has the epoch of its FILL record
 and zero channel and sequence. Its stale bit is that of the last published
-BBO state of its instrument, and it is set when the fill faults a side. Rejected messages produce none. A gap therefore produces no burst of
+BBO state of its instrument, and it is set when the fill faults a side.
+Rejected messages produce none. A gap therefore produces no burst of
 records, and the other instruments of the channel show stale on their next
 record.
 
 BBO read port
 ~~~~~~~~~~~~~
 
-A request in cycle t (``s_bbo_rd_valid`` high) returns
-``m_bbo_rd_valid`` high in cycle t+2 with ``m_bbo_rd_data`` in the m_bbo
-layout. The answer is the last ``m_bbo`` record of the instrument that was
-queued for output before cycle t, so bid and ask always come from one update.
-A record is queued no later than the cycle in which ``m_bbo`` first
-presents it, so the port can show a record that ``m_bbo`` has not presented
-yet. A request that meets the queuing of a record of the same instrument in
-cycle t returns the older record, also when that record is presented in
-cycle t, and otherwise never one older than the last record presented. The stale bit of the answer
+A request in cycle t (``s_bbo_rd_valid`` high) returns ``m_bbo_rd_valid``
+high in cycle t+2 with ``m_bbo_rd_data`` in the m_bbo layout. The answer is
+the last ``m_bbo`` record of the instrument that was queued for output
+before cycle t, so bid and ask always come from one update. A record is
+queued no later than the cycle in which ``m_bbo`` first presents it, so the
+port can show a record that ``m_bbo`` has not presented yet. A request that
+meets the queuing of a record of the same instrument in cycle t returns the
+older record, also when that record is presented in cycle t, and otherwise
+never one older than the last record presented. The stale bit of the answer
 is the record's stale bit, ORed with the instrument's live stale state
 (stale or snapshot open) in cycle t+1, which is set as soon as a gap, a
-DISABLED reject or a SNAP_BEGIN is checked, ahead of the records. An instrument with no record
-since reset reads as all zero except instrument, and an instrument at or
-above 2,048 reads as all zero. A request made in a cycle where ``rst_n``
-is low or BOOK_RESET is held gets no answer, and ``m_bbo_rd_valid`` is low
-two cycles later.
+DISABLED reject or a SNAP_BEGIN is checked, ahead of the records. An
+instrument with no record since reset reads as all zero except instrument,
+and an instrument at or above 2,048 reads as all zero. A request made in a
+cycle where ``rst_n`` is low or BOOK_RESET is held gets no answer, and
+``m_bbo_rd_valid`` is low two cycles later.
 
 During the init walk that follows, the BBO table can still hold records
 from before the reset, and the walk clears its entries in ascending order,
@@ -991,9 +992,9 @@ behind n others are therefore free for everyone within about ceil(n/16) + 1
 passes.
 
 A way is free for a new order when it holds no live order and no removed
-order of another instrument whose way is still held. An ADD or SNAP_LEVEL takes a
-free way of its bucket if there is one, and otherwise a free CAM entry. With
-neither, it is rejected with TABLE_FULL.
+order of another instrument whose way is still held. An ADD or SNAP_LEVEL
+takes a free way of its bucket if there is one, and otherwise a free CAM
+entry. With neither, it is rejected with TABLE_FULL.
 
 A way of another instrument's removed order that the walk has taken up but
 not yet freed counts as free or as held, so while the bucket has such ways

@@ -94,14 +94,14 @@ ownership of the book they reach, and the other runs check stream order.
 With the hold turned off the queue never empties, because each tick parks
 one message and replays at most one, and the liveness property fails.
 
-Two kinds of every-message run cover a backlog at the marker. In one the issue queue of instrument 0 is full at the marker with
-operations checked before it on the old path, as a FIFO backlog at the
-rated input leaves it (design review R42 and R49). In both kinds the
-stream may carry a second marker that moves instrument 0 back, at any
-tick, so the second migration can be owed while the first runs or start at
-its marked point, and the flood lasts until the marked point that leaves
-no move owed. The liveness property then asks that the backlog drains and
-both migrations end.
+Two kinds of every-message run cover a backlog at the marker. In one the
+issue queue of instrument 0 is full at the marker with operations checked
+before it on the old path, as a FIFO backlog at the rated input leaves it
+(design review R42 and R49). In both kinds the stream may carry a second
+marker that moves instrument 0 back, at any tick, so the second migration
+can be owed while the first runs or start at its marked point, and the flood
+lasts until the marked point that leaves no move owed. The liveness property
+then asks that the backlog drains and both migrations end.
 
 Left out: timing and credits, the walk's lap (a dead slot may be freed at
 any time and a purge entry retires once no slot or operation holds its
@@ -184,10 +184,10 @@ waiting, because in the six-message runs it would mostly count cycles in
 which A has nothing to issue, and it took that run from 2.7 to 4.8 million
 states. ``BUDGET_LIMIT`` is the specification's 32.
 
-The every-message run also runs with a backlog: a beat of A waits behind
-the FIFO head in every cycle, so C0 takes one every cycle, as it does from
-a FIFO of any depth, and the markers come at most four beats of A apart
-as in the other every-message run. The replay queue then fills before the copy is
+The every-message run also runs with a backlog: a beat of A waits behind the
+FIFO head in every cycle, so C0 takes one every cycle, as it does from a
+FIFO of any depth, and the markers come at most four beats of A apart as in
+the other every-message run. The replay queue then fills before the copy is
 written, and the check-stage stall of these runs is not held to
 ``STALL_LIMIT`` but covered when it passes it, while the cost stays within
 ``BUDGET_LIMIT`` and the marked point within ``BACKLOG_CYCLES`` of the
@@ -214,11 +214,11 @@ than 30 cycles after its start. Those two runs were stopped after the
 exploration, so their liveness property was not checked, and smaller values
 were not tried.
 
-With ``START_WAITS_C2`` false it stops at an operation held in C2 that changes
-its path. With that check also left out, a run before the runs with a backlog
-found no error of book, order, path or stall, and only the cover of a
-start that waited for C2 stayed unhit. With ``COPY_WAITS_FILL`` false it stops at a
-bind copy that read the row before the fill had written it.
+With ``START_WAITS_C2`` false it stops at an operation held in C2 that
+changes its path. With that check also left out, a run before the runs with
+a backlog found no error of book, order, path or stall, and only the cover
+of a start that waited for C2 stayed unhit. With ``COPY_WAITS_FILL`` false
+it stops at a bind copy that read the row before the fill had written it.
 
 The cost bound does not depend on the queue sizes. It is made of the
 copy's nine-frame clearance behind the last old-path operation of A, the

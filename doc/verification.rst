@@ -16,9 +16,9 @@ Testbench
 The testbench (``dv/tb``) is plain SystemVerilog classes and tasks, built
 with Verilator. ``tb_top`` holds the design, a feed-handler driver, a risk
 gate and the monitors, and each test is one task in ``tb_tests.svh`` or
-one of the ``tests_*.svh`` files. The test list ``dv/tb/tests.txt`` gives every run with its seed, its
-cycle cap and its tier, and marks a run that is known to fail with its
-reason.
+one of the ``tests_*.svh`` files. The test list ``dv/tb/tests.txt`` gives
+every run with its seed, its cycle cap and its tier, and marks a run that
+is known to fail with its reason.
 
 * The feed driver sends beats from a queue at a spacing the test sets, with
   bursts, gaps in the channel sequence, reserved types and ``tlast`` low.
@@ -60,14 +60,14 @@ a migration and the messages behind them from those limits:
   up to the next ``FIFO_LEVEL`` read of zero;
 * every other record, checked against the limit of its path.
 
-The held, behind and above-rate classes are printed and not checked,
-because the specification gives them no bound from the handshake. The
-windows open at the marker, since the start of a migration cannot be seen
-at the ports, and close at register answers that come several cycles after
-the event, so both classes are wider than the specification's. The share
-tests and ``migr_queue_backlog`` check the last class, and at 100% the
-share test does not require an engine record in it. ``migr_target`` prints it, and its twin ``migr_target_latency``,
-listed known, checks it.
+The held, behind and above-rate classes are printed and not checked, because
+the specification gives them no bound from the handshake. The windows open
+at the marker, since the start of a migration cannot be seen at the ports,
+and close at register answers that come several cycles after the event, so
+both classes are wider than the specification's. The share tests and
+``migr_queue_backlog`` check the last class, and at 100% the share test does
+not require an engine record in it. ``migr_target`` prints it, and its twin
+``migr_target_latency``, listed known, checks it.
 
 The design starts from random state (``--x-initial unique``), so nothing
 relies on an initial value. A cycle watchdog stops a run at its cap, and
@@ -106,8 +106,8 @@ Seven units have a bench of their own in ``dv/unit``, each with its own
 reference and its checkers bound. ``dv/unit/run_units.sh`` runs them side by
 side. The ci tier (``make test-unit``, and ``make ci`` through
 ``ci-mutants``) runs each in the configurations and seeds of the table
-below, and ``make regress`` runs every configuration and seed that the bench script
-lists.
+below, and ``make regress`` runs every configuration and seed that the
+bench script lists.
 
 .. list-table::
    :header-rows: 1
@@ -160,9 +160,9 @@ Checkers
 
 The checkers in ``dv/checkers`` (file list ``checkers.f``) are bound into
 the design by a bind statement at the end of each checker file or in
-``ob_binds.sv``, ``ob_hot_binds.sv`` and ``ob_otab_bind.sv``. Each holds concurrent assertions on
-the handshakes, FIFOs and internal buses of its unit, and the book checkers
-hold the invariants of the requirements:
+``ob_binds.sv``, ``ob_hot_binds.sv`` and ``ob_otab_bind.sv``. Each holds
+concurrent assertions on the handshakes, FIFOs and internal buses of its
+unit, and the book checkers hold the invariants of the requirements:
 
 .. list-table::
    :header-rows: 1
@@ -327,11 +327,12 @@ ob_hzd that was taken back (design review R62). That rule failed
 wrote no data, and the known ``migr_target_latency`` wrote none either, so
 142 of the 146 runs count. The ob_hzd row is from commit 06c51b9, whose
 ob_hzd is that of the release, and the total is that of 47a8431. The RAM
-tiles, which the simulation view does not use, and ob_rank, whose only statements are in its excluded constant
-function, have no coverage point. All 59 cover points of the test plan
-were hit, the fewest being ``p_refill_book_reset`` (1),
-``p_fault_beyond_under``, ``p_refill_clear`` and ``p_refill_snap_begin``
-(2 each), ``p_fault_beyond_over`` (4) and ``p_clear_migrating`` (9).
+tiles, which the simulation view does not use, and ob_rank, whose only
+statements are in its excluded constant function, have no coverage point.
+All 59 cover points of the test plan were hit, the fewest being
+``p_refill_book_reset`` (1), ``p_fault_beyond_under``, ``p_refill_clear``
+and ``p_refill_snap_begin`` (2 each), ``p_fault_beyond_over`` (4) and
+``p_clear_migrating`` (9).
 
 .. list-table::
    :header-rows: 1
