@@ -781,6 +781,17 @@ is stated in the test list.
        to its bypass.
      - ``migr_target`` (every window drains), ``fifo_fill``,
        ``fifo_level``, ``rate_hot_latency``
+   * - R65
+     - Three properties that the requirements ask to prove had no proof:
+       quantity conservation between the order table and the levels, no
+       update lost or duplicated by migration and rebuild, and retirement
+       within 40 cycles. The hot engine had no coverage figure.
+     - serious (a required check missing)
+     - Proofs at the formal size that track one message, order or price,
+       each with its SVA twin in a bound checker, and the engines counted in
+       the coverage build. Parts are still not decided or not proved, and
+       the Verification plan (Formal proofs) names them.
+     - ``make formal``, ``make coverage``
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions
