@@ -554,8 +554,8 @@ is stated in the test list.
      - minor (a few cycles over, needs an instrument whose messages lag
        the input)
      - The FIFO condition is gone from the bounds, which rest on the lost
-       issue cycles (R55). The hold of this case reached 47 cycles with an
-       input stall of 0.
+       issue cycles (R55). The check-stage hold of this case can pass 32
+       cycles, and ``migr_queue_backlog`` measures it and the input stall.
      - ``migr_queue_backlog``
    * - R50
      - A hot record reaches the publisher while its one-entry skid holds a
