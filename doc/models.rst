@@ -94,14 +94,15 @@ ownership of the book they reach, and the other runs check stream order.
 With the hold turned off the queue never empties, because each tick parks
 one message and replays at most one, and the liveness property fails.
 
-Two kinds of every-message run cover a backlog at the marker. In one the
-issue queue of instrument 0 is full at the marker with operations checked
-before it on the old path, as a FIFO backlog at the rated input leaves it
-(design review R42 and R49). In both kinds the stream may carry a second
-marker that moves instrument 0 back, at any tick, so the second migration
-can be owed while the first runs or start at its marked point, and the flood
-lasts until the marked point that leaves no move owed. The liveness property
-then asks that the backlog drains and both migrations end.
+The every-message runs come in two kinds, with and without a backlog at the
+marker. With a backlog the issue queue of instrument 0 is full at the marker
+with operations checked before it on the old path, as a FIFO backlog at the
+rated input leaves it (design review R42 and R49). In both kinds the stream
+may carry a second marker that moves instrument 0 back, at any tick, so the
+second migration can be owed while the first runs or start at its marked
+point, and the flood lasts until the marked point that leaves no move owed.
+The liveness property then asks that the backlog drains and both migrations
+end.
 
 Left out: timing and credits, the walk's lap (a dead slot may be freed at
 any time and a purge entry retires once no slot or operation holds its
