@@ -902,8 +902,8 @@ holds its number (``dv/patch_line.py --select``). The lines of one bench
 test share one bench build the same way.
 
 The table below gives each line in short. Its old and new text stand in
-``mutants.tsv``. A test in quotes runs at the top level, and a bench is the
-unit bench of that folder in the configuration that the line names. On
+``mutants.tsv``. A test named alone runs at the top level, and a bench is
+the unit bench of that folder in the configuration that the line names. On
 commit 47a8431 ``make ci`` (``ci-mutants``) killed 28 lines, m11 was proved
 equivalent and m08 was waived, so none survived.
 
