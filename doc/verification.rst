@@ -82,6 +82,10 @@ the unit benches (below). The regress tier adds the further seeds, the
 full sweeps of the steered rescan races, and ``rate_uniform`` and
 ``rate_hot``, which are the latency runs without their latency check.
 ``make regress`` runs both tiers and every bench configuration and seed.
+``make test-migr`` runs ``migr_target`` at the full length of target (c),
+1,000 migrations in each traffic mix (``MIGR_RUNS``), and fails on its own
+log, so the known mark of a test does not hide a failure there. Neither
+runs in CI.
 
 Top-level build
 ~~~~~~~~~~~~~~~
