@@ -21,6 +21,7 @@ dv/checkers/ob_rescan_chk.sv
 dv/checkers/ob_plan_chk.sv
 dv/checkers/ob_wait_chk.sv
 dv/checkers/ob_move_chk.sv
+dv/checkers/ob_copy_chk.sv
 dv/checkers/ob_binds.sv
 dv/checkers/ob_hot_binds.sv
 dv/checkers/ob_otab_bind.sv

@@ -205,6 +205,21 @@ module ob_hot_chk (
   assert property (@(posedge clk) disable iff (off) op_msg || op_fill || op_unbind |-> bound)
   else $error("ob_hot_chk a_hot_op_bound: operation on free engine %0d", engine_id);
 
+  // COPY DATA
+  // A load fills both rows and side states in one cycle, and an unbind
+  // drives out the row the engine holds.
+  a_hot_load_data :
+  assert property (@(posedge clk) disable iff (off)
+      load_here |=> {bid_row, ask_row, bid_state, ask_state} ==
+          $past({load_bid_row, load_ask_row, load_bid_state, load_ask_state}))
+  else $error("ob_hot_chk a_hot_load_data: engine %0d does not hold the book it was loaded with",
+              engine_id);
+
+  a_hot_unload_row :
+  assert property (@(posedge clk) disable iff (off) unload_valid |-> unload_bid_row == bid_row)
+  else $error("ob_hot_chk a_hot_unload_row: engine %0d unloads another bid row than it holds",
+              engine_id);
+
   // RESULT TIMING AND IDLE OUTPUTS
   // A message gives a record, and a fill a record or none.
   a_hot_res_timing :
