@@ -486,6 +486,20 @@ time beside the other targets on eight cores.
      - ``a_move_once``, ``a_move_held``, ``a_move_path``,
        ``a_move_copy_source``, ``a_move_drained``, ``a_move_clear``
      - three faults, below
+   * - ``migr_copy``
+     - ob_cold, ob_hot
+     - a bind copy loads its engine once, in B0+1, with both rows and side
+       states of the cold book as they stood at issue, and writes no row. An
+       unbind copy has its engine answer once, in B0+1, and writes both rows
+       and side states of its instrument once with that engine's book, which
+       they hold at F+8. Nothing else loads an engine or writes the unbind
+       data
+     - smtbmc with bitwuzla, 2 (below)
+     - ``a_copy_load_once``, ``a_copy_load_image``, ``a_hot_load_data``,
+       ``a_copy_bind_no_write``, ``a_copy_unload_once``,
+       ``a_copy_unbind_write``, ``a_copy_unbind_image``,
+       ``a_copy_unbind_data``
+     - ask state loaded from the bid state RAM, below
 
 Retirement within 40 cycles is composed from three pieces: the wait from
 C2 to the issue bus, the fixed latency from issue to the result buses (7
@@ -588,10 +602,8 @@ left to other checks:
   and in simulation ``a_wait_issue``, ``a_replay_drained`` of ob_hzd_chk
   and ``a_migr_bound`` of ob_migr_chk.
 * The copy datapath (every level of both sides moved once between the cold
-  rows and an engine) is not proved. The migration Murphi model moves the
-  book as one unit. In simulation the top-level tests compare every
-  ``m_depth`` and ``m_bbo`` record with the reference model, so a level
-  that a copy loses or doubles shows only once a record of it is published.
+  rows and an engine) is proved by ``migr_copy`` (Migration at the copy
+  datapath), which takes the copy rules proved here as its inputs.
 
 The twin ``ob_move_chk`` is bound to ob_top and runs in every top-level
 test. It keeps every message that leaves C2 as the whole operation, those of
@@ -618,6 +630,129 @@ lemma:
   ``h_replay``;
 * the marked point reached with replays still queued (ob_migr): step 16,
   ``h_replay``.
+
+Migration at the copy datapath
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``migr_copy`` proves the other half of the migration requirement on
+ob_cold and ob_hot wired as in ob_top: a copy moves every level and both
+side states of its book exactly once. The wrapper (``ob_copy_props``) drives
+the issue bus and hands each operation to the book bus four cycles later,
+as ob_otab does (``a_bk_timing`` and ``a_bk_op`` of ob_flow_chk). The
+decisions, the fill data and the operations around the copy are free within
+the input rules below. At the formal size each instrument owns one row bank
+of depth one, so the cold book of an instrument is the one word of its bank,
+and the engine book is the engine's flops. Each book is taken as one image of
+both rows and both side states.
+
+Copies are at least nine frames apart, so the wrapper follows one copy from
+the issue bus to F+8 and records the book it must move as it stands at
+issue: the cold book of its instrument for a bind, the book of its engine
+for an unbind. A write of the instrument's rows landing after the issue
+cycle therefore fails the proof whether or not the copy reads it. The
+properties are these:
+
+* ``p_load_once``: ``load_valid`` is high exactly in B0+1 of a bind copy,
+  and names its engine.
+* ``p_bind_image``: in B0+2 the engine holds the recorded cold book.
+* ``p_bind_no_write``: a bind copy writes no row or side state of its
+  instrument up to F+8.
+* ``p_unload_once``: the engines drive ``unload_valid`` exactly in B0+1 of
+  an unbind copy.
+* ``p_unbind_write``, ``p_unbind_image``: the rows of the instrument are
+  written exactly once between issue and F+8, with both row enables and the
+  recorded engine book, and at F+8 they hold it.
+* ``p_unbind_data``: the unbind data is selected for a row write only in
+  that write.
+
+The side datapaths are replaced by stand-ins (``formal/ob_side_free.v`` for
+ob_side and ``formal/ob_side_lane_free.v`` for ob_side_lane) whose results
+take a free value in every cycle. A lane keeps its valid register, because
+an engine writes its flops when the lane reports a result. This is sound
+because ob_cold places its row writes and forwarding from its own stage
+tags, and the engines write only on a lane result or a load, so free results
+stand for every row the real datapaths can make. The proof therefore holds
+for any book contents.
+
+The properties are inductive together with lemmas that the same run proves.
+They tie the stage registers of ob_cold, ob_cold_rows, the RAM wrappers and
+the engines to the operations in flight (``h_stages``, ``h_row_ports``,
+``h_engines``, ``h_init``), keep the formats, issue rules and book paths of
+the operations in flight (``h_rules``, ``h_paths``, ``h_location``), and
+place the moved book at each stage of the copy (``h_flight``): in the bank
+until the read, in the read data until B0, in the load registers from B0+1
+and in the engine from B0+2 for a bind, and in the engine, the unbind
+registers from B0+2 and the rows after the write for an unbind. The lemmas
+read the units through hierarchical references and have no twin in
+simulation.
+
+Input rules of ``ob_copy_props``, with the assertion that checks each in
+simulation:
+
+* nothing issued before the init walk ends (``a_row_after_init`` of
+  ob_cold_chk);
+* row users of one bank and operations of one instrument never in
+  consecutive frames (``a_iss_row``, ``a_iss_inst_spacing`` of ob_flow_chk);
+* no operation of the instrument in the 8 frames before or after its copy
+  (``a_copy_drained`` and ``a_copy_alone`` of ob_flow_chk, ``a_copy_drained``
+  and ``a_copy_first`` of ob_hzd_chk);
+* copies at least nine frames apart (``a_copy_apart`` of ob_copy_chk);
+* the operation formats of ob_migr, ob_rescan, ob_hzd and ob_check
+  (``a_copy_fields``, ``a_fill_fields``, ``a_walk_format``,
+  ``a_hot_no_row``);
+* every message that uses a row or an engine on the path of its book, and
+  every fill too (``a_move_path`` of ob_move_chk, ``a_chk_path`` of
+  ob_ingress_chk, ``a_copy_fill_path`` of ob_copy_chk), and every other
+  message on the cold path without a row (``a_chk_path`` and
+  ``a_chk_reject_unused`` of ob_ingress_chk, and the row types of ob_check
+  for EPOCH);
+* a bind copy of a cold book to a free engine, and an unbind copy from the
+  engine that holds the book (``a_move_copy_source``).
+
+The book reset comes in the first cycle only, as in ``migr_issue``, so a
+reset in the middle of a copy is not covered. That is a limit of the proof,
+not a rule of a neighbour.
+
+Two attempts came before the one in the repository. k-induction in smtbmc
+with yices at depth 17, on the real side datapaths and without lemmas,
+passed its base case in 54 s and was stopped after about six minutes in the
+induction, 13 steps in. With the stand-ins and still without lemmas the
+induction passed 14 steps and then waited on the solver for ten minutes,
+and abc pdr on the same wrapper reached frame 12 after about 700 s of CPU
+without converging. Both were stopped. With the lemmas the induction closes
+at depth 2, where yices had not finished after five minutes and bitwuzla
+decides it. ``make formal-migr_copy`` reports 52 s of CPU for the whole
+run on commit e8b48fd, within the budget of a proof in ``FORMAL_PROOFS``.
+
+The wrapper also carries four covers, which a run by hand in cover mode
+(smtbmc with yices, depth 30) reaches: a bind copy checked in B0+2 at step
+9, an operation of its instrument on the engine at step 12, an unbind copy
+checked at F+8 at step 20, and a row operation of its instrument on the
+cold path at step 21.
+
+The twin ``ob_copy_chk`` is bound to ob_top by its own file and runs in
+every top-level test. It keeps the last rows and side states written for
+each instrument at the row ports of ob_cold, follows each copy from the
+issue bus, and checks the load data, the number of row writes and their data
+against the book the copy must move. The engines are verilated as a library
+apart from the top, so the checker cannot read their flops. It takes the
+engine book of an unbind from the unload bus, and ob_hot_chk checks inside
+each engine that the flops hold the loaded book in the cycle after a load
+(``a_hot_load_data``) and that the unloaded bid row is the one held
+(``a_hot_unload_row``). The ask row and side states of an unload are
+compared with the flops only in the proof. ``a_copy_apart`` and
+``a_copy_fill_path`` check two of the input rules above.
+
+Two faults were planted by hand, each as one line in a copy of the RTL:
+
+* the ask side state of a bind loaded from the bid state RAM of the bank
+  (ob_cold): the proof fails in its induction step at ``h_flight``, and a
+  cover of ``p_bind_image`` failing, run in cover mode on the same copy
+  (smtbmc with yices), reaches it from the reset at step 18 and at no
+  earlier step;
+* the ask side state left out of the load (ob_hot_engine): a bounded run
+  (smtbmc with yices, depth 12) fails ``p_bind_image`` and ``h_flight`` at
+  step 9.
 
 Quantity conservation
 ~~~~~~~~~~~~~~~~~~~~~
