@@ -323,20 +323,21 @@ module ob_copy_props (
   function automatic logic well_formed(input logic [`OB_OP_W-1:0] op);
     logic [3:0] path;
     logic [1:0] kind;
+    logic uses_row;
+    logic uses_table;
+    logic copy_type;
     path = op[`OB_OP_PATH];
     kind = op[`OB_OP_KIND];
+    uses_row = op[`OB_OP_USE_ROW];
+    uses_table = op[`OB_OP_USE_OTAB];
+    copy_type = op[`OB_OP_TYPE] == `OB_COPY_BIND || op[`OB_OP_TYPE] == `OB_COPY_UNBIND;
     if (path > 4'(Engines)) well_formed = 1'b0;
-    else if (op[`OB_OP_IS_MSG]) well_formed = path == `OB_PATH_COLD || !op[`OB_OP_USE_ROW];
-    else if (kind == `OB_K_WALK) well_formed = op[`OB_OP_USE_OTAB] && !op[`OB_OP_USE_ROW];
+    else if (op[`OB_OP_IS_MSG]) well_formed = path == `OB_PATH_COLD || !uses_row;
+    else if (kind == `OB_K_WALK) well_formed = uses_table && !uses_row;
     else if (kind == `OB_K_COPY)
-      well_formed = op[`OB_OP_USE_ROW] && !op[`OB_OP_USE_OTAB] && path != `OB_PATH_COLD && in_range(
-          op
-      ) && (op[`OB_OP_TYPE] == `OB_COPY_BIND || op[`OB_OP_TYPE] == `OB_COPY_UNBIND);
+      well_formed = uses_row && !uses_table && path != `OB_PATH_COLD && in_range(op) && copy_type;
     else if (kind == `OB_K_FILL)
-      well_formed = !op[`OB_OP_USE_OTAB] && op[`OB_OP_USE_ROW] == (path == `OB_PATH_COLD) &&
-          in_range(
-          op
-      );
+      well_formed = !uses_table && uses_row == (path == `OB_PATH_COLD) && in_range(op);
     else well_formed = 1'b0;
   endfunction
 
@@ -349,13 +350,13 @@ module ob_copy_props (
   // messages are rejects and markers that pass the cold path without a row.
   // A bind copy takes a cold book to a free engine, and an unbind copy
   // takes a book from its own engine (a_move_copy_source of ob_move_chk).
-  assume property (@(posedge clk) !(iss_msg && (iss_op[`OB_OP_USE_ROW] || !iss_cold)) || (in_range(
-      iss_op
-  ) && iss_path == location[iss_index]));
-  assume property (@(posedge clk) !iss_fill || iss_path == location[iss_index]);
-  assume property (@(posedge clk) idle || !iss_copy || (is_bind(
-      iss_op
-  ) ? (location[iss_index] == `OB_PATH_COLD && engine_free) : location[iss_index] == iss_path));
+  wire book_path = iss_path == location[iss_index];
+  wire uses_book = iss_msg && (iss_op[`OB_OP_USE_ROW] || !iss_cold);
+  wire bind_source = location[iss_index] == `OB_PATH_COLD && engine_free;
+
+  assume property (@(posedge clk) !uses_book || (in_range(iss_op) && book_path));
+  assume property (@(posedge clk) !iss_fill || book_path);
+  assume property (@(posedge clk) idle || !iss_copy || (is_bind(iss_op) ? bind_source : book_path));
 
   // TRACKED COPY
   // Copies are at least nine frames apart, so one is followed at a time
@@ -510,6 +511,9 @@ module ob_copy_props (
     logic write_b2;
     logic write_b3;
     logic write_here;
+    logic unbind_here;
+    logic bid_here;
+    logic ask_here;
     then_phase = phase ^ delay[0];
     read_f2 = user_at[delay] && then_phase == bank_at[delay];
     read_f3 = user_at[delay+1] && then_phase == bank_at[delay+1];
@@ -517,12 +521,10 @@ module ob_copy_props (
     write_b2 = writer_at[4+delay] && then_phase != bank_at[4+delay];
     write_b3 = writer_at[5+delay] && then_phase != bank_at[5+delay];
     write_here = write_b2 ? bank_at[4+delay] == bank : (write_b3 && bank_at[5+delay] == bank);
-    port_request = {
-      read_here,
-      write_here && (write_b2 ? (bid_mod_b2 || unbind_at[4+delay]) : (bid_mod_b3 || unbind_at[5+delay])),
-      write_here && (write_b2 ? (ask_mod_b2 || unbind_at[4+delay]) : (ask_mod_b3 || unbind_at[5+delay])),
-      write_here
-    };
+    unbind_here = write_b2 ? unbind_at[4+delay] : unbind_at[5+delay];
+    bid_here = write_here && (unbind_here || (write_b2 ? bid_mod_b2 : bid_mod_b3));
+    ask_here = write_here && (unbind_here || (write_b2 ? ask_mod_b2 : ask_mod_b3));
+    port_request = {read_here, bid_here, ask_here, write_here};
   endfunction
 
   // Port controls of a bank as {bid enable, bid write, ask enable, ask
@@ -543,26 +545,19 @@ module ob_copy_props (
   logic [1:0][5:0] slice_regs;
   logic [1:0][5:0] ram_regs;
 
+  wire [3:0] mods_b1 = {
+    u_cold.b1_mod_bid_reg, u_cold.b1_mod_ask_reg, u_cold.b2_mod_bid_reg, u_cold.b2_mod_ask_reg
+  };
+  wire [3:0] mods_b2 = {
+    u_cold.b2_mod_bid_reg, u_cold.b2_mod_ask_reg, u_cold.b3_mod_bid_reg, u_cold.b3_mod_ask_reg
+  };
+
   always @(*) begin
     for (int b = 0; b < 2; b++) begin
-      slice_expect[b] = port_controls(
-        port_request(
-          1,
-          b[0],
-          u_cold.b1_mod_bid_reg,
-          u_cold.b1_mod_ask_reg,
-          u_cold.b2_mod_bid_reg,
-          u_cold.b2_mod_ask_reg)
-      );
-      ram_expect[b] = port_controls(
-        port_request(
-          2,
-          b[0],
-          u_cold.b2_mod_bid_reg,
-          u_cold.b2_mod_ask_reg,
-          u_cold.b3_mod_bid_reg,
-          u_cold.b3_mod_ask_reg)
-      );
+      slice_expect[b] =
+          port_controls(port_request(1, b[0], mods_b1[3], mods_b1[2], mods_b1[1], mods_b1[0]));
+      ram_expect[b] =
+          port_controls(port_request(2, b[0], mods_b2[3], mods_b2[2], mods_b2[1], mods_b2[0]));
     end
   end
 
@@ -600,25 +595,51 @@ module ob_copy_props (
   };
 
   // The ask state RAM takes the controls of the bid state RAM.
-  wire state_rams_agree =
-      u_cold.u_rows.g_bank[0].u_ask_state.g_ahead.en_reg == u_cold.u_rows.g_bank[0].u_bid_state.g_ahead.en_reg &&
-      u_cold.u_rows.g_bank[0].u_ask_state.g_ahead.we_reg == u_cold.u_rows.g_bank[0].u_bid_state.g_ahead.we_reg &&
-      u_cold.u_rows.g_bank[1].u_ask_state.g_ahead.en_reg == u_cold.u_rows.g_bank[1].u_bid_state.g_ahead.en_reg &&
-      u_cold.u_rows.g_bank[1].u_ask_state.g_ahead.we_reg == u_cold.u_rows.g_bank[1].u_bid_state.g_ahead.we_reg;
+  wire [3:0] ask_state_ports = {
+    u_cold.u_rows.g_bank[0].u_ask_state.g_ahead.en_reg,
+    u_cold.u_rows.g_bank[0].u_ask_state.g_ahead.we_reg,
+    u_cold.u_rows.g_bank[1].u_ask_state.g_ahead.en_reg,
+    u_cold.u_rows.g_bank[1].u_ask_state.g_ahead.we_reg
+  };
+  wire [3:0] bid_state_ports = {
+    u_cold.u_rows.g_bank[0].u_bid_state.g_ahead.en_reg,
+    u_cold.u_rows.g_bank[0].u_bid_state.g_ahead.we_reg,
+    u_cold.u_rows.g_bank[1].u_bid_state.g_ahead.en_reg,
+    u_cold.u_rows.g_bank[1].u_bid_state.g_ahead.we_reg
+  };
+  wire state_rams_agree = ask_state_ports == bid_state_ports;
+
+  wire [7:1] use_regs = {
+    u_cold.b3_use_reg,
+    u_cold.b2_use_reg,
+    u_cold.b1_use_reg,
+    1'b0,
+    u_cold.f3_use_reg,
+    u_cold.f2_use_reg,
+    u_cold.f1_use_reg
+  };
+  wire [7:1] bank_regs = {
+    u_cold.b3_inst_reg,
+    u_cold.b2_inst_reg,
+    u_cold.b1_inst_reg,
+    1'b0,
+    u_cold.f3_inst_reg,
+    u_cold.f2_inst_reg,
+    u_cold.f1_inst_reg
+  };
+  wire [7:1] users = {user_at[7:5], 1'b0, user_at[3:1]};
+  wire [7:1] user_banks = {bank_at[7:5], 1'b0, bank_at[3:1]};
+  wire write_b2_due = writer_at[6] && bank_at[6] != phase;
+  wire write_b3_due = writer_at[7] && bank_at[7] != phase;
 
   h_stages :
   assert property (@(posedge clk)
-      idle || u_cold.f1_use_reg == user_at[1] && u_cold.f2_use_reg == user_at[2] &&
-      u_cold.f3_use_reg == user_at[3] && (!user_at[1] || u_cold.f1_inst_reg == bank_at[1]) &&
-      (!user_at[2] || u_cold.f2_inst_reg == bank_at[2]) && (!user_at[3] || u_cold.f3_inst_reg == bank_at[3]) &&
-      u_cold.b1_use_reg == user_at[5] && u_cold.b2_use_reg == user_at[6] &&
-      u_cold.b3_use_reg == user_at[7] && u_cold.b1_write_reg == writer_at[5] &&
-      u_cold.b2_write_reg == writer_at[6] && u_cold.b1_unbind_reg == unbind_at[5] &&
-      u_cold.b2_unbind_reg == unbind_at[6] && (!user_at[5] || u_cold.b1_inst_reg == bank_at[5]) &&
-      (!user_at[6] || u_cold.b2_inst_reg == bank_at[6]) && (!user_at[7] || u_cold.b3_inst_reg == bank_at[7]) &&
-      u_cold.write_b2_reg == (writer_at[6] && bank_at[6] != phase) &&
-      u_cold.write_unbind_reg == ((writer_at[6] && bank_at[6] != phase) ? unbind_at[6] :
-                                  (writer_at[7] && bank_at[7] != phase && unbind_at[7])));
+      idle || (use_regs == users && ((bank_regs ^ user_banks) & users) == '0 &&
+               u_cold.b1_write_reg == writer_at[5] && u_cold.b2_write_reg == writer_at[6] &&
+               u_cold.b1_unbind_reg == unbind_at[5] && u_cold.b2_unbind_reg == unbind_at[6] &&
+               u_cold.write_b2_reg == write_b2_due &&
+               u_cold.write_unbind_reg == (write_b2_due ? unbind_at[6] :
+                                           (write_b3_due && unbind_at[7]))));
 
   h_row_ports :
   assert property (@(posedge clk)
@@ -651,13 +672,13 @@ module ob_copy_props (
     wire ask_act = u_hot.g_engine[e].u_engine.u_ask.valid_reg;
     wire unload = u_hot.g_engine[e].u_engine.unload_valid;
 
-    assign engines_kept[e] = msg == engine_op(
-        5, e, 1'b1
-    ) && fill == engine_op(
-        5, e, 1'b0
-    ) && (!accept || msg) && (!clear || accept) && (!bid_act || accept || fill) &&
-        (!ask_act || accept || fill) &&
-        unload == (unbind_at[5] && stage_op[5][`OB_OP_PATH] == 4'(e + 1));
+    wire msg_due = engine_op(5, e, 1'b1);
+    wire fill_due = engine_op(5, e, 1'b0);
+    wire unload_due = unbind_at[5] && stage_op[5][`OB_OP_PATH] == 4'(e + 1);
+
+    assign engines_kept[e] = msg == msg_due && fill == fill_due && (!accept || msg) &&
+        (!clear || accept) && (!bid_act || accept || fill) && (!ask_act || accept || fill) &&
+        unload == unload_due;
   end
 
   h_engines :
@@ -667,28 +688,28 @@ module ob_copy_props (
   // issued under.
   logic rules_kept;
   always @(*) begin
+    logic [`OB_OP_W-1:0] op;
+    logic [`OB_OP_W-1:0] next;
     rules_kept = 1'b1;
     for (int k = 1; k <= Stages; k++) begin
-      if (stage_valid[k] && !well_formed(stage_op[k])) rules_kept = 1'b0;
+      op = stage_op[k];
+      if (stage_valid[k] && !well_formed(op)) rules_kept = 1'b0;
       if (k < Stages && stage_valid[k] && stage_valid[k+1]) begin
-        if (stage_op[k][`OB_OP_USE_ROW] && stage_op[k+1][`OB_OP_USE_ROW] &&
-            stage_op[k][InstLsb] == stage_op[k+1][InstLsb])
+        next = stage_op[k+1];
+        if (op[`OB_OP_USE_ROW] && next[`OB_OP_USE_ROW] && op[InstLsb] == next[InstLsb])
           rules_kept = 1'b0;
-        if (is_owner(
-                stage_op[k]
-            ) && is_owner(
-                stage_op[k+1]
-            ) && stage_op[k][`OB_OP_INST] == stage_op[k+1][`OB_OP_INST])
+        if (is_owner(op) && is_owner(next) && op[`OB_OP_INST] == next[`OB_OP_INST])
           rules_kept = 1'b0;
       end
       for (int j = 1; j <= Stages; j++) begin
+        next = stage_op[j];
         if (j != k && stage_valid[k] && stage_valid[j] && is_copy(
-                stage_op[k]
+                op
             ) && (is_copy(
-                stage_op[j]
+                next
             ) || (is_owner(
-                stage_op[j]
-            ) && stage_op[j][`OB_OP_INST] == stage_op[k][`OB_OP_INST])))
+                next
+            ) && next[`OB_OP_INST] == op[`OB_OP_INST])))
           rules_kept = 1'b0;
       end
     end
