@@ -655,13 +655,13 @@ properties are these:
 * ``p_load_once``: ``load_valid`` is high exactly in B0+1 of a bind copy,
   and names its engine.
 * ``p_bind_image``: in B0+2 the engine holds the recorded cold book.
-* ``p_bind_no_write``: a bind copy writes no row or side state of its
-  instrument up to F+8.
+* ``p_bind_no_write``: no row or side state of the instrument is written
+  from F+1 to F+7 of a bind copy.
 * ``p_unload_once``: the engines drive ``unload_valid`` exactly in B0+1 of
   an unbind copy.
 * ``p_unbind_write``, ``p_unbind_image``: the rows of the instrument are
-  written exactly once between issue and F+8, with both row enables and the
-  recorded engine book, and at F+8 they hold it.
+  written exactly once from F+1 to F+7 of an unbind copy, with both row
+  enables and the recorded engine book, and at F+8 they hold it.
 * ``p_unbind_data``: the unbind data is selected for a row write only in
   that write.
 
@@ -721,8 +721,8 @@ induction passed 14 steps and then waited on the solver for ten minutes,
 and abc pdr on the same wrapper reached frame 12 after about 700 s of CPU
 without converging. Both were stopped. With the lemmas the induction closes
 at depth 2, where yices had not finished after five minutes and bitwuzla
-decides it. ``make formal-migr_copy`` reports 52 s of CPU for the whole
-run on commit e8b48fd, within the budget of a proof in ``FORMAL_PROOFS``.
+decides it. ``make formal-migr_copy`` reports 74 s of CPU for the whole
+run on commit 2c6fb19, within the budget of a proof in ``FORMAL_PROOFS``.
 
 The wrapper also carries four covers, which a run by hand in cover mode
 (smtbmc with yices, depth 30) reaches: a bind copy checked in B0+2 at step
@@ -741,7 +741,13 @@ each engine that the flops hold the loaded book in the cycle after a load
 (``a_hot_load_data``) and that the unloaded bid row is the one held
 (``a_hot_unload_row``). The ask row and side states of an unload are
 compared with the flops only in the proof. ``a_copy_apart`` and
-``a_copy_fill_path`` check two of the input rules above.
+``a_copy_fill_path`` check two of the input rules above. With the checker
+bound, ``migr_deep_book``, ``migr_all_engines``, ``migr_rebind`` and
+``migr_unbind_replay`` pass on commit a47aa2c, 240 migrations in all. With
+the first planted fault below in a copy of the RTL, ``migr_deep_book``
+fails ``a_copy_load_image`` at its first such bind, while
+``migr_all_engines`` passes, which points to no bind there meeting two
+side states that differ.
 
 Two faults were planted by hand, each as one line in a copy of the RTL:
 
