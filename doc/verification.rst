@@ -745,7 +745,7 @@ compared with the flops only in the proof. ``a_copy_apart`` and
 bound, ``migr_deep_book``, ``migr_all_engines``, ``migr_rebind`` and
 ``migr_unbind_replay`` pass on commit a47aa2c, 240 migrations in all. With
 the first planted fault below in a copy of the RTL, ``migr_deep_book``
-fails ``a_copy_load_image`` at its first such bind, while
+fails ``a_copy_load_image`` at a bind of instrument 4 to engine 1, while
 ``migr_all_engines`` passes, which points to no bind there meeting two
 side states that differ.
 
