@@ -283,7 +283,7 @@ model: | $(BUILD)
 # run allows.
 SBY ?= sby
 FORMAL_PROOFS := side_qty_move side_shape hot_shape side_orders side_qty_fill side_qty_add \
-  side_qty_sub side_qty_same side_level path_retire pub_wait refill_key migr_issue
+  side_qty_sub side_qty_same side_level path_retire pub_wait refill_key migr_issue purge_walk
 FORMAL_JOBS ?= 2
 FORMAL_TIME ?= 3600
 
