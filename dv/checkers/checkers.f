@@ -8,6 +8,7 @@ dv/checkers/ob_otab_chk.sv
 dv/checkers/ob_idir_chk.sv
 dv/checkers/ob_hzd_chk.sv
 dv/checkers/ob_rebuild_chk.sv
+dv/checkers/ob_purge_chk.sv
 dv/checkers/ob_cold_chk.sv
 dv/checkers/ob_pub_chk.sv
 dv/checkers/ob_outq_chk.sv
