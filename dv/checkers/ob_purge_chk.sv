@@ -5,29 +5,31 @@
 /* verilator lint_off UNUSEDSIGNAL */
 
 module ob_purge_chk (
-    input logic                           clk,
-    input logic                           book_rst,
+    input logic                            clk,
+    input logic                            book_rst,
     // lookup of ob_otab (T1)
-    input logic                           t1_valid,
-    input logic                           t1_touch,
-    input logic [           `OB_OP_W-1:0] t1_op,
-    input logic [`OB_WAYS*`OB_SLOT_W-1:0] t1_bucket,
-    input logic [           `OB_WAYS-1:0] t1_dead,
-    input logic                           t1_clear,     // accepted CLEAR or SNAP_BEGIN in T1
+    input logic                            t1_valid,
+    input logic                            t1_touch,
+    input logic [            `OB_OP_W-1:0] t1_op,
+    input logic [ `OB_WAYS*`OB_SLOT_W-1:0] t1_bucket,
+    input logic [            `OB_WAYS-1:0] t1_dead,
+    input logic                            t1_clear,     // accepted CLEAR or SNAP_BEGIN in T1
+    input logic [`OB_PURGE*`OB_INST_W-1:0] purge_inst,
+    input logic [    `OB_PURGE_MASK_W-1:0] purge_mask,
     // bucket write of ob_otab (T3)
-    input logic                           t3_we,
-    input logic                           t3_bank,
-    input logic [     `OB_BANK_ROW_W-1:0] t3_row,
-    input logic [`OB_WAYS*`OB_SLOT_W-1:0] t3_image,
+    input logic                            t3_we,
+    input logic                            t3_bank,
+    input logic [      `OB_BANK_ROW_W-1:0] t3_row,
+    input logic [ `OB_WAYS*`OB_SLOT_W-1:0] t3_image,
     // check stage
-    input logic                           chk_adv,
-    input logic [         `OB_INST_W-1:0] chk_inst,
+    input logic                            chk_adv,
+    input logic [          `OB_INST_W-1:0] chk_inst,
     // ob_rebuild
-    input logic [ `OB_INST*`OB_INC_W-1:0] live,
-    input logic [ `OB_INST*`OB_INC_W-1:0] base,
-    input logic                           retire_go,
-    input logic [         `OB_INST_W-1:0] retire_inst,
-    input logic [          `OB_INC_W-1:0] retire_cover
+    input logic [  `OB_INST*`OB_INC_W-1:0] live,
+    input logic [  `OB_INST*`OB_INC_W-1:0] base,
+    input logic                            retire_go,
+    input logic [          `OB_INST_W-1:0] retire_inst,
+    input logic [           `OB_INC_W-1:0] retire_cover
 );
 
   localparam int Insts = `OB_INST;
@@ -84,6 +86,7 @@ module ob_purge_chk (
   bit                  track_bad;
   bit                  hit_bad;
   bit                  kept_bad;
+  bit                  free_bad;
   bit                  span_bad;
   bit                  slot_span_bad;
   bit                  retire_bad;
@@ -93,6 +96,22 @@ module ob_purge_chk (
   int                  bad_way;
   logic    [InstW-1:0] bad_inst;
   logic    [ IncW-1:0] bad_inc;
+
+  // A valid way that matches the record of its location
+  function automatic bit known(input int loc, input slot_t slot);
+    return table_model.exists(loc) && table_model[loc].inst == slot[SlotInstLsb+:InstW] &&
+        table_model[loc].inc == slot[`OB_SLOT_INC] && table_model[loc].id == slot[`OB_SLOT_ID];
+  endfunction
+
+  // The purge table holds the instrument of the way with its incarnation.
+  function automatic bit masked(input slot_t slot);
+    masked = 1'b0;
+    for (int entry = 0; entry < `OB_PURGE; entry++) begin
+      if (purge_inst[entry*InstW+:InstW] == slot[SlotInstLsb+:InstW] &&
+          purge_mask[entry*`OB_INC_VALS+int'(slot[`OB_SLOT_INC])])
+        masked = 1'b1;
+    end
+  endfunction
 
   // verilator lint_off BLKSEQ
   // The model is procedural testbench code updated in clock order, so its
@@ -105,9 +124,20 @@ module ob_purge_chk (
     logic [RowW-1:0] row;
     logic [InstW-1:0] inst;
     logic old;
+    logic own;
+    logic hit_now;
+    logic kept_now;
+    logic span_now;
+    logic free_now;
+    logic [IncW-1:0] live_offset;
+    logic [IncW-1:0] pipe_offset;
+    logic [IncW-1:0] chk_offset;
+    logic [IncW-1:0] cover_offset;
+    record_t record;
     track_bad = 1'b0;
     hit_bad = 1'b0;
     kept_bad = 1'b0;
+    free_bad = 1'b0;
     span_bad = 1'b0;
     slot_span_bad = 1'b0;
     retire_bad = 1'b0;
@@ -140,10 +170,7 @@ module ob_purge_chk (
               if (clears_seen[table_model[loc].inst] > table_model[loc].era) old_dropped = 1'b1;
               table_model.delete(loc);
             end
-          end else if (!(table_model.exists(
-                  loc
-              ) && table_model[loc].inst == inst && table_model[loc].inc == slot[`OB_SLOT_INC] &&
-                  table_model[loc].id == slot[`OB_SLOT_ID])) begin
+          end else if (!known(loc, slot)) begin
             table_model[loc] = '{
                 inst: inst,
                 inc: slot[`OB_SLOT_INC],
@@ -156,23 +183,22 @@ module ob_purge_chk (
 
       // RETIREMENT
       if (retire_go) begin
+        cover_offset = offset(retire_cover, int'(retire_inst));
         foreach (table_model[index]) begin
-          if (table_model[index].inst == retire_inst &&
-              clears_seen[retire_inst] > table_model[index].era &&
-              offset(
-                  table_model[index].inc, int'(retire_inst)
-              ) < offset(
-                  retire_cover, int'(retire_inst)
-              )) begin
+          record = table_model[index];
+          if (record.inst == retire_inst && clears_seen[retire_inst] > record.era && offset(
+                  record.inc, int'(retire_inst)
+              ) < cover_offset) begin
             retire_bad = 1'b1;
             bad_way = index;
             bad_inst = retire_inst;
-            bad_inc = table_model[index].inc;
+            bad_inc = record.inc;
           end
         end
       end
 
       // LOOKUP
+      // A way of another instrument is dead only by the purge table.
       if (t1_valid && t1_touch) begin
         bank = t1_op[`OB_OP_BANK];
         row  = t1_op[RowLsb+:RowW];
@@ -180,55 +206,38 @@ module ob_purge_chk (
           slot = t1_bucket[way*SlotW+:SlotW];
           loc  = location(bank, row, way);
           inst = slot[SlotInstLsb+:InstW];
-          if (slot[`OB_SLOT_VALID]) begin
-            if (!(table_model.exists(
-                    loc
-                ) && table_model[loc].inst == inst && table_model[loc].inc == slot[`OB_SLOT_INC] &&
-                    table_model[loc].id == slot[`OB_SLOT_ID])) begin
-              track_bad = 1'b1;
-              bad_way   = loc;
-            end else begin
-              old = clears_seen[inst] > table_model[loc].era;
-              if (old) old_seen = 1'b1;
-              if (old && t1_op[`OB_OP_IS_MSG] && t1_op[`OB_OP_INST] == 16'(inst) &&
-                  t1_op[`OB_OP_INC] == slot[`OB_SLOT_INC]) begin
-                hit_bad  = 1'b1;
-                bad_way  = loc;
-                bad_inst = inst;
-                bad_inc  = slot[`OB_SLOT_INC];
-              end
-              if (!old && t1_dead[way]) begin
-                kept_bad = 1'b1;
-                bad_way  = loc;
-                bad_inst = inst;
-                bad_inc  = slot[`OB_SLOT_INC];
-              end
-              if (old && offset(
-                      slot[`OB_SLOT_INC], int'(inst)
-                  ) >= offset(
-                      pipe_inc[inst], int'(inst)
-                  )) begin
-                slot_span_bad = 1'b1;
-                bad_way = loc;
-                bad_inst = inst;
-                bad_inc = slot[`OB_SLOT_INC];
-              end
-            end
+          own  = t1_op[`OB_OP_IS_MSG] && t1_op[`OB_OP_INST] == 16'(inst);
+          if (!slot[`OB_SLOT_VALID]) continue;
+          if (!known(loc, slot)) begin
+            track_bad = 1'b1;
+            bad_way   = loc;
+            continue;
           end
+          old = clears_seen[inst] > table_model[loc].era;
+          if (old) old_seen = 1'b1;
+          hit_now = old && own && t1_op[`OB_OP_INC] == slot[`OB_SLOT_INC];
+          kept_now = !old && t1_dead[way];
+          span_now = old &&
+              offset(slot[`OB_SLOT_INC], int'(inst)) >= offset(pipe_inc[inst], int'(inst));
+          free_now = !own && t1_dead[way] && !masked(slot);
+          if (hit_now || kept_now || span_now || free_now) begin
+            bad_way  = loc;
+            bad_inst = inst;
+            bad_inc  = slot[`OB_SLOT_INC];
+          end
+          hit_bad = hit_bad || hit_now;
+          kept_bad = kept_bad || kept_now;
+          slot_span_bad = slot_span_bad || span_now;
+          free_bad = free_bad || free_now;
         end
       end
 
       // SPAN OF ONE INSTRUMENT PER CYCLE
       probe = int'(cycle % longint'(Insts));
-      if (offset(
-              plane_of(live, probe), probe
-          ) > offset(
-              pipe_inc[probe], probe
-          ) || offset(
-              pipe_inc[probe], probe
-          ) > offset(
-              chk_inc[probe], probe
-          )) begin
+      live_offset = offset(plane_of(live, probe), probe);
+      pipe_offset = offset(pipe_inc[probe], probe);
+      chk_offset = offset(chk_inc[probe], probe);
+      if (live_offset > pipe_offset || pipe_offset > chk_offset) begin
         span_bad = 1'b1;
         bad_inst = InstW'(probe);
       end
@@ -276,6 +285,16 @@ module ob_purge_chk (
         bad_inst,
         bad_inc,
         bad_way
+    );
+
+  a_purge_free_masked :
+  assert property (@(posedge clk) disable iff (idle) !free_bad)
+  else
+    $error(
+        "ob_purge_chk a_purge_free_masked: way %0d of instrument %0d incarnation %0d dead without a purge entry",
+        bad_way,
+        bad_inst,
+        bad_inc
     );
 
   a_purge_old_span :
@@ -327,6 +346,8 @@ bind ob_top ob_purge_chk u_purge_chk (
     .t1_bucket   (u_otab.t1_bucket),
     .t1_dead     (u_otab.way_dead),
     .t1_clear    (u_otab.t2_commit_next),
+    .purge_inst  (u_otab.purge_inst),
+    .purge_mask  (u_otab.purge_mask),
     .t3_we       (u_otab.t3_we_reg),
     .t3_bank     (u_otab.t3_bank_reg),
     .t3_row      (u_otab.t3_row_reg),
