@@ -486,6 +486,17 @@ time beside the other targets on eight cores.
      - ``a_move_once``, ``a_move_held``, ``a_move_path``,
        ``a_move_copy_source``, ``a_move_drained``, ``a_move_clear``
      - three faults, below
+   * - ``purge_walk``
+     - ob_rebuild, one tracked way of ob_otab
+     - a slot of a cleared incarnation is never matched by a message of its
+       instrument, a slot that is not cleared is never dead for a lookup,
+       no cleared slot holds an incarnation that can be made live again,
+       and a retirement moves the base past an incarnation only when no
+       slot of it is left
+     - smtbmc, 4 (25 s, and 3 s for its covers)
+     - ``a_purge_dead_hit``, ``a_purge_live_kept``, ``a_purge_old_span``,
+       ``a_purge_span``, ``a_purge_retire``
+     - two faults, below
 
 Retirement within 40 cycles is composed from three pieces: the wait from
 C2 to the issue bus, the fixed latency from issue to the result buses (7
@@ -618,6 +629,125 @@ lemma:
   ``h_replay``;
 * the marked point reached with replays still queued (ob_migr): step 16,
   ``h_replay``.
+
+Dead incarnations and the walk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``purge_walk`` proves the part of the rebuild requirement that belongs to
+the purge state: the ways of a cleared instrument come back only once the
+walk has removed them, and no old order is found again. The proof runs on
+ob_rebuild alone, with ``formal/ob_purge_props.sv`` in place of the check
+stage, the issue bus and the order table. One way of one bucket, chosen
+freely per run, is tracked as the order table holds it (valid, instrument,
+incarnation), with its images in T2 and T3 and the forwarding of the T3
+image to a lookup in the same cycle. Every other way only decides whether
+a message writes the bucket. The wrapper applies the dead test of ob_otab
+to the tracked way (another incarnation of the message's own instrument, or
+an incarnation in the mask of an entry that holds its instrument), so the
+proof covers that rule as written there but not ob_otab itself.
+
+We call a slot old once a CLEAR or SNAP_BEGIN of its instrument has entered
+T1 after the slot was written. Every later operation of the instrument is
+behind that CLEAR in stream order, so an old slot must act as gone. The
+wrapper keeps this as a ghost bit on each image of the tracked way and
+asserts:
+
+* ``p_no_dead_hit``: no message finds an old slot of its own instrument with
+  the incarnation the message carries, so an old order is never matched and
+  never counted in a level;
+* ``p_live_kept``: a slot that is not old is never dead for any lookup, so
+  it is never taken by an ADD of another instrument and never dropped by a
+  write;
+* ``p_old_ram``, ``p_old_t2``, ``p_old_t3`` and ``p_span``: an old slot holds
+  an incarnation from its instrument's base up to, not including, the one
+  its messages carry in T1, and the span from the base through the live
+  incarnation to the check stage's incarnation never covers all eight
+  values, so no old slot holds an incarnation that can be made live again;
+* ``p_retire_ram``, ``p_retire_t2``, ``p_retire_t3``: when an entry retires,
+  no old slot of its instrument holds an incarnation from the base up to
+  the entry's cover.
+
+The wrapper assumes these rules of the units around ob_rebuild:
+
+* a CLEAR or SNAP_BEGIN leaves C1 only when the incarnation it makes live is
+  not ``st_base``, and the check stage reads the base as the message enters
+  C1 (``a_wrap_leave`` of ob_ingress_chk, ``a_st_base`` of ob_rebuild_chk,
+  and ``a_purge_wrap`` below against the base itself);
+* every CLEAR that left C1 reaches T1 in stream order and commits with the
+  incarnation after the live one (``a_move_once`` of ob_move_chk,
+  ``a_commit_step`` of ob_rebuild_chk), and a message in T1 carries the
+  incarnation that is live at its decision two cycles later (``a_level_inc``
+  of ob_level_chk, ``a_latency`` and ``a_op_kept`` of ob_otab_chk);
+* one operation enters T1 per cycle, and reads of one bank are an even
+  number of cycles apart (``a_read_phase``, ``a_bank_spacing``);
+* a walk grant only while its bank requests, one bank at a time, and each
+  granted visit in T1 in grant order, with at most three grants of a bank
+  ahead of T1 (``a_walk_ready_valid``, ``a_walk_ready_one``,
+  ``a_walk_issue``, ``a_walk_grant_only``). The wrapper lets a visit take any
+  later T1, which is looser than ob_hzd.
+
+Rescan walks (``scan_walk``) and ``walk_hold`` are free. The CAM is left
+out, because a commit invalidates every CAM entry of its instrument in T3.
+The proof shows safety only. That every entry retires within a lap is
+asserted in simulation (``a_retire_due`` of ob_rebuild_chk). The script
+turns undefined bits into free inputs (``setundef -anyseq``), which only
+adds behaviours. The one such bit in ob_rebuild is the pending-chunk select,
+which reads past its vector when the one-bit chunk pointer is 1, and that
+pointer stays 0 at the formal size.
+
+The first attempt, abc pdr on the wrapper without helper invariants, had
+not decided after 900 s of elapsed time (about 500 s of CPU, frame 17). The
+proof in ``FORMAL_PROOFS`` is a k-induction of depth 4 in smtbmc with yices,
+with one lemma assertion (``h_lemmas``) that holds 47 helper invariants over
+ob_rebuild and the wrapper: the masks against each entry's cover and
+``newer``, ``st_base`` against the base of the instrument in C1, the
+incarnations in T2 and T3 against ``live``, one entry per instrument, the
+allocation stage, the settle count, the rows of the visits in flight, and,
+per entry, a ghost bit for a counted visit of the tracked bucket tied to the
+lap counter of its bank. The lemmas read ob_rebuild through hierarchical
+references and have no twin in simulation. A cover task in the same file
+reaches, from book reset, a committed CLEAR at step 6, an old slot dropped
+by a write at step 6, an allocation at step 8, a CLEAR waiting on the wrap
+rule at step 10, a visit counted toward a lap at step 11 and a retirement
+of the tracked slot's instrument after its old slot was dropped at step 15.
+``make formal-purge_walk`` runs both tasks in 28 s of CPU on commit 62aebc2.
+
+Two faults were planted by hand in copies of ob_rebuild. The induction
+fails at once on the lemma that copies the changed line, so each copy was
+also run as a bounded proof (smtbmc, depth 30) with the lemma assertion
+removed from its copy of the wrapper:
+
+* a mask that also marks the live incarnation (``>=`` for ``>`` in the mask
+  compare): ``p_live_kept`` fails at step 9;
+* a visit counted toward a lap one cycle early (``SETTLE_START`` of 2'b01),
+  before its lookup could see the new entry, so the base moves a visit
+  early: ``p_retire_ram`` fails at step 14.
+
+The twin ``ob_purge_chk`` is bound to ob_top. It keeps every valid way of
+the order table as the bucket writes leave it, with the count of CLEARs of
+its instrument that had entered T1 before the ADD that wrote it, and checks
+every way at every lookup against the dead vector of ob_otab itself
+(``a_purge_dead_hit``, ``a_purge_live_kept``, ``a_purge_old_span``), every
+kept way of the instrument at each retirement (``a_purge_retire``), the span
+of one instrument per cycle (``a_purge_span``), and the wrap rule at C1
+(``a_purge_wrap``). Because it sees the real dead vector, it also checks the
+rule that the proof copies: a way is dead for a visit or for a message of
+another instrument only while an entry of the purge table holds its
+instrument with its incarnation in the mask (``a_purge_free_masked``).
+``a_purge_track`` fails when a lookup finds a way that no write left.
+The twin is checked only at lookups and retirements, not over the whole
+table every cycle. On commit d9103e2 it passed these top-level runs, and
+no other test was run with it there: ``smoke``, ``table_full``,
+``clear_inflight``, ``clear_reuse``, ``clear_dead_ways``, ``clear_wrap``,
+``clear_wrap_hot``, ``purge_burst``, ``snap_gap``, ``book_reset``,
+``rand_reset`` (seeds 1 and 2), ``rand_mix`` (seeds 1 to 3),
+``rand_mix_hot`` (seeds 1 and 2), ``migr_clear``, ``migr_book_reset``,
+``migr_exec_clear`` and ``rescan_abort_clear``.
+
+With the instrument compare taken out of the own-instrument dead rule in a
+copy of ob_otab, ``clear_dead_ways`` fails ``a_purge_live_kept`` at 38,285 ns,
+ahead of every other checker, while ``clear_reuse`` passes with the same
+fault.
 
 Quantity conservation
 ~~~~~~~~~~~~~~~~~~~~~
