@@ -156,17 +156,16 @@ Implementation notes.
 Each line is a missed target, a check not run or not decided, or a weakness
 found by a run or by reasoning, with its reason.
 
-- `.ci/run` pinned to two cores took 7,500 s (125 minutes) on commit 7cf45bf, over the limit of 100, because the top-level runs in the coverage build alone take about 6,900 s of CPU. The engine exchange on the rising edge only cuts a top-level run by 12 to 17%, which is not enough, and the two-core run was not repeated.
+- `.ci/run` pinned to two cores took 7,201 s (120 minutes) on commit bae23cf, over the limit of 100, because the top-level runs in the coverage build alone take about 6,900 s of CPU. This revision adds two proofs (about 100 s of CPU) and two checkers to that run.
 - `make synth` has not linked the full size whole: every part finished on commit 7cf45bf, and the OpenSTA link was stopped at 11.5 GB to leave memory for a test run, so no paths between units are timed together at full size. The parts alone meet the clock (Implementation notes).
 - `make synth-pnr` last ran whole on commit d47271d. The publisher, issue-pick, refill-array and cold-row changes since were synthesized in their units only.
 - `make pnr` has not finished a layout on this revision. Only ob_migr, ob_csr and ob_rebuild were laid out clean, on older commits. The reduced hot engine did not converge in detailed routing (M2 pin-access violations at a placement density of 0.60), ob_idir at the reduced size was stopped by the out-of-memory killer, and the ob_pub layout of this revision was stopped in detailed routing.
-- `make gls` last ran on commit 15e9af8, before the per-slice row port registers of ob_cold and the per-group port registers of ob_otab, which were checked by reading only.
-- `make regress` has not been run on this revision.
-- `clear_older_ops` and `clear_older_ops_hot` are listed known (the first passes on this revision): younger messages of other instruments take turns at holding the oldest queued message back, so it waited 32 cycles from C2 and `a_wait_issue` fired (design review R62). A fix that ages the queue entries cured it but made a migration cost 33 cycles in three other tests, so it was taken back.
-- `migr_share_80` seed 2 (regress tier) fails on `a_wait_issue` after 116 migrations, probably the same starvation.
-- `migr_target_latency` is listed known: in the 60% mix two engine records take 15 cycles outside every migration hold, against 14, because the engine guard of the issue pick lapses after it has held internal work twice and the waiting hot message then loses two frames.
+- `clear_older_ops` and `clear_older_ops_hot` are listed known (the first passes on this revision): younger messages of other instruments take turns at holding the oldest queued message back, so it waited 32 cycles from C2 and `a_wait_issue` fired (design review R62). Two fixes that age the queue entries cured both tests but broke other bounds (a migration's budget of 32 cycles, then `migr_share_80` seed 2 and the 71-cycle walk wait of `hot_cold_interleave`), so neither is in. Above the rated input the wait lasts as long as the backlog.
+- `migr_share_80` seed 2 (regress tier, listed known) fails on `a_wait_issue` in its 22nd migration, and seeds 3 to 6 (not listed) after 151 to 697 migrations, probably the same starvation.
+- `migr_target_latency` is listed known: in the 60% mix two engine records take 15 cycles outside every migration hold, against 14, because the engine guard of the issue pick lapses after it has held internal work twice and the waiting hot message then loses two frames. At 1,000 migrations (`make test-migr` traffic) 38 records miss, worst 17, and `migr_share_60` seeds 3 and 4 (not listed) have records at 15 and 16. The specification's Latency and rate section allows these two frames, which contradicts its own limit of 14.
 - After the first-frame guard of the issue pick, the copy can slip up to two frames behind protected engine messages and a full replay queue can slip the drain hold by up to eight frames. The 24-cycle copy bound, the 64-cycle marked-point bound and the 136-cycle rescan step bound of the specification were not derived again, and the 64-cycle bound is not checked at the top level, because the start of a migration cannot be seen at the ports.
-- Not proved: conservation between the order table and the levels of a whole book (`table_delta` and `hot_level` not decided, bounded to 12 and 7 steps), the rescan over a whole lap (`rescan_track` not decided, bounded to 28 steps), the purge and walk (no proof), the copy datapath of a migration, and the wait from C2 to issue (`issue_wait` not decided). These are checked in simulation only (ob_level_chk, ob_scan_sum_chk, ob_rebuild_chk, ob_wait_chk).
+- Not proved: conservation between the order table and the levels of a whole book (`table_delta` and `hot_level` not decided, bounded to 12 and 7 steps), the rescan over a whole lap (`rescan_track` not decided, bounded to 28 steps) and the wait from C2 to issue (`issue_wait` not decided). These are checked in simulation only (ob_level_chk, ob_scan_sum_chk, ob_wait_chk). Each was tried by k-induction and by abc pdr (Verification plan, Proofs).
+- `migr_copy` holds at the formal size (one row bank of depth one per instrument) with the side datapaths as free stand-ins, and `purge_walk` holds for ob_rebuild with the dead rule of ob_otab copied into its wrapper and without the CAM. Row addressing in deep banks, the real `way_dead` and the retirement of every entry within a lap are checked in simulation only.
 - The retirement bound is stated from C2, not from the `s_msg` handshake, because a FIFO backlog or a drain hold can hold a message before C2 for longer.
 - `migr_issue` models C2 after ob_check rather than using its RTL, and its lemmas read internal registers of ob_hzd and ob_migr. The rules of C2 are asserted in simulation by ob_ingress_chk.
 - The migration budget and the input bound hold at full size by the models (queue depths of 2 and 4) and by tests, not by proof, and the budget leaves out cycles with no output credit, so it is meaningful only with the outputs ready.
