@@ -27,7 +27,7 @@ netlist = $(BUILD)/$(1)/results/asap7/$(2)_$(3)/base/1_2_yosys.v
 commit_of = { git -C $(RTL) log -1 --format=%H -- . 2>/dev/null || echo unknown; \
               git -C $(RTL) status --porcelain -- . 2>/dev/null; }
 
-.PHONY: full pnr part parts-report hot unit layout layout-unit
+.PHONY: full pnr parts part parts-report hot unit layout layout-unit
 
 hot unit:
 	test -n "$(top_$@)" || { echo "ERROR: UNIT is not set"; exit 1; }
@@ -57,7 +57,7 @@ hot unit:
 # the parts into the whole block and times it as one design, so paths
 # between units are timed as in a single run. RESUME=1 keeps a finished
 # part whose RTL commit and status match the current ones.
-PARTS := ob_rebuild ob_rescan ob_hot_engine ob_hot ob_cam ob_otab ob_cold \
+PARTS := ob_cold ob_rescan ob_hot_engine ob_cam ob_rebuild ob_hot ob_otab \
          ob_idir ob_hzd ob_ingress ob_pub ob_csr ob_migr ob_top
 bb_ob_hot := ob_hot_engine
 bb_ob_otab := ob_cam
@@ -76,24 +76,33 @@ PART ?=
 PART_CFG ?= full
 part_dir = $(BUILD)/$(PART_CFG)/$(PART)
 
+# PART_JOBS parts run side by side, largest first, and each part notes the
+# RTL commit in a file of its own. make parts stops before the link, so that
+# the link can wait until memory is free.
+PART_JOBS ?= 1
+
 full pnr:
-	@for part in $(PARTS); do \
-	  $(MAKE) --no-print-directory part PART=$$part PART_CFG=$@ || exit 1; \
-	done
+	$(MAKE) --no-print-directory parts PART_CFG=$@
 	$(MAKE) --no-print-directory parts-report PART_CFG=$@
+
+parts:
+	$(MAKE) --no-print-directory -j$(PART_JOBS) $(addprefix part-,$(PARTS))
+
+part-%:
+	$(MAKE) --no-print-directory part PART=$* PART_CFG=$(PART_CFG)
 
 part:
 	test -n "$(PART)" || { echo "ERROR: PART is not set"; exit 1; }
 	test -f $(RTL)/$(PART).v || { echo "ERROR: no $(PART).v in $(RTL)"; exit 1; }
 	@mkdir -p $(BUILD)/$(PART_CFG)
-	@$(commit_of) > $(BUILD)/$(PART_CFG)/commit_now.txt
+	@$(commit_of) > $(part_dir).commit_now
 	@if [ -n "$(RESUME)" ] && [ -f $(part_dir)/done ] && \
-	    cmp -s $(part_dir)/commit.txt $(BUILD)/$(PART_CFG)/commit_now.txt; then \
+	    cmp -s $(part_dir)/commit.txt $(part_dir).commit_now; then \
 	  echo "Part $(PART) kept from its finished run"; \
 	else \
 	  rm -rf $(part_dir) && mkdir -p $(part_dir) && \
 	  cp -r $(RTL) $(part_dir)/rtl && \
-	  cp $(BUILD)/$(PART_CFG)/commit_now.txt $(part_dir)/commit.txt && \
+	  cp $(part_dir).commit_now $(part_dir)/commit.txt && \
 	  /usr/bin/time -v -o $(part_dir)/time.txt \
 	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk OB_CFG=$(PART_CFG) \
 	    OB_TOP=$(PART) OB_RTL=$(part_dir)/rtl WORK_HOME=$(part_dir) \
