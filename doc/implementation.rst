@@ -138,107 +138,89 @@ models first run against the synthesis view of the RAM wrappers
 Synthesis results
 -----------------
 
-``make synth-pnr`` last ran whole on the RTL of commit d47271d, before the
-publisher, issue-pick, refill-array and cold-row changes. ``make synth``
-has not been linked whole: on commit 7cf45bf every full-size part
-finished, and the OpenSTA link was stopped at 11.5 GB before its report
-(README, Known issues). The
-full size is therefore given by its parts, each timed alone with the SDC's
-port delay on every port, so a path that crosses a unit is timed only in
-part.
+``make synth`` linked the full size on the RTL of commit 11fc073, the RTL
+of the release. ``make synth-pnr`` last ran whole on the RTL of commit
+d47271d, before the publisher, issue-pick, refill-array and cold-row
+changes.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
+     - ``make synth`` (11fc073)
      - ``make synth-pnr`` (d47271d)
    * - standard cells, macros
+     - 3,401,633, 3,197
      - 1,064,241, 403
    * - area of cells and macros (um2)
+     - 412,590 and 2,577,066
      - 133,917 and 225,652
    * - worst setup slack, total negative slack
+     - +123.0 ps, 0 ps
      - +232.8 ps, 0 ps
    * - worst path
-     - ``visit_count_reg`` of the collect queue to the count registers of the
-       refill array (39 levels)
-   * - Yosys CPU time of all parts, OpenSTA link
-     - 3,335 s (largest part 0.93 GB), 3.3 minutes and 4.2 GB
+     - ``cam_rd_row`` of ob_rescan to the slot registers of the collect
+       queue (46 levels)
+     - ``visit_count_reg`` of the collect queue to the count registers of
+       the refill array (39 levels)
+   * - OpenSTA link
+     - 574 s of CPU, 12.7 GB
+     - 3.3 minutes, 4.2 GB
 
-Full-size parts, each alone. The worst slack is from ``syn/report.tcl`` on
-the part's netlist, and the commit is the last one that changed the unit.
+The worst path that ends in each unit of the full-size link:
 
 .. list-table::
    :header-rows: 1
 
-   * - part
-     - commit
-     - cells
-     - macros
-     - worst setup slack
-     - make target
-   * - ob_cold
-     - 3506dc1
-     - 464,825
-     - 2,624
-     - +386.2 ps (``bk_info`` to the beyond add of the side lane, 22
-       levels), row port controls +895.5 ps
-     - ``make -C syn part PART=ob_cold PART_CFG=full``
-   * - ob_hzd
-     - bfdba8f
-     - 41,412
-     - 0
-     - +49.0 ps (``chk_op`` to ``iss_next_valid``, an input-to-output path
-       of the unit run with the port delay at both ends, 23 levels)
-     - ``make -C syn part PART=ob_hzd PART_CFG=full``
-   * - ob_otab with ob_cam
-     - b7641ac
-     - 550,750
-     - 480
-     - +498.8 ps (the CAM)
-     - ``make -C syn part``, linked by ``syn/report.tcl``
+   * - unit
+     - worst setup slack (ps)
+     - levels
+     - path
    * - ob_rescan
-     - bfdba8f
-     - 203,025
-     - 0
-     - +235.9 ps (``visit_count_reg`` to the change-ready test)
-     - ``make -C syn part PART=ob_rescan PART_CFG=full``
-   * - ob_ingress
-     - 11fc073
-     - 23,719
-     - 2
-     - +8.9 ps (the hash key input port, a register of ob_csr in place,
-       to the prefetch queue of the message FIFO, 30 levels)
-     - ``make synth-unit UNIT=ob_ingress CFG=full``
-   * - ob_csr
-     - bfdba8f
-     - 17,680
-     - 0
-     - +498.4 ps
-     - ``make -C syn part PART=ob_csr PART_CFG=full``
-   * - ob_migr
-     - bfdba8f
-     - 10,038
-     - 0
-     - +568.3 ps
-     - ``make -C syn part PART=ob_migr PART_CFG=full``
-   * - ob_pub
-     - ec3279f
-     - 39,826
-     - 79
-     - +852.8 ps
-     - ``make synth-unit UNIT=ob_pub CFG=full``
+     - +123.0
+     - 46
+     - ``cam_rd_row`` to ``slot_qty_reg`` of the collect queue
+   * - ob_otab
+     - +130.3
+     - 38
+     - ``c2_inst_reg`` of ob_check to an enable register of a bucket
+       macro group
    * - ob_rebuild
-     - 15e9af8
-     - 105,505
-     - 0
-     - +785.3 ps
-     - ``make synth-unit UNIT=ob_rebuild CFG=full``
-   * - ob_hot_engine
-     - 15e9af8
-     - 201,310
-     - 0
-     - +245.2 ps
-     - ``make synth-unit UNIT=ob_hot_engine CFG=full``
+     - +200.9
+     - 37
+     - ``c2_inst_reg`` of ob_check to ``walk_req_row1``
+   * - ob_hzd
+     - +259.6
+     - 34
+     - ``c2_inst_reg`` of ob_check to the issue queue
+   * - ob_ingress
+     - +269.2
+     - 30
+     - ``i1_beat_reg`` to the prefetch queue of the message FIFO
+   * - ob_hot
+     - +299.5
+     - 33
+     - ``index_shift_reg`` of an engine side to ``res_depth``
+   * - ob_cold
+     - +437.8
+     - 27
+     - ``index_shift_reg`` of the side lane to ``out_chg1``
+   * - ob_csr
+     - +483.9
+     - 30
+     - ``c2_inst_reg`` of ob_check to ``migr_count_reg``
+   * - ob_idir
+     - +517.8
+     - 30
+     - ``c1_first_reg`` of ob_check to ``pending_reg``
+   * - ob_migr
+     - +547.1
+     - 25
+     - ``bind_age_reg`` to ``oldest_bind_slot_reg``
+   * - ob_pub
+     - +852.6
+     - 6
+     - ``m_depth_tready`` to the read pointer of the depth queue
 
 At the layout configuration ob_cold alone has +327.3 ps on commit 3506dc1
 (``make synth-unit UNIT=ob_cold CFG=pnr``).
@@ -251,8 +233,9 @@ copy per row slice, formed two cycles ahead of the access from the stages
 before the ones that use them. The BBO table of ob_pub is split into banks
 of one macro row with write registers of their own.
 
-The full-size parts of commit 7cf45bf that finished for the link took
-these resources (``make -C syn part``, two cores each, on a loaded machine):
+The full-size parts of ``make synth`` took these resources on the RTL of
+commit 11fc073 (``make synth PART_JOBS=2``, one core each, on a loaded
+machine):
 
 .. list-table::
    :header-rows: 1
@@ -261,33 +244,37 @@ these resources (``make -C syn part``, two cores each, on a loaded machine):
      - Yosys CPU time
      - peak memory
      - cells with macros
+   * - ob_idir
+     - 1,778 s
+     - 0.91 GB
+     - 282,317
    * - ob_cold
-     - 1,905 s
-     - 1.18 GB
-     - 465,652
+     - 1,738 s
+     - 1.19 GB
+     - 467,449
    * - ob_rescan (area script)
-     - 1,682 s
+     - 1,666 s
      - 1.03 GB
      - 219,345
    * - ob_hot_engine
-     - 1,258 s
-     - 0.76 GB
+     - 1,173 s
+     - 0.78 GB
      - 202,955
    * - ob_cam (area script)
-     - 880 s
-     - 1.16 GB
+     - 778 s
+     - 1.19 GB
      - 473,358
    * - ob_rebuild
-     - 647 s
-     - 0.38 GB
+     - 616 s
+     - 0.39 GB
      - 105,505
    * - ob_otab
-     - 575 s
+     - 459 s
      - 0.27 GB
-     - 77,873
+     - 77,872
    * - ob_hzd, ob_ingress, ob_hot, ob_migr, ob_csr, ob_pub, ob_top
-     - 737 s together
-     - 0.48 GB or less
+     - 533 s together
+     - 0.49 GB or less
      - 155,000 together
 
 Layout results
@@ -312,13 +299,13 @@ issues).
      - hold WNS at WC and BC (ps)
      - make target
    * - ob_migr
-     - d8aeac1
-     - 1,449
-     - 30.2%
-     - 1,459, 0
+     - 11fc073
+     - 1,869
+     - 30.6%
+     - 1,910, 0
      - 0
-     - +700.2, +930.8
-     - +98.6, +50.7
+     - +606.7, +885.1
+     - +102.8, +51.5
      - ``make pnr-unit UNIT=ob_migr``
    * - ob_csr
      - d2083fc
@@ -339,16 +326,27 @@ issues).
      - +99.7, +48.4
      - ``make pnr-unit UNIT=ob_rebuild``
 
-Total negative slack was 0 in every run. ``syn/layout_report.py`` also fails
+Two more runs on the RTL of commit 11fc073 did not finish. ob_pub left
+4,684 violations at 90% of the first detailed-routing iteration with the
+router at 8.9 GB, after a global route that had left one hold miss of
+-0.28 ps at a data input of a depth-queue macro. ob_ingress missed setup at
+WC after clock tree synthesis by 257.7 ps (TNS -756.6 ps, three endpoints)
+from ``c2_add_a`` of ob_check to the output ``chk_op``, 30 levels, with
+361.6 ps of clock insertion delay at the launching register against an
+ideal clock at the output. The same kind of path had +375.6 ps before
+placement.
+
+Total negative slack was 0 in every run in the table. ``syn/layout_report.py`` also fails
 on a port without an SDC delay or a register without a clock, and reports
 the count of unconstrained endpoints without failing on it.
 
 Gate-level results
 ------------------
 
-``make gls`` on commit 15e9af8 passed: the macro models against the
-wrappers (14 arrays), the RTL run and the netlist run, each with 14
-``m_depth`` and 10 ``m_bbo`` records and 2 read answers in 423 cycles. The
-netlist has 243,433 standard cells and 15 macros, and its worst setup slack
-before placement is +127.2 ps. Every control output is known from cycle 2 of
+``make gls`` on the RTL of commit 11fc073 passed: the macro models against
+the wrappers (14 arrays), the RTL run and the netlist run, each with 14
+``m_depth`` and 10 ``m_bbo`` records and 2 read answers in 423 cycles, and
+the record log of the netlist run is the same as that of the RTL run. The
+netlist has 244,436 standard cells and 15 macros, and its worst setup slack
+before placement is +180.9 ps. Every control output is known from cycle 2 of
 the 10 reset cycles.

@@ -110,12 +110,12 @@ and laid out unit by unit, the large units at the reduced size
 
 ## Measured results
 
-Test figures are from the ci-tier runs of `dv/tb/run_tests.sh` on commit
-11fc073, whose RTL and tests are those of this revision. Coverage, proofs,
-mutants and the `.ci/run` time are from `.ci/run` on commit 47a8431, which
-also had an issue-pick rule that this revision takes back (design review
-R62). Another commit is named where a figure is older. Latency is counted from the last beat of a message
-on `s_msg` to `m_bbo_tvalid` of its record, with the outputs ready.
+The RTL of this revision is that of commit 11fc073. Test figures are from
+the ci tier in `make ci` of this revision's tests on that RTL, and each
+figure measured on another commit names it (bae23cf has the same RTL and
+the tests before the two new checkers). Latency is counted from the last
+beat of a message on `s_msg` to `m_bbo_tvalid` of its record, with the
+outputs ready.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -129,7 +129,7 @@ on `s_msg` to `m_bbo_tvalid` of its record, with the outputs ready.
 | (b) either path with nothing ahead | at most 14 and 24 cycles | 13 and 13 | `make test` (`latency_hot`, `latency_cold`) |
 | (b) during migrations, records outside the holds | at most 14 and 24 cycles | hot worst 15 (534 records), cold worst 18 (missed, Known issues) | `make test` (`migr_target_latency`) |
 | (c) at CI length, uniform and 60% hot | each migration within 4,096 cycles, input stall at most 32, no mismatch | 201 migrations at 69 markers, worst duration 69 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained | `make test` (`migr_target`) |
-| (c) at full length, 1,000 migrations in each mix | the same | not run on this revision (Known issues) | `make test-migr` |
+| (c) at full length, 1,000 migrations in each mix | the same | 1,003 migrations at 373 markers uniform and 1,002 at 345 markers in the 60% mix, worst duration 82 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained (commit bae23cf) | `make test-migr` |
 | migration of an instrument taking 100% of the messages, markers back to back | input stall at most 32 cycles per migration | at most 16 cycles of low `s_msg_tready` per migration (454 in all over 101), budget 17, length 67, FIFO full from the 72nd | `make test` (`migr_share_100`) |
 | the same at 90%, 80% and 60% | the same | input stall 0, budget 20, 21 and 17, length 69, 68 and 35 | `make test` (`migr_share_90`, `_80`, `_60`) |
 | a marker behind a backlog of the moving instrument in the issue queue and check stages | the same | input stall 0, budget 20, length 68 | `make test` (`migr_queue_backlog`) |
@@ -137,15 +137,17 @@ on `s_msg` to `m_bbo_tvalid` of its record, with the outputs ready.
 | (d) the same IDs with the key at zero | must overflow | CAM_HWM 256, 10,330 TABLE_FULL | `make test` (`cam_theorem_zero`) |
 | rescan lap at the `rate_rescan_latency` traffic | at most 2,239,376 cycles | 6 scans, mean 62,174, worst 63,092 cycles | `make test` (`rate_rescan_latency`) |
 | gap, then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles | `make test` (`purge_burst`) |
-| line and branch coverage of `rtl/`, every unit | at least 90% | 576 of 578 lines (99.7%), 988 of 1,004 branches (98.4%), every unit at 91.9% or more, 59 of 59 cover points (commit 47a8431) | `make ci` (`make coverage`) |
-| proofs at the formal size | every proof decided | 13 of 13 pass (commit 47a8431) | `make formal` |
-| mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived (commit 47a8431) | `make ci` (`ci-mutants`) |
-| `.ci/run` on eight cores | aim 30 minutes | 2,713 s (45 minutes) on commit 47a8431, failing three tests of the issue-pick rule since taken back, beside a synthesis run | `.ci/run` |
-| `.ci/run` pinned to two cores | at most 100 minutes | 7,500 s (125 minutes) on commit 7cf45bf, missed | `taskset -c 0,1 .ci/run` |
+| line and branch coverage of `rtl/`, every unit | at least 90% | 566 of 568 lines (99.6%), 986 of 1,002 branches (98.4%), every unit at 91.9% or more, 59 of 59 cover points (commit bae23cf) | `make ci` (`make coverage`) |
+| proofs at the formal size | every proof decided | 15 of 15 pass: `migr_copy` in 75 s and `purge_walk` in 25 s of CPU, and the other 13 on commit bae23cf | `make formal` |
+| mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived | `make ci` (`ci-mutants`) |
+| `.ci/run` on eight cores | aim 30 minutes | 1,896 s (32 minutes) on commit bae23cf | `.ci/run` |
+| `.ci/run` pinned to two cores | at most 100 minutes | 7,201 s (120 minutes) on commit bae23cf, missed | `taskset -c 0,1 .ci/run` |
+| regress tier and unit benches in every configuration (outside CI) | every test passes | 14 of the 15 regress lines pass, `migr_share_80` seed 2 fails (Known issues), every unit bench passes (commit bae23cf) | `make regress` |
+| protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,401,315 and 1,033,056 states), 11 of 11 variants (commit bae23cf) | `make model` |
 | synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +232.8 ps, TNS 0, 1,064,241 cells, 403 macros (commit d47271d) | `make synth-pnr` |
-| synthesis at full size | no negative slack | not linked whole. Every part alone meets the clock, from +14.6 ps (ob_ingress, from a port delay) to +852.8 ps (Implementation notes) | `make synth` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | ob_migr, ob_csr, ob_rebuild clean on older commits, no other unit finished | `make pnr` |
-| gate-level run of the formal-size netlist from X (commit 15e9af8) | passes, control outputs known | passes, 243,433 cells, outputs known from cycle 2 of 10 reset cycles | `make gls` |
+| synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,401,633 cells, 3,197 macros | `make synth` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | ob_migr clean (WC setup +606.7 ps, hold +51.5 ps at BC); ob_csr and ob_rebuild clean on older RTL; no other unit finished (Known issues) | `make pnr` |
+| gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 244,436 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles | `make gls` |
 
 The per-unit coverage of that run, the proofs and the mutant table are in
 the Verification plan, and the synthesis and layout figures per unit in the
@@ -157,9 +159,9 @@ Each line is a missed target, a check not run or not decided, or a weakness
 found by a run or by reasoning, with its reason.
 
 - `.ci/run` pinned to two cores took 7,201 s (120 minutes) on commit bae23cf, over the limit of 100, because the top-level runs in the coverage build alone take about 6,900 s of CPU. This revision adds two proofs (about 100 s of CPU) and two checkers to that run.
-- `make synth` has not linked the full size whole: every part finished on commit 7cf45bf, and the OpenSTA link was stopped at 11.5 GB to leave memory for a test run, so no paths between units are timed together at full size. The parts alone meet the clock (Implementation notes).
+- The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed, and its OpenSTA link needs 12.7 GB.
 - `make synth-pnr` last ran whole on commit d47271d. The publisher, issue-pick, refill-array and cold-row changes since were synthesized in their units only.
-- `make pnr` has not finished a layout on this revision. Only ob_migr, ob_csr and ob_rebuild were laid out clean, on older commits. The reduced hot engine did not converge in detailed routing (M2 pin-access violations at a placement density of 0.60), ob_idir at the reduced size was stopped by the out-of-memory killer, and the ob_pub layout of this revision was stopped in detailed routing.
+- `make pnr` is not complete. Of the eleven units only ob_migr is laid out clean on this RTL, and ob_csr and ob_rebuild on older RTL. ob_pub did not converge in detailed routing (4,684 violations at 90% of the first iteration, router 8.9 GB, stopped), nor did the reduced hot engine at a placement density of 0.60 (7,067 violations in the second iteration). ob_ingress misses setup at WC by 257.7 ps on its `chk_op` outputs after clock tree synthesis, because the unit run times an output against an ideal clock after 361.6 ps of clock insertion delay at the launching register; in the block that path goes on into ob_hzd, which only `make synth-pnr` times with it, before placement. ob_idir, ob_hzd, ob_otab, ob_rescan and ob_cold have no finished layout.
 - `clear_older_ops` and `clear_older_ops_hot` are listed known (the first passes on this revision): younger messages of other instruments take turns at holding the oldest queued message back, so it waited 32 cycles from C2 and `a_wait_issue` fired (design review R62). Two fixes that age the queue entries cured both tests but broke other bounds (a migration's budget of 32 cycles, then `migr_share_80` seed 2 and the 71-cycle walk wait of `hot_cold_interleave`), so neither is in. Above the rated input the wait lasts as long as the backlog.
 - `migr_share_80` seed 2 (regress tier, listed known) fails on `a_wait_issue` in its 22nd migration, and seeds 3 to 6 (not listed) after 151 to 697 migrations, probably the same starvation.
 - `migr_target_latency` is listed known: in the 60% mix two engine records take 15 cycles outside every migration hold, against 14, because the engine guard of the issue pick lapses after it has held internal work twice and the waiting hot message then loses two frames. At 1,000 migrations (`make test-migr` traffic) 38 records miss, worst 17, and `migr_share_60` seeds 3 and 4 (not listed) have records at 15 and 16. The specification's Latency and rate section allows these two frames, which contradicts its own limit of 14.
@@ -167,6 +169,7 @@ found by a run or by reasoning, with its reason.
 - Not proved: conservation between the order table and the levels of a whole book (`table_delta` and `hot_level` not decided, bounded to 12 and 7 steps), the rescan over a whole lap (`rescan_track` not decided, bounded to 28 steps) and the wait from C2 to issue (`issue_wait` not decided). These are checked in simulation only (ob_level_chk, ob_scan_sum_chk, ob_wait_chk). Each was tried by k-induction and by abc pdr (Verification plan, Proofs).
 - `migr_copy` holds at the formal size (one row bank of depth one per instrument) with the side datapaths as free stand-ins, and `purge_walk` holds for ob_rebuild with the dead rule of ob_otab copied into its wrapper and without the CAM. Row addressing in deep banks, the real `way_dead` and the retirement of every entry within a lap are checked in simulation only.
 - The retirement bound is stated from C2, not from the `s_msg` handshake, because a FIFO backlog or a drain hold can hold a message before C2 for longer.
+- `side_qty_move` takes 612 to 1,341 s of CPU, and on a machine loaded by layout runs it once passed the 3,600 s wall-clock limit of `make formal`, which then fails.
 - `migr_issue` models C2 after ob_check rather than using its RTL, and its lemmas read internal registers of ob_hzd and ob_migr. The rules of C2 are asserted in simulation by ob_ingress_chk.
 - The migration budget and the input bound hold at full size by the models (queue depths of 2 and 4) and by tests, not by proof, and the budget leaves out cycles with no output credit, so it is meaningful only with the outputs ready.
 - The migration tests print and do not check the latency of held records and of records behind a hold, because the specification gives them no bound from the handshake. Their windows open at the marker and close at register answers, so they are wider than the specification's.
