@@ -91,6 +91,17 @@ module ob_copy_chk (
   end
   /* verilator lint_on BLKSEQ */
 
+  // BACKDOOR
+  // A test that writes a side state past the write port calls this, as it
+  // tells the model, so that a later bind copy is compared with that state.
+  function automatic void backdoor_state(input int inst, input int side,
+                                         input logic [SideW-1:0] state);
+    image_t image = cold_of(inst);
+    if (side == 0) image[2*SideW-1-:SideW] = state;
+    else image[SideW-1:0] = state;
+    cold_book[inst] = image;
+  endfunction
+
   // ISSUE BUS
   wire [15:0] iss_inst = iss_op[`OB_OP_INST];
   wire [3:0] iss_path = iss_op[`OB_OP_PATH];

@@ -21,6 +21,7 @@ function automatic void backdoor_side_write(int inst, int side, bit [`OB_SIDE_W-
     2: dut.u_cold.u_rows.g_bank[1].u_bid_state.mem[addr] = state;
     default: dut.u_cold.u_rows.g_bank[1].u_ask_state.mem[addr] = state;
   endcase
+  dut.u_copy_chk.backdoor_state(inst, side, state);
 endfunction
 
 // Sets the beyond counters of a cold side, after checking them against the model
