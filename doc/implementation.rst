@@ -138,34 +138,32 @@ models first run against the synthesis view of the RAM wrappers
 Synthesis results
 -----------------
 
-``make synth`` linked the full size on the RTL of commit 11fc073, the RTL
-of the release. ``make synth-pnr`` last ran whole on the RTL of commit
-d47271d, before the publisher, issue-pick, refill-array and cold-row
-changes.
+``make synth`` and ``make synth-pnr`` ran whole on the RTL of commit
+11fc073.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
      - ``make synth`` (11fc073)
-     - ``make synth-pnr`` (d47271d)
+     - ``make synth-pnr`` (11fc073)
    * - standard cells, macros
      - 3,401,633, 3,197
-     - 1,064,241, 403
+     - 1,083,420, 403
    * - area of cells and macros (um2)
      - 412,590 and 2,577,066
-     - 133,917 and 225,652
+     - 136,850 and 225,652
    * - worst setup slack, total negative slack
      - +123.0 ps, 0 ps
-     - +232.8 ps, 0 ps
+     - +131.5 ps, 0 ps
    * - worst path
      - ``cam_rd_row`` of ob_rescan to the slot registers of the collect
        queue (46 levels)
-     - ``visit_count_reg`` of the collect queue to the count registers of
-       the refill array (39 levels)
+     - a read output of the ob_idir RAM to ``c2_term1_reg`` of ob_check
+       (35 levels)
    * - OpenSTA link
      - 574 s of CPU, 12.7 GB
-     - 3.3 minutes, 4.2 GB
+     - 138 s of wall-clock time, 4.3 GB
 
 The worst path that ends in each unit of the full-size link:
 
@@ -234,8 +232,7 @@ before the ones that use them. The BBO table of ob_pub is split into banks
 of one macro row with write registers of their own.
 
 The full-size parts of ``make synth`` took these resources on the RTL of
-commit 11fc073 (``make synth PART_JOBS=2``, one core each, on a loaded
-machine):
+commit 11fc073 (``make synth PART_JOBS=2``, one core each):
 
 .. list-table::
    :header-rows: 1

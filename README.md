@@ -138,13 +138,13 @@ outputs ready.
 | rescan lap at the `rate_rescan_latency` traffic | at most 2,239,376 cycles | 6 scans, mean 62,174, worst 63,092 cycles | `make test` (`rate_rescan_latency`) |
 | gap, then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles | `make test` (`purge_burst`) |
 | line and branch coverage of `rtl/`, every unit | at least 90% | 566 of 568 lines (99.6%), 986 of 1,002 branches (98.4%), every unit at 91.9% or more, 59 of 59 cover points (commit bae23cf) | `make ci` (`make coverage`) |
-| proofs at the formal size | every proof decided | 15 of 15 pass: `migr_copy` in 75 s and `purge_walk` in 25 s of CPU, and the other 13 on commit bae23cf | `make formal` |
+| proofs at the formal size | every proof decided | 15 of 15 pass, `side_qty_move` (775 s of CPU) in a run of its own after it passed its wall-clock limit in a loaded `make ci` | `make formal` |
 | mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived | `make ci` (`ci-mutants`) |
 | `.ci/run` on eight cores | aim 30 minutes | 1,896 s (32 minutes) on commit bae23cf | `.ci/run` |
 | `.ci/run` pinned to two cores | at most 100 minutes | 7,201 s (120 minutes) on commit bae23cf, missed | `taskset -c 0,1 .ci/run` |
 | regress tier and unit benches in every configuration (outside CI) | every test passes | 14 of the 15 regress lines pass, `migr_share_80` seed 2 fails (Known issues), every unit bench passes (commit bae23cf) | `make regress` |
 | protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,401,315 and 1,033,056 states), 11 of 11 variants (commit bae23cf) | `make model` |
-| synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +232.8 ps, TNS 0, 1,064,241 cells, 403 macros (commit d47271d) | `make synth-pnr` |
+| synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +131.5 ps, TNS 0, 1,083,420 cells, 403 macros | `make synth-pnr` |
 | synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,401,633 cells, 3,197 macros | `make synth` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | ob_migr clean (WC setup +606.7 ps, hold +51.5 ps at BC); ob_csr and ob_rebuild clean on older RTL; no other unit finished (Known issues) | `make pnr` |
 | gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 244,436 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles | `make gls` |
@@ -159,8 +159,7 @@ Each line is a missed target, a check not run or not decided, or a weakness
 found by a run or by reasoning, with its reason.
 
 - `.ci/run` pinned to two cores took 7,201 s (120 minutes) on commit bae23cf, over the limit of 100, because the top-level runs in the coverage build alone take about 6,900 s of CPU. This revision adds two proofs (about 100 s of CPU) and two checkers to that run.
-- The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed, and its OpenSTA link needs 12.7 GB.
-- `make synth-pnr` last ran whole on commit d47271d. The publisher, issue-pick, refill-array and cold-row changes since were synthesized in their units only.
+- The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed. Its worst path (+123.0 ps, 46 levels) runs from ob_rescan through the CAM match of ob_otab back into ob_rescan, and the OpenSTA link needs 12.7 GB.
 - `make pnr` is not complete. Of the eleven units only ob_migr is laid out clean on this RTL, and ob_csr and ob_rebuild on older RTL. ob_pub did not converge in detailed routing (4,684 violations at 90% of the first iteration, router 8.9 GB, stopped), nor did the reduced hot engine at a placement density of 0.60 (7,067 violations in the second iteration). ob_ingress misses setup at WC by 257.7 ps on its `chk_op` outputs after clock tree synthesis, because the unit run times an output against an ideal clock after 361.6 ps of clock insertion delay at the launching register; in the block that path goes on into ob_hzd, which only `make synth-pnr` times with it, before placement. ob_idir, ob_hzd, ob_otab, ob_rescan and ob_cold have no finished layout.
 - `clear_older_ops` and `clear_older_ops_hot` are listed known (the first passes on this revision): younger messages of other instruments take turns at holding the oldest queued message back, so it waited 32 cycles from C2 and `a_wait_issue` fired (design review R62). Two fixes that age the queue entries cured both tests but broke other bounds (a migration's budget of 32 cycles, then `migr_share_80` seed 2 and the 71-cycle walk wait of `hot_cold_interleave`), so neither is in. Above the rated input the wait lasts as long as the backlog.
 - `migr_share_80` seed 2 (regress tier, listed known) fails on `a_wait_issue` in its 22nd migration, and seeds 3 to 6 (not listed) after 151 to 697 migrations, probably the same starvation.
