@@ -331,7 +331,8 @@ WC after clock tree synthesis by 257.7 ps (TNS -756.6 ps, three endpoints)
 from ``c2_add_a`` of ob_check to the output ``chk_op``, 30 levels, with
 361.6 ps of clock insertion delay at the launching register against an
 ideal clock at the output. The same kind of path had +375.6 ps before
-placement.
+placement. Its detailed routing had 2,414 violations at 60% of the first
+iteration, with the router at 8.8 GB, when it was stopped.
 
 Total negative slack was 0 in every run in the table. ``syn/layout_report.py`` also fails
 on a port without an SDC delay or a register without a clock, and reports
