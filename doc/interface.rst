@@ -393,9 +393,9 @@ CAM entry or bucket as the operation passed the order table, and is
 otherwise seen when the scan reads it.
 
 After the scan the block issues up to the smaller of 64 less the kept depth
-and the number of collected prices as fills, one at a time. Each fill
-appends the best collected price at its place as the Book section states. A
-fill appends nothing when the side already keeps 64 levels or nothing is
+at the end of the scan and the number of collected prices as fills, one at
+a time. Each fill appends the best collected price at its place as the Book
+section states. A fill appends nothing when the side already keeps 64 levels or nothing is
 left in the array. The refill ends with the last of these fills, or with the
 fill that takes the last collected price.
 
@@ -793,7 +793,7 @@ m_depth record
      - change 2
      - refill of the last published index
 
-The kinds are:
+Other bits are zero. The kinds are:
 
 * REJECT for every rejected message;
 * CLEAR for an accepted CLEAR or SNAP_BEGIN, which empty both sides;
@@ -1030,8 +1030,9 @@ Registers
 
 The register file is a 4 KB AXI4-Lite slave. Every register is 32 bits, and
 ``wstrb`` must be all ones (partial writes are ignored and answered OKAY).
-Reads of unlisted addresses return 0, and writes to them are ignored. Every
-access gets an OKAY response.
+Address bits 1:0 are ignored. Reads of unlisted addresses return 0, and
+writes to them are ignored. Every access gets an OKAY response. A write
+takes effect in the cycle before its bvalid.
 
 .. list-table::
    :header-rows: 1
@@ -1050,7 +1051,8 @@ access gets an OKAY response.
      - CONTROL
      - RW
      - 0
-     - bit 0 INTAKE_EN, bit 1 BOOK_RESET
+     - bit 0 INTAKE_EN, bit 1 BOOK_RESET. INTAKE_EN acts on
+       ``s_msg_tready`` only, and messages already taken are processed.
    * - 0x008
      - STATUS
      - RO
@@ -1268,7 +1270,8 @@ access gets an OKAY response.
 * COMMIT copies the staging registers into the shadow copy of entry
   ``DIR_INDEX`` and marks it pending. BUSY is high until the commit is
   complete (at most 100 cycles), and commands written while BUSY is high
-  are ignored with ERROR 5.
+  are ignored with ERROR 5. BUSY is also high from reset and book reset
+  until INIT_DONE, so commands written then are ignored with ERROR 5.
 * APPLY makes every pending entry active at once. It is refused with ERROR 3
   while INTAKE_EN is 1. It is meant for the initial load. The binding then
   follows the new hot requests by migrations (Migration above), and BUSY
@@ -1279,7 +1282,9 @@ access gets an OKAY response.
 
 ERROR is that of the last command: 0 none, 1 tick size zero, 2 more hot
 requests than engines, 3 APPLY while INTAKE_EN is 1, 4 DIR_INDEX at or above
-2,048, 5 command while BUSY. A refused command changes no entry. The hot
+2,048, 5 command while BUSY. When several apply, ERROR is the first of 5,
+4, 1, 2 and 3. Other values of DIR_CMD are ignored and leave ERROR. A
+refused command changes no entry. The hot
 request count is taken over the pending copy of pending entries and the
 active copy of the others, and may not exceed 8.
 
@@ -1559,7 +1564,8 @@ From the handshake of a message to ``m_bbo_tvalid`` of its record, with the
 outputs ready and the input at no more than the rated rate, the latency is at
 most 14 cycles for an instrument bound to a hot engine and at most 24 cycles
 on the cold path. With nothing ahead of it, a record is presented 13 cycles
-after the handshake on either path. The issue stage may delay a hot
+after the handshake on either path, on both ``m_depth`` and ``m_bbo``. The
+issue stage may delay a hot
 message by one cycle and never by two, as long as no earlier message is
 waiting to issue when it arrives. Two hot messages of one order-table bank
 arriving two cycles apart can each claim that bank's read, so the block
