@@ -36,9 +36,14 @@ Common signals
 Every unit but ob_csr takes ``clk`` and ``book_rst``. ``book_rst`` is the
 synchronous active-high reset that ob_csr drives from ``rst_n`` and
 CONTROL.BOOK_RESET, registered once. ob_pub also takes ``reset_hold``, the
-same condition before that register. Every unit that owns RAM runs its own
-init walk after ``book_rst`` falls and raises ``init_done`` when it is
-complete. The top ANDs them and registers the result as ``init_done_all``.
+same condition before that register. ob_ingress and ob_pub take
+``book_hold``, the CONTROL.BOOK_RESET flop itself, which holds
+``s_msg_tready``, ``m_depth_tvalid`` and ``m_bbo_tvalid`` low from the cycle
+of the write response, one cycle ahead of ``book_rst``. ``rst_n`` is left
+out of it, so that no path runs from an input port to those outputs. Every
+unit that owns RAM runs its own init walk after ``book_rst`` falls and
+raises ``init_done`` when it is complete. The top ANDs them and registers
+the result as ``init_done_all``.
 
 A phase bit ``phase``, driven by ob_hzd, toggles every cycle and is 0 in the
 first cycle after ``book_rst``. Order-table bank b and row bank r read in
@@ -195,9 +200,10 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
        ``s_msg_tlast``
      - in, out, in, in
      - message stream
-   * - ``cfg_intake_en``, ``init_done_all``
+   * - ``cfg_intake_en``, ``init_done_all``, ``book_hold``
      - in
-     - ``s_msg_tready`` is low unless both are high
+     - ``s_msg_tready`` is low unless the first two are high and
+       ``book_hold`` is low
    * - ``cfg_inst_count[15:0]``, ``cfg_hash_key[127:0]``
      - in
      - configuration
@@ -527,6 +533,9 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
      - in
      - resets the read-port request flop, so a request in the last cycle of
        ``book_rst`` is still answered
+   * - ``book_hold``
+     - in
+     - holds both output valids low, and the queues take nothing out
    * - ``res_valid``, ``res_none``, ``res_depth``, ``res_bbo_valid``,
        ``res_bbo``
      - in
@@ -573,6 +582,9 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
    * - ``reset_hold``
      - out
      - the same condition before the register
+   * - ``book_hold``
+     - out
+     - CONTROL.BOOK_RESET
    * - ``cfg_intake_en``, ``cfg_inst_count``, ``cfg_hash_key``
      - out
      - CONTROL.INTAKE_EN, INST_COUNT and HASH_KEY

@@ -1472,13 +1472,15 @@ INIT_DONE rises when it is complete (about 8,200 cycles at full size).
 Writing BOOK_RESET to 1 holds every unit except the register file in reset
 and drops every message and record in flight, including records not yet
 taken from ``m_depth`` and ``m_bbo``. ``m_depth_tvalid``, ``m_bbo_tvalid``
-and ``s_msg_tready`` are low while it is held. Writing it back to 0 starts
-the init walk. The registers CONTROL, INST_COUNT, HASH_KEY, the staging
-registers, IRQ_ENABLE and the high marks of FIFO_LEVEL and CAM_HWM keep
-their values. The channels, epoch, stale and snapshot state, directory,
-binding, reject counters, ACC_COUNT, GAP_COUNT, FAULT_COUNT, COUNT_HIGH,
-ORDER_COUNT, STALE_COUNT, MIGR_COUNT, MIGR_WORST, FAULT and IRQ_STATUS
-start again as after reset. No event is counted while BOOK_RESET is held.
+and ``s_msg_tready`` are low while it is held, from the cycle in which the
+write's ``bvalid`` is presented, which is the first cycle in which CONTROL
+reads BOOK_RESET = 1. Writing it back to 0 starts the init walk. The
+registers CONTROL, INST_COUNT, HASH_KEY, the staging registers, IRQ_ENABLE
+and the high marks of FIFO_LEVEL and CAM_HWM keep their values. The
+channels, epoch, stale and snapshot state, directory, binding, reject
+counters, ACC_COUNT, GAP_COUNT, FAULT_COUNT, COUNT_HIGH, ORDER_COUNT,
+STALE_COUNT, MIGR_COUNT, MIGR_WORST, FAULT and IRQ_STATUS start again as
+after reset. No event is counted while BOOK_RESET is held.
 
 Meeting points
 --------------

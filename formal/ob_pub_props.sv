@@ -84,6 +84,7 @@ module ob_pub_props (
       .clk                (clk),
       .book_rst           (book_rst),
       .reset_hold         (book_rst),
+      .book_hold          (1'b0),
       .res_valid          (res_valid),
       .res_none           (res_none),
       .res_depth          (res_depth),

@@ -29,6 +29,7 @@ module ob_csr (
 
     output wire         book_rst,
     output wire         reset_hold,
+    output wire         book_hold,
     output wire         cfg_intake_en,
     output wire [ 15:0] cfg_inst_count,
     output wire [127:0] cfg_hash_key,
@@ -247,8 +248,12 @@ module ob_csr (
     book_rst_reg <= book_rst_next;
   end
 
+  // The stream handshakes stop on the CONTROL bit itself, so they are low
+  // from the cycle of the write response, one cycle before book_rst. Taking
+  // the flop and not reset_hold keeps rst_n off a path to the ports.
   assign book_rst = book_rst_reg;
   assign reset_hold = book_rst_next;
+  assign book_hold = book_reset_reg;
   assign cfg_intake_en = intake_en_reg;
   assign cfg_inst_count = inst_count_reg;
   assign cfg_hash_key = hash_key_reg;

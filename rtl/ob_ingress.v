@@ -4,6 +4,7 @@
 module ob_ingress (
     input  wire                              clk,
     input  wire                              book_rst,
+    input  wire                              book_hold,
     // message stream
     input  wire                              s_msg_tvalid,
     output wire                              s_msg_tready,
@@ -258,7 +259,7 @@ module ob_ingress (
     end
   end
 
-  assign s_msg_tready = space_ok_reg && cfg_intake_en && init_done_all && !book_rst;
+  assign s_msg_tready = space_ok_reg && cfg_intake_en && init_done_all && !book_hold && !book_rst;
 
   // C0 TO C2
   ob_check u_check (

@@ -6,6 +6,7 @@ module ob_outq #(
 ) (
     input  wire             clk,
     input  wire             book_rst,
+    input  wire             book_hold,
     input  wire             in_valid,
     input  wire [WIDTH-1:0] in_data,
     output wire             m_tvalid,
@@ -148,7 +149,9 @@ module ob_outq #(
       .wr_data(in_data)
   );
 
-  assign m_tvalid = !head_empty || direct;
+  // Nothing is presented while the book reset is held. The queue itself is
+  // cleared by book_rst a cycle later.
+  assign m_tvalid = (!head_empty || direct) && !book_hold;
   assign m_tdata  = head_empty ? in_data : head0_reg;
 
 endmodule

@@ -5,6 +5,7 @@ module ob_pub (
     input wire clk,
     input wire book_rst,
     input wire reset_hold,
+    input wire book_hold,
 
     input wire                  res_valid,
     input wire                  res_none,
@@ -105,25 +106,27 @@ module ob_pub (
   ob_outq #(
       .WIDTH(DREC_W)
   ) u_depth_q (
-      .clk     (clk),
-      .book_rst(book_rst),
-      .in_valid(push_valid),
-      .in_data (push_depth),
-      .m_tvalid(m_depth_tvalid),
-      .m_tready(m_depth_tready),
-      .m_tdata (m_depth_tdata)
+      .clk      (clk),
+      .book_rst (book_rst),
+      .book_hold(book_hold),
+      .in_valid (push_valid),
+      .in_data  (push_depth),
+      .m_tvalid (m_depth_tvalid),
+      .m_tready (m_depth_tready),
+      .m_tdata  (m_depth_tdata)
   );
 
   ob_outq #(
       .WIDTH(BREC_W)
   ) u_bbo_q (
-      .clk     (clk),
-      .book_rst(book_rst),
-      .in_valid(push_bbo_rec),
-      .in_data (push_bbo),
-      .m_tvalid(m_bbo_tvalid),
-      .m_tready(m_bbo_tready),
-      .m_tdata (m_bbo_tdata)
+      .clk      (clk),
+      .book_rst (book_rst),
+      .book_hold(book_hold),
+      .in_valid (push_bbo_rec),
+      .in_data  (push_bbo),
+      .m_tvalid (m_bbo_tvalid),
+      .m_tready (m_bbo_tready),
+      .m_tdata  (m_bbo_tdata)
   );
 
   assign m_depth_tlast = 1'b1;

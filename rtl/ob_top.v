@@ -49,6 +49,7 @@ module ob_top (
   // CONFIGURATION AND CONTROL
   wire                            book_rst;
   wire                            reset_hold;
+  wire                            book_hold;
   wire                            cfg_intake_en;
   wire [                    15:0] cfg_inst_count;
   wire [                   127:0] cfg_hash_key;
@@ -287,6 +288,7 @@ module ob_top (
       .irq              (irq),
       .book_rst         (book_rst),
       .reset_hold       (reset_hold),
+      .book_hold        (book_hold),
       .cfg_intake_en    (cfg_intake_en),
       .cfg_inst_count   (cfg_inst_count),
       .cfg_hash_key     (cfg_hash_key),
@@ -345,6 +347,7 @@ module ob_top (
   ob_ingress u_ingress (
       .clk           (clk),
       .book_rst      (book_rst),
+      .book_hold     (book_hold),
       .s_msg_tvalid  (s_msg_tvalid),
       .s_msg_tready  (s_msg_tready),
       .s_msg_tdata   (s_msg_tdata),
@@ -708,6 +711,7 @@ module ob_top (
       .clk                (clk),
       .book_rst           (book_rst),
       .reset_hold         (reset_hold),
+      .book_hold          (book_hold),
       .res_valid          (res_valid),
       .res_none           (res_none),
       .res_depth          (res_depth),

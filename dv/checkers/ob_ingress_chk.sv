@@ -9,6 +9,7 @@ module ob_ingress_chk #(
 ) (
     input logic                              clk,
     input logic                              book_rst,
+    input logic                              book_hold,
     input logic                              s_msg_tvalid,
     input logic                              s_msg_tready,
     input logic [             `OB_MSG_W-1:0] s_msg_tdata,
@@ -148,7 +149,8 @@ module ob_ingress_chk #(
 
   // INTAKE
   a_tready_gated :
-  assert property (@(posedge clk) s_msg_tready |-> (cfg_intake_en && init_done_all && !book_rst));
+  assert property (@(posedge clk)
+      s_msg_tready |-> (cfg_intake_en && init_done_all && !book_hold && !book_rst));
 
   // FIFO OCCUPANCY
   a_no_underflow :
@@ -407,6 +409,7 @@ bind ob_ingress ob_ingress_chk #(
 ) u_ingress_chk (
     .clk             (clk),
     .book_rst        (book_rst),
+    .book_hold       (book_hold),
     .s_msg_tvalid    (s_msg_tvalid),
     .s_msg_tready    (s_msg_tready),
     .s_msg_tdata     (s_msg_tdata),

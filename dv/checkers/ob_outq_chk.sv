@@ -6,6 +6,7 @@ module ob_outq_chk #(
 ) (
     input logic                clk,
     input logic                book_rst,
+    input logic                book_hold,
     input logic                in_valid,
     input logic [   WIDTH-1:0] in_data,
     input logic                m_tvalid,
@@ -68,10 +69,11 @@ module ob_outq_chk #(
   else $error("ob_outq_chk a_bypass_order: bypass past older records");
 
   // STREAM
-  // A record that finds the queue empty is on the output in its own cycle.
+  // A record that finds the queue empty is on the output in its own cycle,
+  // unless the book reset is held, which drops every record not yet taken.
   a_direct :
   assert property (@(posedge clk) disable iff (checks_off)
-      in_valid && occupancy == 0 |-> direct && m_tvalid && m_tdata == in_data)
+      in_valid && occupancy == 0 && !book_hold |-> direct && m_tvalid && m_tdata == in_data)
   else $error("ob_outq_chk a_direct: record on an empty queue not presented in its own cycle");
 
   a_direct_only_empty :
@@ -80,9 +82,8 @@ module ob_outq_chk #(
 
   a_hold :
   assert property (@(posedge clk) disable iff (checks_off)
-      m_tvalid && !m_tready |=> m_tvalid && $stable(
-      m_tdata
-  ))
+      m_tvalid && !m_tready |=>
+      book_hold || (m_tvalid && $stable(m_tdata)))
   else $error("ob_outq_chk a_hold: record dropped or changed before the handshake");
 
   a_valid_known :

@@ -5,6 +5,7 @@ module ob_pub_chk (
     input logic                  clk,
     input logic                  book_rst,
     input logic                  reset_hold,
+    input logic                  book_hold,
     input logic                  res_valid,
     input logic                  res_none,
     input logic [`OB_DREC_W-1:0] res_depth,
@@ -116,7 +117,8 @@ module ob_pub_chk (
   else $error("ob_pub_chk a_push_at_arrival: result not pushed in its arrival cycle");
 
   // Each stream leaves in arrival order, and a record that arrives at an
-  // empty stream is presented in its arrival cycle.
+  // empty stream is presented in its arrival cycle unless the book reset is
+  // held.
   logic [`OB_DREC_W-1:0] depth_order[$];
   logic [`OB_BREC_W-1:0] bbo_order[$];
   logic depth_order_bad;
@@ -133,9 +135,9 @@ module ob_pub_chk (
       depth_late <= 1'b0;
       bbo_late <= 1'b0;
     end else begin
-      depth_late <= arrival_valid && depth_order.size() == 0 &&
+      depth_late <= arrival_valid && depth_order.size() == 0 && !book_hold &&
           !(m_depth_tvalid && m_depth_tdata == arrival_depth);
-      bbo_late <= arrival_valid && arrival_bbo_valid && bbo_order.size() == 0 &&
+      bbo_late <= arrival_valid && arrival_bbo_valid && bbo_order.size() == 0 && !book_hold &&
           !(m_bbo_tvalid && m_bbo_tdata == arrival_bbo);
       if (arrival_valid) depth_order.push_back(arrival_depth);
       if (arrival_valid && arrival_bbo_valid) bbo_order.push_back(arrival_bbo);
@@ -174,18 +176,17 @@ module ob_pub_chk (
   cover property (@(posedge clk) disable iff (checks_off) hot_late_valid ##1 res_valid);
 
   // OUTPUT STREAMS
+  // Holding the book reset drops the records not yet taken.
   a_depth_hold :
   assert property (@(posedge clk) disable iff (checks_off)
-      m_depth_tvalid && !m_depth_tready |=> m_depth_tvalid && $stable(
-      m_depth_tdata
-  ))
+      m_depth_tvalid && !m_depth_tready |=>
+      book_hold || (m_depth_tvalid && $stable(m_depth_tdata)))
   else $error("ob_pub_chk a_depth_hold: m_depth record dropped or changed before the handshake");
 
   a_bbo_hold :
   assert property (@(posedge clk) disable iff (checks_off)
-      m_bbo_tvalid && !m_bbo_tready |=> m_bbo_tvalid && $stable(
-      m_bbo_tdata
-  ))
+      m_bbo_tvalid && !m_bbo_tready |=>
+      book_hold || (m_bbo_tvalid && $stable(m_bbo_tdata)))
   else $error("ob_pub_chk a_bbo_hold: m_bbo record dropped or changed before the handshake");
 
   a_last :
@@ -195,6 +196,11 @@ module ob_pub_chk (
   a_quiet_in_reset :
   assert property (@(posedge clk) book_rst |=> !m_depth_tvalid && !m_bbo_tvalid)
   else $error("ob_pub_chk a_quiet_in_reset: record presented during book reset");
+
+  a_quiet_in_hold :
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      book_hold |-> !m_depth_tvalid && !m_bbo_tvalid)
+  else $error("ob_pub_chk a_quiet_in_hold: record presented while the book reset is held");
 
   // CREDITS
   // Each message returns exactly one BBO credit, and a fill without a record

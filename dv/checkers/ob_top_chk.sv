@@ -67,15 +67,18 @@ module ob_top_chk (
   wire r_take = s_csr_rvalid && s_csr_rready;
 
   // BOOK RESET WINDOW
-  // A book reset may drop output records that were presented but not taken,
-  // so the output stream rules pause from the CONTROL write until book_rst
-  // has been low for two cycles.
+  // CONTROL reads a written BOOK_RESET from the cycle in which the write's
+  // response is presented. While it reads 1 the streams are quiet and
+  // records presented but not taken are dropped, so the hold rules of the
+  // output streams pause until book_rst has been low for two cycles.
   logic [`OB_CSR_AW-1:0] aw_addr_held;
   logic aw_held;
   logic [31:0] w_data_held;
   logic [3:0] w_strb_held;
   logic w_held;
-  logic ctrl_book_reset;
+  logic [1:0] write_queue[$];  // CONTROL write and its BOOK_RESET bit, per write not answered
+  logic b_waiting;
+  logic book_held_reg;
   logic [1:0] book_rst_hist;
 
   wire [`OB_CSR_AW-1:0] pair_addr = aw_take ? s_csr_awaddr : aw_addr_held;
@@ -83,6 +86,11 @@ module ob_top_chk (
   wire [3:0] pair_strb = w_take ? s_csr_wstrb : w_strb_held;
   wire pair_done = (aw_take || aw_held) && (w_take || w_held);
   wire ctrl_write = pair_done && (pair_addr == `OB_A_CONTROL) && (pair_strb == 4'hf);
+  wire b_new = s_csr_bvalid && !b_waiting;
+
+  logic [1:0] b_write;
+  always_comb b_write = (write_queue.size() != 0) ? write_queue[0] : 2'b00;
+  wire book_held = (b_new && b_write[1]) ? b_write[0] : book_held_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -91,7 +99,9 @@ module ob_top_chk (
       aw_addr_held <= '0;
       w_data_held <= '0;
       w_strb_held <= '0;
-      ctrl_book_reset <= 1'b0;
+      write_queue.delete();
+      b_waiting <= 1'b0;
+      book_held_reg <= 1'b0;
       book_rst_hist <= '0;
     end else begin
       if (pair_done) begin
@@ -108,15 +118,34 @@ module ob_top_chk (
           w_strb_held <= s_csr_wstrb;
         end
       end
-      if (ctrl_write) ctrl_book_reset <= pair_data[BookResetBit];
+      if (b_new && write_queue.size() != 0) void'(write_queue.pop_front());
+      if (pair_done) write_queue.push_back({ctrl_write, pair_data[BookResetBit]});
+      b_waiting <= s_csr_bvalid && !s_csr_bready;
+      book_held_reg <= book_held;
       book_rst_hist <= {book_rst_hist[0], book_rst};
     end
   end
 
-  wire book_quiet = book_rst || (|book_rst_hist) || ctrl_book_reset ||
-       (ctrl_write && pair_data[BookResetBit]);
+  wire book_quiet = book_held || book_rst || (|book_rst_hist);
   logic book_quiet_past;
   always_ff @(posedge clk) book_quiet_past <= !rst_n || book_quiet;
+
+  // A held book reset drops every message and record in flight, so no beat
+  // is taken and no record is presented from the cycle of the response.
+  a_book_reset_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      book_held |-> !s_msg_tready && !m_depth_tvalid && !m_bbo_tvalid)
+  else
+    $error(
+        "ob_top_chk a_book_reset_hold: s_msg_tready %0b, m_depth_tvalid %0b, m_bbo_tvalid %0b while CONTROL reads BOOK_RESET 1",
+        s_msg_tready,
+        m_depth_tvalid,
+        m_bbo_tvalid
+    );
+
+  c_book_reset_under_traffic :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      book_held && !book_held_reg && $past(s_msg_tready && (m_depth_tvalid || m_bbo_tvalid)));
 
   // S_MSG, DRIVER OBLIGATIONS
   // verilog_format: off
@@ -127,7 +156,7 @@ module ob_top_chk (
   // verilog_format: on
 
   // Intake opens only after every init walk and while CONTROL.INTAKE_EN is
-  // set, and a book reset holds every stream quiet from its second cycle.
+  // set.
   a_msg_ready_gate :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_msg_tready |-> intake_en && init_done_all && !book_rst)

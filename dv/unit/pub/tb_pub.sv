@@ -25,6 +25,7 @@ module tb_pub;
 
   // DUT
   logic             reset_hold = 1'b1;
+  logic             book_hold = 1'b1;
   logic             book_rst = 1'b1;
   logic             res_valid = 1'b0;
   logic             res_none = 1'b0;
@@ -59,6 +60,7 @@ module tb_pub;
       .clk                (clk),
       .book_rst           (book_rst),
       .reset_hold         (reset_hold),
+      .book_hold          (book_hold),
       .res_valid          (res_valid),
       .res_none           (res_none),
       .res_depth          (res_depth),
@@ -262,7 +264,10 @@ module tb_pub;
       default: s_bbo_rd_instrument <= 16'(hot_prev.inst);
     endcase
 
-    if (book_rst) begin
+    // The hold cycle ahead of book_rst drops what is queued and what arrives.
+    if (book_hold && (m_depth_tvalid || m_bbo_tvalid))
+      fail("record presented while the book reset is held");
+    if (book_rst || book_hold) begin
       clear_model();
     end else begin
       // Results at the merge this cycle: the cold bus and the hot bus of the
@@ -368,7 +373,7 @@ module tb_pub;
       res_bbo <= cold_line[0].valid ? make_bbo(cold_line[0].inst, cold_line[0].count) : '0;
     end
 
-    if (book_rst) begin
+    if (book_rst || book_hold) begin
       hres_valid <= 1'b0;
       res_valid <= 1'b0;
       hres_none <= 1'b0;
@@ -384,6 +389,7 @@ module tb_pub;
   logic reset_request = 1'b1;
   always @(posedge clk) begin
     reset_hold <= reset_request;
+    book_hold  <= reset_request;
     book_rst   <= reset_hold;
   end
 
