@@ -270,7 +270,9 @@ module ob_csr (
   assign cmd_read   = cmd_write && (w_data_reg == CMD_READ);
 
   // COUNTERS, FAULT AND INTERRUPT
-  wire clear_stats = !rst_n || book_rst_reg;
+  // The counters clear from the first cycle of the hold, so that no event of
+  // a held cycle is counted.
+  wire clear_stats = !rst_n || book_reset_reg || book_rst_reg;
   wire irq_clear = write_ok && (waddr == `OB_A_IRQ_STATUS) && w_data_reg[IRQ_INTEGRITY];
   reg fault_held_reg;
   reg [15:0] fault_inst_reg;
@@ -592,6 +594,12 @@ module ob_csr (
   wire in_bind = (rword >= BIND_BASE[AW-1:2]) && (bind_word < BIND_WORDS);
   wire init_done_status = init_done_all && !book_reset_reg && !book_rst_reg;
 
+  // The rescan counters live in ob_rescan and clear a cycle after the
+  // registers here, so they read 0 in that cycle to hide an event of the
+  // first held cycle.
+  wire [31:0] rescan_count_shown = book_rst_reg ? 32'd0 : rescan_count;
+  wire [31:0] rescan_abort_shown = book_rst_reg ? 32'd0 : rescan_abort;
+
   always @* begin
     rdata_next = 32'd0;
     case (raddr)
@@ -638,8 +646,8 @@ module ob_csr (
       `OB_A_MIGR_COUNT: rdata_next = migr_count_reg;
       `OB_A_MIGR_WORST: rdata_next = {migr_worst_stall_reg, migr_worst_length_reg};
       `OB_A_RESCAN_STATUS: rdata_next = {4'd0, rescan_waiting_field, 15'd0, rescan_busy};
-      `OB_A_RESCAN_COUNT: rdata_next = rescan_count;
-      `OB_A_RESCAN_ABORT: rdata_next = rescan_abort;
+      `OB_A_RESCAN_COUNT: rdata_next = rescan_count_shown;
+      `OB_A_RESCAN_ABORT: rdata_next = rescan_abort_shown;
       default: begin
         if (in_rej) begin
           rdata_next = rej_count_reg[rej_slot*32+:32];

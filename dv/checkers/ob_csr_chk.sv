@@ -49,7 +49,13 @@ module ob_csr_chk (
     input logic [10*48-1:0] acc_count_reg,
     input logic [15:0] count_high_reg,
     input logic [`OB_ORDER_W-1:0] order_count_reg,
-    input logic [11:0] stale_count_reg
+    input logic [11:0] stale_count_reg,
+    input logic        book_reset_reg,
+    input logic [`OB_REASONS*32-1:0] rej_count_reg,
+    input logic [16*32-1:0] gap_count_reg,
+    input logic [31:0] migr_count_reg,
+    input logic [31:0] rescan_count_shown,
+    input logic [31:0] rescan_abort_shown
 );
 
   wire aw_take = s_csr_awvalid && s_csr_awready;
@@ -201,6 +207,15 @@ module ob_csr_chk (
       fault_inst_reg
   ))
   else $error("ob_csr_chk a_fault_kept: held fault changed before a clear");
+
+  // No event is counted from the first cycle in which CONTROL reads
+  // BOOK_RESET as 1, and the counters read 0 from the next.
+  a_hold_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      book_reset_reg |=> rej_count_reg == '0 && acc_count_reg == '0 && gap_count_reg == '0 &&
+      fault_count_reg == '0 && migr_count_reg == '0 && rescan_count_shown == '0 &&
+      rescan_abort_shown == '0 && count_high_reg == '0 && !fault_held_reg)
+  else $error("ob_csr_chk a_hold_counts: a counter moved while BOOK_RESET is held");
 
   // FIFO HIGH MARK
   a_fifo_high :
