@@ -29,6 +29,7 @@ module ob_csr (
 
     output wire         book_rst,
     output wire         reset_hold,
+    output wire         book_hold,
     output wire         cfg_intake_en,
     output wire [ 15:0] cfg_inst_count,
     output wire [127:0] cfg_hash_key,
@@ -247,8 +248,12 @@ module ob_csr (
     book_rst_reg <= book_rst_next;
   end
 
+  // The stream handshakes stop on the CONTROL bit itself, so they are low
+  // from the cycle of the write response, one cycle before book_rst. Taking
+  // the flop and not reset_hold keeps rst_n off a path to the ports.
   assign book_rst = book_rst_reg;
   assign reset_hold = book_rst_next;
+  assign book_hold = book_reset_reg;
   assign cfg_intake_en = intake_en_reg;
   assign cfg_inst_count = inst_count_reg;
   assign cfg_hash_key = hash_key_reg;
@@ -265,7 +270,9 @@ module ob_csr (
   assign cmd_read   = cmd_write && (w_data_reg == CMD_READ);
 
   // COUNTERS, FAULT AND INTERRUPT
-  wire clear_stats = !rst_n || book_rst_reg;
+  // The counters clear from the first cycle of the hold, so that no event of
+  // a held cycle is counted.
+  wire clear_stats = !rst_n || book_reset_reg || book_rst_reg;
   wire irq_clear = write_ok && (waddr == `OB_A_IRQ_STATUS) && w_data_reg[IRQ_INTEGRITY];
   reg fault_held_reg;
   reg [15:0] fault_inst_reg;
@@ -587,6 +594,12 @@ module ob_csr (
   wire in_bind = (rword >= BIND_BASE[AW-1:2]) && (bind_word < BIND_WORDS);
   wire init_done_status = init_done_all && !book_reset_reg && !book_rst_reg;
 
+  // The rescan counters live in ob_rescan and clear a cycle after the
+  // registers here, so they read 0 in that cycle to hide an event of the
+  // first held cycle.
+  wire [31:0] rescan_count_shown = book_rst_reg ? 32'd0 : rescan_count;
+  wire [31:0] rescan_abort_shown = book_rst_reg ? 32'd0 : rescan_abort;
+
   always @* begin
     rdata_next = 32'd0;
     case (raddr)
@@ -633,8 +646,8 @@ module ob_csr (
       `OB_A_MIGR_COUNT: rdata_next = migr_count_reg;
       `OB_A_MIGR_WORST: rdata_next = {migr_worst_stall_reg, migr_worst_length_reg};
       `OB_A_RESCAN_STATUS: rdata_next = {4'd0, rescan_waiting_field, 15'd0, rescan_busy};
-      `OB_A_RESCAN_COUNT: rdata_next = rescan_count;
-      `OB_A_RESCAN_ABORT: rdata_next = rescan_abort;
+      `OB_A_RESCAN_COUNT: rdata_next = rescan_count_shown;
+      `OB_A_RESCAN_ABORT: rdata_next = rescan_abort_shown;
       default: begin
         if (in_rej) begin
           rdata_next = rej_count_reg[rej_slot*32+:32];
