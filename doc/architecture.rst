@@ -210,8 +210,8 @@ tables leave out ``clk`` and ``book_rst``. E is the number of engines.
        cycle
    * - ``st_inc``, ``st_stale``, ``st_snap_open``, ``st_dirty``
      - in
-     - C1 incarnation, stale, snapshot open and gap since the latest
-       SNAP_BEGIN of the instrument read in C0
+     - C1 incarnation, stale, snapshot open and gap or DISABLED mark since
+       the latest SNAP_BEGIN of the instrument read in C0
    * - ``dir_rd_hold``
      - in
      - ob_idir needs a directory RAM port, so C0 does not read in this cycle
@@ -856,7 +856,8 @@ C1 forms the stale and snapshot state after the message, in stream order:
   carried by a SNAP_BEGIN does not;
 * a DISABLED reject marks its instrument stale;
 * an accepted SNAP_END clears stale when ``st_dirty`` and its own gap show
-  that no gap has marked the instrument since its latest SNAP_BEGIN.
+  that no gap and no DISABLED reject has marked the instrument since its
+  latest SNAP_BEGIN.
 
 The operation carries ``OB_OP_STALE``, set when the instrument is stale or
 has a snapshot open after the message.

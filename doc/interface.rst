@@ -504,9 +504,10 @@ SNAP_END. A SNAP_BEGIN while a snapshot is open clears the book again and
 keeps it open. Messages of every type are processed normally while a
 snapshot is open.
 
-A snapshot is clean when no gap has marked its instrument stale since its
-latest SNAP_BEGIN, counting a gap carried by the SNAP_END itself and not one
-carried by the SNAP_BEGIN (whose marking comes before the book is cleared).
+A snapshot is clean when no gap and no DISABLED reject has marked its
+instrument stale since its latest SNAP_BEGIN, counting a gap carried by the
+SNAP_END itself and not one carried by the SNAP_BEGIN (whose marking comes
+before the book is cleared).
 An instrument becomes stale on a gap on its channel and on a message rejected
 as DISABLED. It stays stale until an accepted SNAP_END closes a clean
 snapshot. A SNAP_END of a snapshot that is not clean closes the snapshot and

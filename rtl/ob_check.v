@@ -187,7 +187,7 @@ module ob_check (
   wire [`OB_INC_W-1:0] c1_inc;
   wire c1_stale_now;
   wire c1_snap_now;
-  wire c1_dirty_now;  // gap since the latest SNAP_BEGIN
+  wire c1_dirty_now;  // gap or DISABLED mark since the latest SNAP_BEGIN
 
   assign {c1_enable, c1_dir_chan, c1_band_lo, c1_band_hi, c1_shift, c1_inverse, c1_limit,
           c1_inc, c1_stale_now, c1_snap_now, c1_dirty_now} = c1_view;

@@ -104,7 +104,7 @@ module ob_idir (
   wire [INST-1:0] stale_next;
   reg [INST-1:0] snap_reg;
   wire [INST-1:0] snap_next;
-  reg [INST-1:0] dirty_reg;  // gap since the latest SNAP_BEGIN
+  reg [INST-1:0] dirty_reg;  // gap or DISABLED mark since the latest SNAP_BEGIN
   wire [INST-1:0] dirty_next;
   // Incarnations and channels are held as bit planes, bit b of instrument i
   // at b*INST+i, so that a gap compares every channel as a vector.
@@ -300,7 +300,7 @@ module ob_idir (
   end
 
   assign stale_next = (stale_reg | gap_hit | upd_mark) & ~upd_fresh;
-  assign dirty_next = (dirty_reg | gap_hit) & ~upd_open;
+  assign dirty_next = (dirty_reg | gap_hit | upd_mark) & ~upd_open;
   assign snap_next = (snap_reg & ~upd_one) |
                      (upd_one & ({INST{st_upd_open}} | (snap_reg & {INST{!st_upd_close}})));
   assign select_next = select_reg ^ (pending_reg & {INST{flip}});
@@ -393,7 +393,8 @@ module ob_idir (
       st_stale_reg <= (rd_stale || rd_gap || (rd_upd_hit && st_upd_mark)) &&
                       !(rd_upd_hit && st_upd_fresh);
       st_snap_reg <= rd_upd_hit ? (st_upd_open || (rd_snap && !st_upd_close)) : rd_snap;
-      st_dirty_reg <= !(rd_upd_hit && st_upd_open) && (rd_dirty || rd_gap);
+      st_dirty_reg <= !(rd_upd_hit && st_upd_open) &&
+                      (rd_dirty || rd_gap || (rd_upd_hit && st_upd_mark));
     end
   end
 

@@ -189,10 +189,10 @@ module ob_idir_chk (
   endfunction
 
   // STALE RULES
-  // A snapshot is clean when no gap has marked its instrument since its
-  // SNAP_BEGIN, counting a gap carried by the SNAP_END itself. Stale clears
-  // only at the close of a clean snapshot and is set by every gap on the
-  // instrument's channel and by a DISABLED reject.
+  // A snapshot is clean when no gap and no DISABLED reject has marked its
+  // instrument since its SNAP_BEGIN, counting a gap carried by the SNAP_END
+  // itself. Stale clears only at the close of a clean snapshot and is set by
+  // every gap on the instrument's channel and by a DISABLED reject.
   wire upd_clean = !dirty_reg[st_upd_inst] && !gap_on(st_upd_inst);
 
   a_fresh_when_clean :
@@ -233,8 +233,8 @@ module ob_idir_chk (
 
   a_dirty_rule :
   assert property (@(posedge clk) disable iff (checks_off)
-      rules_armed |-> dirty_reg == ((dirty_last | gap_last) & ~open_last))
-  else $error("ob_idir_chk a_dirty_rule: gap-since-begin vector differs from the rule");
+      rules_armed |-> dirty_reg == ((dirty_last | gap_last | mark_last) & ~open_last))
+  else $error("ob_idir_chk a_dirty_rule: mark-since-begin vector differs from the rule");
 
   a_live_stale :
   assert property (@(posedge clk) disable iff (checks_off) live_stale == (stale_reg | snap_reg));
