@@ -179,8 +179,11 @@ module ob_refill_chk (
   // QUANTITY CONSERVATION
   // The array's total moves by exactly the quantity the update units and
   // the fill took or gave, less the worst entry when a full array drops it.
+  // A sub on that entry has already been taken from what leaves, so it is
+  // not counted twice.
   longint total;
   longint delta;
+  wire sub_on_worst = sub_hit && valid_reg[N-1] && (sub_key == worst_key);
 
   always_comb begin
     total = 0;
@@ -191,7 +194,10 @@ module ob_refill_chk (
     end else begin
       if (sub_hit && !sub_short) delta -= longint'(sub_qty);
       if (add_hit || same_key && sub_hit || insert) delta += longint'(add_qty);
-      if (drop && !add_worst) delta -= longint'(qty_reg[N-1]);
+      if (drop && !add_worst) begin
+        delta -= longint'(qty_reg[N-1]);
+        if (sub_on_worst && !sub_short) delta += longint'(sub_qty);
+      end
     end
   end
 
