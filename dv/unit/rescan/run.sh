@@ -34,7 +34,7 @@ run() {
   fi
 }
 
-for test in basic inc_after_clear hot fill_race pin_sub empty_p delete_collected modify_emptied abort_clear inert \
+for test in basic inc_after_clear hot fill_race worst_drop pin_sub empty_p delete_collected modify_emptied abort_clear inert \
   abort_snap full_side migrate; do
   run +test=$test +seed=1
 done

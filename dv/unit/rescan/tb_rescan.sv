@@ -824,6 +824,31 @@ module tb_rescan;
       .expect_over (expect_over)
   );
 
+  // Updates of a full array whose sub acts on the worst entry that the same
+  // update drops
+  int worst_drops = 0;
+  always @(posedge clk)
+    if (!book_rst && !u_dut.u_collect.u_array.pop && u_dut.u_collect.u_array.drop &&
+        !u_dut.u_collect.u_array.add_worst && u_dut.u_collect.u_array.sub_match[Levels-1] &&
+        !u_dut.u_collect.u_array.sub_short)
+      worst_drops++;
+
+  task automatic array_is(string when, logic [31:0] cut, logic [31:0] keys[Levels],
+                          longint qtys[Levels], int cnts[Levels]);
+    if (u_dut.u_collect.u_array.valid_reg != '1 || !u_dut.u_collect.u_array.cut_valid_reg ||
+        u_dut.u_collect.u_array.cut_key_reg != cut)
+      fail($sformatf("%s: array valid %b, cutoff %0b at %0d, expected full with cutoff %0d", when,
+                     u_dut.u_collect.u_array.valid_reg, u_dut.u_collect.u_array.cut_valid_reg,
+                     u_dut.u_collect.u_array.cut_key_reg, cut));
+    for (int k = 0; k < Levels; k++)
+    if (u_dut.u_collect.u_array.key_reg[k] != keys[k] ||
+        longint'(u_dut.u_collect.u_array.qty_reg[k]) != qtys[k] ||
+        int'(u_dut.u_collect.u_array.cnt_reg[k]) != cnts[k])
+      fail($sformatf("%s: entry %0d holds %0d x %0d (%0d), expected %0d x %0d (%0d)", when, k,
+                     u_dut.u_collect.u_array.key_reg[k], u_dut.u_collect.u_array.qty_reg[k],
+                     u_dut.u_collect.u_array.cnt_reg[k], keys[k], qtys[k], cnts[k]));
+  endtask
+
   task automatic run(int n);
     repeat (n) step();
   endtask
@@ -1017,6 +1042,54 @@ module tb_rescan;
         if (between_fills == 0) fail("no change met the fill phase");
       end
 
+      // The array fills with 90, 88, 86 and 84 (two orders) and drops 82.
+      // A MODIFY then moves one order of 84 to 91, so in one update the sub
+      // acts on the worst entry, 91 goes in and the full array drops 84 with
+      // the order left. Fills are held back until the array has been read.
+      "worst_drop": begin
+        logic [31:0] keys[Levels];
+        longint qtys[Levels];
+        int cnts[Levels];
+        for (int k = 0; k < 4; k++) ids[k] = add(0, 0, 100 - k);
+        void'(add(0, 0, 90, 1));
+        void'(add(0, 0, 88, 2));
+        void'(add(0, 0, 86, 3));
+        ids[4] = add(0, 0, 84, 3);
+        ids[5] = add(0, 0, 84, 5);
+        void'(add(0, 0, 82, 6));
+        run(40);
+        for (int k = 0; k < 3; k++) msg(`OB_T_DELETE, 0, ids[k]);
+        wait_state(4'd6, 5000);
+        migr_busy = 1;
+        migr_inst = 0;
+        wait_state(4'd7, 5000);
+        run(10);
+        keys = '{90, 88, 86, 84};
+        qtys = '{1, 2, 3, 8};
+        cnts = '{1, 1, 1, 2};
+        array_is("after the walk", 82, keys, qtys, cnts);
+        msg(`OB_T_MODIFY, 0, ids[4], 91, 4);
+        run(20);
+        keys = '{91, 90, 88, 86};
+        qtys = '{4, 1, 2, 3};
+        cnts = '{1, 1, 1, 1};
+        array_is("after the MODIFY", 84, keys, qtys, cnts);
+        if (worst_drops != 1)
+          fail($sformatf("worst_drop made %0d drops of a worst entry with its sub, expected 1",
+                         worst_drops));
+        migr_busy = 0;
+        drain(5000);
+        if (fills_made != 3) fail($sformatf("worst_drop made %0d fills, expected 3", fills_made));
+        if (book[0][0].kept != 4 || book[0][0].price[1] != 91 || book[0][0].qty[1] != 4 ||
+            book[0][0].price[2] != 90 || book[0][0].qty[2] != 1 ||
+            book[0][0].price[3] != 88 || book[0][0].qty[3] != 2 ||
+            book[0][0].bcnt != 3 || book[0][0].bqty != 14)
+          fail($sformatf("worst_drop keeps %0d levels, %0d x %0d, %0d x %0d, %0d x %0d, beyond %0d/%0d",
+                         book[0][0].kept, book[0][0].price[1], book[0][0].qty[1],
+                         book[0][0].price[2], book[0][0].qty[2], book[0][0].price[3],
+                         book[0][0].qty[3], book[0][0].bcnt, book[0][0].bqty));
+      end
+
       // Two collected orders of 0x8000_0000 at 59 pin their entry at the
       // quantity field. On instrument 0 one of them is deleted after the
       // fill at 60, so the fill at 59 appends the one left with no fault.
@@ -1190,9 +1263,9 @@ module tb_rescan;
     check_book(1, 0);
     check_book(1, 1);
     if (migr_fill_err != 0) fail("a fill reached the book during a migration");
-    $display("tb_rescan %s seed %0d: fills %0d, empty fills %0d, messages %0d, visits %0d, CAM orders %0d, scans %0d, aborts %0d, changes between fills %0d",
+    $display("tb_rescan %s seed %0d: fills %0d, empty fills %0d, messages %0d, visits %0d, CAM orders %0d, scans %0d, aborts %0d, changes between fills %0d, worst-entry drops after a sub %0d",
              test, seed, fills_made, fills_empty, msgs_done, visits_done, cam_orders, rescan_count,
-             rescan_abort, between_fills);
+             rescan_abort, between_fills, worst_drops);
     $display("rejects by reason: dup %0d, unknown %0d, full %0d, EPOCH and SNAP_END %0d",
              rejects[`OB_R_DUP_ORDER], rejects[`OB_R_UNKNOWN], rejects[`OB_R_TABLE_FULL],
              inert_done);
