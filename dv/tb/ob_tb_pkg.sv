@@ -408,7 +408,7 @@ package ob_tb_pkg;
     bit pend[INSTS];
     bit stale[INSTS];
     bit snap_open[INSTS];
-    bit snap_gap[INSTS];  // a gap marked the instrument since its latest SNAP_BEGIN
+    bit snap_gap[INSTS];  // a gap or a DISABLED reject marked the instrument since its latest SNAP_BEGIN
     bit [31:0] last_seq[CHANNELS];
     bit sync[CHANNELS];
     bit [15:0] epoch;
@@ -1251,10 +1251,12 @@ package ob_tb_pkg;
         op.dup_side = orders[okey(inst, id)].side;
       end
 
-      // A DISABLED reject marks its own instrument stale, because its book missed an update
+      // A DISABLED reject marks its own instrument stale, because its book missed an update, and
+      // an open snapshot then closes unclean as after a gap
       if (rej == `OB_R_DISABLED) begin
         bit was_live = live_stale(inst);
         stale[inst] = 1;
+        if (snap_open[inst]) snap_gap[inst] = 1;
         note_live(inst, was_live);
       end
 
