@@ -2572,6 +2572,7 @@ task automatic run_test(string name);
     "rescan_cam": t_rescan_cam();
     "rescan_abort_fills": t_rescan_abort_fills();
     "rescan_inert": t_rescan_inert();
+    "refill_worst_modify": t_refill_worst_modify();
     "cam_theorem": t_cam_theorem();
     "cam_theorem_zero": t_cam_theorem_zero();
     // Counters, interrupt, register bus and header

@@ -1301,3 +1301,174 @@ task automatic t_rescan_inert();
     error($sformatf("bid keeps %0d levels and %0d beyond orders, expected 55 and none",
                     model.book[inst][0].lv.size(), model.book[inst][0].bcnt));
 endtask
+
+// REFILL RACE ON THE WORST ENTRY
+// The 64 best beyond prices of the side lie in the CAM, which the scan reads first, so the
+// refill array holds exactly them from the start of the bucket scan whatever the bucket order.
+// rwm_array follows it: a MODIFY from its worst price to a better price not in it drops the
+// worst, and a MODIFY between its prices changes only their totals.
+bit [31:0] rwm_array[$];  // collected prices, best first
+
+// Live orders of a side at a price
+function automatic void orders_at(int inst, int side, bit [31:0] price, ref bit [63:0] ids[$]);
+  ids.delete();
+  foreach (model.pool[inst][n]) begin
+    order_t o = model.orders[model.okey(16'(inst), model.pool[inst][n])];
+    if (o.side == side && o.price == price) ids.push_back(model.pool[inst][n]);
+  end
+endfunction
+
+function automatic void rwm_insert(bit [31:0] price);
+  int at = 0;
+  while (at < rwm_array.size() && rwm_array[at] > price) at++;
+  rwm_array.insert(at, price);
+endfunction
+
+// Fresh IDs of inst whose buckets are among the given ones
+function automatic bit [63:0] id_in_list(int inst, int buckets[$]);
+  forever begin
+    bit [63:0] id = 64'(rescan_id++);
+    if (listed(buckets, bucket_of(model.hash_key, 16'(inst), id))) return id;
+  end
+endfunction
+
+// A bid side with 10 kept levels and 196 beyond prices, 2 ticks apart from 104 ticks below the
+// middle. The best 64 (two orders each) sit in the CAM behind four buckets full of another
+// instrument's orders, and the other 132 in the buckets. During the scan an order moves every 10
+// to 80 cycles: from the array's worst price to a better empty price 65 to 125 ticks below the
+// middle, between two collected prices, or between beyond prices worse than the array. The
+// first kind is the case in which the full array drops the entry the same update subtracted
+// from. Every FILL record is checked against the model's live totals. +TRIALS sets the rounds.
+task automatic t_refill_worst_modify();
+  int inst = 3;
+  int filler = 9;
+  int rounds = 2;
+  int buckets[$];
+  longint tick;
+  longint mid;
+  void'($value$plusargs("TRIALS=%d", rounds));
+  bringup(16);
+  rd_on = 1;
+  drv_period = 2;
+  tick = longint'(model.active[inst].tick);
+  mid = longint'(stim.mid_price(inst));
+  while (buckets.size() < 4) begin
+    int b = int'($urandom() % BUCKETS);
+    if (!listed(buckets, b)) buckets.push_back(b);
+  end
+  begin
+    int need[int];
+    foreach (buckets[k]) need[buckets[k]] = WAYS;
+    for (int placed = 0; placed < 4 * WAYS; ) begin
+      bit [63:0] id = id_in_list(filler, buckets);
+      int b = bucket_of(model.hash_key, 16'(filler), id);
+      if (need[b] == 0) continue;
+      need[b]--;
+      placed++;
+      send_add(filler, 1, id, rescan_price(filler, 1, placed % 8), 5);
+    end
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    bit [63:0] cam_ids[$];
+    bit [63:0] ids[$];
+    bit [31:0] empty[$];
+    bit [31:0] done0;
+    bit [31:0] aborted0;
+    int f0;
+    int moves[3] = '{0, 0, 0};
+    int worst_moves = 0;
+    longint t0;
+    ob_book_side s;
+
+    // Side shape: kept levels, CAM prices, bucket prices
+    send_msg(`OB_T_CLEAR, inst, 0, 0, 0, 0);
+    for (int k = 0; k < 64; k++)
+      send_add(inst, 0, 64'(rescan_id++), 32'(mid - tick * k), 32'(1 + $urandom() % 20));
+    rwm_array.delete();
+    for (int j = 0; j < 196; j++) begin
+      bit [31:0] p = 32'(mid - tick * (104 + 2 * j));
+      if (j < 64) begin
+        for (int n = 0; n < 2; n++) begin
+          bit [63:0] id = id_in_list(inst, buckets);
+          cam_ids.push_back(id);
+          send_add(inst, 0, id, p, 32'(1 + $urandom() % 15));
+        end
+        rwm_array.push_back(p);
+      end else begin
+        for (int n = 0; n <= j % 2; n++) send_add(inst, 0, 64'(rescan_id++), p, 32'(1 + $urandom() % 30));
+      end
+    end
+    for (int k = 65; k <= 103; k++) empty.push_back(32'(mid - tick * k));
+    for (int m = 0; m < 10; m++) empty.push_back(32'(mid - tick * (105 + 2 * m)));
+    wait_sent();
+    drain();
+    foreach (cam_ids[k])
+      if (!model.orders[model.okey(16'(inst), cam_ids[k])].in_cam)
+        error($sformatf("round %0d: order 0x%016x is not in the CAM", round, cam_ids[k]));
+    s = model.book[inst][0];
+    if (s.lv.size() != LEVELS || s.bcnt != 128 + 132 + 66)
+      error($sformatf("round %0d: model keeps %0d levels with %0d beyond orders before the trigger",
+                      round, s.lv.size(), s.bcnt));
+
+    // Trigger, then the moves until the first FILL record
+    rescan_counts(done0, aborted0);
+    f0 = fills_of(inst, 0);
+    watch_inst = inst;
+    watch_log.delete();
+    watch_fill_cyc = -1;
+    watch_fill_last = -1;
+    delete_best(inst, 0, 54);
+    wait_sent();
+    t0 = cyc;
+    while (watch_fill_cyc < 0 && cyc - t0 < 4 * RESCAN_QUIET) begin
+      int kind = int'($urandom() % 4);
+      wait_cycles(10 + int'($urandom() % 71));
+      if (watch_fill_cyc >= 0) break;
+      if (kind < 2 && empty.size() > 0) begin
+        bit [31:0] worst = rwm_array[rwm_array.size()-1];
+        bit [31:0] to = empty.pop_front();
+        orders_at(inst, 0, worst, ids);
+        if (ids.size() == 0) begin
+          error($sformatf("round %0d: no order at the worst collected price %0d", round, worst));
+          break;
+        end
+        send_msg(`OB_T_MODIFY, inst, 0, ids[$urandom()%ids.size()], to, 32'(1 + $urandom() % 15));
+        void'(rwm_array.pop_back());
+        rwm_insert(to);
+        if (ids.size() > 1) worst_moves++;
+        moves[0]++;
+      end else if (kind < 3) begin
+        int from = int'($urandom() % rwm_array.size());
+        int into = int'($urandom() % rwm_array.size());
+        orders_at(inst, 0, rwm_array[from], ids);
+        if (ids.size() < 2) continue;
+        send_msg(`OB_T_MODIFY, inst, 0, ids[$urandom()%ids.size()], rwm_array[into],
+                 32'(1 + $urandom() % 15));
+        moves[1]++;
+      end else begin
+        int j = 64 + int'($urandom() % 132);
+        int k = 64 + int'($urandom() % 132);
+        orders_at(inst, 0, 32'(mid - tick * (104 + 2 * j)), ids);
+        if (ids.size() == 0) continue;
+        send_msg(`OB_T_MODIFY, inst, 0, ids[$urandom()%ids.size()],
+                 32'(mid - tick * (104 + 2 * k + ($urandom() % 2))), 32'(1 + $urandom() % 30));
+        moves[2]++;
+      end
+      wait_sent();
+    end
+    wait_refills();
+    drain();
+    watch_inst = -1;
+    s = model.book[inst][0];
+    $display("NOTE refill_worst_modify round %0d: first FILL record %0d cycles after the trigger, %0d FILL records, moves from the worst price %0d (%0d leaving an order there), between collected prices %0d, beyond the array %0d",
+             round, watch_fill_cyc - t0, fills_of(inst, 0) - f0, moves[0], worst_moves, moves[1],
+             moves[2]);
+    expect_refill(inst, 0, f0, done0, $sformatf("refill_worst_modify round %0d", round));
+    if (worst_moves < 8)
+      error($sformatf("round %0d: only %0d moves from the worst collected price before the fills",
+                      round, worst_moves));
+    if (s.lv.size() != LEVELS)
+      error($sformatf("round %0d: bid keeps %0d levels after its refill", round, s.lv.size()));
+  end
+endtask
