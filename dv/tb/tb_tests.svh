@@ -2470,7 +2470,8 @@ task automatic run_test(string name);
       "counters",
       "fault_irq",
       "fault_irq_count",
-      "rescan_epoch"
+      "rescan_epoch",
+      "snap_disabled_level"
   };
   if (name == "latency_hot") name = "latency_cold_hot";
   if (name.len() > 4 && name.substr(name.len() - 4, name.len() - 1) == "_hot") begin
@@ -2514,6 +2515,7 @@ task automatic run_test(string name);
     "one_inst_rate": t_one_inst_rate();
     "same_row_bank": t_same_row_bank();
     "rd_reset_poll": t_rd_reset_poll();
+    "snap_disabled_level": t_snap_disabled_level();
     "fifo_level": t_fifo_level();
     "rebind": t_rebind();
     "clear_older_ops": t_clear_older_ops();

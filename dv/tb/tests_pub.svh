@@ -763,6 +763,121 @@ task automatic t_refill_pin_sub();
   if (hits == 0) error("no DELETE landed between the two FILL records");
 endtask
 
+// STALE_COUNT read once no message has been checked for the lag of the register
+task automatic stale_count_check(string what);
+  bit [31:0] v;
+  wait_cycles(STALE_LAG + 8);
+  csr_read(A_STALE_COUNT, v);
+  if (v[11:0] != 12'(model.stale_count()))
+    error($sformatf("%s: STALE_COUNT %0d, expected %0d", what, v[11:0], model.stale_count()));
+endtask
+
+// Disables or enables inst by a commit and a marker on its own channel
+bit [15:0] pub_epoch = 1;
+task automatic snap_enable(int inst, bit en);
+  dir_t e = entry(1, chan_of(inst), 1, 1000000, 1);
+  e.hot = listed(hot_list, inst);
+  e.en  = en;
+  wait_sent();
+  dir_commit(inst, e);
+  send_epoch(chan_of(inst), pub_epoch++);
+  wait_epochs();
+endtask
+
+// A message of an open snapshot rejected as DISABLED leaves the snapshot unclean, so its SNAP_END
+// leaves the instrument stale until a snapshot that lost nothing closes. The band starts at 1 so
+// that the lost bid at 100 and the ask at 200 are valid prices.
+task automatic t_snap_disabled_level();
+  int inst = 6;
+  brec_t b;
+  use_hot('{inst});
+  bringup(16);
+  snap_enable(inst, 1);
+  rd_on = 1;
+  drv_period = 2;
+  send_add(inst, 0, 64'h10, 5000, 10);
+  drain();
+  expect_stale(inst, 0, 1, "before the snapshots");
+  stale_count_check("before the snapshots");
+
+  // The sequence of the fault: SNAP_LEVEL lost to DISABLED, then SNAP_END and an ADD accepted
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  snap_enable(inst, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h20, 100, 1);
+  snap_enable(inst, 1);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  send_add(inst, 1, 64'h21, 200, 1);
+  drain();
+  if (model.rej_count[`OB_R_DISABLED] != 1)
+    error("model: the SNAP_LEVEL was not rejected DISABLED");
+  if (last_bbo(inst, b) && (b[`OB_BREC_BID_V] || b[`OB_BREC_ASK_PRICE] != 200))
+    error($sformatf("the book after the lost SNAP_LEVEL is not the ask alone: %s", brec_str(b)));
+  expect_stale(inst, 1, 1, "ADD after a snapshot that lost a SNAP_LEVEL to DISABLED");
+  stale_count_check("after a snapshot that lost a SNAP_LEVEL to DISABLED");
+
+  // A complete snapshot closes clean
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h22, 100, 1);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  send_add(inst, 1, 64'h23, 200, 1);
+  drain();
+  expect_stale(inst, 0, 1, "ADD after a complete snapshot");
+  stale_count_check("after a complete snapshot");
+
+  // An ADD lost inside the snapshot, with its levels in the band of the other instruments
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h24, 5000, 3);
+  snap_enable(inst, 0);
+  send_add(inst, 0, 64'h25, 5010, 4);
+  snap_enable(inst, 1);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 1, 64'h26, 5020, 5);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 1, 1, "SNAP_END after an ADD lost to DISABLED");
+  stale_count_check("after an ADD lost to DISABLED");
+
+  // The SNAP_END itself rejected, and the snapshot closed by a later one
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h27, 5000, 3);
+  snap_enable(inst, 0);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  snap_enable(inst, 1);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  send_add(inst, 1, 64'h28, 5020, 2);
+  drain();
+  if (model.rej_count[`OB_R_DISABLED] != 3) error("model: a message of the snapshots was not rejected DISABLED");
+  expect_stale(inst, 1, 1, "ADD after a SNAP_END rejected DISABLED");
+
+  // A DISABLED reject before the SNAP_BEGIN does not make the snapshot unclean
+  snap_enable(inst, 0);
+  send_msg(`OB_T_DELETE, inst, 0, 64'h27, 0, 0);
+  snap_enable(inst, 1);
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h29, 5000, 3);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  send_add(inst, 1, 64'h2A, 5020, 2);
+  drain();
+  expect_stale(inst, 0, 1, "snapshot after a DISABLED reject that came before its SNAP_BEGIN");
+  stale_count_check("after the last clean snapshot");
+
+  // A gap and a DISABLED reject in one snapshot, then a clean one
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  skip_seq(chan_of(inst), 1);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h2B, 5000, 3);
+  snap_enable(inst, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h2C, 5005, 3);
+  snap_enable(inst, 1);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 1, 1, "snapshot with a gap and a DISABLED reject");
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h2D, 5000, 3);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 0, 1, "clean snapshot at the end");
+  stale_count_check("at the end");
+endtask
+
 task automatic run_pub_test(string name, output bit found);
   found = 1;
   case (name)
