@@ -2515,6 +2515,7 @@ task automatic run_test(string name);
     "one_inst_rate": t_one_inst_rate();
     "same_row_bank": t_same_row_bank();
     "rd_reset_poll": t_rd_reset_poll();
+    "book_reset_ports": t_book_reset_ports();
     "snap_disabled_level": t_snap_disabled_level();
     "fifo_level": t_fifo_level();
     "rebind": t_rebind();

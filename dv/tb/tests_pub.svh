@@ -763,6 +763,150 @@ task automatic t_refill_pin_sub();
   if (hits == 0) error("no DELETE landed between the two FILL records");
 endtask
 
+// Book reset at the ports. The watcher finds the cycle in which the write response of a
+// CONTROL write that sets BOOK_RESET is presented, and from then until the test releases the
+// reset it requires s_msg_tready, m_depth_tvalid and m_bbo_tvalid low. Cycles are counted from
+// the later of the AW and W handshakes of the write.
+int brp_state = 0;  // 0 off, 1 the write is on the bus, 2 the reset is held
+bit brp_aw = 0;
+bit brp_w = 0;
+longint brp_taken = -1;
+longint brp_from = -1;
+bit brp_before[3];  // s_msg handshake, m_depth_tvalid and m_bbo_tvalid in the cycle before bvalid
+int brp_busy[3] = '{0, 0, 0};  // rounds with each of them high in that cycle
+int brp_high[3];  // cycles of the hold with each signal high, this round
+longint brp_first[3];
+string brp_names[3] = '{"s_msg_tready", "m_depth_tvalid", "m_bbo_tvalid"};
+
+task automatic brp_watcher();
+  longint n = 0;
+  bit last[3] = '{0, 0, 0};
+  bit last_offered = 0;
+  forever begin
+    bit now[3];
+    @(posedge clk);
+    n++;
+    now = '{s_msg_tready, m_depth_tvalid, m_bbo_tvalid};
+    if (brp_state == 1) begin
+      if (s_csr_bvalid && brp_aw && brp_w) begin
+        brp_state = 2;
+        brp_from = n;
+        brp_before = '{last[0] && last_offered, last[1], last[2]};
+        for (int k = 0; k < 3; k++) begin
+          brp_high[k]  = 0;
+          brp_first[k] = -1;
+        end
+      end else begin
+        if (s_csr_awvalid && s_csr_awready && s_csr_awaddr == `OB_A_CONTROL) begin
+          brp_aw = 1;
+          brp_taken = n;
+        end
+        if (s_csr_wvalid && s_csr_wready && s_csr_wdata[1]) begin
+          brp_w = 1;
+          brp_taken = n;
+        end
+      end
+    end
+    if (brp_state == 2) begin
+      for (int k = 0; k < 3; k++) begin
+        if (!now[k]) continue;
+        brp_high[k]++;
+        if (brp_first[k] < 0) brp_first[k] = n - brp_taken;
+      end
+    end
+    last = now;
+    last_offered = s_msg_tvalid;
+  end
+endtask
+
+// Sets BOOK_RESET with INTAKE_EN kept at 1 under the traffic that runs, holds it for hold cycles
+// and releases it, leaving the block in its init walk
+task automatic brp_reset(int round, int hold);
+  int guard = 0;
+  while ((bus_b_owed || s_csr_bvalid || bus_w_lock) && guard++ < 1000) @(posedge clk);
+  brp_aw = 0;
+  brp_w = 0;
+  brp_state = 1;
+  csr_write(`OB_A_CONTROL, 3);
+
+  // The model is reset with the write, so the records still due are dropped with it
+  drv_pause = 1;
+  gen_left = 0;
+  intake_ok = 0;
+  flush_tracks();
+  stim.snap_left.delete();
+  wait_cycles(hold);
+  csr_check(`OB_A_CONTROL);
+  wait_cycles(8);
+  if (brp_state != 2) begin
+    error($sformatf("round %0d: no write response seen for the CONTROL write", round));
+    brp_state = 0;
+    return;
+  end
+  brp_state = 0;
+  $display("NOTE book_reset_ports round %0d: bvalid %0d cycles after the write was taken, in the cycle before it s_msg handshake %0d, m_depth_tvalid %0d, m_bbo_tvalid %0d",
+           round, brp_from - brp_taken, brp_before[0], brp_before[1], brp_before[2]);
+  for (int k = 0; k < 3; k++) begin
+    if (brp_before[k]) brp_busy[k]++;
+    if (brp_high[k] > 0)
+      error($sformatf("round %0d: %s high in %0d cycles while BOOK_RESET was held, first %0d cycles after the write was taken (bvalid after %0d)",
+                      round, brp_names[k], brp_high[k], brp_first[k], brp_from - brp_taken));
+  end
+  csr_write(`OB_A_CONTROL, 0);
+  wait_cycles(2);
+
+  // Registers that start again as after reset, read before intake opens
+  csr_check(`OB_A_EPOCH);
+  csr_check(`OB_A_FAULT);
+  csr_check(`OB_A_SEQ_SYNC);
+  csr_check(12'(`OB_A_REJ_BASE));
+  csr_check(12'(`OB_A_REJ_BASE + 4 * (`OB_R_UNKNOWN - 1)));
+  csr_check(A_ACC_BASE);
+  csr_check(A_STALE_COUNT);
+endtask
+
+// Traffic at one beat per cycle, with the outputs ready or stalled, meets CONTROL writes of 0x3
+// at varied times. After each release the block starts again as after reset.
+task automatic t_book_reset_ports();
+  int rounds = 8;
+  void'($value$plusargs("TRIALS=%d", rounds));
+  hot_list = '{1, 5};
+  fork
+    brp_watcher();
+  join_none
+  for (int round = 0; round <= rounds; round++) begin
+    bringup(16 + 4 * (round % 3));
+    if (round == rounds) break;
+    rd_on = 1;
+    stim.p_error = 10;
+    drv_period = 1;
+    drv_idle_pct = (round % 3 == 2) ? 50 : 0;
+    case (round % 4)
+      1: bp_depth_mode = 2;
+      2: bp_bbo_mode = 2;
+      3: begin
+        bp_depth_mode = 1;
+        bp_bbo_mode = 1;
+      end
+      default: ;
+    endcase
+    drv_pause = 0;
+    start_gen(100000);
+    wait_taken(40 + $urandom() % 700);
+    wait_cycles($urandom() % 4);
+    brp_reset(round, 16 + $urandom() % 48);
+    bp_depth_mode = 0;
+    bp_bbo_mode = 0;
+  end
+  $display("NOTE book_reset_ports: rounds with a beat taken, m_depth_tvalid and m_bbo_tvalid in the cycle before bvalid: %0d, %0d, %0d of %0d",
+           brp_busy[0], brp_busy[1], brp_busy[2], rounds);
+  for (int k = 0; k < 3; k++)
+    if (brp_busy[k] == 0)
+      error($sformatf("no round had %s high in the cycle before the write response", brp_names[k]));
+  drv_pause = 0;
+  start_gen(3000);
+endtask
+
 // STALE_COUNT read once no message has been checked for the lag of the register
 task automatic stale_count_check(string what);
   bit [31:0] v;
