@@ -2470,7 +2470,8 @@ task automatic run_test(string name);
       "counters",
       "fault_irq",
       "fault_irq_count",
-      "rescan_epoch"
+      "rescan_epoch",
+      "snap_disabled_level"
   };
   if (name == "latency_hot") name = "latency_cold_hot";
   if (name.len() > 4 && name.substr(name.len() - 4, name.len() - 1) == "_hot") begin
@@ -2514,6 +2515,8 @@ task automatic run_test(string name);
     "one_inst_rate": t_one_inst_rate();
     "same_row_bank": t_same_row_bank();
     "rd_reset_poll": t_rd_reset_poll();
+    "book_reset_ports": t_book_reset_ports();
+    "snap_disabled_level": t_snap_disabled_level();
     "fifo_level": t_fifo_level();
     "rebind": t_rebind();
     "clear_older_ops": t_clear_older_ops();
@@ -2572,6 +2575,7 @@ task automatic run_test(string name);
     "rescan_cam": t_rescan_cam();
     "rescan_abort_fills": t_rescan_abort_fills();
     "rescan_inert": t_rescan_inert();
+    "refill_worst_modify": t_refill_worst_modify();
     "cam_theorem": t_cam_theorem();
     "cam_theorem_zero": t_cam_theorem_zero();
     // Counters, interrupt, register bus and header

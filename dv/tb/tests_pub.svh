@@ -763,6 +763,265 @@ task automatic t_refill_pin_sub();
   if (hits == 0) error("no DELETE landed between the two FILL records");
 endtask
 
+// Book reset at the ports. The watcher finds the cycle in which the write response of a
+// CONTROL write that sets BOOK_RESET is presented, and from then until the test releases the
+// reset it requires s_msg_tready, m_depth_tvalid and m_bbo_tvalid low. Cycles are counted from
+// the later of the AW and W handshakes of the write.
+int brp_state = 0;  // 0 off, 1 the write is on the bus, 2 the reset is held
+bit brp_aw = 0;
+bit brp_w = 0;
+longint brp_taken = -1;
+longint brp_from = -1;
+bit brp_before[3];  // s_msg handshake, m_depth_tvalid and m_bbo_tvalid in the cycle before bvalid
+int brp_busy[3] = '{0, 0, 0};  // rounds with each of them high in that cycle
+int brp_high[3];  // cycles of the hold with each signal high, this round
+longint brp_first[3];
+string brp_names[3] = '{"s_msg_tready", "m_depth_tvalid", "m_bbo_tvalid"};
+
+task automatic brp_watcher();
+  longint n = 0;
+  bit last[3] = '{0, 0, 0};
+  bit last_offered = 0;
+  forever begin
+    bit now[3];
+    @(posedge clk);
+    n++;
+    now = '{s_msg_tready, m_depth_tvalid, m_bbo_tvalid};
+    if (brp_state == 1) begin
+      if (s_csr_bvalid && brp_aw && brp_w) begin
+        brp_state = 2;
+        brp_from = n;
+        brp_before = '{last[0] && last_offered, last[1], last[2]};
+        for (int k = 0; k < 3; k++) begin
+          brp_high[k]  = 0;
+          brp_first[k] = -1;
+        end
+      end else begin
+        if (s_csr_awvalid && s_csr_awready && s_csr_awaddr == `OB_A_CONTROL) begin
+          brp_aw = 1;
+          brp_taken = n;
+        end
+        if (s_csr_wvalid && s_csr_wready && s_csr_wdata[1]) begin
+          brp_w = 1;
+          brp_taken = n;
+        end
+      end
+    end
+    if (brp_state == 2) begin
+      for (int k = 0; k < 3; k++) begin
+        if (!now[k]) continue;
+        brp_high[k]++;
+        if (brp_first[k] < 0) brp_first[k] = n - brp_taken;
+      end
+    end
+    last = now;
+    last_offered = s_msg_tvalid;
+  end
+endtask
+
+// Sets BOOK_RESET with INTAKE_EN kept at 1 under the traffic that runs, holds it for hold cycles
+// and releases it, leaving the block in its init walk
+task automatic brp_reset(int round, int hold);
+  int guard = 0;
+  while ((bus_b_owed || s_csr_bvalid || bus_w_lock) && guard++ < 1000) @(posedge clk);
+  brp_aw = 0;
+  brp_w = 0;
+  brp_state = 1;
+  csr_write(`OB_A_CONTROL, 3);
+
+  // The model is reset with the write, so the records still due are dropped with it
+  drv_pause = 1;
+  gen_left = 0;
+  intake_ok = 0;
+  flush_tracks();
+  stim.snap_left.delete();
+  wait_cycles(hold);
+  csr_check(`OB_A_CONTROL);
+  wait_cycles(8);
+  if (brp_state != 2) begin
+    error($sformatf("round %0d: no write response seen for the CONTROL write", round));
+    brp_state = 0;
+    return;
+  end
+  brp_state = 0;
+  $display("NOTE book_reset_ports round %0d: bvalid %0d cycles after the write was taken, in the cycle before it s_msg handshake %0d, m_depth_tvalid %0d, m_bbo_tvalid %0d",
+           round, brp_from - brp_taken, brp_before[0], brp_before[1], brp_before[2]);
+  for (int k = 0; k < 3; k++) begin
+    if (brp_before[k]) brp_busy[k]++;
+    if (brp_high[k] > 0)
+      error($sformatf("round %0d: %s high in %0d cycles while BOOK_RESET was held, first %0d cycles after the write was taken (bvalid after %0d)",
+                      round, brp_names[k], brp_high[k], brp_first[k], brp_from - brp_taken));
+  end
+  csr_write(`OB_A_CONTROL, 0);
+  wait_cycles(2);
+
+  // Registers that start again as after reset, read before intake opens
+  csr_check(`OB_A_EPOCH);
+  csr_check(`OB_A_FAULT);
+  csr_check(`OB_A_SEQ_SYNC);
+  csr_check(12'(`OB_A_REJ_BASE));
+  csr_check(12'(`OB_A_REJ_BASE + 4 * (`OB_R_UNKNOWN - 1)));
+  csr_check(A_ACC_BASE);
+  csr_check(A_STALE_COUNT);
+endtask
+
+// Traffic at one beat per cycle, with the outputs ready or stalled, meets CONTROL writes of 0x3
+// at varied times. After each release the block starts again as after reset.
+task automatic t_book_reset_ports();
+  int rounds = 8;
+  void'($value$plusargs("TRIALS=%d", rounds));
+  hot_list = '{1, 5};
+  fork
+    brp_watcher();
+  join_none
+  for (int round = 0; round <= rounds; round++) begin
+    bringup(16 + 4 * (round % 3));
+    if (round == rounds) break;
+    rd_on = 1;
+    stim.p_error = 10;
+    drv_period = 1;
+    drv_idle_pct = (round % 3 == 2) ? 50 : 0;
+    case (round % 4)
+      1: bp_depth_mode = 2;
+      2: bp_bbo_mode = 2;
+      3: begin
+        bp_depth_mode = 1;
+        bp_bbo_mode = 1;
+      end
+      default: ;
+    endcase
+    drv_pause = 0;
+    start_gen(100000);
+    wait_taken(40 + $urandom() % 700);
+    wait_cycles($urandom() % 4);
+    brp_reset(round, 16 + $urandom() % 48);
+    bp_depth_mode = 0;
+    bp_bbo_mode = 0;
+  end
+  $display("NOTE book_reset_ports: rounds with a beat taken, m_depth_tvalid and m_bbo_tvalid in the cycle before bvalid: %0d, %0d, %0d of %0d",
+           brp_busy[0], brp_busy[1], brp_busy[2], rounds);
+  for (int k = 0; k < 3; k++)
+    if (brp_busy[k] == 0)
+      error($sformatf("no round had %s high in the cycle before the write response", brp_names[k]));
+  drv_pause = 0;
+  start_gen(3000);
+endtask
+
+// STALE_COUNT read once no message has been checked for the lag of the register
+task automatic stale_count_check(string what);
+  bit [31:0] v;
+  wait_cycles(STALE_LAG + 8);
+  csr_read(A_STALE_COUNT, v);
+  if (v[11:0] != 12'(model.stale_count()))
+    error($sformatf("%s: STALE_COUNT %0d, expected %0d", what, v[11:0], model.stale_count()));
+endtask
+
+// Disables or enables inst by a commit and a marker on its own channel
+bit [15:0] pub_epoch = 1;
+task automatic snap_enable(int inst, bit en);
+  dir_t e = entry(1, chan_of(inst), 1, 1000000, 1);
+  e.hot = listed(hot_list, inst);
+  e.en  = en;
+  wait_sent();
+  dir_commit(inst, e);
+  send_epoch(chan_of(inst), pub_epoch++);
+  wait_epochs();
+endtask
+
+// A message of an open snapshot rejected as DISABLED leaves the snapshot unclean, so its SNAP_END
+// leaves the instrument stale until a snapshot that lost nothing closes. The band starts at 1 so
+// that the lost bid at 100 and the ask at 200 are valid prices.
+task automatic t_snap_disabled_level();
+  int inst = 6;
+  brec_t b;
+  use_hot('{inst});
+  bringup(16);
+  snap_enable(inst, 1);
+  rd_on = 1;
+  drv_period = 2;
+  send_add(inst, 0, 64'h10, 5000, 10);
+  drain();
+  expect_stale(inst, 0, 1, "before the snapshots");
+  stale_count_check("before the snapshots");
+
+  // The sequence of the fault: SNAP_LEVEL lost to DISABLED, then SNAP_END and an ADD accepted
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  snap_enable(inst, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h20, 100, 1);
+  snap_enable(inst, 1);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  send_add(inst, 1, 64'h21, 200, 1);
+  drain();
+  if (model.rej_count[`OB_R_DISABLED] != 1)
+    error("model: the SNAP_LEVEL was not rejected DISABLED");
+  if (last_bbo(inst, b) && (b[`OB_BREC_BID_V] || b[`OB_BREC_ASK_PRICE] != 200))
+    error($sformatf("the book after the lost SNAP_LEVEL is not the ask alone: %s", brec_str(b)));
+  expect_stale(inst, 1, 1, "ADD after a snapshot that lost a SNAP_LEVEL to DISABLED");
+  stale_count_check("after a snapshot that lost a SNAP_LEVEL to DISABLED");
+
+  // A complete snapshot closes clean
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h22, 100, 1);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  send_add(inst, 1, 64'h23, 200, 1);
+  drain();
+  expect_stale(inst, 0, 1, "ADD after a complete snapshot");
+  stale_count_check("after a complete snapshot");
+
+  // An ADD lost inside the snapshot, with its levels in the band of the other instruments
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h24, 5000, 3);
+  snap_enable(inst, 0);
+  send_add(inst, 0, 64'h25, 5010, 4);
+  snap_enable(inst, 1);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 1, 64'h26, 5020, 5);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 1, 1, "SNAP_END after an ADD lost to DISABLED");
+  stale_count_check("after an ADD lost to DISABLED");
+
+  // The SNAP_END itself rejected, and the snapshot closed by a later one
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h27, 5000, 3);
+  snap_enable(inst, 0);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  snap_enable(inst, 1);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  send_add(inst, 1, 64'h28, 5020, 2);
+  drain();
+  if (model.rej_count[`OB_R_DISABLED] != 3) error("model: a message of the snapshots was not rejected DISABLED");
+  expect_stale(inst, 1, 1, "ADD after a SNAP_END rejected DISABLED");
+
+  // A DISABLED reject before the SNAP_BEGIN does not make the snapshot unclean
+  snap_enable(inst, 0);
+  send_msg(`OB_T_DELETE, inst, 0, 64'h27, 0, 0);
+  snap_enable(inst, 1);
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h29, 5000, 3);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  send_add(inst, 1, 64'h2A, 5020, 2);
+  drain();
+  expect_stale(inst, 0, 1, "snapshot after a DISABLED reject that came before its SNAP_BEGIN");
+  stale_count_check("after the last clean snapshot");
+
+  // A gap and a DISABLED reject in one snapshot, then a clean one
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  skip_seq(chan_of(inst), 1);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h2B, 5000, 3);
+  snap_enable(inst, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h2C, 5005, 3);
+  snap_enable(inst, 1);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 1, 1, "snapshot with a gap and a DISABLED reject");
+  send_msg(`OB_T_SNAP_BEGIN, inst, 0, 0, 0, 0);
+  send_msg(`OB_T_SNAP_LEVEL, inst, 0, 64'h2D, 5000, 3);
+  send_msg(`OB_T_SNAP_END, inst, 0, 0, 0, 0);
+  drain();
+  expect_stale(inst, 0, 1, "clean snapshot at the end");
+  stale_count_check("at the end");
+endtask
+
 task automatic run_pub_test(string name, output bit found);
   found = 1;
   case (name)
