@@ -298,16 +298,16 @@ task automatic migr_mix(int want, int busy, string what);
 endtask
 
 // Target (c) at the rated input, first uniform over every instrument, then with 60% of the
-// messages on one instrument. migr_target_latency runs the same traffic and also fails on the
-// m_bbo latency outside the migration holds, which migr_target only prints.
-task automatic t_migr_target(bit latency_limit);
+// messages on one instrument. The m_bbo records outside the migration holds are held to the
+// limits of their paths (mlat_finish), so target (b) is checked on the same traffic.
+task automatic t_migr_target();
   int per_mix = 100;
   int worst_time;
   int worst_stall;
   void'($value$plusargs("MIGRATIONS=%d", per_mix));
   bringup(INSTS);
   migr_start();
-  mlat_start(1, 1, migr_count_seen, latency_limit);
+  mlat_start(1, 1, migr_count_seen);
   rd_on = 1;
   drv_period = 2;
   stim.w_add = 400;
