@@ -2344,6 +2344,8 @@ endtask
 `include "tests_cover.svh"
 // Publisher latency and order, the read port, and the refill field limit
 `include "tests_pub.svh"
+// Issue order, engine latency and migration budgets under markers that follow each other
+`include "tests_pick.svh"
 
 // The traffic of rate_hot_latency with refills kept open on deep books of the engine's
 // instrument and of cold instruments. The latency limits and the input rate must hold. The deep
@@ -2553,6 +2555,12 @@ task automatic run_test(string name);
     "migr_queue_backlog": t_migr_queue_backlog();
     "migr_exec_clear": t_migr_exec_clear();
     "migr_busy_refill": t_migr_busy_refill();
+    "pick_share_80": t_pick_share_80();
+    "pick_burst_clear": t_pick_burst_clear(0);
+    "pick_burst_clear_hot": t_pick_burst_clear(1);
+    "migr_hot_stationary": t_migr_hot_stationary();
+    "migr_burst_mix": t_migr_mix_flips(0);
+    "migr_rated_mix": t_migr_mix_flips(1);
     // Rebuild rescan and target (d)
     "rescan_basic": t_rescan_basic();
     "rescan_changes": t_rescan_changes();
