@@ -549,9 +549,11 @@ task automatic t_migr_hot_stationary();
   $display("NOTE migr_hot_stationary: %0d markers, %0d records of inst %0d, worst %0d cycles, %0d over %0d (%0d of them behind a hold)",
            markers, n, stay, worst, over, LAT_LIMIT_HOT, over_behind);
   if (n == 0) error($sformatf("no m_bbo record of inst %0d", stay));
-  if (over > 0)
-    error($sformatf("%0d m_bbo records of inst %0d over %0d cycles, worst %0d", over, stay,
-                    LAT_LIMIT_HOT, worst));
+  // A record behind the drain hold of another instrument's migration is held
+  // by that migration (Migration, step 4), so only the others are bound.
+  if (over > over_behind)
+    error($sformatf("%0d m_bbo records of inst %0d over %0d cycles outside the holds, worst %0d",
+                    over - over_behind, stay, LAT_LIMIT_HOT, worst));
   pick_issue_check("migr_hot_stationary");
 endtask
 
