@@ -46,6 +46,11 @@ const
   -- first frame when its own read would then be held.
   ENGINE_MARGIN : true;
 
+  -- Whether a replay other than the first of a migration waits while it
+  -- would hold the first queue entry back in the next frame, by a late read
+  -- when that entry reads early there. With false, replays go ahead of it.
+  HEAD_CLEAR : true;
+
   -- Messages of a run with B on an engine, which has no fill
   HOT_B_MESSAGES : 5;
 
@@ -137,6 +142,7 @@ var
   budget : 0..BUDGET_LIMIT + 1;
   budget_open : boolean;       -- from the start to the first message of A on the new path
   last_replay : boolean;       -- the operation of the last frame was a replay
+  replayed : boolean;          -- a replay has issued since the copy
   start_waited : boolean;      -- a start waited for an operation of A held in C2
 
   -- Every-message case: a beat of A every other cycle, with two markers
@@ -249,6 +255,7 @@ begin
   budget := 0;
   budget_open := false;
   last_replay := false;
+  replayed := false;
   start_waited := false;
   published := 0;
   flood := every_message;
@@ -457,11 +464,14 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
       issued_late := last_late;
       row_bank := 0;
       copy_written := false;
+      replayed := false;
       migr_phase := MIGR_REPLAY;
     endif;
 
     if !issued & !due & start_phase = MIGR_REPLAY & start_replay > 0 & !replay_young &
-       a_may_issue(replay_q[0].bank, bound) & !(guard & replay_q[0].bank != phase) then
+       a_may_issue(replay_q[0].bank, bound) & !(guard & replay_q[0].bank != phase) &
+       !(HEAD_CLEAR & replayed & start_issue > 0 & replay_q[0].bank != phase &
+         issue_q[0].bank != phase) then
       parked := replay_q[0];
       for n : 0..REPLAY_DEPTH-2 do
         if n + 1 < replay_count then replay_q[n] := replay_q[n+1]; endif;
@@ -473,6 +483,8 @@ ruleset source : source_t; bank : 0..1; fill_now : boolean do
       issued := true;
       issued_a := true;
       issued_replay := true;
+      -- only runs with messages of B read it
+      replayed := !flood;
       issued_late := parked.bank != phase;
       if !bound then row_bank := 0; endif;
     endif;
