@@ -65,6 +65,10 @@ module ob_hzd (
   localparam [CREDIT_W-1:0] CREDIT_INIT = `OB_OUTQ;
   localparam [WAIT_W-1:0] STARVE_LIMIT = `OB_STARVE;
   localparam [1:0] GUARD_LIMIT = 2'd2;
+  localparam [3:0] DRAIN_LIMIT = 4'd8;  // holds of the later replays of one migration
+  localparam integer AGE_W = 5;
+  localparam [AGE_W-1:0] AGE_ONE = 1;
+  localparam [AGE_W-1:0] OLD_LIMIT = 5'd15;  // wait from which entry 0 goes first
 
   localparam integer REPLAY_DEPTH = `OB_REPLAY;
   localparam integer REPLAY_W = bits_for(REPLAY_DEPTH - 1);
@@ -91,8 +95,13 @@ module ob_hzd (
   reg [`OB_INST_W-1:0] track_inst_reg   [   1:TRACK_LAST];
   reg [  TRACK_LAST:1] track_copy_reg;
   reg                  iss_replay_reg;  // the operation on the bus is a replay
-  reg                  due_reg;  // entry 0 is an engine message that has lost one frame
-  reg [           1:0] guard_run_reg;  // internal operations held back since one last went
+  reg [     AGE_W-1:0] age_reg          [0:QUEUE_DEPTH-1];  // cycles since the push
+  reg                  due_reg;  // the last entry is an engine message that has lost one frame
+  reg                  protect_last_reg;  // an engine message was protected in the last cycle
+  reg                  replay_first_reg;  // no replay taken since the release
+  reg [           1:0] guard_run_reg;  // holds of the copy or the first replay since one went
+  reg [           1:0] urgent_run_reg;  // holds of urgent fills and visits while any waits
+  reg [           3:0] drain_run_reg;  // holds of the later replays since the release
 
   // CANDIDATES
   // Entry 0 is the oldest queued operation and the incoming one is the
@@ -134,21 +143,26 @@ module ob_hzd (
   end
 
   // ENGINE MESSAGE MARGIN
-  // An engine message that reaches C2 with the queue empty has one cycle of
-  // margin on its latency limit. Once it has lost a frame it sits in entry 0
-  // with due_reg set and goes first. Its first frame goes to nothing that
-  // reads late while its own read would fall in the cycle that late read
-  // takes, because it would then lose the next frame as well.
+  // An engine message that reaches C2 has one cycle of margin on its latency
+  // limit. If it loses its first frame it lands last in the queue with
+  // due_reg set and goes first in the next frame. Its first frame goes to
+  // nothing else that reads late while its own read would fall in the cycle
+  // that late read takes. Only every other cycle protects a message, so
+  // engine messages back to back cannot take every frame.
   wire incoming_engine = cand_valid[QUEUE_DEPTH] && chk_op[`OB_OP_IS_MSG] &&
       (chk_op[`OB_OP_PATH] != `OB_PATH_COLD);
+  wire protect_now = incoming_engine && !protect_last_reg;
 
   // Engine messages of one bank two cycles apart take every read of that
   // bank, so a visit or replay of the bank could wait for as long as they
   // last. The guard therefore lapses once it has held internal work back
-  // twice without any going in between.
-  wire guard_spent = (guard_run_reg == GUARD_LIMIT);
-  wire guard_next = incoming_engine && (count_reg == {COUNT_W{1'b0}}) && chk_op[`OB_OP_USE_OTAB] &&
-      (chk_op[`OB_OP_BANK] == phase_reg) && !guard_spent;
+  // twice: for the copy and the first replay until one of them goes, for
+  // urgent fills and visits until none is left waiting. The later replays
+  // only lengthen the drain, so they lapse after DRAIN_LIMIT holds in one
+  // migration.
+  wire copy_spent = (guard_run_reg == GUARD_LIMIT);
+  wire urgent_spent = (urgent_run_reg == GUARD_LIMIT);
+  wire drain_spent = (drain_run_reg == DRAIN_LIMIT);
 
   // OPERATION ON THE BUS (FRAME F-1)
   // The choice made now is presented in the next cycle, frame F, so every
@@ -203,13 +217,24 @@ module ob_hzd (
   localparam integer FS_OWNER = 8;
   localparam integer FS_COPY_BUSY = 9;
   localparam integer FS_CREDIT = 10;
-  localparam integer FS_LAST_INST = 11;
+  localparam integer FS_HEAD_NEXT = 11;  // entry 0 reads the table in F+1
+  localparam integer FS_HEAD_ROW = 12;
+  localparam integer FS_HEAD_BANK = 13;
+  localparam integer FS_LAST_INST = 14;
   localparam integer FS_COPY_INST = FS_LAST_INST + `OB_INST_W;
   localparam integer FRAME_W = FS_COPY_INST + `OB_INST_W;
+
+  wire head_valid = (count_reg != {COUNT_W{1'b0}});
+  wire head_reads_next = head_valid && queue_reg[0][`OB_OP_USE_OTAB] &&
+      (queue_reg[0][`OB_OP_BANK] == phase_reg);
+  wire head_row = head_valid && queue_reg[0][`OB_OP_USE_ROW];
 
   wire [FRAME_W-1:0] frame_state = {
     copy_inst,
     last_inst,
+    queue_reg[0][INST_LSB],
+    head_row,
+    head_reads_next,
     credit_any,
     copy_busy,
     last_owner,
@@ -268,6 +293,19 @@ module ob_hzd (
     end
   endfunction
 
+  // An operation taken in a frame that entry 0 cannot use must not hold
+  // entry 0 back in the next one, by a late read when entry 0 reads early
+  // there or by a row of its row bank.
+  function head_blocked;
+    input [`OB_OP_W-1:0] op;
+    input [FRAME_W-1:0] frame;
+    begin
+      head_blocked = (frame[FS_HEAD_NEXT] && (op[`OB_OP_USE_OTAB] ?
+                      (op[`OB_OP_BANK] != frame[FS_PHASE]) : frame[FS_HELD])) ||
+          (frame[FS_HEAD_ROW] && op[`OB_OP_USE_ROW] && (op[INST_LSB] == frame[FS_HEAD_BANK]));
+    end
+  endfunction
+
   // An operation may pass an older one of another instrument. It never passes
   // one of its own instrument, one on its bucket or an older epoch marker, so
   // each instrument, each bucket and the markers keep stream order.
@@ -285,39 +323,125 @@ module ob_hzd (
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg     [CANDIDATES-1:0] cand_ok;
+  // CANDIDATE RULES
+  reg     [CANDIDATES-1:0] cand_fits;  // meets the frame rules
+  reg     [CANDIDATES-1:0] cand_clear;  // no older candidate it must follow
+  reg     [CANDIDATES-1:0] cand_engine;
+  reg     [CANDIDATES-1:0] cand_late;  // would take the lookup of F+1
+  reg     [CANDIDATES-1:0] cand_blocks;  // would hold entry 0 back in the next frame
   integer                  young;
   integer                  old;
 
   always @* begin
     for (young = 0; young < CANDIDATES; young = young + 1) begin
-      cand_ok[young] = cand_valid[young] &&
+      cand_fits[young] = cand_valid[young] &&
           frame_ok(cand_op[young], (young < QUEUE_DEPTH) ? frame_unreserved : frame_state);
+      cand_engine[young] = cand_op[young][`OB_OP_IS_MSG] &&
+          (cand_op[young][`OB_OP_PATH] != `OB_PATH_COLD);
+      cand_late[young] = cand_op[young][`OB_OP_USE_OTAB] ?
+          (cand_op[young][`OB_OP_BANK] == phase_reg) : slot_held;
+      cand_blocks[young] = (young != 0) && head_blocked(cand_op[young], frame_state);
+      cand_clear[young] = 1'b1;
       for (old = 0; old < young; old = old + 1) begin
         if (cand_valid[old] && conflict(cand_op[old], cand_op[young])) begin
-          cand_ok[young] = 1'b0;
+          cand_clear[young] = 1'b0;
         end
       end
     end
   end
 
-  // Oldest issuable candidate
-  wire [CANDIDATES-1:0] pick_grant;
-  wire [    CAND_W-1:0] pick_index;
+  // OLD ENTRY 0
+  // Entry 0 that has waited OLD_LIMIT cycles goes first. While it cannot go,
+  // nothing that would hold it back in the next frame is taken, so it goes
+  // within two frames, apart from urgent work the guard has lapsed for.
+  wire head_old = head_valid && (age_reg[0] == OLD_LIMIT);
+  wire head_stuck = head_old && !cand_fits[0];
+
+  // ENGINE READ RESERVE
+  // An engine message that can go and would read in F+1 keeps that lookup
+  // from every operation that is not an engine message, so a backlog of
+  // one bank never pushes it into the read cycle after.
+  reg     engine_read_wanted;
+  integer engine_want;
+
+  always @* begin
+    engine_read_wanted = protect_now && chk_op[`OB_OP_USE_OTAB] &&
+        (chk_op[`OB_OP_BANK] == phase_reg);
+    for (engine_want = 0; engine_want < QUEUE_DEPTH; engine_want = engine_want + 1) begin
+      if (cand_valid[engine_want] && cand_clear[engine_want] && cand_engine[engine_want] &&
+          cand_op[engine_want][`OB_OP_USE_OTAB] &&
+          (cand_op[engine_want][`OB_OP_BANK] == phase_reg)) begin
+        engine_read_wanted = 1'b1;
+      end
+    end
+  end
+
+  wire engine_hold = engine_read_wanted && !copy_spent;
+  wire replay_hold = engine_read_wanted && (replay_first_reg ? !copy_spent : !drain_spent);
+  wire engine_hold_urgent = engine_read_wanted && !urgent_spent;
+
+  // A younger operation that would hold entry 0 back waits while entry 0
+  // does, unless it is an engine message, which has no margin to give. A
+  // message that is not an engine message gives way to the engine reserve.
+  reg     [CANDIDATES-1:0] cand_ok;
+  integer                  entry;
+
+  always @* begin
+    for (entry = 0; entry < CANDIDATES; entry = entry + 1) begin
+      cand_ok[entry] = cand_fits[entry] && cand_clear[entry] &&
+          !(cand_blocks[entry] && (head_stuck || !cand_engine[entry])) &&
+          !(engine_read_wanted && !cand_engine[entry] && cand_late[entry] &&
+            !((entry == 0) && head_old));
+    end
+  end
+
+  // Oldest issuable engine message, then the oldest issuable candidate
+  wire [CANDIDATES-1:0] engine_grant;
+  wire [    CAND_W-1:0] engine_index;
+  wire                  engine_ok;
+  wire [CANDIDATES-1:0] oldest_grant;
+  wire [    CAND_W-1:0] oldest_index;
   wire                  head_ok;
+
+  ob_daisy #(
+      .WIDTH  (CANDIDATES),
+      .INDEX_W(CAND_W)
+  ) u_pick_engine (
+      .req  (cand_ok & cand_engine),
+      .grant(engine_grant),
+      .index(engine_index),
+      .any  (engine_ok)
+  );
 
   ob_daisy #(
       .WIDTH  (CANDIDATES),
       .INDEX_W(CAND_W)
   ) u_pick (
       .req  (cand_ok),
-      .grant(pick_grant),
-      .index(pick_index),
+      .grant(oldest_grant),
+      .index(oldest_index),
       .any  (head_ok)
   );
 
+  // The due message is the last entry, pushed in the cycle before.
+  reg [QUEUE_DEPTH-1:0] due_entry;
+  integer last;
+
+  always @* begin
+    for (last = 0; last < QUEUE_DEPTH; last = last + 1) begin
+      due_entry[last] = ({{(32 - COUNT_W) {1'b0}}, count_reg} == last + 1);
+    end
+  end
+
+  wire [CAND_W-1:0] due_index = count_reg - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  wire head_due = due_reg && ((cand_ok[QUEUE_DEPTH-1:0] & due_entry) != {QUEUE_DEPTH{1'b0}});
+  wire head_old_ok = head_old && cand_ok[0];
+
+  wire [CANDIDATES-1:0] pick_grant = head_old_ok ? {{(CANDIDATES - 1) {1'b0}}, 1'b1} :
+      head_due ? {1'b0, due_entry} : engine_ok ? engine_grant : oldest_grant;
+  wire [CAND_W-1:0] pick_index = head_old_ok ? {CAND_W{1'b0}} : head_due ? due_index :
+      engine_ok ? engine_index : oldest_index;
   wire [`OB_OP_W-1:0] head_op = cand_op[pick_index];
-  wire head_due = due_reg && cand_ok[0];
 
   // WALK CANDIDATES
   // A visit of either bank can go in any frame, the one of the phase bank
@@ -335,10 +459,13 @@ module ob_hzd (
     walk_op1 = walk_op1 | ({{(`OB_OP_W - BUCKET_W) {1'b0}}, walk_req_row1, 1'b1} << `OB_OP_BANK);
   end
 
-  wire walk_ok0 = walk_req_valid[0] && !((issue_phase == 1'b0) && slot_held) && !replay_reserve;
-  wire walk_ok1 = walk_req_valid[1] && !((issue_phase == 1'b1) && slot_held) && !replay_reserve;
-  wire urgent0 = walk_ok0 && (wait0_reg == STARVE_LIMIT);
-  wire urgent1 = walk_ok1 && (wait1_reg == STARVE_LIMIT);
+  // An urgent visit may take the frame after a replay, which then slips.
+  wire walk_able0 = walk_req_valid[0] && !((issue_phase == 1'b0) && slot_held);
+  wire walk_able1 = walk_req_valid[1] && !((issue_phase == 1'b1) && slot_held);
+  wire walk_ok0 = walk_able0 && !replay_reserve;
+  wire walk_ok1 = walk_able1 && !replay_reserve;
+  wire urgent0 = walk_able0 && (wait0_reg == STARVE_LIMIT);
+  wire urgent1 = walk_able1 && (wait1_reg == STARVE_LIMIT);
   wire walk_urgent = urgent0 || urgent1;
   wire walk_any = walk_ok0 || walk_ok1;
 
@@ -394,14 +521,16 @@ module ob_hzd (
   // Copies and fills read no table, so they read late behind a late read.
   wire copy_fits = copy_req_valid && !copy_busy && (copy_inst_busy == {(TRACK_LAST + 1) {1'b0}}) &&
       (copy_inst_queued == {CANDIDATES{1'b0}}) && frame_ok(copy_req_op, frame_state);
-  wire copy_ok = copy_fits && !(guard_next && slot_held);
+  wire copy_ok = copy_fits && !(engine_hold && slot_held) &&
+      !(head_stuck && head_blocked(copy_req_op, frame_state));
 
   // REPLAY CANDIDATE
   // Parked operations go in order once the binding has switched. The frame
   // rules also hold them back until the copy has passed F+7.
   wire replay_late = replay_op[`OB_OP_USE_OTAB] ? (replay_op[`OB_OP_BANK] != issue_phase) : slot_held;
   wire replay_fits = park_release && replay_any && frame_ok(replay_op, frame_state);
-  wire replay_ok = replay_fits && !(guard_next && replay_late);
+  wire replay_ok = replay_fits && !(replay_hold && replay_late) &&
+      !(head_blocked(replay_op, frame_state) && (head_stuck || !replay_first_reg));
 
   // FILL CANDIDATE
   // A rescan fill needs both output credits like a message. It waits while
@@ -426,19 +555,32 @@ module ob_hzd (
   end
 
   wire fill_fits = fill_req_valid && !fill_behind && frame_ok(fill_req_op, frame_state);
-  wire fill_ok = fill_fits && !(guard_next && slot_held);
-  wire fill_urgent = fill_ok && (wait_fill_reg == STARVE_LIMIT);
+  wire fill_due = (wait_fill_reg == STARVE_LIMIT);
+  wire fill_urgent = fill_fits && fill_due && !(engine_hold_urgent && slot_held) &&
+      !(head_stuck && !urgent_spent && head_blocked(fill_req_op, frame_state));
+  wire fill_spare = fill_fits && !(next_read_wanted && slot_held) &&
+      !head_blocked(fill_req_op, frame_state);
 
   // SELECTION
-  // A due message, then the copy, a replay, an urgent fill or walk visit,
-  // then the queue, and a fill or walk visit when nothing else can go.
-  wire walk_urgent_ok = walk_urgent && !(guard_next && walk_late);
-  wire take_copy = !book_rst && !head_due && copy_ok;
-  wire take_replay = !book_rst && !head_due && !copy_ok && replay_ok;
-  wire take_fill = !book_rst && !head_due && !copy_ok && !replay_ok && fill_ok &&
-      (fill_urgent || !head_ok);
-  wire take_walk = !book_rst && !head_due && !copy_ok && !replay_ok && !take_fill &&
-      (walk_urgent_ok || (walk_fill && !head_ok));
+  // An old entry 0 or a due message, then the copy, an urgent fill or walk
+  // visit, a replay, then the queue, and a fill or walk visit when nothing
+  // else can go. An urgent fill or visit that the guard has lapsed for goes
+  // ahead of all of them.
+  wire walk_urgent_ok = walk_urgent && !(engine_hold_urgent && walk_late) &&
+      !(head_stuck && !urgent_spent && head_blocked(walk_op, frame_state));
+  wire urgent_ok = fill_urgent || walk_urgent_ok;
+  wire urgent_first = urgent_spent && urgent_ok;
+  wire old_first = !urgent_first && head_old && cand_ok[0];
+  wire due_first = !urgent_first && !old_first && head_due;
+  wire head_first = old_first || due_first;
+  wire pick_open = !book_rst && !head_first;
+  wire take_copy = pick_open && !urgent_first && copy_ok;
+  wire urgent_open = pick_open && (urgent_first || !copy_ok);
+  wire take_replay = urgent_open && !urgent_ok && replay_ok;
+  wire spare = urgent_open && !urgent_ok && !replay_ok && !head_ok;
+  wire take_fill = urgent_open && (fill_urgent || (spare && fill_spare));
+  wire take_walk = urgent_open && !fill_urgent &&
+      (walk_urgent_ok || (spare && !fill_spare && walk_fill));
   wire take_head = !book_rst && head_ok && !take_copy && !take_replay && !take_walk && !take_fill;
   wire take_msg = (take_head && head_op[`OB_OP_IS_MSG]) || take_replay;
   wire take_credit = take_msg || take_fill;
@@ -503,6 +645,30 @@ module ob_hzd (
     end
   end
 
+  // Entry ages follow the same moves, and a pushed entry starts at one.
+  function [AGE_W-1:0] age_step;
+    input [AGE_W-1:0] age;
+    begin
+      age_step = (age == OLD_LIMIT) ? OLD_LIMIT : age + AGE_ONE;
+    end
+  endfunction
+
+  integer age_slot;
+
+  always @(posedge clk) begin
+    for (age_slot = 0; age_slot < QUEUE_DEPTH; age_slot = age_slot + 1) begin
+      if (book_rst) begin
+        age_reg[age_slot] <= {AGE_W{1'b0}};
+      end else if (push && (age_slot == {{(32 - COUNT_W) {1'b0}}, count_left})) begin
+        age_reg[age_slot] <= AGE_ONE;
+      end else if (behind_taken[age_slot] && (age_slot + 1 < QUEUE_DEPTH)) begin
+        age_reg[age_slot] <= age_step(age_reg[(age_slot+1)%QUEUE_DEPTH]);
+      end else begin
+        age_reg[age_slot] <= age_step(age_reg[age_slot]);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (book_rst) begin
       count_reg <= {COUNT_W{1'b0}};
@@ -511,31 +677,65 @@ module ob_hzd (
     end
   end
 
-  // GUARD COUNT
-  wire fill_wanted = fill_fits && ((wait_fill_reg == STARVE_LIMIT) || !head_ok);
-  wire guard_held = guard_next && (((copy_fits || fill_wanted) && slot_held) ||
-      (replay_fits && replay_late) || (walk_urgent && walk_late));
-  wire take_internal = take_copy || take_replay || take_fill || take_walk;
+  // GUARD COUNTS
+  // A hold is a frame in which the work fits but the engine reserve keeps it
+  // off, or, for urgent fills and visits, a due message or an old entry 0
+  // takes the frame.
+  wire copy_held = !copy_spent && engine_read_wanted &&
+      ((copy_fits && slot_held) || (replay_fits && replay_late && replay_first_reg));
+  wire drain_held = !drain_spent && engine_read_wanted && replay_fits && replay_late &&
+      !replay_first_reg;
+  wire fill_pending = fill_req_valid && fill_due && !fill_behind;
+  wire urgent_pending = fill_pending || (walk_req_valid[0] && (wait0_reg == STARVE_LIMIT)) ||
+      (walk_req_valid[1] && (wait1_reg == STARVE_LIMIT));
+  wire fill_urgent_fit = fill_fits && fill_due;
+  wire urgent_held = !urgent_spent && (
+      (fill_urgent_fit && ((engine_read_wanted && slot_held) ||
+                           (head_stuck && head_blocked(fill_req_op, frame_state)))) ||
+      (walk_urgent && ((engine_read_wanted && walk_late) ||
+                       (head_stuck && head_blocked(walk_op, frame_state)))) ||
+      ((fill_urgent_fit || walk_urgent) && (head_due || head_old_ok)));
 
   always @(posedge clk) begin
-    if (book_rst) begin
+    if (book_rst || take_copy || take_replay) begin
       guard_run_reg <= 2'd0;
-    end else if (guard_held) begin
+    end else if (copy_held) begin
       guard_run_reg <= guard_run_reg + 2'd1;
-    end else if (take_internal) begin
-      guard_run_reg <= 2'd0;
     end
   end
 
-  // Only an operation pushed into an empty queue lands in entry 0 without
-  // taking it, and entry 0 changes only when it is taken.
+  always @(posedge clk) begin
+    if (book_rst || !park_release) begin
+      drain_run_reg <= 4'd0;
+    end else if (drain_held) begin
+      drain_run_reg <= drain_run_reg + 4'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst || !urgent_pending) begin
+      urgent_run_reg <= 2'd0;
+    end else if (urgent_held) begin
+      urgent_run_reg <= urgent_run_reg + 2'd1;
+    end
+  end
+
+  // ENGINE PROTECTION
   always @(posedge clk) begin
     if (book_rst) begin
-      due_reg <= 1'b0;
-    end else if (push && (count_reg == {COUNT_W{1'b0}})) begin
-      due_reg <= incoming_engine;
-    end else if (take_entry[0]) begin
-      due_reg <= 1'b0;
+      due_reg          <= 1'b0;
+      protect_last_reg <= 1'b0;
+    end else begin
+      due_reg          <= push && protect_now;
+      protect_last_reg <= protect_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst || !park_release) begin
+      replay_first_reg <= 1'b1;
+    end else if (take_replay) begin
+      replay_first_reg <= 1'b0;
     end
   end
 

@@ -36,10 +36,11 @@ module ob_hzd_chk (
   localparam int QueueDepth = 8;
   // Operations accepted and not yet presented: the queue and the issue register
   localparam int PendingMax = 9;
-  // Cycles a walk request can wait: the starvation limit, one cycle behind a
-  // late read, one behind a copy, four behind the late-read guard of ob_hzd
-  // before it lapses and one behind a message that has lost a frame
-  localparam int WalkWaitMax = `OB_STARVE + 7;
+  // Cycles a walk request can wait: the starvation limit, then two frames
+  // for each of the two holds of the engine guard before it lapses, for each
+  // of two copies, for the urgent fill and for the visit of the other bank,
+  // and one frame behind a late read
+  localparam int WalkWaitMax = `OB_STARVE + 13;
 
   // Nothing is checked before the first book_rst, because the state is
   // random until then.
@@ -399,10 +400,10 @@ module ob_hzd_chk (
 
   // During the hold the replays leave two cycles apart while output credits
   // last, so the hold lasts two cycles per parked operation. A replay slips
-  // only behind a message of another instrument, which takes its frame or
-  // holds its read. The credits here count at the bus, up to two operations
-  // behind the issue stage.
-  wire other_msg = iss_msg && !iss_replay;
+  // only behind a message of another instrument, a fill or a walk visit,
+  // which takes its frame or holds its read. The credits here count at the
+  // bus, up to two operations behind the issue stage.
+  wire other_msg = (iss_msg && !iss_replay) || iss_fill || iss_walk;
   int replay_gap;  // cycles since the last replay or message of another instrument
 
   always_ff @(posedge clk) begin
@@ -419,10 +420,18 @@ module ob_hzd_chk (
 
   // ENGINE MESSAGE WAIT
   // An engine message taken from C2 while the queue is empty is on the bus
-  // in one of the next two cycles while output credits last. The only
-  // exception is a message that arrives when the guard of ob_hzd has
-  // already held internal work back twice and lapsed (guard_spent).
-  wire engine_take = chk_take && chk_op[`OB_OP_IS_MSG] && chk_op[`OB_OP_PATH] != `OB_PATH_COLD;
+  // in one of the next two cycles while output credits last. The exceptions
+  // are a message offered in the cycle after a protected one, because only
+  // every other cycle protects a message, and one that meets the guard of
+  // ob_hzd lapsed (guard_spent) as it arrives or in the cycle after, once
+  // the guard has held internal work back twice.
+  wire engine_offer = chk_valid && !chk_park && chk_ready && chk_op[`OB_OP_IS_MSG] &&
+      chk_op[`OB_OP_PATH] != `OB_PATH_COLD;
+  logic protect_last;
+  wire protect_now = engine_offer && !protect_last;
+  wire engine_take = chk_take && protect_now;
+
+  always_ff @(posedge clk) protect_last <= !book_rst && protect_now;
   wire queue_empty = pending_count == ((iss_from_queue && match_index >= 0) ? 1 : 0);
   logic [2:1] fresh_valid;
   logic [`OB_OP_W-1:0] fresh_op[1:2];
@@ -433,7 +442,7 @@ module ob_hzd_chk (
     end else begin
       fresh_valid[1] <= engine_take && queue_empty && !guard_spent && credit_depth > 2 &&
           credit_bbo > 2;
-      fresh_valid[2] <= fresh_valid[1] && !(iss_valid && iss_op == fresh_op[1]);
+      fresh_valid[2] <= fresh_valid[1] && !(iss_valid && iss_op == fresh_op[1]) && !guard_spent;
     end
     fresh_op[1] <= chk_op;
     fresh_op[2] <= fresh_op[1];
@@ -491,5 +500,5 @@ bind ob_hzd ob_hzd_chk u_hzd_chk (
     .iss_op          (iss_op),
     .phase           (phase),
     .inflight        (inflight),
-    .guard_spent     (guard_spent)
+    .guard_spent     (copy_spent || urgent_spent || drain_spent)
 );

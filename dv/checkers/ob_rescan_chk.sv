@@ -42,9 +42,9 @@ module ob_rescan_chk (
   localparam int InstW = `OB_INST_W;
   localparam int CamRows = (`OB_CAM + `OB_WAYS - 1) / `OB_WAYS;
   // Longest scan from its opening to its last fill: every walk visit, CAM
-  // row, fill and the probe may wait the starvation limit and a full drain
-  // of the collect queue.
-  localparam longint Step = `OB_STARVE + 4 * `OB_WAYS + 8;
+  // row, fill and the probe may wait the starvation limit, 13 more frames in
+  // the issue pick and a full drain of the collect queue.
+  localparam longint Step = `OB_STARVE + 13 + 4 * `OB_WAYS + 8;
   localparam longint ScanLimit = (2 * `OB_BANK_ROWS + CamRows + `OB_LEVELS + 2) * Step;
   localparam logic [3:0] StateIdle = 4'd0;
 
