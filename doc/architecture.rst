@@ -689,45 +689,80 @@ the markers therefore see stream order. Records of different instruments can
 leave in another order, and the epoch field of each record places it
 against the markers.
 
-The copy goes first when it meets its rule below, then the head of the
-replay queue once ob_migr releases it and it meets the frame rules. Next
-comes a rescan fill or a walk visit that has waited ``OB_STARVE`` (64)
-cycles, the fill first, then the oldest queue candidate, and a fill or a
-walk visit only when no queue candidate can go.
+The pick takes, in this order:
+
+1. an urgent fill or walk visit for which the engine guard has lapsed
+   (below);
+2. queue entry 0 once it has waited ``OLD_LIMIT`` (15) cycles;
+3. the due engine message (below);
+4. the copy, when it meets its rule below;
+5. a rescan fill, then a walk visit, that has waited ``OB_STARVE`` (64)
+   cycles, the visit of bank 0 first when both have;
+6. the head of the replay queue, once ob_migr releases it;
+7. the oldest engine message among the queue candidates, or else the
+   oldest queue candidate;
+8. a fill, then a walk visit, when nothing above can go.
+
+Younger operations could otherwise take turns at holding entry 0 back for
+as long as a backlog feeds them, one reading late and so holding its early
+read in the next frame, the next using its row bank. An operation taken in
+a frame that entry 0 does not use therefore must not hold it back in the
+next one: no younger queue candidate that is not an engine message, no
+replay but the first of a migration, and no fill or visit taken in a spare
+frame, may read late while entry 0 reads early in the next frame, or use
+the row bank of entry 0. Once entry 0 is old the rule covers every
+operation but lapsed urgent work, so it goes in that frame or the next.
+Engine messages and the first replay keep their place, because they have
+no margin to give (the first replay ends the budget of its migration).
 
 An engine message has one cycle of margin on its 14-cycle limit, which the
-pick may spend once but never twice. We protect every engine message that
-arrives from C2 while the issue queue is empty with two rules:
+pick may spend once but never twice. An engine message that C2 offers is
+protected, unless one was protected in the cycle before, so at most every
+other cycle protects one and back-to-back messages above the rated input
+cannot take every frame. Two rules keep the margin:
 
-* A candidate that reads late takes the cycle after its frame, which is the
-  read cycle of the next frame when the next frame's phase equals the
-  waiting message's bank. While such a message is the arriving candidate
-  and its bank equals ``phase`` (the next frame's phase), no copy, replay,
-  fill or walk visit that reads late takes the frame, urgent or not.
-  Copies and fills read no table, so they read late exactly when the
-  operation of frame F-1 is late.
-* If the message still loses its first frame, it lands in queue entry 0
-  with ``due_reg`` set. In its next frame it goes ahead of the copy, the
-  replays, fills and walk visits, and like every queued message it ignores
-  the replay reserve (Replay queue).
+* The engine reserve. While an engine message that can go would read in
+  F+1 (a protected arriving one, or a queued one with no older operation
+  it must follow), nothing but an engine message takes the lookup of F+1 in
+  frame F: no queue candidate that is not an engine message and reads late
+  (an old entry 0 excepted), and no copy, replay, fill or walk visit that
+  reads late. Copies and fills read no table, so they read late exactly
+  when the operation of frame F-1 is late. A backlog of one bank therefore
+  never pushes an engine message into the read cycle after its own.
+* Due. A protected message that still loses its first frame lands last in
+  the queue with ``due_reg`` set, and in the next frame it goes ahead of the
+  copy, the replays, fills and walk visits. Like every queued message it
+  ignores the replay reserve (Replay queue).
 
-The message is then on the issue bus in the cycle after it arrives or the
-one after that, as long as both credit counters are above zero. Engine
-messages of one bank two cycles apart can take every read of that bank, so
-the first rule could hold a walk visit or a replay of that bank for as long
-as they last. The rule therefore lapses (``guard_spent``) once it has held
-internal work back twice with no internal operation taken in between, and
-comes back when one is taken. A message that arrives while it has lapsed,
-or that finds the queue occupied, can lose two frames.
+Engine messages of one bank two cycles apart can take every read of that
+bank, so these rules could hold a walk visit or a replay of that bank for
+as long as they last. They therefore lapse after holding internal work
+twice. A hold is a frame in which the work fits but the reserve keeps it
+off, or, for urgent fills and visits, a due message or an old entry 0
+takes its frame or its read. The copy and the first replay of a migration
+have one count (``copy_spent``), cleared when a copy or a replay is taken,
+because they end the budget of the migration. The later replays only
+lengthen the drain, so they have a count of their own (``drain_spent``)
+that lapses after ``DRAIN_LIMIT`` (8) holds in one migration. Urgent fills
+and visits have a third (``urgent_spent``), cleared when none of them
+waits. An engine message loses a second frame only to an old entry 0 or to
+work the guard has lapsed for.
 
-Until the rule lapses, an operation it holds back loses two frames to it
-when it reads the table (a walk visit or a replay, whose early frame the
-message's late read then holds) and one when it does not (a copy or a
-fill), and it loses one more to a message that has lost a frame. A message
-that has lost a frame only arises when something else took that frame, so
-the second rule starves nothing. A walk request therefore waits at most
-``OB_STARVE`` + 7 cycles: two behind a late read and a copy, four behind
-the first rule and one behind the second.
+The bounds that follow from the order, with both output credit counters
+above zero:
+
+* Entry 0 that is old goes within two frames, and within six more when
+  lapsed urgent work comes first, because a fill and two visits each take
+  at most one frame and hold the next. Each of the up to seven entries
+  ahead of a message goes within two frames of the one before it and is at
+  least one cycle older, so every queued message is taken by the age of
+  15 + 1 + 7 + 6 = 29 cycles and is on the issue bus within 30 cycles of
+  leaving C2.
+* An urgent walk visit loses at most two frames to each of its two holds,
+  two to each of at most two copies (nine cycles apart), two to the urgent
+  fill and two to the visit of the other bank, and one more frame in which
+  it reads early behind a late read, so a walk request waits at most
+  ``OB_STARVE`` + 13 = 77 cycles.
 
 A fill also waits while an operation of its instrument is in C1, on the C2
 output, in the issue queue or in the replay queue. ob_check gives the C1
@@ -783,16 +818,17 @@ issues at most every other frame, so without the hold an instrument that
 takes every message would refill the queue as fast as its replays leave it.
 The hold lasts two cycles per queued operation, because the frame after a
 replay is kept for the next one (``replay_reserve``). In that frame no walk
-visit is taken, and no operation whose table read would land in the next
-frame while the replay reads in it, nor one on the replay's row bank. The
-exception is a queued message, which is of another instrument and has
-already lost a frame, so it goes and the next replay slips a frame. A
-replay also slips behind the two rules for engine messages in Issue
-frames. A full queue
-drains in 32 cycles while output credits last and no other instrument's
-message issues. With a full queue the check stage holds the stream behind
-the next message of i, so only the eight issue-queue entries can cost the
-drain a frame each.
+visit is taken unless it is urgent, and no operation whose table read would
+land in the next frame while the replay reads in it, nor one on the
+replay's row bank. The exception is a queued message, which is of another
+instrument and has already lost a frame, so it goes and the next replay
+slips a frame. A replay also slips behind the rules for engine messages and
+for entry 0 in Issue frames, and behind urgent fills and visits, which go
+ahead of it. A full queue drains in 32 cycles while output credits last and
+no other instrument's message issues. With a full queue the check stage
+holds the stream behind the next message of i, so only the eight
+issue-queue entries can cost the drain a frame each, or two when a replay
+waits for entry 0 and then for its row bank.
 
 The stall figure of a migration (``migr_stall``, MIGR_WORST bits 31:16) is
 not the time C2 waits but the issue cycles the migration costs its
@@ -1381,7 +1417,7 @@ length, ob_migr keeps a 16-bit age for every engine (its unbind) and every
 hot slot (its bind). An age is 1 in the cycle after a change of the list or
 ``hot_apply``, goes on counting while its move is owed and is cleared
 otherwise. Ages stop at 65,535, and moves owed that long count as equal,
-which is far past the 1,540 cycles within which the specification ends
+which is far past the 2,452 cycles within which the specification ends
 every move. A move stays owed while a migration of the same instrument in the
 other direction runs. A change that puts a listed instrument in another slot
 carries its age across from the old slot, which takes an 8-by-8 compare of

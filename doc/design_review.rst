@@ -760,14 +760,16 @@ is stated in the test list.
        candidate that can go in this frame, so entry 0 (a cold MODIFY)
        waited 32 cycles from C2 and ``a_wait_issue`` fired.
      - serious (a wait with no bound while a backlog feeds the queue)
-     - Not fixed. Ageing the queue entries, so that once entry 0 has waited
-       8 cycles nothing that would block its next frame is taken and it goes
-       ahead of the copy and the replays, bounds the wait but lets old
-       entries of other instruments take issue cycles from a migrating
-       instrument. A migration then cost its instrument 33 cycles in
-       ``epoch_inflight_hot`` and ``migr_epoch_inflight``, and by reasoning
-       up to 48, against the budget of 32 in Migration.
-     - ``clear_older_ops``, ``clear_older_ops_hot`` (listed known)
+     - An operation taken in a frame that entry 0 does not use must not
+       hold it back in the next one, unless it is an engine message, the
+       copy, the first replay of a migration or urgent work. Entry 0 that
+       has waited 15 cycles goes ahead of everything but lapsed urgent
+       work and is then held back by nothing, so every queued message is on
+       the issue bus within 30 cycles of leaving C2 (Issue frames). Old
+       entries are rare at the rated input, because the first rule already
+       bounds the ordinary waits.
+     - ``clear_older_ops``, ``clear_older_ops_hot``, ``migr_share_80``
+       seeds 2 to 6 of the regress tier, ``a_wait_issue``
    * - R64
      - After any backlog, with beats exactly two cycles apart, every write
        into the message FIFO found the bank read of the beat before still
@@ -792,6 +794,42 @@ is stated in the test list.
        the coverage build. Parts are still not decided or not proved, and
        the Verification plan (Formal proofs) names them.
      - ``make formal``, ``make coverage``
+   * - R66
+     - In the 60% mix of ``migr_target`` messages of one order-table bank
+       arrived at exactly the read rate of that bank. A spare walk visit
+       reading late pushed a copy into the read cycle of that bank, and the
+       one message of backlog it left lasted for the rest of the run, while
+       the copies of later migrations added to it, so a hot record took 20
+       cycles. The engine guard applied only to a message that found the
+       issue queue empty, and a cold queue entry could take the frame and
+       the read of an arriving hot message.
+     - serious (target (b))
+     - While an engine message that can go would read in the next frame,
+       queued or arriving, nothing but an engine message takes that lookup.
+       A protected engine message that loses its first frame is due
+       wherever it lands in the queue, and engine messages go ahead of the
+       other queue candidates. The guard lapses by class: the copy and the
+       first replay after two holds, the later replays after eight in one
+       migration, urgent fills and visits after two until none waits. A
+       hot message can still lose a second frame after a lapse or to a
+       queued message that has waited 15 cycles (Latency and rate). At 300
+       migrations of ``migr_target`` records of 15 cycles remain, each
+       one frame late in the issue pick and one cycle late after it, and
+       are listed in Known issues.
+     - ``migr_target_latency``, ``migr_target`` at 300 migrations,
+       ``a_engine_wait`` of ob_hzd_chk
+   * - R67
+     - A walk visit could wait through a whole drain hold, because the
+       replays went ahead of urgent visits and the frame after a replay
+       took no visit, and the bound of 64 + 7 cycles left out the urgent
+       fill, the visit of the other bank and a second copy. A visit waited
+       72 cycles at one beat per cycle with random output stalls.
+     - serious (the scan bound of Rebuild)
+     - Urgent fills and visits go ahead of the replays and may take the
+       frame after a replay. A walk request waits at most 64 + 13 = 77
+       cycles (Issue frames), and the scan step of Rebuild is 149 cycles.
+     - ``hot_cold_interleave``, ``rate_rescan_latency``, ``a_walk_starve``
+       of ob_hzd_chk, ob_rescan_chk
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions

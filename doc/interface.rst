@@ -416,9 +416,8 @@ the slot right after one of them issues, so no message of its instrument is
 held back by a fill. A fill that has waited 64 cycles takes the next slot
 it may use ahead of waiting messages of other instruments, which can hold
 one of them back by one cycle. It never holds back for a second cycle a
-message on a hot engine that found no message waiting to issue, except in
-the case of Latency and rate where the block has just held back internal
-work twice for such messages.
+message on a hot engine, except where the block has already held urgent
+fills and walk visits back twice for such messages (Latency and rate).
 
 .. list-table::
    :header-rows: 1
@@ -447,9 +446,11 @@ work twice for such messages.
      - Every request and refill is dropped.
 
 One scan, from its probe to its last fill, takes at most
-(2 x 8,192 + 16 + 66) x 136 = 2,239,376 cycles at full size, because every
+(2 x 8,192 + 16 + 66) x 149 = 2,453,434 cycles at full size, because every
 bucket visit of the two banks, every CAM row, every fill and the probe waits
-at most the 64-cycle starvation limit and one drain of the collect queue. A
+at most 77 cycles to issue (the 64-cycle starvation limit and 13 frames
+that messages, copies and the other urgent work can take) and one drain of
+the collect queue. A
 request is served within one such bound for each side waiting ahead of it
 and one more. At the full message rate a scan reads about one bucket every
 2.5 cycles, so its lap takes about 41,000 cycles.
@@ -638,7 +639,7 @@ back.
   (or up to the marked point, when no message of i is held), the issue stage
   holds output credit, and no message of i issues in it or in the cycle
   before. The copy and a fill are not messages.
-* Every migration reaches its marked point within 64 cycles of its start,
+* Every migration reaches its marked point within 102 cycles of its start,
   and within 4,096 cycles of the marker or APPLY from which its move is
   owed. Its length counts from the cycle after that marker or APPLY acts
   to its marked point, both counted (MIGR_WORST bits 15:0 give the
@@ -654,16 +655,24 @@ at most the eight entries of the issue queue, which issue two cycles apart
 from the cycle after the start, and the copy comes nine cycles after the
 last of them, so within 1 + 14 + 9 = 24 cycles. While they issue, i loses
 no cycle. From the last of them the copy waits nine cycles and the first
-replay nine more, so i loses at most 16 cycles there and a few more when
-the frame rules let the copy or the first replay slip. A backlog of i at the
+replay nine more, so i loses at most 16 cycles there and more when the
+copy, the first replay or those messages slip. Each can lose two frames to
+each of the two holds of the engine guard before it lapses (Latency and
+rate), to each urgent fill or walk visit and to each queued message of
+another instrument that has waited 15 cycles, and a message of i can lose
+one to an engine message of another instrument. A backlog of i at the
 marker adds none of these cycles. It only adds messages that wait in the
 replay queue or behind C2 and issue at the full rate after the copy.
 
 The copy is written eight cycles after it is taken. The replay queue holds
 at most 16 messages, and the drain hold takes two cycles for each, so the
 marked point comes within 24 + 8 + 32 = 64 cycles of the start, with any
-backlog. Without a backlog at most 16 messages of i reach C2 in the 32
-cycles before the copy write, so the queue does not fill. A backlog reaches
+backlog, and later by the frames the drain slips. It slips by two frames
+for each of the eight issue-queue entries, for each of the eight holds of
+the later replays before their guard lapses (Latency and rate) and for each
+urgent fill or walk visit, 38 frames in all, so the marked point comes
+within 102 cycles of the start. Without a backlog at most 16 messages of i
+reach C2 in the 32 cycles before the copy write, so the queue does not fill. A backlog reaches
 C2 at one message per cycle and can fill the queue before the copy write.
 C2 then waits on the full queue and the drain hold follows, so the check
 stage can be held for more than 32 cycles in one migration. That hold costs
@@ -674,7 +683,7 @@ At most 16 moves can be owed at once, one unbind per engine and one bind
 per hot request. A move therefore waits behind at most the 15 others owed
 when its marker acts and, by the last rule of the order, one later unbind
 for each of the at most 8 binds among them and itself. It ends within
-4 + 24 x 64 = 1,540 cycles of its marker, apart from the cycles a start
+4 + 24 x 102 = 2,452 cycles of its marker, apart from the cycles a start
 waits for C2 (step 1).
 
 A message that is never held back follows the latency limits as usual.
@@ -1557,15 +1566,22 @@ is for one instrument, whose messages issue at most one every two cycles.
 
 From the handshake of a message to ``m_bbo_tvalid`` of its record, with the
 outputs ready and the input at no more than the rated rate, the latency is at
-most 14 cycles for an instrument bound to a hot engine and at most 24 cycles
-on the cold path. With nothing ahead of it, a record is presented 13 cycles
-after the handshake on either path. The issue stage may delay a hot
-message by one cycle and never by two, as long as no earlier message is
-waiting to issue when it arrives. Two hot messages of one order-table bank
-arriving two cycles apart can each claim that bank's read, so the block
-lets internal work (a walk visit, fill, copy or replay) pass after it has
-held it back twice for them, and the hot message then waiting can be
-delayed by two cycles. Records of both paths enter one queue
+most 24 cycles on the cold path, and at most 14 cycles for an instrument
+bound to a hot engine apart from the two cases below. With nothing ahead of
+it, a record is presented 13 cycles after the handshake on either path, and
+the issue stage delays a hot message by one cycle at most, whatever waits
+in the issue queue. Hot messages of one order-table bank arriving two
+cycles apart can take every read of that bank, and internal work of that
+bank would then wait for as long as they last. The block therefore lets the
+copy and the first replay of a migration go once it has held them back
+twice for such messages, the later replays once it has held them back eight
+times in one migration, and urgent fills and walk visits once it has held
+them back twice, and a message that has waited 15 cycles in the issue queue
+goes ahead of every other. A hot
+message that meets either case is delayed by two cycles, and so can be the
+hot messages of its bank that follow it two cycles apart, so their records
+take 15 cycles, or more while several queued messages have waited 15 cycles
+each. Records of both paths enter one queue
 per stream in the order their operations issued, at most one per cycle, so
 a record never waits behind a record of the other path that issued after
 it, and a record ahead of it in the queue delays it only while that record

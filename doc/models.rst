@@ -152,6 +152,11 @@ RTL's cycles:
   operation of B in its first frame that would read the table late in the
   frame the next replay reads in. A queued operation of B that has lost a
   frame ignores that reserve, and the replay slips;
+* a replay other than the first of a migration waits while it would read
+  late in a frame in which the first queue entry, of B, would read early in
+  the next (``HEAD_CLEAR``). No property of the model depends on it, because
+  the model bounds no wait of B's queued messages, and the age rule for an
+  old first entry is left out;
 * with B on an engine (no row bank), the margin rules of Issue frames
   (``ENGINE_MARGIN``): a message of B that found the issue queue empty
   goes ahead of the copy and the replays once it has lost a frame, and in
@@ -159,7 +164,8 @@ RTL's cycles:
   when its own read would then be held. These runs have five messages
   (``HOT_B_MESSAGES``) and no fill, to stay within the run-time limit. The
   lapse of the rule after two held operations is left out, because it
-  needs three messages of B in lockstep, and so are walk visits;
+  needs three messages of B in lockstep, and so are walk visits and the
+  same protection of a message that finds the issue queue occupied;
 * in runs of their own with four messages (``FILL_MESSAGES``), one fill of
   A, offered in either of the last two cycles before a start can come. It
   takes a frame that nothing else uses, reads no table,
