@@ -1592,11 +1592,10 @@ and so can be the hot messages of its bank that follow it two cycles apart,
 so their records take 15 cycles, or more while several queued messages have
 waited 15 cycles each.
 
-Records of both paths enter one queue
-per stream in the order their operations issued, at most one per cycle, so
-a record never waits behind a record of the other path that issued after
-it, and a record ahead of it in the queue delays it only while that record
-is not taken.
+Records of both paths enter one queue per stream in the order their
+operations issued, at most one per cycle, so a record never waits behind a
+record of the other path that issued after it, and a record ahead of it in
+the queue delays it only while that record is not taken.
 
 Configurations
 --------------
