@@ -41,7 +41,10 @@ bind ob_top ob_top_chk u_top_chk (
     .s_csr_rready       (s_csr_rready),
     .s_csr_rdata        (s_csr_rdata),
     .s_csr_rresp        (s_csr_rresp),
-    .irq                (irq)
+    .irq                (irq),
+    .migr_busy          (u_migr.migr_busy),
+    .migr_done          (u_migr.migr_done),
+    .migr_stall         (u_migr.migr_stall)
 );
 
 bind ob_top ob_flow_chk u_flow_chk (

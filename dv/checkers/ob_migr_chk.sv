@@ -43,9 +43,10 @@ module ob_migr_chk (
   always @(posedge clk) if (book_rst) reset_seen <= 1'b1;
   wire checks_off = book_rst || !reset_seen;
 
-  // The stall and length bounds hold for the block under its rated input.
-  // The ob_migr unit bench parks faster than that on purpose and turns
-  // them off with +migr_unit_bench.
+  // The length bound holds for the block under its rated input, and
+  // ob_top_chk checks the stall bound where the input is seen. The ob_migr
+  // unit bench parks faster than that on purpose and turns the length
+  // bound off with +migr_unit_bench.
   bit bounds_on;
   initial bounds_on = !$test$plusargs("migr_unit_bench");
 
@@ -420,11 +421,6 @@ module ob_migr_chk (
       migr_done |-> int'(migr_stall) == lost_total)
   else
     $error("ob_migr_chk a_stall_figure: %0d cycles lost reported as %0d", lost_total, migr_stall);
-
-  a_stall_bound :
-  assert property (@(posedge clk) disable iff (checks_off || !bounds_on) lost_total <= StallLimit)
-  else $error("ob_migr_chk a_stall_bound: migration of %0d cost its instrument %0d cycles",
-              park_inst, lost_total);
 
   a_migr_bound :
   assert property (@(posedge clk) disable iff (checks_off || !bounds_on)

@@ -48,7 +48,11 @@ module ob_top_chk (
     input logic                  s_csr_rready,
     input logic [          31:0] s_csr_rdata,
     input logic [           1:0] s_csr_rresp,
-    input logic                  irq
+    input logic                  irq,
+    // migration figures of ob_migr
+    input logic                  migr_busy,
+    input logic                  migr_done,
+    input logic [          15:0] migr_stall
 );
 
   localparam int ReadLatency = 2;
@@ -421,6 +425,34 @@ module ob_top_chk (
   cover property (@(posedge clk) disable iff (!rst_n) depth_take);
   c_bbo_take :
   cover property (@(posedge clk) disable iff (!rst_n) bbo_take);
+
+  // MIGRATION BUDGET
+  // A migration costs its instrument at most 32 issue cycles at the rated
+  // input with both outputs ready (Migration). The bound is checked for a
+  // migration only when no two beats were taken in consecutive cycles and
+  // both outputs were ready from its start to its marked point, because
+  // other inputs are not covered. ob_migr_chk checks the figure itself.
+  localparam int StallLimit = 32;
+
+  logic take_last;
+  logic window_rated;
+  wire  rated_now = !(msg_take && take_last) && m_depth_tready && m_bbo_tready;
+
+  always_ff @(posedge clk) begin
+    take_last <= msg_take;
+    if (!rst_n || book_rst || !migr_busy || migr_done) window_rated <= 1'b1;
+    else if (!rated_now) window_rated <= 1'b0;
+  end
+
+  a_stall_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || book_rst)
+      migr_done && window_rated && rated_now |-> int'(migr_stall) <= StallLimit)
+  else $error("ob_top_chk a_stall_bound: a migration at the rated input cost its instrument %0d cycles",
+              migr_stall);
+
+  c_stall_rated :
+  cover property (@(posedge clk) disable iff (!rst_n || book_rst)
+      migr_done && window_rated && rated_now);
 
 endmodule
 
