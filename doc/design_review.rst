@@ -816,7 +816,7 @@ is stated in the test list.
        migrations of ``migr_target`` records of 15 cycles remain, each
        one frame late in the issue pick and one cycle late after it, and
        are listed in Known issues.
-     - ``migr_target_latency``, ``migr_target`` at 300 migrations,
+     - ``migr_target``, ``migr_target`` at 300 migrations,
        ``a_engine_wait`` of ob_hzd_chk
    * - R67
      - A walk visit could wait through a whole drain hold, because the

@@ -66,8 +66,7 @@ at the marker, since the start of a migration cannot be seen at the ports,
 and close at register answers that come several cycles after the event, so
 both classes are wider than the specification's. The share tests and
 ``migr_queue_backlog`` check the last class, and at 100% the share test does
-not require an engine record in it. ``migr_target`` prints it, and its twin
-``migr_target_latency``, listed known, checks it.
+not require an engine record in it. ``migr_target`` checks it too.
 
 The design starts from random state (``--x-initial unique``), so nothing
 relies on an initial value. A cycle watchdog stops a run at its cap, and

@@ -2529,7 +2529,6 @@ task automatic run_test(string name);
     "dir_commit_epoch": t_dir_commit_epoch();
     "dir_busy_error": t_dir_busy_error();
     "migr_target": t_migr_target();
-    "migr_target_latency": t_migr_target();
     "migr_clear": t_migr_midstream(0);
     "migr_snapshot": t_migr_midstream(1);
     "migr_epoch_inflight": t_migr_epoch_inflight();
