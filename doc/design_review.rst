@@ -830,6 +830,62 @@ is stated in the test list.
        cycles (Issue frames), and the scan step of Rebuild is 149 cycles.
      - ``hot_cold_interleave``, ``rate_rescan_latency``, ``a_walk_starve``
        of ob_hzd_chk, ob_rescan_chk
+   * - R68
+     - A CONTROL write of BOOK_RESET under traffic at one beat per cycle:
+       the write is answered in h+2, but ``s_msg_tready`` was still high in
+       h+2, so a beat was taken and then dropped, ``m_depth_tvalid`` was
+       high in h+2 and h+3, and ``m_bbo_tvalid`` rose in h+3 with a record
+       not presented before. The stream handshakes followed ``book_rst``,
+       which is the CONTROL bit registered once more.
+     - serious (records of dropped messages taken after the write)
+     - The CONTROL bit itself gates ``s_msg_tready`` and both ``tvalid``
+       outputs, and the units take beats and pop records only on the gated
+       signals. The counters clear from the same cycle.
+     - ``book_reset_ports``, ``a_book_reset_hold`` of ob_top_chk, ob_pub
+       unit bench
+   * - R69
+     - SNAP_BEGIN, then a SNAP_LEVEL rejected as DISABLED while the
+       instrument was disabled between two markers, then SNAP_END after it
+       was enabled again: the snapshot counted as clean, because only gaps
+       made it unclean, so the book without that level was shown fresh.
+     - serious (an incomplete book shown fresh)
+     - A DISABLED reject makes an open snapshot unclean as a gap does, and
+       its SNAP_END leaves the instrument stale.
+     - ``snap_disabled_level``, ``snap_disabled_level_hot``,
+       ``a_dirty_rule`` of ob_idir_chk
+   * - R70
+     - A full refill array drops its worst entry in the update whose sub
+       hit that entry. The conservation check took the sub from the total
+       and then the entry's quantity from before the sub, so it stopped a
+       correct refill.
+     - minor (a checker fault)
+     - The check takes only the entry's reduced quantity. The array was
+       right.
+     - ``refill_worst_modify``, ``worst_drop`` of the rescan unit bench
+   * - R71
+     - The budget of 32 issue cycles was asserted for every input, and a
+       migration at one beat per cycle with output stalls cost 33. At the
+       rated input with the outputs ready, a backlog left in the FIFO by a
+       SNAP_BEGIN waiting for its incarnations put the moving instrument's
+       queued messages behind older messages of other instruments on the
+       same bank, so they issued two cycles per older message and the
+       migration cost 33.
+     - serious (the migration budget)
+     - The budget is asserted where it is promised, at the rated input
+       with both outputs ready from the start to the marked point. The
+       case with a backlog at the marker is not mended and is listed in
+       Known issues.
+     - ``migr_burst_mix``, ``migr_rated_mix``, ``a_stall_bound`` of
+       ob_top_chk
+   * - R72
+     - The SDC set a fifth of the period as both the maximum and the
+       minimum delay of every port, so every hold path at a port passed by
+       construction, although the neighbours share the clock.
+     - serious (port hold not checked)
+     - The minimum input and output delays are zero, and the layout report
+       shows the port hold slack and fails on a negative one or a port
+       without a minimum delay.
+     - ``make pnr``
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions
