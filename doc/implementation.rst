@@ -3,8 +3,10 @@ Implementation notes
 
 The block is one clock domain at 533 MHz (1,876 ps) on ASAP7, built with the
 stock OpenROAD flow from one ``syn/config.mk`` and one SDC
-(``syn/ob_top.sdc``). The SDC puts an input and output delay of a fifth of
-the period on every port. The flow runs outside CI.
+(``syn/ob_top.sdc``). The SDC puts a maximum input and output delay of a
+fifth of the period on every port, and a minimum delay of zero, because the
+neighbouring blocks share the clock and their outputs can change right after
+its edge. The flow runs outside CI.
 
 Configurations
 --------------
@@ -103,7 +105,18 @@ parasitics that OpenRCX extracted at the slow (WC) and fast (BC) corners and
 counts the routed nets and the cells, and ``syn/layout_report.py`` reads that
 report, the router's log and its DRC report. It fails on a missing report or
 figure, a line it cannot parse, an unrouted net, a DRC violation, or negative
-setup or hold slack at either corner.
+setup or hold slack at either corner. The worst hold path from an input and
+to an output at each corner is reported on its own (start, end and slack in
+the table, the whole path in ``layout_port_hold.rpt``), and a negative one
+fails the unit.
+
+The port delays are counted from the ideal clock edge, while the registers
+of a unit see the insertion delay of the unit's own clock tree. An input hold
+path therefore carries the whole insertion delay against the neighbour, and
+the flow pads it with hold buffers. An output hold path gains the same
+amount, so it passes by the clock-to-output delay of the launching register
+plus its insertion delay and does not test a neighbour whose clock arrives
+later than the unit's.
 
 A path between two units is timed in a unit run only up to the port delay of
 its unit, so the layout runs do not time the sum across units. The whole
@@ -335,8 +348,9 @@ placement. Its detailed routing had 2,414 violations at 60% of the first
 iteration, with the router at 8.8 GB, when it was stopped.
 
 Total negative slack was 0 in every run in the table. ``syn/layout_report.py`` also fails
-on a port without an SDC delay or a register without a clock, and reports
-the count of unconstrained endpoints without failing on it.
+on a port without an SDC delay, a port without a minimum delay or a register
+without a clock, and reports the count of unconstrained endpoints without
+failing on it.
 
 Gate-level results
 ------------------

@@ -8,6 +8,7 @@ import sys
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+PORT_KINDS = ("input", "output")
 
 
 class ReportError(Exception):
@@ -34,7 +35,10 @@ def timing_report(path):
     patterns = {
         "slack": re.compile(r"^slack (\w+) (setup|hold) worst (-?[0-9.]+(?:e[+-]?\d+)?) "
                             r"total (-?[0-9.]+(?:e[+-]?\d+)?)$"),
+        "port_hold": re.compile(r"^port hold (\w+) (input|output) (?:none|worst (-?[0-9.]+) "
+                                r"from (\S+) to (\S+))$"),
         "ports": re.compile(r"^ports without delay inputs (\d+) outputs (\d+)$"),
+        "ports_min": re.compile(r"^ports without min delay inputs (\d+) outputs (\d+)$"),
         "endpoints": re.compile(r"^endpoints unclocked (\d+) unconstrained (\d+)$"),
         "nets": re.compile(r"^nets routed (\d+) unrouted (\d+)$"),
         "cells": re.compile(r"^cells standard (\d+) macros (\d+)$"),
@@ -51,7 +55,7 @@ def timing_report(path):
                 break
         else:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
-        key = match.groups()[:2] if name == "slack" else name
+        key = (name,) + match.groups()[:2] if name in ("slack", "port_hold") else name
         if key in seen:
             raise ReportError(f"{path}:{number}: '{line}' repeats a figure")
         seen.add(key)
@@ -61,8 +65,15 @@ def timing_report(path):
             if abs(float(worst)) > 1e20:
                 raise ReportError(f"{path}:{number}: no timed path for {check} at {corner}")
             figures[(corner, check)] = (float(worst), float(total))
+        elif name == "port_hold":
+            corner, kind, worst, start, end = match.groups()
+            if worst is None:
+                raise ReportError(f"{path}:{number}: no {kind} hold path at {corner}")
+            figures[("port", corner, kind)] = (float(worst), start, end)
         elif name == "ports":
             figures["inputs_no_delay"], figures["outputs_no_delay"] = map(int, match.groups())
+        elif name == "ports_min":
+            figures["inputs_no_min"], figures["outputs_no_min"] = map(int, match.groups())
         elif name == "endpoints":
             figures["unclocked"], figures["unconstrained"] = map(int, match.groups())
         elif name == "nets":
@@ -75,7 +86,9 @@ def timing_report(path):
         else:
             figures["utilization"] = float(match.group(1))
     wanted = [(c, k) for c in CORNERS for k in CHECKS]
-    wanted += ["inputs_no_delay", "unclocked", "routed", "cells", "cell_area", "utilization"]
+    wanted += [("port", c, k) for c in CORNERS for k in PORT_KINDS]
+    wanted += ["inputs_no_delay", "inputs_no_min", "unclocked", "routed", "cells", "cell_area",
+               "utilization"]
     for key in wanted:
         if key not in figures:
             raise ReportError(f"{path}: no figure for {key}")
@@ -132,6 +145,9 @@ def summarize(run):
     if figures["inputs_no_delay"] or figures["outputs_no_delay"]:
         misses.append(f"{figures['inputs_no_delay']} inputs and "
                       f"{figures['outputs_no_delay']} outputs without a port delay")
+    if figures["inputs_no_min"] or figures["outputs_no_min"]:
+        misses.append(f"{figures['inputs_no_min']} inputs and "
+                      f"{figures['outputs_no_min']} outputs without a minimum port delay")
     if figures["unclocked"]:
         misses.append(f"{figures['unclocked']} registers without a clock")
     if figures["unrouted"]:
@@ -143,6 +159,11 @@ def summarize(run):
             worst, total = figures[(corner, check)]
             if worst < 0:
                 misses.append(f"{check} slack {worst:.1f} ps at {corner}")
+        for kind in PORT_KINDS:
+            worst, start, end = figures[("port", corner, kind)]
+            if worst < 0:
+                misses.append(f"{kind} port hold slack {worst:.1f} ps at {corner} "
+                              f"from {start} to {end}")
     return figures, misses
 
 
@@ -154,6 +175,7 @@ def main(runs):
     header = ("unit", "config", "cells", "macros", "area um2", "util %", "nets", "unrouted", "DRC",
               "unconstrained",
               "WC setup WNS/TNS", "WC hold WNS/TNS", "BC setup WNS/TNS", "BC hold WNS/TNS",
+              "port hold WC/BC",
               "min", "peak GB", "commit")
     print(" | ".join(header))
     failed = False
@@ -171,6 +193,8 @@ def main(runs):
                f"{figures['utilization']:.1f}", str(figures["routed"]),
                str(figures["unrouted"]), str(figures["drc"]),
                str(figures["unconstrained"])] + slacks
+        row += [" / ".join(f"{min(figures[('port', c, k)][0] for k in PORT_KINDS):.1f}"
+                           for c in CORNERS)]
         row += [f"{figures['seconds'] / 60:.0f}", f"{figures['peak_kb'] / 1048576:.1f}",
                 figures["commit"]]
         print(" | ".join(row))

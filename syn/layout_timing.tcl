@@ -25,6 +25,27 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# PORT HOLD
+# Hold paths that start at an input or end at an output, against the SDC's
+# minimum delays, with the worst path of each kind in a report of its own.
+set port_paths $::env(REPORTS_DIR)/layout_port_hold.rpt
+file delete $port_paths
+foreach corner $::env(CORNERS) {
+  foreach {kind side ports} [list input -from [all_inputs -no_clocks] output -to [all_outputs]] {
+    set ends [find_timing_paths $side $ports -path_delay min -scenes $corner]
+    if {[llength $ends] == 0} {
+      puts $report "port hold $corner $kind none"
+      continue
+    }
+    set end [lindex $ends 0]
+    puts $report [format "port hold %s %s worst %.2f from %s to %s" $corner $kind \
+      [expr {[$end slack] * 1e12}] [get_full_name [[[$end path] start_path] pin]] \
+      [get_full_name [$end pin]]]
+    report_checks $side $ports -path_delay min -scenes $corner \
+      -format full_clock_expanded >> $port_paths
+  }
+}
+
 # CONSTRAINTS
 # Every port must carry the SDC's delay and every register a clock, or the
 # slack above leaves paths out. check_timing_cmd takes its flags in the order
@@ -39,6 +60,32 @@ proc timing_errors {flags} {
 }
 puts $report [format "ports without delay inputs %d outputs %d" \
   [timing_errors {1 0 0 0 0 0 0}] [timing_errors {0 1 0 0 0 0 0}]]
+
+# check_timing only asks for some delay on a port, so the minimum delays are
+# looked for in the constraints as written back, line by line.
+set sdc_copy $::env(REPORTS_DIR)/layout_timing.sdc
+write_sdc -no_timestamp $sdc_copy
+set handle [open $sdc_copy]
+set has_min [dict create]
+foreach line [split [read $handle] "\n"] {
+  if {[regexp {^set_(input|output)_delay .*\[get_ports (\{.*\}|\S+)\]$} $line -> kind names]
+      && ([string first " -min" $line] >= 0 || [string first " -max" $line] < 0)} {
+    foreach name $names {
+      dict set has_min $kind [string map {\\ {}} $name] 1
+    }
+  }
+}
+close $handle
+set no_min [dict create input 0 output 0]
+foreach {kind ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $ports {
+    if {![dict exists $has_min $kind [get_full_name $port]]} {
+      dict incr no_min $kind
+    }
+  }
+}
+puts $report [format "ports without min delay inputs %d outputs %d" \
+  [dict get $no_min input] [dict get $no_min output]]
 puts $report [format "endpoints unclocked %d unconstrained %d" \
   [timing_errors {0 0 0 1 0 0 0}] [timing_errors {0 0 0 0 1 0 0}]]
 
