@@ -293,7 +293,11 @@ Layout results
 Figures come from ``syn/layout_timing.tcl`` on the final database with the
 extracted parasitics. Cells are the standard cells placed, with the buffers,
 tie cells and clock buffers that the flow adds and without fill and tap
-cells. No other unit of ``make pnr`` has finished a layout (README, Known
+cells. Port hold is the worst hold slack from an input and to an output.
+Run time is the sum of the flow's stages and memory the peak of any stage,
+with four cores on a shared machine. The commit is that of the RTL, and the
+runs on the SDC with zero minimum delays used the SDC and scripts of commit
+4c2aa20. No other unit of ``make pnr`` has finished a layout (README, Known
 issues).
 
 .. list-table::
@@ -307,15 +311,19 @@ issues).
      - DRC
      - setup WNS at WC and BC (ps)
      - hold WNS at WC and BC (ps)
+     - port hold WNS at BC, input and output (ps)
+     - run time, peak memory
      - make target
    * - ob_migr
      - 11fc073
-     - 1,869
-     - 30.6%
-     - 1,910, 0
+     - 1,965
+     - 31.6%
+     - 2,006, 0
      - 0
-     - +606.7, +885.1
-     - +102.8, +51.5
+     - +548.2, +864.3
+     - +15.6, +9.6
+     - +9.6, +61.4
+     - 17 min, 3.7 GB
      - ``make pnr-unit UNIT=ob_migr``
    * - ob_csr
      - d2083fc
@@ -325,6 +333,8 @@ issues).
      - 0
      - +478.0, +1,019.9
      - +96.6, +48.2
+     - not timed
+     - not recorded
      - ``make pnr-unit UNIT=ob_csr``
    * - ob_rebuild
      - e305060
@@ -334,7 +344,17 @@ issues).
      - 0
      - +546.3, +1,083.2
      - +99.7, +48.4
+     - not timed
+     - not recorded
      - ``make pnr-unit UNIT=ob_rebuild``
+
+The ob_csr and ob_rebuild rows come from the SDC before the minimum delays
+were zero, when every port carried a minimum delay of 375.2 ps, so their
+port hold paths passed by construction and were not timed. With zero
+minimum delays the clock tree of ob_migr reaches its registers after about
+55 ps at BC, and clock tree synthesis inserted 96 hold buffers on the input
+paths. Its worst hold path at BC runs from the input ``credit_ok`` to
+``stall_reg[0]`` (+9.6 ps).
 
 Two more runs on the RTL of commit 11fc073 did not finish. ob_pub left
 4,684 violations at 90% of the first detailed-routing iteration with the
