@@ -337,24 +337,26 @@ issues).
      - not recorded
      - ``make pnr-unit UNIT=ob_csr``
    * - ob_rebuild
-     - e305060
-     - 13,821
-     - 29.5%
-     - 13,751, 0
+     - 11fc073
+     - 14,025
+     - 29.7%
+     - 13,955, 0
      - 0
-     - +546.3, +1,083.2
-     - +99.7, +48.4
-     - not timed
-     - not recorded
+     - +549.3, +1,050.1
+     - +81.5, +35.0
+     - +35.0, +38.6
+     - 81 min, 5.8 GB
      - ``make pnr-unit UNIT=ob_rebuild``
 
-The ob_csr and ob_rebuild rows come from the SDC before the minimum delays
-were zero, when every port carried a minimum delay of 375.2 ps, so their
-port hold paths passed by construction and were not timed. With zero
-minimum delays the clock tree of ob_migr reaches its registers after about
-55 ps at BC, and clock tree synthesis inserted 96 hold buffers on the input
-paths. Its worst hold path at BC runs from the input ``credit_ok`` to
-``stall_reg[0]`` (+9.6 ps).
+The ob_csr row comes from the SDC before the minimum delays were zero, when
+every port carried a minimum delay of 375.2 ps, so its port hold paths
+passed by construction and were not timed. With zero minimum delays the
+clock tree of ob_migr reaches its registers after about 55 ps at BC. The
+hold repair after clock tree synthesis inserted 96 hold buffers in ob_migr,
+and in ob_rebuild 204 for 995 endpoints with hold violations (worst
+-159.7 ps). Which of those endpoints the inputs fed was not counted. The worst hold path at BC of
+ob_migr runs from the input ``credit_ok`` to ``stall_reg[0]`` (+9.6 ps), and
+that of ob_rebuild from ``dec_op[13]`` to ``live_reg[1]`` (+35.0 ps).
 
 Two more runs on the RTL of commit 11fc073 did not finish. ob_pub left
 4,684 violations at 90% of the first detailed-routing iteration with the
