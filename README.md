@@ -194,3 +194,4 @@ found by a run or by reasoning, with its reason.
 - `make lint` checks the simulation view. The synthesis view of the RAM wrappers is read only by `make elab`.
 - Of the planted-fault table, 73 lines ran on commit 861370a and 70 fired. The lines written since have not run, and 158 assertions have no planted fault. `a_level_table` has not been shown to fire on a planted fault.
 - The port-delay check of `syn/layout_report.py` catches a delay missing from the SDC but not one removed with `unset_output_delay`.
+- The minimum port delays are zero from the ideal clock edge, while a unit's registers see its own clock insertion delay. Input hold paths carry that delay as skew against the neighbour, which the flow pads with hold buffers, but an output hold path passes by the insertion delay plus the clock-to-output delay, so no unit layout tests the hold of a neighbour whose clock arrives later than the unit's. The minimum-delay check counts a port whose minimum delay is set on one edge only as covered.
