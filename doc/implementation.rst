@@ -113,7 +113,8 @@ fails the unit.
 The port delays are counted from the ideal clock edge, while the registers
 of a unit see the insertion delay of the unit's own clock tree. An input hold
 path therefore carries the whole insertion delay against the neighbour, and
-the flow pads it with hold buffers. An output hold path gains the same
+the flow must pad it with hold buffers, which it could not do for the
+reduced ob_rescan (Layout results). An output hold path gains the same
 amount, so it passes by the clock-to-output delay of the launching register
 plus its insertion delay and does not test a neighbour whose clock arrives
 later than the unit's.
@@ -347,6 +348,17 @@ issues).
      - +35.0, +38.6
      - 81 min, 5.8 GB
      - ``make pnr-unit UNIT=ob_rebuild``
+   * - ob_rescan (reduced)
+     - 11fc073
+     - 26,404 before clock tree synthesis
+     - 30% at floorplan
+     - not routed
+     - not reached
+     - no violation after clock tree synthesis
+     - -221.5, -151.1 after clock tree synthesis, before hold repair
+     - -151.1, not read
+     - stopped by the flow after 16 min, 0.8 GB
+     - ``make pnr-unit UNIT=ob_rescan CFG=pnr_reduced``
 
 The ob_csr row comes from the SDC before the minimum delays were zero, when
 every port carried a minimum delay of 375.2 ps, so its port hold paths
@@ -357,6 +369,19 @@ and in ob_rebuild 204 for 995 endpoints with hold violations (worst
 -159.7 ps). Which of those endpoints the inputs fed was not counted. The worst hold path at BC of
 ob_migr runs from the input ``credit_ok`` to ``stall_reg[0]`` (+9.6 ps), and
 that of ob_rebuild from ``dec_op[13]`` to ``live_reg[1]`` (+35.0 ps).
+
+The reduced ob_rescan did not get past clock tree synthesis. Its clock tree
+has five buffer levels and reaches the registers after 263 ps at WC and
+173 ps at BC, so 2,385 endpoints at WC and 2,614 at BC miss hold, every one
+of them on a path from an input port (most of them from ``dec_info``,
+``dec_image`` and ``dec_op``). The worst runs from the input ``dec_op[36]``
+through one buffer and one AO21 to ``start_reg[1][3]``, with 63.8 ps of
+data delay against 285.4 ps required at WC (-221.5 ps) and 31.9 ps against
+183.0 ps at BC (-151.1 ps). The hold repair stopped at the flow's limit of
+buffers, a fifth of the instances, after inserting 5,439 (``RSZ-0060``), and
+the flow stopped there. These figures were read by timing the placed
+database again after the same clock tree synthesis, with placement
+parasitics, because the flow writes no database after the failed repair.
 
 Two more runs on the RTL of commit 11fc073 did not finish. ob_pub left
 4,684 violations at 90% of the first detailed-routing iteration with the
