@@ -359,6 +359,17 @@ issues).
      - -151.1, not read
      - stopped by the flow after 16 min, 0.8 GB
      - ``make pnr-unit UNIT=ob_rescan CFG=pnr_reduced``
+   * - ob_otab (reduced)
+     - 11fc073
+     - 22,428 and 12 macros at floorplan
+     - 30% at floorplan
+     - not placed
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - stopped by the flow after 8 min, 0.4 GB
+     - ``make pnr-unit UNIT=ob_otab CFG=pnr_reduced``
 
 The ob_csr row comes from the SDC before the minimum delays were zero, when
 every port carried a minimum delay of 375.2 ps, so its port hold paths
@@ -382,6 +393,11 @@ buffers, a fifth of the instances, after inserting 5,439 (``RSZ-0060``), and
 the flow stopped there. These figures were read by timing the placed
 database again after the same clock tree synthesis, with placement
 parasitics, because the flow writes no database after the failed repair.
+
+The reduced ob_otab stopped in the power grid step of the floorplan, after
+macro placement. The grid left a channel on M2 from (1.03, 88.55) to
+(187.27, 89.65) um without VSS and could not repair it (``PDN-0179``). That
+step does not read the port delays.
 
 Two more runs on the RTL of commit 11fc073 did not finish. ob_pub left
 4,684 violations at 90% of the first detailed-routing iteration with the
