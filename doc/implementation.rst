@@ -3,8 +3,10 @@ Implementation notes
 
 The block is one clock domain at 533 MHz (1,876 ps) on ASAP7, built with the
 stock OpenROAD flow from one ``syn/config.mk`` and one SDC
-(``syn/ob_top.sdc``). The SDC puts an input and output delay of a fifth of
-the period on every port. The flow runs outside CI.
+(``syn/ob_top.sdc``). The SDC puts a maximum input and output delay of a
+fifth of the period on every port, and a minimum delay of zero, because the
+neighbouring blocks share the clock and their outputs can change right after
+its edge. The flow runs outside CI.
 
 Configurations
 --------------
@@ -103,7 +105,19 @@ parasitics that OpenRCX extracted at the slow (WC) and fast (BC) corners and
 counts the routed nets and the cells, and ``syn/layout_report.py`` reads that
 report, the router's log and its DRC report. It fails on a missing report or
 figure, a line it cannot parse, an unrouted net, a DRC violation, or negative
-setup or hold slack at either corner.
+setup or hold slack at either corner. The worst hold path from an input and
+to an output at each corner is reported on its own (start, end and slack in
+the table, the whole path in ``layout_port_hold.rpt``), and a negative one
+fails the unit.
+
+The port delays are counted from the ideal clock edge, while the registers
+of a unit see the insertion delay of the unit's own clock tree. An input hold
+path therefore carries the whole insertion delay against the neighbour, and
+the flow must pad it with hold buffers, which it could not do for the
+reduced ob_rescan (Layout results). An output hold path gains the same
+amount, so it passes by the clock-to-output delay of the launching register
+plus its insertion delay and does not test a neighbour whose clock arrives
+later than the unit's.
 
 A path between two units is timed in a unit run only up to the port delay of
 its unit, so the layout runs do not time the sum across units. The whole
@@ -280,7 +294,11 @@ Layout results
 Figures come from ``syn/layout_timing.tcl`` on the final database with the
 extracted parasitics. Cells are the standard cells placed, with the buffers,
 tie cells and clock buffers that the flow adds and without fill and tap
-cells. No other unit of ``make pnr`` has finished a layout (README, Known
+cells. Port hold is the worst hold slack from an input and to an output.
+Run time is the sum of the flow's stages and memory the peak of any stage,
+with four cores on a shared machine. The commit is that of the RTL, and the
+runs on the SDC with zero minimum delays used the SDC and scripts of commit
+4c2aa20. No other unit of ``make pnr`` has finished a layout (README, Known
 issues).
 
 .. list-table::
@@ -294,15 +312,19 @@ issues).
      - DRC
      - setup WNS at WC and BC (ps)
      - hold WNS at WC and BC (ps)
+     - port hold WNS at BC, input and output (ps)
+     - run time, peak memory
      - make target
    * - ob_migr
      - 11fc073
-     - 1,869
-     - 30.6%
-     - 1,910, 0
+     - 1,965
+     - 31.6%
+     - 2,006, 0
      - 0
-     - +606.7, +885.1
-     - +102.8, +51.5
+     - +548.2, +864.3
+     - +15.6, +9.6
+     - +9.6, +61.4
+     - 17 min, 3.7 GB
      - ``make pnr-unit UNIT=ob_migr``
    * - ob_csr
      - d2083fc
@@ -312,16 +334,70 @@ issues).
      - 0
      - +478.0, +1,019.9
      - +96.6, +48.2
+     - not timed
+     - not recorded
      - ``make pnr-unit UNIT=ob_csr``
    * - ob_rebuild
-     - e305060
-     - 13,821
-     - 29.5%
-     - 13,751, 0
+     - 11fc073
+     - 14,025
+     - 29.7%
+     - 13,955, 0
      - 0
-     - +546.3, +1,083.2
-     - +99.7, +48.4
+     - +549.3, +1,050.1
+     - +81.5, +35.0
+     - +35.0, +38.6
+     - 81 min, 5.8 GB
      - ``make pnr-unit UNIT=ob_rebuild``
+   * - ob_rescan (reduced)
+     - 11fc073
+     - 26,404 before clock tree synthesis
+     - 30% at floorplan
+     - not routed
+     - not reached
+     - no violation after clock tree synthesis
+     - -221.5, -151.1 after clock tree synthesis, before hold repair
+     - -151.1, not read
+     - stopped by the flow after 16 min, 0.8 GB
+     - ``make pnr-unit UNIT=ob_rescan CFG=pnr_reduced``
+   * - ob_otab (reduced)
+     - 11fc073
+     - 22,428 and 12 macros at floorplan
+     - 30% at floorplan
+     - not placed
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - stopped by the flow after 8 min, 0.4 GB
+     - ``make pnr-unit UNIT=ob_otab CFG=pnr_reduced``
+
+The ob_csr row comes from the SDC before the minimum delays were zero, when
+every port carried a minimum delay of 375.2 ps, so its port hold paths
+passed by construction and were not timed. With zero minimum delays the
+clock tree of ob_migr reaches its registers after about 55 ps at BC. The
+hold repair after clock tree synthesis inserted 96 hold buffers in ob_migr,
+and in ob_rebuild 204 for 995 endpoints with hold violations (worst
+-159.7 ps). Which of those endpoints the inputs fed was not counted. The worst hold path at BC of
+ob_migr runs from the input ``credit_ok`` to ``stall_reg[0]`` (+9.6 ps), and
+that of ob_rebuild from ``dec_op[13]`` to ``live_reg[1]`` (+35.0 ps).
+
+The reduced ob_rescan did not get past clock tree synthesis. Its clock tree
+has five buffer levels and reaches the registers after 263 ps at WC and
+173 ps at BC, so 2,385 endpoints at WC and 2,614 at BC miss hold, every one
+of them on a path from an input port (most of them from ``dec_info``,
+``dec_image`` and ``dec_op``). The worst runs from the input ``dec_op[36]``
+through one buffer and one AO21 to ``start_reg[1][3]``, with 63.8 ps of
+data delay against 285.4 ps required at WC (-221.5 ps) and 31.9 ps against
+183.0 ps at BC (-151.1 ps). The hold repair stopped at the flow's limit of
+buffers, a fifth of the instances, after inserting 5,439 (``RSZ-0060``), and
+the flow stopped there. These figures were read by timing the placed
+database again after the same clock tree synthesis, with placement
+parasitics, because the flow writes no database after the failed repair.
+
+The reduced ob_otab stopped in the power grid step of the floorplan, after
+macro placement. The grid left a channel on M2 from (1.03, 88.55) to
+(187.27, 89.65) um without VSS and could not repair it (``PDN-0179``). That
+step does not read the port delays.
 
 Two more runs on the RTL of commit 11fc073 did not finish. ob_pub left
 4,684 violations at 90% of the first detailed-routing iteration with the
@@ -335,8 +411,9 @@ placement. Its detailed routing had 2,414 violations at 60% of the first
 iteration, with the router at 8.8 GB, when it was stopped.
 
 Total negative slack was 0 in every run in the table. ``syn/layout_report.py`` also fails
-on a port without an SDC delay or a register without a clock, and reports
-the count of unconstrained endpoints without failing on it.
+on a port without an SDC delay, a port without a minimum delay or a register
+without a clock, and reports the count of unconstrained endpoints without
+failing on it.
 
 Gate-level results
 ------------------
