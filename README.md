@@ -158,19 +158,20 @@ Implementation notes.
 Each line is a missed target, a check not run or not decided, or a weakness
 found by a run or by reasoning, with its reason.
 
-- `.ci/run` pinned to two cores took 7,201 s (120 minutes) on commit bae23cf, over the limit of 100, because the top-level runs in the coverage build alone take about 6,900 s of CPU. This revision adds two proofs (about 100 s of CPU) and two checkers to that run.
+- `.ci/run` pinned to two cores took 7,201 s (120 minutes) on commit bae23cf, over the limit of 100, because the top-level runs in the coverage build alone take about 6,900 s of CPU. This revision adds eight top-level runs of about 650 s of CPU in all and drops one of about 140 s, and no pinned run was made.
 - The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed. Its worst path (+123.0 ps, 46 levels) runs from ob_rescan through the CAM match of ob_otab back into ob_rescan, and the OpenSTA link needs 12.7 GB.
 - `make pnr` is not complete. Of the eleven units only ob_migr and ob_rebuild are laid out clean on this RTL with zero minimum port delays, and ob_csr on older RTL with minimum port delays of 375.2 ps, which did not time its port hold paths. ob_pub did not converge in detailed routing (4,684 violations at 90% of the first iteration, router 8.9 GB, stopped), nor did the reduced hot engine at a placement density of 0.60 (7,067 violations in the second iteration). ob_ingress had 2,414 violations at 60% of the first detailed-routing iteration (8.8 GB, stopped) and misses setup at WC by 257.7 ps on its `chk_op` outputs after clock tree synthesis, because the unit run times an output against an ideal clock after 361.6 ps of clock insertion delay at the launching register; in the block that path goes on into ob_hzd, which only `make synth-pnr` times with it, before placement. The reduced ob_rescan stopped in clock tree synthesis with zero minimum port delays: its tree reaches the registers after 263 ps at WC and 173 ps at BC, 2,385 endpoints at WC and 2,614 at BC miss hold on paths from input ports (worst `dec_op[36]` to `start_reg[1][3]`, -221.5 ps at WC, -151.1 ps at BC), and the hold repair stopped at the flow's buffer limit after 5,439 buffers. The reduced ob_otab stopped in the power grid of its floorplan, which left a VSS channel on M2 unrepaired (`PDN-0179`). ob_idir, ob_hzd and ob_cold have no finished layout.
-- `clear_older_ops` and `clear_older_ops_hot` are listed known (the first passes on this revision): younger messages of other instruments take turns at holding the oldest queued message back, so it waited 32 cycles from C2 and `a_wait_issue` fired (design review R62). Two fixes that age the queue entries cured both tests but broke other bounds (a migration's budget of 32 cycles, then `migr_share_80` seed 2 and the 71-cycle walk wait of `hot_cold_interleave`), so neither is in. Above the rated input the wait lasts as long as the backlog.
-- `migr_share_80` seed 2 (regress tier, listed known) fails on `a_wait_issue` in its 22nd migration, and seeds 3 to 6 (not listed) after 151 to 697 migrations, probably the same starvation.
-- `migr_target_latency` is listed known: in the 60% mix two engine records take 15 cycles outside every migration hold, against 14, because the engine guard of the issue pick lapses after it has held internal work twice and the waiting hot message then loses two frames. At 1,000 migrations (`make test-migr` traffic) 38 records miss, worst 17, and `migr_share_60` seeds 3 and 4 (not listed) have records at 15 and 16. The specification's Latency and rate section allows these two frames, which contradicts its own limit of 14.
-- After the first-frame guard of the issue pick, the copy can slip up to two frames behind protected engine messages and a full replay queue can slip the drain hold by up to eight frames. The 24-cycle copy bound, the 64-cycle marked-point bound and the 136-cycle rescan step bound of the specification were not derived again, and the 64-cycle bound is not checked at the top level, because the start of a migration cannot be seen at the ports.
+- Target (b) is missed for engine records during migrations. `migr_target` seed 1 at 300 migrations (`+MIGRATIONS=300,+MAX_CYCLES=5000000`, outside CI) has hot records of 15 cycles outside every hold, against 14: the issue pick lets a queued message that has waited 15 cycles, a lapsed guard or a spare late walk visit take a frame from a hot message, which then loses two (Latency and rate, design review R66). Those are the longest engine records outside the holds seen in this revision's runs, which cover the ci tier and that run; `make test-migr` (1,000 migrations) was not run on this revision, and `migr_target` fails there on any record above 14.
+- At the rated input with the outputs ready, a migration can cost its instrument more than the budget of 32 issue cycles when a FIFO backlog is present at its marker, which the Migration section covers: after a SNAP_BEGIN waiting for its incarnations had filled the FIFO, a probe run outside the project's tests saw 33, because the moving instrument's queued messages sat behind older messages of other instruments on the same order-table bank (design review R71). No test of the project makes that backlog, so `a_stall_bound` of ob_top_chk has not fired, and whether the input-stall bound of 32 cycles still holds in that case was not measured.
+- `pick_share_80` seed 101 (regress tier, listed known) has 12 cold records of instruments that never move at up to 29 cycles, a few cycles after `FIFO_LEVEL` read empty behind a migration of instrument 0, while the backlog of its drain hold may still be in the check stages and the issue queue. The specification does not say whether such records are held behind the hold.
+- The bounds of the issue pick (30 cycles from C2 to the issue bus, a walk visit within 77 cycles, the rescan step of 149 cycles and the marked point within 102 cycles of the start) are derived by reasoning and not proved, the 24-cycle copy bound was not derived again after the pick changed, and the marked-point bound is not checked at the top level, because the start of a migration cannot be seen at the ports. The migration pipe model leaves out the rule for an entry that has waited 15 cycles, the lapses of the guard and the protection of engine messages in a queue that is not empty.
+- The issue pick of ob_hzd meets the clock at full size in `make synth-unit UNIT=ob_hzd CFG=full` with +26.5 ps over 27 levels (it had +142.1 ps before the pick changed), and `make synth` and `make synth-pnr` were not run on this revision, so their figures are of the RTL of 11fc073.
 - Not proved: conservation between the order table and the levels of a whole book (`table_delta` and `hot_level` not decided, bounded to 12 and 7 steps), the rescan over a whole lap (`rescan_track` not decided, bounded to 28 steps) and the wait from C2 to issue (`issue_wait` not decided). These are checked in simulation only (ob_level_chk, ob_scan_sum_chk, ob_wait_chk). Each was tried by k-induction and by abc pdr (Verification plan, Proofs).
 - `migr_copy` holds at the formal size (one row bank of depth one per instrument) with the side datapaths as free stand-ins, and `purge_walk` holds for ob_rebuild with the dead rule of ob_otab copied into its wrapper and without the CAM. Row addressing in deep banks, the real `way_dead` and the retirement of every entry within a lap are checked in simulation only.
 - The retirement bound is stated from C2, not from the `s_msg` handshake, because a FIFO backlog or a drain hold can hold a message before C2 for longer.
 - `side_qty_move` takes 612 to 1,341 s of CPU, and on a machine loaded by layout runs it once passed the 3,600 s wall-clock limit of `make formal`, which then fails.
 - `migr_issue` models C2 after ob_check rather than using its RTL, and its lemmas read internal registers of ob_hzd and ob_migr. The rules of C2 are asserted in simulation by ob_ingress_chk.
-- The migration budget and the input bound hold at full size by the models (queue depths of 2 and 4) and by tests, not by proof, and the budget leaves out cycles with no output credit, so it is meaningful only with the outputs ready.
+- The migration budget and the input bound hold at full size by the models (queue depths of 2 and 4) and by tests, not by proof. `a_stall_bound` (ob_top_chk) checks the budget only for a migration with the input at the rated rate and both outputs ready from its start to its marked point, as the Migration section promises it, so `migr_burst_mix` (one beat per cycle, output stalls) runs with it unchecked.
 - The migration tests print and do not check the latency of held records and of records behind a hold, because the specification gives them no bound from the handshake. Their windows open at the marker and close at register answers, so they are wider than the specification's.
 - A fill never takes a slot of its own instrument, so an instrument that takes every message gets no refill until its stream pauses (design review R57), and a side queued behind its request waits as long as that stream runs.
 - A count pinned at 65,535 and then reduced, the count-overflow arm of the refill array's add and a fill pinned at the level limit are not run by a unit bench or a proof, because they need 65,536 orders at one price.
@@ -192,6 +193,6 @@ found by a run or by reasoning, with its reason.
 - The specification does not order an overlapping AXI4-Lite read and write or W before AW, so the testbench checks only what the handshake fixes, and the register tests run only on the full configuration.
 - The row and side-state RAMs need the macros to hold their read data between reads, an assumption of the wrappers that `make gls` runs only in its model bench.
 - `make lint` checks the simulation view. The synthesis view of the RAM wrappers is read only by `make elab`.
-- Of the planted-fault table, 73 lines ran on commit 861370a and 70 fired. The lines written since have not run, and 158 assertions have no planted fault. `a_level_table` has not been shown to fire on a planted fault.
+- Of the planted-fault table, 73 lines ran on commit 861370a and 70 fired. The lines written since have not run, line h2 now names the renamed conflict term of the issue pick and has not run on it, and 158 assertions have no planted fault, among them the new `a_book_reset_hold`, `a_quiet_in_hold`, `a_hold_counts` and the `a_stall_bound` of ob_top_chk. `a_level_table` has not been shown to fire on a planted fault.
 - The port-delay check of `syn/layout_report.py` catches a delay missing from the SDC but not one removed with `unset_output_delay`.
 - The minimum port delays are zero from the ideal clock edge, while a unit's registers see its own clock insertion delay. Input hold paths carry that delay as skew against the neighbour, which the flow must pad with hold buffers (more than it can for the reduced ob_rescan), but an output hold path passes by the insertion delay plus the clock-to-output delay, so no unit layout tests the hold of a neighbour whose clock arrives later than the unit's. The minimum-delay check counts a port whose minimum delay is set on one edge only as covered.
