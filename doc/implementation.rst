@@ -370,6 +370,17 @@ issues).
      - not reached
      - stopped by the flow after 8 min, 0.4 GB
      - ``make pnr-unit UNIT=ob_otab CFG=pnr_reduced``
+   * - ob_cold (reduced)
+     - 11fc073
+     - 31,249 and 72 macros before clock tree synthesis
+     - 30% at floorplan
+     - not routed
+     - not reached
+     - no violation after clock tree synthesis
+     - -489.8, -357.8 after clock tree synthesis, before hold repair
+     - -357.8, not read
+     - stopped by the flow after 23 min, 0.9 GB
+     - ``make pnr-unit UNIT=ob_cold CFG=pnr_reduced``
 
 The ob_csr row comes from the SDC before the minimum delays were zero, when
 every port carried a minimum delay of 375.2 ps, so its port hold paths
@@ -398,6 +409,18 @@ The reduced ob_otab stopped in the power grid step of the floorplan, after
 macro placement. The grid left a channel on M2 from (1.03, 88.55) to
 (187.27, 89.65) um without VSS and could not repair it (``PDN-0179``). That
 step does not read the port delays.
+
+The reduced ob_cold stopped in clock tree synthesis in the same way as
+ob_rescan. Its tree has six buffer levels and reaches the registers after
+489 ps at WC and 358 ps at BC. At WC 2,332 endpoints miss hold, 2,278 of
+them on paths from input ports, and at BC 3,685, of which 2,774 are fed by
+inputs and the rest by registers (among them the address, enable and write
+registers in front of the row and state macros). The worst runs from the
+input ``bk_op[91]`` through one input buffer to ``b1_seq_reg[11]``, with
+23.2 ps of data delay against 513.0 ps required at WC (-489.8 ps) and
+10.7 ps against 368.5 ps at BC (-357.8 ps). The hold repair inserted 7,181
+buffers and stopped at the flow's limit (``RSZ-0060``) with -334.2 ps left,
+so the flow stopped. The worst internal path was not read.
 
 Two more runs on the RTL of commit 11fc073 did not finish. ob_pub left
 4,684 violations at 90% of the first detailed-routing iteration with the
