@@ -114,7 +114,7 @@ The port delays are counted from the ideal clock edge, while the registers
 of a unit see the insertion delay of the unit's own clock tree. An input hold
 path therefore carries the whole insertion delay against the neighbour, and
 the flow must pad it with hold buffers, which it could not do for the
-reduced ob_rescan (Layout results). An output hold path gains the same
+reduced ob_rescan and ob_cold (Layout results). An output hold path gains the same
 amount, so it passes by the clock-to-output delay of the launching register
 plus its insertion delay and does not test a neighbour whose clock arrives
 later than the unit's.
@@ -388,9 +388,10 @@ passed by construction and were not timed. With zero minimum delays the
 clock tree of ob_migr reaches its registers after about 55 ps at BC. The
 hold repair after clock tree synthesis inserted 96 hold buffers in ob_migr,
 and in ob_rebuild 204 for 995 endpoints with hold violations (worst
--159.7 ps). Which of those endpoints the inputs fed was not counted. The worst hold path at BC of
-ob_migr runs from the input ``credit_ok`` to ``stall_reg[0]`` (+9.6 ps), and
-that of ob_rebuild from ``dec_op[13]`` to ``live_reg[1]`` (+35.0 ps).
+-159.7 ps). Which of those endpoints the inputs fed was not counted. The
+worst hold path at BC of ob_migr runs from the input ``credit_ok`` to
+``stall_reg[0]`` (+9.6 ps), and that of ob_rebuild from ``dec_op[13]`` to
+``live_reg[1]`` (+35.0 ps).
 
 The reduced ob_rescan did not get past clock tree synthesis. Its clock tree
 has five buffer levels and reaches the registers after 263 ps at WC and
@@ -422,7 +423,8 @@ input ``bk_op[91]`` through one input buffer to ``b1_seq_reg[11]``, with
 buffers and stopped at the flow's limit (``RSZ-0060``) with -334.2 ps left,
 so the flow stopped. The worst internal path was not read.
 
-Two more runs on the RTL of commit 11fc073 did not finish. ob_pub left
+Two earlier runs on the RTL of commit 11fc073, with minimum port delays of
+375.2 ps, did not finish. ob_pub left
 4,684 violations at 90% of the first detailed-routing iteration with the
 router at 8.9 GB, after a global route that had left one hold miss of
 -0.28 ps at a data input of a depth-queue macro. ob_ingress missed setup at
@@ -433,7 +435,7 @@ ideal clock at the output. The same kind of path had +375.6 ps before
 placement. Its detailed routing had 2,414 violations at 60% of the first
 iteration, with the router at 8.8 GB, when it was stopped.
 
-Total negative slack was 0 in every run in the table. ``syn/layout_report.py`` also fails
+Total negative slack was 0 in every finished run in the table. ``syn/layout_report.py`` also fails
 on a port without an SDC delay, a port without a minimum delay or a register
 without a clock, and reports the count of unconstrained endpoints without
 failing on it.
