@@ -381,6 +381,17 @@ issues).
      - -357.8, not read
      - stopped by the flow after 23 min, 0.9 GB
      - ``make pnr-unit UNIT=ob_cold CFG=pnr_reduced``
+   * - ob_hot_engine (reduced)
+     - 11fc073
+     - 21,310 before clock tree synthesis
+     - 30% at floorplan
+     - not routed
+     - not reached
+     - no violation after clock tree synthesis
+     - -241.0 (worst of both corners) after clock tree synthesis, before hold repair
+     - not read
+     - stopped by the flow after 11 min, 0.8 GB
+     - ``make pnr-unit UNIT=ob_hot_engine CFG=pnr_reduced``
 
 The ob_csr row comes from the SDC before the minimum delays were zero, when
 every port carried a minimum delay of 375.2 ps, so its port hold paths
@@ -422,6 +433,12 @@ input ``bk_op[91]`` through one input buffer to ``b1_seq_reg[11]``, with
 10.7 ps against 368.5 ps at BC (-357.8 ps). The hold repair inserted 7,181
 buffers and stopped at the flow's limit (``RSZ-0060``) with -334.2 ps left,
 so the flow stopped. The worst internal path was not read.
+
+The reduced hot engine stopped in clock tree synthesis too. The hold repair
+found 1,210 endpoints with hold violations, worst -241.0 ps at
+``a2_seq_reg[27]``, inserted 4,686 buffers and stopped at the flow's limit
+with -154.4 ps left at ``u_ask.add_qty_reg[20]`` (``RSZ-0060``). Its paths
+were not timed again, so how many of them start at inputs was not read.
 
 Two earlier runs on the RTL of commit 11fc073, with minimum port delays of
 375.2 ps, did not finish. ob_pub left
