@@ -388,8 +388,8 @@ issues).
      - not routed
      - not reached
      - no violation after clock tree synthesis
-     - -241.0 (worst of both corners) after clock tree synthesis, before hold repair
-     - not read
+     - -241.0, -162.0 after clock tree synthesis, before hold repair
+     - -162.0, not read
      - stopped by the flow after 11 min, 0.8 GB
      - ``make pnr-unit UNIT=ob_hot_engine CFG=pnr_reduced``
 
@@ -434,11 +434,14 @@ input ``bk_op[91]`` through one input buffer to ``b1_seq_reg[11]``, with
 buffers and stopped at the flow's limit (``RSZ-0060``) with -334.2 ps left,
 so the flow stopped. The worst internal path was not read.
 
-The reduced hot engine stopped in clock tree synthesis too. The hold repair
-found 1,210 endpoints with hold violations, worst -241.0 ps at
-``a2_seq_reg[27]``, inserted 4,686 buffers and stopped at the flow's limit
-with -154.4 ps left at ``u_ask.add_qty_reg[20]`` (``RSZ-0060``). Its paths
-were not timed again, so how many of them start at inputs was not read.
+The reduced hot engine stopped in clock tree synthesis too. Its tree reaches
+``a2_seq_reg[27]`` after 241 ps at WC and 162 ps at BC, and 1,146 endpoints
+at WC and 1,209 at BC miss hold, every one on a path from an input port
+(most from ``load_bid_row``, ``load_ask_row`` and ``bk_info``). The worst
+runs from the input ``bk_op[107]`` to ``a2_seq_reg[27]`` (-241.0 ps at WC,
+-162.0 ps at BC). The hold repair inserted 4,686 buffers and stopped at the
+flow's limit with -154.4 ps left at ``u_ask.add_qty_reg[20]``
+(``RSZ-0060``).
 
 Two earlier runs on the RTL of commit 11fc073, with minimum port delays of
 375.2 ps, did not finish. ob_pub left

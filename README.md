@@ -160,7 +160,7 @@ found by a run or by reasoning, with its reason.
 
 - `.ci/run` pinned to two cores took 7,201 s (120 minutes) on commit bae23cf, over the limit of 100, because the top-level runs in the coverage build alone take about 6,900 s of CPU. This revision adds two proofs (about 100 s of CPU) and two checkers to that run.
 - The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed. Its worst path (+123.0 ps, 46 levels) runs from ob_rescan through the CAM match of ob_otab back into ob_rescan, and the OpenSTA link needs 12.7 GB.
-- `make pnr` is not complete. Of the eleven units only ob_migr and ob_rebuild are laid out clean on this RTL with zero minimum port delays, and ob_csr on older RTL with minimum port delays of 375.2 ps, which did not time its port hold paths. ob_pub did not converge in detailed routing (4,684 violations at 90% of the first iteration, router 8.9 GB, stopped), nor did the reduced hot engine at a placement density of 0.60 (7,067 violations in the second iteration). ob_ingress had 2,414 violations at 60% of the first detailed-routing iteration (8.8 GB, stopped) and misses setup at WC by 257.7 ps on its `chk_op` outputs after clock tree synthesis, because the unit run times an output against an ideal clock after 361.6 ps of clock insertion delay at the launching register; in the block that path goes on into ob_hzd, which only `make synth-pnr` times with it, before placement. The reduced ob_rescan stopped in clock tree synthesis with zero minimum port delays: its tree reaches the registers after 263 ps at WC and 173 ps at BC, 2,385 endpoints at WC and 2,614 at BC miss hold on paths from input ports (worst `dec_op[36]` to `start_reg[1][3]`, -221.5 ps at WC, -151.1 ps at BC), and the hold repair stopped at the flow's buffer limit after 5,439 buffers. The reduced ob_cold stopped in the same way (tree 489 ps at WC and 358 ps at BC, worst `bk_op[91]` to `b1_seq_reg[11]`, -489.8 ps at WC, -357.8 ps at BC, 7,181 buffers, -334.2 ps left). The reduced hot engine stopped in clock tree synthesis too (1,210 hold endpoints, worst -241.0 ps at `a2_seq_reg[27]`, 4,686 buffers, -154.4 ps left). The reduced ob_otab stopped in the power grid of its floorplan, which left a VSS channel on M2 unrepaired (`PDN-0179`). ob_idir and ob_hzd have no finished layout.
+- `make pnr` is not complete. Of the eleven units only ob_migr and ob_rebuild are laid out clean on this RTL with zero minimum port delays, and ob_csr on older RTL with minimum port delays of 375.2 ps, which did not time its port hold paths. ob_pub did not converge in detailed routing (4,684 violations at 90% of the first iteration, router 8.9 GB, stopped), nor did the reduced hot engine at a placement density of 0.60 (7,067 violations in the second iteration). ob_ingress had 2,414 violations at 60% of the first detailed-routing iteration (8.8 GB, stopped) and misses setup at WC by 257.7 ps on its `chk_op` outputs after clock tree synthesis, because the unit run times an output against an ideal clock after 361.6 ps of clock insertion delay at the launching register; in the block that path goes on into ob_hzd, which only `make synth-pnr` times with it, before placement. The reduced ob_rescan stopped in clock tree synthesis with zero minimum port delays: its tree reaches the registers after 263 ps at WC and 173 ps at BC, 2,385 endpoints at WC and 2,614 at BC miss hold on paths from input ports (worst `dec_op[36]` to `start_reg[1][3]`, -221.5 ps at WC, -151.1 ps at BC), and the hold repair stopped at the flow's buffer limit after 5,439 buffers. The reduced ob_cold stopped in the same way (tree 489 ps at WC and 358 ps at BC, worst `bk_op[91]` to `b1_seq_reg[11]`, -489.8 ps at WC, -357.8 ps at BC, 7,181 buffers, -334.2 ps left). The reduced hot engine stopped in clock tree synthesis too (every hold miss on a path from an input, worst `bk_op[107]` to `a2_seq_reg[27]`, -241.0 ps at WC, -162.0 ps at BC, 4,686 buffers, -154.4 ps left). The reduced ob_otab stopped in the power grid of its floorplan, which left a VSS channel on M2 unrepaired (`PDN-0179`). ob_idir and ob_hzd have no finished layout.
 - `clear_older_ops` and `clear_older_ops_hot` are listed known (the first passes on this revision): younger messages of other instruments take turns at holding the oldest queued message back, so it waited 32 cycles from C2 and `a_wait_issue` fired (design review R62). Two fixes that age the queue entries cured both tests but broke other bounds (a migration's budget of 32 cycles, then `migr_share_80` seed 2 and the 71-cycle walk wait of `hot_cold_interleave`), so neither is in. Above the rated input the wait lasts as long as the backlog.
 - `migr_share_80` seed 2 (regress tier, listed known) fails on `a_wait_issue` in its 22nd migration, and seeds 3 to 6 (not listed) after 151 to 697 migrations, probably the same starvation.
 - `migr_target_latency` is listed known: in the 60% mix two engine records take 15 cycles outside every migration hold, against 14, because the engine guard of the issue pick lapses after it has held internal work twice and the waiting hot message then loses two frames. At 1,000 migrations (`make test-migr` traffic) 38 records miss, worst 17, and `migr_share_60` seeds 3 and 4 (not listed) have records at 15 and 16. The specification's Latency and rate section allows these two frames, which contradicts its own limit of 14.
