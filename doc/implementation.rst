@@ -114,7 +114,7 @@ The port delays are counted from the ideal clock edge, while the registers
 of a unit see the insertion delay of the unit's own clock tree. An input hold
 path therefore carries the whole insertion delay against the neighbour, and
 the flow must pad it with hold buffers, which it could not do for the
-reduced ob_rescan (Layout results). An output hold path gains the same
+reduced ob_rescan and ob_cold (Layout results). An output hold path gains the same
 amount, so it passes by the clock-to-output delay of the launching register
 plus its insertion delay and does not test a neighbour whose clock arrives
 later than the unit's.
@@ -370,6 +370,28 @@ issues).
      - not reached
      - stopped by the flow after 8 min, 0.4 GB
      - ``make pnr-unit UNIT=ob_otab CFG=pnr_reduced``
+   * - ob_cold (reduced)
+     - 11fc073
+     - 31,249 and 72 macros before clock tree synthesis
+     - 30% at floorplan
+     - not routed
+     - not reached
+     - no violation after clock tree synthesis
+     - -489.8, -357.8 after clock tree synthesis, before hold repair
+     - -357.8, not read
+     - stopped by the flow after 23 min, 0.9 GB
+     - ``make pnr-unit UNIT=ob_cold CFG=pnr_reduced``
+   * - ob_hot_engine (reduced)
+     - 11fc073
+     - 21,310 before clock tree synthesis
+     - 30% at floorplan
+     - not routed
+     - not reached
+     - no violation after clock tree synthesis
+     - -241.0, -162.0 after clock tree synthesis, before hold repair
+     - -162.0, not read
+     - stopped by the flow after 11 min, 0.8 GB
+     - ``make pnr-unit UNIT=ob_hot_engine CFG=pnr_reduced``
 
 The ob_csr row comes from the SDC before the minimum delays were zero, when
 every port carried a minimum delay of 375.2 ps, so its port hold paths
@@ -377,9 +399,10 @@ passed by construction and were not timed. With zero minimum delays the
 clock tree of ob_migr reaches its registers after about 55 ps at BC. The
 hold repair after clock tree synthesis inserted 96 hold buffers in ob_migr,
 and in ob_rebuild 204 for 995 endpoints with hold violations (worst
--159.7 ps). Which of those endpoints the inputs fed was not counted. The worst hold path at BC of
-ob_migr runs from the input ``credit_ok`` to ``stall_reg[0]`` (+9.6 ps), and
-that of ob_rebuild from ``dec_op[13]`` to ``live_reg[1]`` (+35.0 ps).
+-159.7 ps). Which of those endpoints the inputs fed was not counted. The
+worst hold path at BC of ob_migr runs from the input ``credit_ok`` to
+``stall_reg[0]`` (+9.6 ps), and that of ob_rebuild from ``dec_op[13]`` to
+``live_reg[1]`` (+35.0 ps).
 
 The reduced ob_rescan did not get past clock tree synthesis. Its clock tree
 has five buffer levels and reaches the registers after 263 ps at WC and
@@ -399,7 +422,29 @@ macro placement. The grid left a channel on M2 from (1.03, 88.55) to
 (187.27, 89.65) um without VSS and could not repair it (``PDN-0179``). That
 step does not read the port delays.
 
-Two more runs on the RTL of commit 11fc073 did not finish. ob_pub left
+The reduced ob_cold stopped in clock tree synthesis in the same way as
+ob_rescan. Its tree has six buffer levels and reaches the registers after
+489 ps at WC and 358 ps at BC. At WC 2,332 endpoints miss hold, 2,278 of
+them on paths from input ports, and at BC 3,685, of which 2,774 are fed by
+inputs and the rest by registers (among them the address, enable and write
+registers in front of the row and state macros). The worst runs from the
+input ``bk_op[91]`` through one input buffer to ``b1_seq_reg[11]``, with
+23.2 ps of data delay against 513.0 ps required at WC (-489.8 ps) and
+10.7 ps against 368.5 ps at BC (-357.8 ps). The hold repair inserted 7,181
+buffers and stopped at the flow's limit (``RSZ-0060``) with -334.2 ps left,
+so the flow stopped. The worst internal path was not read.
+
+The reduced hot engine stopped in clock tree synthesis too. Its tree reaches
+``a2_seq_reg[27]`` after 241 ps at WC and 162 ps at BC, and 1,146 endpoints
+at WC and 1,209 at BC miss hold, every one on a path from an input port
+(most from ``load_bid_row``, ``load_ask_row`` and ``bk_info``). The worst
+runs from the input ``bk_op[107]`` to ``a2_seq_reg[27]`` (-241.0 ps at WC,
+-162.0 ps at BC). The hold repair inserted 4,686 buffers and stopped at the
+flow's limit with -154.4 ps left at ``u_ask.add_qty_reg[20]``
+(``RSZ-0060``).
+
+Two earlier runs on the RTL of commit 11fc073, with minimum port delays of
+375.2 ps, did not finish. ob_pub left
 4,684 violations at 90% of the first detailed-routing iteration with the
 router at 8.9 GB, after a global route that had left one hold miss of
 -0.28 ps at a data input of a depth-queue macro. ob_ingress missed setup at
@@ -410,7 +455,7 @@ ideal clock at the output. The same kind of path had +375.6 ps before
 placement. Its detailed routing had 2,414 violations at 60% of the first
 iteration, with the router at 8.8 GB, when it was stopped.
 
-Total negative slack was 0 in every run in the table. ``syn/layout_report.py`` also fails
+Total negative slack was 0 in every finished run in the table. ``syn/layout_report.py`` also fails
 on a port without an SDC delay, a port without a minimum delay or a register
 without a clock, and reports the count of unconstrained endpoints without
 failing on it.

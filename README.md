@@ -160,7 +160,7 @@ found by a run or by reasoning, with its reason.
 
 - `.ci/run` pinned to two cores took 7,201 s (120 minutes) on commit bae23cf, over the limit of 100, because the top-level runs in the coverage build alone take about 6,900 s of CPU. This revision adds eight top-level runs of about 650 s of CPU in all and drops one of about 140 s, and no pinned run was made.
 - The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed. Its worst path (+123.0 ps, 46 levels) runs from ob_rescan through the CAM match of ob_otab back into ob_rescan, and the OpenSTA link needs 12.7 GB.
-- `make pnr` is not complete. Of the eleven units only ob_migr and ob_rebuild are laid out clean on this RTL with zero minimum port delays, and ob_csr on older RTL with minimum port delays of 375.2 ps, which did not time its port hold paths. ob_pub did not converge in detailed routing (4,684 violations at 90% of the first iteration, router 8.9 GB, stopped), nor did the reduced hot engine at a placement density of 0.60 (7,067 violations in the second iteration). ob_ingress had 2,414 violations at 60% of the first detailed-routing iteration (8.8 GB, stopped) and misses setup at WC by 257.7 ps on its `chk_op` outputs after clock tree synthesis, because the unit run times an output against an ideal clock after 361.6 ps of clock insertion delay at the launching register; in the block that path goes on into ob_hzd, which only `make synth-pnr` times with it, before placement. The reduced ob_rescan stopped in clock tree synthesis with zero minimum port delays: its tree reaches the registers after 263 ps at WC and 173 ps at BC, 2,385 endpoints at WC and 2,614 at BC miss hold on paths from input ports (worst `dec_op[36]` to `start_reg[1][3]`, -221.5 ps at WC, -151.1 ps at BC), and the hold repair stopped at the flow's buffer limit after 5,439 buffers. The reduced ob_otab stopped in the power grid of its floorplan, which left a VSS channel on M2 unrepaired (`PDN-0179`). ob_idir, ob_hzd and ob_cold have no finished layout.
+- `make pnr` is not complete. Of the eleven units only ob_migr and ob_rebuild are laid out clean on this RTL with zero minimum port delays, and ob_csr on older RTL with minimum port delays of 375.2 ps, which did not time its port hold paths. ob_pub did not converge in detailed routing (4,684 violations at 90% of the first iteration, router 8.9 GB, stopped), nor did the reduced hot engine at a placement density of 0.60 (7,067 violations in the second iteration). ob_ingress had 2,414 violations at 60% of the first detailed-routing iteration (8.8 GB, stopped) and misses setup at WC by 257.7 ps on its `chk_op` outputs after clock tree synthesis, because the unit run times an output against an ideal clock after 361.6 ps of clock insertion delay at the launching register; in the block that path goes on into ob_hzd, which only `make synth-pnr` times with it, before placement. The reduced ob_rescan stopped in clock tree synthesis with zero minimum port delays: its tree reaches the registers after 263 ps at WC and 173 ps at BC, 2,385 endpoints at WC and 2,614 at BC miss hold on paths from input ports (worst `dec_op[36]` to `start_reg[1][3]`, -221.5 ps at WC, -151.1 ps at BC), and the hold repair stopped at the flow's buffer limit after 5,439 buffers. The reduced ob_cold stopped in the same way (tree 489 ps at WC and 358 ps at BC, worst `bk_op[91]` to `b1_seq_reg[11]`, -489.8 ps at WC, -357.8 ps at BC, 7,181 buffers, -334.2 ps left). The reduced hot engine stopped in clock tree synthesis too (every hold miss on a path from an input, worst `bk_op[107]` to `a2_seq_reg[27]`, -241.0 ps at WC, -162.0 ps at BC, 4,686 buffers, -154.4 ps left). The reduced ob_otab stopped in the power grid of its floorplan, which left a VSS channel on M2 unrepaired (`PDN-0179`). ob_idir and ob_hzd have no finished layout.
 - Target (b) is missed for engine records during migrations. `migr_target` seed 1 at 300 migrations (`+MIGRATIONS=300,+MAX_CYCLES=5000000`, outside CI) has hot records of 15 cycles outside every hold, against 14: the issue pick lets a queued message that has waited 15 cycles, a lapsed guard or a spare late walk visit take a frame from a hot message, which then loses two (Latency and rate, design review R66). Those are the longest engine records outside the holds seen in this revision's runs, which cover the ci tier and that run; `make test-migr` (1,000 migrations) was not run on this revision, and `migr_target` fails there on any record above 14.
 - At the rated input with the outputs ready, a migration can cost its instrument more than the budget of 32 issue cycles when a FIFO backlog is present at its marker, which the Migration section covers: after a SNAP_BEGIN waiting for its incarnations had filled the FIFO, a probe run outside the project's tests saw 33, because the moving instrument's queued messages sat behind older messages of other instruments on the same order-table bank (design review R71). No test of the project makes that backlog, so `a_stall_bound` of ob_top_chk has not fired, and whether the input-stall bound of 32 cycles still holds in that case was not measured.
 - `pick_share_80` seed 101 (regress tier, listed known) has 12 cold records of instruments that never move at up to 29 cycles, a few cycles after `FIFO_LEVEL` read empty behind a migration of instrument 0, while the backlog of its drain hold may still be in the check stages and the issue queue. The specification does not say whether such records are held behind the hold.
