@@ -323,19 +323,16 @@ keep the models until the end, and the build fails if the edit does not
 apply. The modules that the engine shares with the cold path are counted
 over both.
 
-The figures below are from the ci tier in ``make ci`` on commit 47a8431,
-whose RTL differs from the release only in a rule of the issue pick in
-ob_hzd that was taken back (design review R62). That rule failed
-``epoch_inflight_hot``, ``migr_epoch_inflight`` and ``migr_worst``, which
-wrote no data, and the known ``migr_target_latency`` wrote none either, so
-142 of the 146 runs count. The ob_hzd row is from commit 06c51b9, whose
-ob_hzd is that of the release, and the total is that of 47a8431. The RAM
-tiles, which the simulation view does not use, and ob_rank, whose only
-statements are in its excluded constant function, have no coverage point.
-All 59 cover points of the test plan were hit, the fewest being
-``p_refill_book_reset`` (1), ``p_fault_beyond_under``, ``p_refill_clear``
-and ``p_refill_snap_begin`` (2 each), ``p_fault_beyond_over`` (4) and
-``p_clear_migrating`` (9).
+The figures below are from the ci tier in ``make ci`` on commit bceb61d,
+whose RTL is that of this revision. ``migr_worst`` failed in that run on a
+timing assumption of the test, which is mended since, and wrote no data, so
+154 of the 155 runs count. The totals are 583 of 585 lines (99.7%) and
+1,016 of 1,030 branches (98.6%). The RAM tiles, which the simulation view
+does not use, and ob_rank, whose only statements are in its excluded
+constant function, have no coverage point. All 59 cover points of the test
+plan were hit, the fewest being ``p_refill_book_reset`` (1),
+``p_fault_beyond_under``, ``p_refill_clear`` and ``p_refill_snap_begin``
+(2 each) and ``p_fault_beyond_over`` (4).
 
 .. list-table::
    :header-rows: 1
@@ -363,7 +360,7 @@ and ``p_refill_snap_begin`` (2 each), ``p_fault_beyond_over`` (4) and
      - 24 of 24, 100.0%
    * - ob_csr
      - 106 of 106, 100.0%
-     - 84 of 86, 97.7%
+     - 90 of 90, 100.0%
    * - ob_daisy
      - 4 of 4, 100.0%
      - 2 of 2, 100.0%
@@ -376,9 +373,9 @@ and ``p_refill_snap_begin`` (2 each), ``p_fault_beyond_over`` (4) and
    * - ob_hot_engine
      - 7 of 7, 100.0%
      - 64 of 64, 100.0%
-   * - ob_hzd (commit 06c51b9)
-     - 53 of 53, 100.0%
-     - 66 of 66, 100.0%
+   * - ob_hzd
+     - 70 of 70, 100.0%
+     - 90 of 90, 100.0%
    * - ob_idir
      - 36 of 38, 94.7%
      - 57 of 62, 91.9%
@@ -451,15 +448,13 @@ and ``p_refill_snap_begin`` (2 each), ``p_fault_beyond_over`` (4) and
    * - ob_top
      - 1 of 1, 100.0%
      - 2 of 2, 100.0%
-   * - ``rtl/`` as a whole (commit 47a8431)
-     - 576 of 578, 99.7%
-     - 988 of 1,004, 98.4%
 
-The points left unhit are defensive or need sizes the tests do not reach:
+The points left unhit are defensive or need sizes the tests do not reach
+(the unhit lines of ob_idir and ob_rescan were read again in the annotated
+report of this run, the branches of the other units were not):
 ERROR 5 and ERROR 4 cases of directory commands met in their busy cycles
 (ob_idir), the saturation of the migration age counters at 65,535 cycles
-(ob_migr), a migration ending in the cycle of a write to MIGR_WORST
-(ob_csr), a scan that ends with no fill due and a CLEAR that drops a refill
+(ob_migr), a scan that ends with no fill due and a CLEAR that drops a refill
 while its fill is between issue and the book stage (ob_rescan), the
 count-overflow arm of the refill array, and the empty ways past a CAM bank
 that exist only where a bank is narrower than a bucket (ob_cam_bank).

@@ -110,12 +110,12 @@ and laid out unit by unit, the large units at the reduced size
 
 ## Measured results
 
-The RTL of this revision is that of commit 11fc073. Test figures are from
-the ci tier in `make ci` of this revision's tests on that RTL, and each
-figure measured on another commit names it (bae23cf has the same RTL and
-the tests before the two new checkers). Latency is counted from the last
-beat of a message on `s_msg` to `m_bbo_tvalid` of its record, with the
-outputs ready.
+Test figures are from the ci tier in `make ci` of commit bceb61d, whose RTL
+is that of this revision, and each figure measured on another commit names
+it (11fc073 has the RTL before this revision's changes to the book reset
+outputs, the snapshot clean rule and the issue pick). Latency is counted
+from the last beat of a message on `s_msg` to `m_bbo_tvalid` of its record,
+with the outputs ready.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -124,30 +124,31 @@ outputs ready.
 | (a) one instrument taking every message, cold and on an engine | no backpressure | `s_msg_tready` low in 0 cycles | `make test` (`one_inst_rate`, `one_inst_rate_hot`) |
 | (b) hot latency, the 60% of `rate_hot_latency` on the engine | at most 14 cycles | mean 13.64, worst 14 (10,205 records) | `make test` (`rate_hot_latency`) |
 | (b) cold latency, uniform traffic | at most 24 cycles | mean 13.53, worst 14 (42,296 records) | `make test` (`rate_uniform_latency`) |
-| (b) hot and cold latency with refills kept open | at most 14 and 24 cycles | hot worst 14 (10,212 records), cold worst 17 | `make test` (`rate_rescan_latency`) |
-| (b) hot and cold issues in alternate cycles from a backlog, with refills open | at most 14 and 24 cycles | hot worst 14 (12,319 records), cold worst 14, 36 FILL records | `make test` (`hot_cold_interleave`) |
+| (b) hot and cold latency with refills kept open | at most 14 and 24 cycles | hot worst 14 (10,144 records), cold worst 17 | `make test` (`rate_rescan_latency`) |
+| (b) hot and cold issues in alternate cycles from a backlog, with refills open | at most 14 and 24 cycles | hot worst 14 (12,133 records), cold worst 14, 36 FILL records | `make test` (`hot_cold_interleave`) |
 | (b) either path with nothing ahead | at most 14 and 24 cycles | 13 and 13 | `make test` (`latency_hot`, `latency_cold`) |
-| (b) during migrations, records outside the holds | at most 14 and 24 cycles | hot worst 15 (534 records), cold worst 18 (missed, Known issues) | `make test` (`migr_target_latency`) |
-| (c) at CI length, uniform and 60% hot | each migration within 4,096 cycles, input stall at most 32, no mismatch | 201 migrations at 69 markers, worst duration 69 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained | `make test` (`migr_target`) |
-| (c) at full length, 1,000 migrations in each mix | the same | 1,003 migrations at 373 markers uniform and 1,002 at 345 markers in the 60% mix, worst duration 82 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained (commit bae23cf) | `make test-migr` |
-| migration of an instrument taking 100% of the messages, markers back to back | input stall at most 32 cycles per migration | at most 16 cycles of low `s_msg_tready` per migration (454 in all over 101), budget 17, length 67, FIFO full from the 72nd | `make test` (`migr_share_100`) |
-| the same at 90%, 80% and 60% | the same | input stall 0, budget 20, 21 and 17, length 69, 68 and 35 | `make test` (`migr_share_90`, `_80`, `_60`) |
-| a marker behind a backlog of the moving instrument in the issue queue and check stages | the same | input stall 0, budget 20, length 68 | `make test` (`migr_queue_backlog`) |
+| (b) during migrations, records outside the holds | at most 14 and 24 cycles | hot worst 14 (608 records), cold worst 19 at 100 migrations in each mix; hot worst 15 at 300 migrations outside CI, and 4 hot records at 15 in `migr_rated_mix` (printed, not checked) (missed, Known issues) | `make test` (`migr_target`) |
+| (c) at CI length, uniform and 60% hot | each migration within 4,096 cycles, input stall at most 32, no mismatch | 200 migrations at 73 markers, worst duration 79 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained | `make test` (`migr_target`) |
+| (c) at full length, 1,000 migrations in each mix | the same | 1,003 migrations at 373 markers uniform and 1,002 at 345 markers in the 60% mix, worst duration 82 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained (commit bae23cf, RTL of 11fc073; not run on this revision) | `make test-migr` |
+| migration of an instrument taking 100% of the messages, markers back to back | input stall at most 32 cycles per migration | at most 16 cycles of low `s_msg_tready` per migration (446 in all over 102), budget 16, length 66, FIFO full from the 73rd | `make test` (`migr_share_100`) |
+| the same at 90%, 80% and 60% | the same | input stall 0, budget 20, 20 and 17, length 68, 66 and 37 | `make test` (`migr_share_90`, `_80`, `_60`) |
+| 16 instruments with CLEARs and snapshots at the rated input, one to three hot requests flipped per marker | the same | 779 migrations at 387 markers, `s_msg_tready` low in 0 cycles, budget at most 21, length at most 56 | `make test` (`migr_rated_mix`) |
+| a marker behind a backlog of the moving instrument in the issue queue and check stages | the same | input stall 0, budget 18, length 66 | `make test` (`migr_queue_backlog`) |
 | (d) 65,536 live orders with IDs built to collide under the hash with its key at zero, random key | within Theorem 1's bound, 2.48 CAM entries expected at h = 4, d = 16 | mean CAM occupancy 0.000 over 977 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | (d) the same IDs with the key at zero | must overflow | CAM_HWM 256, 10,330 TABLE_FULL | `make test` (`cam_theorem_zero`) |
-| rescan lap at the `rate_rescan_latency` traffic | at most 2,239,376 cycles | 6 scans, mean 62,174, worst 63,092 cycles | `make test` (`rate_rescan_latency`) |
+| rescan lap at the `rate_rescan_latency` traffic | at most 2,453,434 cycles | 6 scans, mean 62,447, worst 64,162 cycles | `make test` (`rate_rescan_latency`) |
 | gap, then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles | `make test` (`purge_burst`) |
-| line and branch coverage of `rtl/`, every unit | at least 90% | 566 of 568 lines (99.6%), 986 of 1,002 branches (98.4%), every unit at 91.9% or more, 59 of 59 cover points (commit bae23cf) | `make ci` (`make coverage`) |
-| proofs at the formal size | every proof decided | 15 of 15 pass, `side_qty_move` (775 s of CPU) in a run of its own after it passed its wall-clock limit in a loaded `make ci` | `make formal` |
+| line and branch coverage of `rtl/`, every unit | at least 90% | 583 of 585 lines (99.7%), 1,016 of 1,030 branches (98.6%), every unit at 91.9% or more, 59 of 59 cover points (`migr_worst` failed in that run and wrote no data) | `make ci` (`make coverage`) |
+| proofs at the formal size | every proof decided | 15 of 15 pass, `side_qty_move` 656 s of CPU | `make formal` |
 | mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived | `make ci` (`ci-mutants`) |
-| `.ci/run` on eight cores | aim 30 minutes | 1,896 s (32 minutes) on commit bae23cf | `.ci/run` |
-| `.ci/run` pinned to two cores | at most 100 minutes | 7,201 s (120 minutes) on commit bae23cf, missed | `taskset -c 0,1 .ci/run` |
-| regress tier and unit benches in every configuration (outside CI) | every test passes | 14 of the 15 regress lines pass, `migr_share_80` seed 2 fails (Known issues), every unit bench passes (commit bae23cf) | `make regress` |
-| protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,401,315 and 1,033,056 states), 11 of 11 variants (commit bae23cf) | `make model` |
-| synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +131.5 ps, TNS 0, 1,083,420 cells, 403 macros | `make synth-pnr` |
-| synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,401,633 cells, 3,197 macros | `make synth` |
+| `.ci/run` on eight cores | aim 30 minutes | 2,147 s (36 minutes) on commit bceb61d, on a machine shared with a layout run, failed on `migr_worst` only, whose test this revision mends | `.ci/run` |
+| `.ci/run` pinned to two cores | at most 100 minutes | 7,201 s (120 minutes) on commit bae23cf, missed; not run on this revision | `taskset -c 0,1 .ci/run` |
+| regress tier and unit benches in every configuration (outside CI) | every test passes | 14 of the 15 regress lines passed on commit bae23cf; not run whole on this revision; on its RTL `migr_share_80` seeds 2 to 6 and `pick_burst_clear` seed 2 pass, and `pick_share_80` seed 101 fails (listed known) | `make regress` |
+| protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,433,573 and 1,033,056 states), 11 of 11 variants (model files of this revision) | `make model` |
+| synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +131.5 ps, TNS 0, 1,083,420 cells, 403 macros (RTL of 11fc073) | `make synth-pnr` |
+| synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,401,633 cells, 3,197 macros (RTL of 11fc073) | `make synth` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | ob_migr and ob_rebuild clean with zero minimum port delays (WC setup +548.2 and +549.3 ps, hold at BC +9.6 and +35.0 ps, each at an input port); ob_csr clean on older RTL, with minimum port delays of 375.2 ps; no other unit finished (Known issues) | `make pnr` |
-| gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 244,436 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles | `make gls` |
+| gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 244,436 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles (RTL of 11fc073) | `make gls` |
 
 The per-unit coverage of that run, the proofs and the mutant table are in
 the Verification plan, and the synthesis and layout figures per unit in the
