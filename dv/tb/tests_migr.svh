@@ -908,6 +908,7 @@ task automatic t_migr_worst();
   longint seen_hs;
   bit [31:0] v;
   bit [31:0] count0;
+  bit [31:0] after;
   bit [31:0] mid;
   bit [31:0] tick;
   int guard;
@@ -973,9 +974,12 @@ task automatic t_migr_worst();
   end while (v == count0);
   x_seen = cyc;
   if (v != count0 + 1) error($sformatf("MIGR_COUNT rose by %0d, expected 1", v - count0));
+  // y may end between the clear and the read, and then shows its own figures
   csr_write(`OB_A_MIGR_WORST, 0);
   csr_read(`OB_A_MIGR_WORST, v);
-  if (v != 0) error($sformatf("MIGR_WORST read 0x%08x after it was cleared", v));
+  csr_read(`OB_A_MIGR_COUNT, after);
+  if (v != 0 && after == count0 + 1)
+    error($sformatf("MIGR_WORST read 0x%08x after it was cleared", v));
 
   // y ends once its replays find credits
   guard = 0;
