@@ -2334,6 +2334,106 @@ task automatic t_dir_busy_error();
   start_gen(2000);
 endtask
 
+// An APPLY that binds two instruments while m_depth is stopped, with the input FIFO full behind
+// messages of the moving instruments. The APPLY bound of DIR_CMD has no condition on the
+// outputs, so BUSY must fall within APPLY_LIMIT cycles of the command with m_depth_tready still
+// low, and both migrations must have ended by then.
+localparam int APPLY_STALL_POLL = 1000;  // cycles the test polls BUSY with m_depth stopped
+localparam int APPLY_STALL_ADDS = 4000;
+bit apply_reads = 0;
+
+task automatic t_apply_depth_stall();
+  bit [31:0] count_before;
+  bit [31:0] count_after;
+  bit [31:0] status;
+  longint start;
+  longint asked;
+  longint busy_last = -1;
+  longint fall = -1;
+  int adds = 0;
+  bit [63:0] id = 64'h7700_0000;
+  hot_list = '{};
+  wait_init();
+  for (int i = 0; i < 8; i++) dir_commit(i, entry(1, i % CHANNELS, 0, 1000, 1));
+  apply_dir();
+  open_intake();
+  csr_read(`OB_A_MIGR_COUNT, count_before);
+
+  // Read port requests for instruments 1 to 4 in about a third of the cycles
+  apply_reads = 1;
+  fork
+    while (apply_reads) begin
+      @(posedge clk);
+      if ($urandom() % 3 == 0) rd_sweep.push_back(1 + int'($urandom() % 4));
+    end
+  join_none
+
+  // m_depth stops, then one beat per cycle until s_msg_tready falls
+  bp_depth_mode = 3;
+  drv_period = 1;
+  for (int k = 0; k < 120; k++) send_add(5 + k % 3, 0, id++, 100, 1);
+  send_epoch(0, 16'h0A00);
+  while (!(s_msg_tvalid && !s_msg_tready)) begin
+    if (adds >= APPLY_STALL_ADDS) begin
+      error($sformatf("s_msg_tready still high after %0d ADDs with m_depth_tready low", adds));
+      break;
+    end
+    if (stim.inj_data.size() < 2) begin
+      send_add(1 + adds % 4, 0, id++, 100, 1);
+      adds++;
+    end
+    @(posedge clk);
+  end
+  $display("NOTE apply_depth_stall: s_msg_tready fell at cycle %0d after %0d messages, %0d ADDs of instruments 1 to 4",
+           cyc, msgs_taken, adds);
+
+  // Intake off, band and hot requests committed, then APPLY with m_depth still stopped
+  wait_cycles(50);
+  csr_write(`OB_A_CONTROL, 0);
+  intake_ok = 0;
+  for (int i = 1; i <= 4; i++) begin
+    dir_t e = model.active[i];
+    e.hi  = 2000;
+    e.hot = (i == 2 || i == 3);
+    dir_commit(i, e);
+    if (model.dir_error != 0)
+      error($sformatf("commit of inst %0d refused, error %0d", i, model.dir_error));
+  end
+  csr_write(`OB_A_DIR_CMD, 2);
+  start = cyc;
+  do begin
+    asked = cyc;
+    csr_read(`OB_A_DIR_STATUS, status);
+    if (status[0]) busy_last = asked;
+    else fall = cyc;
+  end while (status[0] && cyc < start + APPLY_STALL_POLL);
+  csr_read(`OB_A_MIGR_COUNT, count_after);
+  if (fall >= 0)
+    $display("NOTE apply_depth_stall: BUSY read low %0d cycles after APPLY (last seen high at %0d), MIGR_COUNT rose by %0d, m_depth_tready low",
+             fall - start, (busy_last < 0) ? 0 : busy_last - start, count_after - count_before);
+  else
+    $display("NOTE apply_depth_stall: BUSY still high %0d cycles after APPLY, MIGR_COUNT rose by %0d, m_depth_tready low",
+             busy_last - start, count_after - count_before);
+  if (busy_last > start + APPLY_LIMIT)
+    error($sformatf("DIR_STATUS.BUSY high %0d cycles after APPLY with m_depth_tready low, limit %0d",
+                    busy_last - start, APPLY_LIMIT));
+  if (fall >= 0 && count_after - count_before != 2)
+    error($sformatf("MIGR_COUNT rose by %0d by the time BUSY fell, expected 2",
+                    count_after - count_before));
+  if (fall >= 0) ctl.check_bind();
+
+  // m_depth released, intake on again, and every record compared
+  bp_depth_mode = 0;
+  ctl.wait_dir();
+  ctl.check_bind();
+  apply_reads = 0;
+  open_intake();
+  drain();
+  csr_read(`OB_A_MIGR_COUNT, count_after);
+  if (count_after - count_before != 2)
+    error($sformatf("MIGR_COUNT rose by %0d after the APPLY, expected 2", count_after - count_before));
+endtask
+
 // Rebuild rescan and overflow CAM tests
 `include "tests_rescan.svh"
 // Migration tests, some of which use the rescan helpers
@@ -2530,6 +2630,7 @@ task automatic run_test(string name);
     "clear_dead_ways": t_clear_dead_ways();
     "dir_commit_epoch": t_dir_commit_epoch();
     "dir_busy_error": t_dir_busy_error();
+    "apply_depth_stall": t_apply_depth_stall();
     "migr_target": t_migr_target();
     "migr_clear": t_migr_midstream(0);
     "migr_snapshot": t_migr_midstream(1);
