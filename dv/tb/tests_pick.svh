@@ -18,6 +18,11 @@ int pick_length_worst = 0;
 int pick_lost_over = 0;
 int pick_length_over = 0;
 int pick_clears[int];
+// Quiet points: for each marker's handshake, the first FIFO_LEVEL answer of zero after a
+// MIGR_STATUS answer of idle that followed an EPOCH answer showing that marker
+longint pick_markers[$];
+longint pick_quiet[longint];
+longint pick_idle_marker = -2;
 
 // M_DEPTH ORDER
 // The monitors of the testbench keep no stream position for m_depth records, so a process of
@@ -65,13 +70,21 @@ task automatic pick_poll(longint deadline);
       end
       1: begin
         csr_read(`OB_A_FIFO_LEVEL, v);
-        if (v[9:0] == 0) pick_empty_mark();
+        if (v[9:0] == 0) begin
+          pick_empty_mark();
+          if (pick_idle_marker == epoch_hs && !pick_quiet.exists(epoch_hs))
+            pick_quiet[epoch_hs] = cyc;
+        end
       end
       2: begin
         csr_read(`OB_A_EPOCH, v);
         if (v[15:0] == 16'(migr_epoch - 1)) begin
+          longint marker = epoch_hs;
           csr_read(`OB_A_MIGR_STATUS, v);
-          if (!v[0]) pick_flipped.delete();
+          if (!v[0]) begin
+            pick_flipped.delete();
+            pick_idle_marker = marker;
+          end
         end
       end
       default: if (pick_rated) pick_worst_read();
@@ -354,7 +367,11 @@ endfunction
 // behind its own held-back messages in the check stages and the issue queue, because it issues
 // at most one message every two cycles, and the specification does not say whether those are
 // held behind the migration, so they are given as figures only.
-task automatic t_pick_share_80();
+// The hot run binds instrument 1 to an engine first and keeps its request. It holds to target
+// (b) every record of instruments 1 to 7 whose message was taken after the quiet point of the
+// latest marker (pick_quiet_check), and checks nothing else of its own.
+task automatic t_pick_share_80(bit hot);
+  string what = "pick_share_80";
   int x = 0;
   longint length = 60000;
   longint deadline;
@@ -362,6 +379,10 @@ task automatic t_pick_share_80();
   int flipped;
   void'($value$plusargs("PICK_CYCLES=%d", length));
   hot_list = '{};
+  if (hot) begin
+    hot_list = '{1};
+    what = "pick_share_80_hot";
+  end
   bringup(8);
   migr_start();
   mlat_start(1, 0, migr_count_seen, 0);
@@ -382,24 +403,90 @@ task automatic t_pick_share_80();
     longint seen = epoch_hs;
     pick_flipped.delete();
     pick_flip('{x}, 1, flipped);
-    pick_marker_taken(seen, "pick_share_80");
+    pick_marker_taken(seen, what);
+    pick_markers.push_back(epoch_hs);
     markers++;
     pick_poll(cyc + $urandom() % 301);
   end
   gen_left = 0;
   watch_tready = 0;
-  pick_release('{x}, "pick_share_80");
+  pick_release('{x}, what);
   drain();
-  pick_close_windows("pick_share_80");
+  pick_close_windows(what);
   csr_read(`OB_A_MIGR_COUNT, migr_count_seen);
-  $display("NOTE pick_share_80: %0d markers, %0d migrations, s_msg_tready low in %0d cycles",
+  $display("NOTE %s: %0d markers, %0d migrations, s_msg_tready low in %0d cycles", what,
            markers, migr_count_seen - mlat_base, tready_low);
+  if (hot) begin
+    if (model.engine_of(1) < 0) error("inst 1 left its engine");
+    pick_quiet_check(what, 1, 7);
+    return;
+  end
   if (tready_low > longint'(MIGR_STALL_LIMIT) * longint'(migr_count_seen - mlat_base))
     error($sformatf("s_msg_tready low in %0d cycles over %0d migrations, limit %0d each",
                     tready_low, migr_count_seen - mlat_base, MIGR_STALL_LIMIT));
-  pick_latency_check("pick_share_80", '{x});
-  pick_issue_check("pick_share_80");
+  pick_latency_check(what, '{x});
+  pick_issue_check(what);
 endtask
+
+// Handshake of the latest marker taken before cycle hs, or -1
+function automatic longint pick_marker_before(longint hs);
+  int low = 0;
+  int high = pick_markers.size() - 1;
+  longint found = -1;
+  while (low <= high) begin
+    int mid = (low + high) / 2;
+    if (pick_markers[mid] < hs) begin
+      found = pick_markers[mid];
+      low = mid + 1;
+    end else high = mid - 1;
+  end
+  return found;
+endfunction
+
+// Target (b) for the m_bbo records of instruments first to last whose message was taken after
+// the latest marker had acted (EPOCH read back), MIGR_STATUS had then read idle and FIFO_LEVEL
+// had then read 0, engine and cold records apart. Every other record is only counted.
+function automatic void pick_quiet_check(string what, int first, int last);
+  longint limit[2] = '{LAT_LIMIT_COLD, LAT_LIMIT_HOT};
+  string names[2] = '{"cold", "engine"};
+  longint n[2] = '{0, 0};
+  longint worst[2] = '{0, 0};
+  longint over[2] = '{0, 0};
+  longint left_out = 0;
+  foreach (mlat_recs[r]) begin
+    lat_rec_t x = mlat_recs[r];
+    longint lat = x.present - x.hs;
+    longint marker;
+    int path = int'(x.hot);
+    if (x.inst < first || x.inst > last) continue;
+    marker = pick_marker_before(x.hs);
+    if (marker < 0 || !pick_quiet.exists(marker) || pick_quiet[marker] >= x.hs) begin
+      left_out++;
+      continue;
+    end
+    n[path]++;
+    if (lat > worst[path]) worst[path] = lat;
+    if (lat > limit[path]) begin
+      if (over[0] + over[1] < PICK_SHOW)
+        $display("PICK %s: %s record of inst %0d over %0d cycles: handshake %0d, presented %0d, %0d cycles, marker taken at %0d, quiet from %0d",
+                 what, names[path], x.inst, limit[path], x.hs, x.present, lat, marker,
+                 pick_quiet[marker]);
+      over[path]++;
+    end
+  end
+  for (int path = 1; path >= 0; path--)
+    $display("NOTE %s: %0d %s m_bbo records of inst %0d to %0d taken after a quiet point, worst %0d, %0d over %0d",
+             what, n[path], names[path], first, last, worst[path], over[path], limit[path]);
+  $display("NOTE %s: %0d records of inst %0d to %0d taken before the quiet point of their marker, %0d of %0d markers reached one",
+           what, left_out, first, last, pick_quiet.size(), pick_markers.size());
+  for (int path = 1; path >= 0; path--) begin
+    if (n[path] == 0)
+      error($sformatf("%s: no %s m_bbo record taken after a quiet point", what, names[path]));
+    if (over[path] > 0)
+      error($sformatf("%s: %0d %s m_bbo records taken after a quiet point over %0d cycles, worst %0d",
+                      what, over[path], names[path], limit[path], worst[path]));
+  end
+endfunction
 
 // Orders at 64 + beyond bid prices of x, one each, so that 64 are kept and the rest lie beyond
 function automatic void pick_deep_bid(int x, int beyond, output bit [63:0] ids[$]);
