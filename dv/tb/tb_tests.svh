@@ -2665,6 +2665,9 @@ task automatic run_test(string name);
     "pick_burst_clear": t_pick_burst_clear(0);
     "pick_burst_clear_hot": t_pick_burst_clear(1);
     "migr_hot_stationary": t_migr_hot_stationary();
+    "bank_run_clear": t_bank_run(0, 0);
+    "bank_run_clear_hot": t_bank_run(1, 0);
+    "bank_run_rescan": t_bank_run(0, 1);
     "migr_burst_mix": t_migr_mix_flips(0);
     "migr_rated_mix": t_migr_mix_flips(1);
     // Rebuild rescan and target (d)

@@ -729,3 +729,97 @@ task automatic t_migr_mix_flips(bit rated);
     pick_issue_check(what);
   end else $display("NOTE %s: %0d markers", what, markers);
 endtask
+
+// BANK RUNS
+localparam int BANK_RUN_MODIFIES = 24000;
+localparam int BANK_RUN_POLL = 64;  // cycles between status reads during the run
+
+// Instruments 0 to 3 enabled with the full price band and tick 1, those of hot_list bound
+task automatic bank_bringup();
+  wait_init();
+  for (int i = 0; i < 4; i++) begin
+    dir_t e = entry(1, i % CHANNELS, 0, 32'hFFFF_FFFF, 1);
+    e.hot = listed(hot_list, i);
+    dir_commit(i, e);
+  end
+  apply_dir();
+  foreach (hot_list[k])
+    if (model.engine_of(hot_list[k]) < 0)
+      error($sformatf("model left hot instrument %0d unbound", hot_list[k]));
+  stim.insts = '{0, 1, 2, 3};
+  open_intake();
+endtask
+
+// A run of MODIFYs of one order at one price, so that every message reads one order-table bank,
+// at the rated input with the outputs ready, while a CLEAR of another instrument gives the table
+// walk work on every bucket or, with rescan set, a refill of another instrument's bid scans the
+// table. The requirements ask for one message every two cycles, target (b) on every record and
+// the rebuild in spare cycles, so s_msg_tready must stay high and every record must meet the
+// limit of its path (the records of instrument 1 in the rescan run). The hot run binds
+// instrument 1 to an engine first.
+task automatic t_bank_run(bit hot, bit rescan);
+  string what = "bank_run_clear";
+  bit [31:0] mid;
+  bit [31:0] v;
+  int polls = 0;
+  int busy_seen = 0;
+  int busy_first = -1;
+  string busy_name = "walk working on a cleared instrument";
+  hot_list = '{};
+  if (hot) begin
+    hot_list = '{1};
+    what = "bank_run_clear_hot";
+  end
+  if (rescan) what = "bank_run_rescan";
+  bank_bringup();
+  drv_period = 2;
+
+  // Books of instruments 2 and 1
+  mid = stim.mid_price(2);
+  if (rescan) deep_side(2, 0, 80);
+  else
+    for (int k = 0; k < 40; k++)
+      send_add(2, k[0], 64'(rescan_id++), k[0] ? mid + 32'(1 + k) : mid - 32'(k),
+               32'(1 + $urandom() % 50));
+  send_add(1, 0, 77, 500, 10);
+  send_add(1, 1, 78, 520, 10);
+  drain();
+  if (rescan && (model.book[2][0].lv.size() != LEVELS || model.book[2][0].bcnt == 0))
+    error($sformatf("%s: bid of inst 2 keeps %0d levels with %0d beyond orders", what,
+                    model.book[2][0].lv.size(), model.book[2][0].bcnt));
+
+  // The run
+  measure_start();
+  if (rescan) lat_inst = 1;
+  watch_tready = 1;
+  tready_low = 0;
+  if (rescan) delete_best(2, 0, 50);
+  else send_msg(`OB_T_CLEAR, 2, 0, 0, 0, 0);
+  for (int k = 0; k < BANK_RUN_MODIFIES; k++)
+    send_msg(`OB_T_MODIFY, 1, 0, 77, 500, 32'(11 + k % 1000));
+  while (stim.inj_data.size() > 0 || s_msg_tvalid) begin
+    wait_cycles(BANK_RUN_POLL);
+    if (rescan) begin
+      csr_read(`OB_A_RESCAN_STATUS, v);
+      if (v[0]) busy_seen++;
+    end else begin
+      csr_read(`OB_A_OCCUPANCY, v);
+      if (v[22:16] != 0) busy_seen++;
+    end
+    if (busy_seen == 1 && busy_first < 0) busy_first = polls;
+    polls++;
+  end
+  watch_tready = 0;
+  drain();
+
+  $display("NOTE %s: %0d MODIFYs of order 77 of inst 1, s_msg_tready low in %0d cycles, worst m_bbo latency %0d cold, %0d engine",
+           what, BANK_RUN_MODIFIES, tready_low, lat_max[0], lat_max[1]);
+  if (rescan) busy_name = "RESCAN_STATUS.BUSY";
+  $display("NOTE %s: %s in %0d of %0d status reads during the run, first at read %0d", what,
+           busy_name, busy_seen, polls, busy_first);
+  if (rescan && busy_seen == 0)
+    error($sformatf("%s: RESCAN_STATUS.BUSY never read high during the run", what));
+  if (tready_low != 0)
+    error($sformatf("%s: s_msg_tready low in %0d cycles at the rated input", what, tready_low));
+  check_latency(1, hot);
+endtask
