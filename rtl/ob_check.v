@@ -20,6 +20,7 @@ module ob_check (
     input  wire [          `OB_BUCKET_W-1:0] head_bucket,
     input  wire                              head_gap,
     input  wire [                       3:0] head_rej,
+    input  wire [            `OB_WAIT_W-1:0] head_wait,
     // directory and instrument state
     output wire                              dir_rd_valid,
     output wire [            `OB_INST_W-1:0] dir_rd_inst,
@@ -415,6 +416,39 @@ module ob_check (
     end
   end
 
+  // STAGE WAITS
+  // Each stage adds the cycles it holds a message to the wait from the
+  // FIFO, so the issue stage can tell a message that kept its latency
+  // margin from one that lost it on the way.
+  reg [`OB_WAIT_W-1:0] c0_wait_reg;
+  reg [`OB_WAIT_W-1:0] c1_wait_reg;
+  reg [`OB_WAIT_W-1:0] c2_wait_reg;
+
+  function [`OB_WAIT_W-1:0] wait_step;
+    input [`OB_WAIT_W-1:0] waited;
+    begin
+      wait_step = (waited == {`OB_WAIT_W{1'b1}}) ? waited : waited + 1'b1;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (c0_load) begin
+      c0_wait_reg <= head_wait;
+    end else if (c0_valid_reg && !c0_advance) begin
+      c0_wait_reg <= wait_step(c0_wait_reg);
+    end
+    if (c0_advance) begin
+      c1_wait_reg <= c0_wait_reg;
+    end else if (c1_valid_reg && !c1_leave) begin
+      c1_wait_reg <= wait_step(c1_wait_reg);
+    end
+    if (c1_leave) begin
+      c2_wait_reg <= c1_wait_reg;
+    end else if (c2_valid_reg && !chk_ready) begin
+      c2_wait_reg <= wait_step(c2_wait_reg);
+    end
+  end
+
   always @(posedge clk) begin
     if (c1_leave) begin
       c2_type_reg <= c1_type_reg;
@@ -552,6 +586,7 @@ module ob_check (
     c2_op[`OB_OP_USE_OTAB] = c2_use_ok && c2_otab_type_reg;
     c2_op[`OB_OP_USE_ROW] = c2_use_ok && c2_row_type_reg && c2_cold;
     c2_op[`OB_OP_GAP] = c2_gap_reg;
+    c2_op[`OB_OP_WAIT] = c2_wait_reg;
     c2_op[`OB_OP_EPOCH] = c2_epoch_reg;
     c2_op[`OB_OP_SEQ] = c2_seq_reg;
     c2_op[`OB_OP_ID] = c2_id_reg;

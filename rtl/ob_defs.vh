@@ -112,7 +112,6 @@
 `define OB_OUTQ_W      5
 
 // Internal work waiting this long goes ahead of the FIFO head
-`define OB_STARVE      64
 
 // Beats of s_msg held in the stages ahead of the FIFO
 `define OB_PRE_FIFO    3
@@ -176,6 +175,8 @@
 `define OB_OP_USE_OTAB 56
 `define OB_OP_USE_ROW  57
 `define OB_OP_GAP      58
+`define OB_OP_WAIT     62:59  // cycles lost before the issue stage, saturating
+`define OB_WAIT_W      4
 `define OB_OP_EPOCH    79:64
 `define OB_OP_SEQ      111:80
 `define OB_OP_ID       175:112

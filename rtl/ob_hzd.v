@@ -57,7 +57,6 @@ module ob_hzd (
   localparam integer CAND_W = 4;  // index of the nine candidates
   localparam integer COUNT_W = QUEUE_W + 1;
   localparam integer CREDIT_W = `OB_OUTQ_W + 1;
-  localparam integer WAIT_W = bits_for(`OB_STARVE);
   localparam integer TRACK_LAST = 7;  // F+7 (B0+3), the last cycle counted in flight
   localparam integer INFLIGHT_W = 8;
   localparam integer INST_LSB = `OB_HZD_LOW(`OB_OP_INST);
@@ -65,20 +64,25 @@ module ob_hzd (
 
   localparam [COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH[COUNT_W-1:0];
   localparam [CREDIT_W-1:0] CREDIT_INIT = `OB_OUTQ;
-  localparam [WAIT_W-1:0] STARVE_LIMIT = `OB_STARVE;
   localparam [1:0] GUARD_LIMIT = 2'd2;
   localparam [3:0] DRAIN_LIMIT = 4'd8;  // holds of the later replays of one migration
   localparam integer AGE_W = 5;
   localparam [AGE_W-1:0] AGE_ONE = 1;
+  localparam integer FILL_WAIT_W = 7;
+  localparam [FILL_WAIT_W-1:0] FILL_LIMIT = 7'd64;  // wait from which a fill may move a message
   localparam [AGE_W-1:0] OLD_LIMIT = 5'd15;  // wait from which entry 0 goes first
+  localparam [AGE_W-1:0] HARD_LIMIT = 5'd25;  // wait from which entry 0 goes ahead of prompt work
+  localparam integer LOST_W = AGE_W + 1;
+  localparam [LOST_W-1:0] COLD_DUE = 6'd8;  // loss from which a prompt cold message goes first
+  localparam [LOST_W-1:0] COLD_LAST = 6'd11;  // last loss within the cold latency limit
   localparam [AGE_W-1:0] AGE_MAX = 5'd31;
   localparam integer TAKEN_AGE = 29;  // a queued message is taken by this age
-  localparam integer URGENT_FRAMES = 6;  // lapsed fill and visits ahead of an old entry 0
+  localparam integer YIELD_FRAMES = 6;  // prompt messages ahead of an old entry 0
   localparam integer PREEMPT_FRAMES = 2;
   // Ages are read one cycle before the pick that uses them, so each later
   // entry may be one cycle older, and an entry pushed meanwhile one cycle
   // old and one place further from the entries ahead of it.
-  localparam integer PAIR_LIMIT = TAKEN_AGE - URGENT_FRAMES - PREEMPT_FRAMES - 2;
+  localparam integer PAIR_LIMIT = TAKEN_AGE - YIELD_FRAMES - PREEMPT_FRAMES - 2;
   localparam integer PUSH_LIMIT = PAIR_LIMIT - 2 * QUEUE_DEPTH;
 
   localparam integer REPLAY_DEPTH = `OB_REPLAY;
@@ -90,31 +94,29 @@ module ob_hzd (
   localparam [REPLAY_W-1:0] REPLAY_LAST = REPLAY_DEPTH[REPLAY_W-1:0] - REPLAY_STEP;
 
   // STATE
-  reg                  phase_reg;
-  reg [  `OB_OP_W-1:0] queue_reg        [0:QUEUE_DEPTH-1];
-  reg [   COUNT_W-1:0] count_reg;
-  reg                  iss_valid_reg;
-  reg                  iss_late_reg;  // the operation on the bus reads in F+1
-  reg [  `OB_OP_W-1:0] iss_op_reg;
-  reg [  CREDIT_W-1:0] credit_depth_reg;
-  reg [  CREDIT_W-1:0] credit_bbo_reg;
-  reg [    WAIT_W-1:0] wait0_reg;
-  reg [    WAIT_W-1:0] wait1_reg;
-  reg [    WAIT_W-1:0] wait_fill_reg;
-  reg [  TRACK_LAST:1] track_valid_reg;
-  reg [  TRACK_LAST:1] track_owner_reg;
-  reg [`OB_INST_W-1:0] track_inst_reg   [   1:TRACK_LAST];
-  reg [  TRACK_LAST:1] track_copy_reg;
-  reg                  iss_replay_reg;  // the operation on the bus is a replay
-  reg [     AGE_W-1:0] age_reg          [0:QUEUE_DEPTH-1];  // cycles since the push
-  reg                  due_reg;  // the last entry is an engine message that has lost one frame
-  reg                  protect_last_reg;  // an engine message was protected in the last cycle
-  reg                  replay_first_reg;  // no replay taken since the release
-  reg [           1:0] guard_run_reg;  // holds of the copy or the first replay since one went
-  reg [           1:0] urgent_run_reg;  // holds of urgent fills and visits while any waits
-  reg [           3:0] drain_run_reg;  // holds of the later replays since the release
-  reg                  old_seen_reg;  // entry 0 was old in the last cycle and stayed
-  reg                  slack_reg;  // every queued entry can wait two more frames
+  reg phase_reg;
+  reg [`OB_OP_W-1:0] queue_reg[0:QUEUE_DEPTH-1];
+  reg [COUNT_W-1:0] count_reg;
+  reg iss_valid_reg;
+  reg iss_late_reg;  // the operation on the bus reads in F+1
+  reg [`OB_OP_W-1:0] iss_op_reg;
+  reg [CREDIT_W-1:0] credit_depth_reg;
+  reg [CREDIT_W-1:0] credit_bbo_reg;
+  reg [TRACK_LAST:1] track_valid_reg;
+  reg [TRACK_LAST:1] track_owner_reg;
+  reg [`OB_INST_W-1:0] track_inst_reg[1:TRACK_LAST];
+  reg [TRACK_LAST:1] track_copy_reg;
+  reg iss_replay_reg;  // the operation on the bus is a replay
+  reg [AGE_W-1:0] age_reg[0:QUEUE_DEPTH-1];  // cycles since the push
+  reg [FILL_WAIT_W-1:0] wait_fill_reg;
+  reg prev_row_reg;  // the operation of frame F-2 used a row
+  reg due_reg;  // the last entry is an engine message that has lost one frame
+  reg protect_last_reg;  // an engine message was protected in the last cycle
+  reg replay_first_reg;  // no replay taken since the release
+  reg [1:0] guard_run_reg;  // holds of the copy or the first replay since one went
+  reg [3:0] drain_run_reg;  // holds of the later replays since the release
+  reg old_seen_reg;  // entry 0 was old in the last cycle and stayed
+  reg slack_reg;  // every queued entry can wait two more frames
 
   // CANDIDATES
   // Entry 0 is the oldest queued operation and the incoming one is the
@@ -127,16 +129,16 @@ module ob_hzd (
   // Operations of the migrating instrument leave C2 into the replay queue
   // until the copy has been written. C2 waits while the queue is full, and
   // from the copy write to the marked point it holds them so the queue drains.
-  reg  [      `OB_OP_W-1:0] replay_reg        [0:REPLAY_DEPTH-1];
-  reg  [      REPLAY_W-1:0] replay_head_reg;
-  reg  [      REPLAY_W-1:0] replay_tail_reg;
-  reg  [REPLAY_COUNT_W-1:0] replay_count_reg;
+  reg [`OB_OP_W-1:0] replay_reg[0:REPLAY_DEPTH-1];
+  reg [REPLAY_W-1:0] replay_head_reg;
+  reg [REPLAY_W-1:0] replay_tail_reg;
+  reg [REPLAY_COUNT_W-1:0] replay_count_reg;
 
-  wire                      replay_full = (replay_count_reg == REPLAY_FULL);
-  wire                      replay_any = (replay_count_reg != {REPLAY_COUNT_W{1'b0}});
-  wire [      `OB_OP_W-1:0] replay_op = replay_reg[replay_head_reg];
-  wire                      park_wait = replay_full || park_hold;
-  wire                      park_push = chk_valid && chk_park && !park_wait;
+  wire replay_full = (replay_count_reg == REPLAY_FULL);
+  wire replay_any = (replay_count_reg != {REPLAY_COUNT_W{1'b0}});
+  wire [`OB_OP_W-1:0] replay_op = replay_reg[replay_head_reg];
+  wire park_wait = replay_full || park_hold;
+  wire park_push = chk_valid && chk_park && !park_wait;
 
   assign chk_ready   = chk_park ? !park_wait : !queue_full;
   assign replay_idle = !replay_any && !park_push;
@@ -155,26 +157,32 @@ module ob_hzd (
     cand_op[QUEUE_DEPTH]    = chk_op;
   end
 
-  // ENGINE MESSAGE MARGIN
-  // An engine message that reaches C2 has one cycle of margin on its latency
-  // limit. If it loses its first frame it lands last in the queue with
-  // due_reg set and goes first in the next frame. Its first frame goes to
-  // nothing else that reads late while its own read would fall in the cycle
-  // that late read takes. Only every other cycle protects a message, so
-  // engine messages back to back cannot take every frame.
+  // PROMPT MESSAGES
+  // Every message carries the cycles it lost between the FIFO write and its
+  // offer here (OB_OP_WAIT), and a queued one has lost its age as well. A
+  // message that has lost no more than its latency margin is prompt. One
+  // that has lost more is behind a backlog and has no limit left to keep, so
+  // it is served by age alone.
+  wire [`OB_WAIT_W-1:0] incoming_wait = chk_op[`OB_OP_WAIT];
+  wire incoming_fresh = (incoming_wait == {`OB_WAIT_W{1'b0}});
+
+  // An engine message that reaches C2 promptly has one cycle of margin on
+  // its latency limit. If it loses its first frame it lands last in the
+  // queue with due_reg set and goes first in the next frame. Its first frame
+  // goes to nothing else that reads late while its own read would fall in
+  // the cycle that late read takes. Only every other cycle protects a
+  // message, so engine messages back to back cannot take every frame.
   wire incoming_engine = cand_valid[QUEUE_DEPTH] && chk_op[`OB_OP_IS_MSG] &&
-      (chk_op[`OB_OP_PATH] != `OB_PATH_COLD);
+      (chk_op[`OB_OP_PATH] != `OB_PATH_COLD) && incoming_fresh;
   wire protect_now = incoming_engine && !protect_last_reg;
 
   // Engine messages of one bank two cycles apart take every read of that
-  // bank, so a visit or replay of the bank could wait for as long as they
-  // last. The guard therefore lapses once it has held internal work back
-  // twice: for the copy and the first replay until one of them goes, for
-  // urgent fills and visits until none is left waiting. The later replays
-  // only lengthen the drain, so they lapse after DRAIN_LIMIT holds in one
+  // bank, so a replay of the bank could wait for as long as they last. The
+  // guard therefore lapses for the copy and the first replay once it has
+  // held them back twice, until one of them goes. The later replays only
+  // lengthen the drain, so they lapse after DRAIN_LIMIT holds in one
   // migration.
   wire copy_spent = (guard_run_reg == GUARD_LIMIT);
-  wire urgent_spent = (urgent_run_reg == GUARD_LIMIT);
   wire drain_spent = (drain_run_reg == DRAIN_LIMIT);
 
   // OPERATION ON THE BUS (FRAME F-1)
@@ -237,10 +245,13 @@ module ob_hzd (
   localparam integer FS_COPY_INST = FS_LAST_INST + `OB_INST_W;
   localparam integer FRAME_W = FS_COPY_INST + `OB_INST_W;
 
+  // Entry 0 is a message, so without output credit it cannot go, and no
+  // other work waits for it then.
   wire head_valid = (count_reg != {COUNT_W{1'b0}});
-  wire head_reads_next = head_valid && queue_reg[0][`OB_OP_USE_OTAB] &&
+  wire head_live = head_valid && credit_any;
+  wire head_reads_next = head_live && queue_reg[0][`OB_OP_USE_OTAB] &&
       (queue_reg[0][`OB_OP_BANK] == phase_reg);
-  wire head_row = head_valid && queue_reg[0][`OB_OP_USE_ROW];
+  wire head_row = head_live && queue_reg[0][`OB_OP_USE_ROW];
 
   wire [FRAME_W-1:0] frame_state = {
     copy_inst,
@@ -364,54 +375,79 @@ module ob_hzd (
   end
 
   // OLD ENTRY 0
-  // Entry 0 that has waited OLD_LIMIT cycles goes first. While it cannot go,
-  // nothing that would hold it back in the next frame is taken, so it goes
-  // within two frames, apart from urgent work the guard has lapsed for.
-  wire head_old = head_valid && (age_reg[0] >= OLD_LIMIT);
+  // Entry 0 that has waited OLD_LIMIT cycles goes first, apart from prompt
+  // messages. While it cannot go, nothing that would hold it back in the
+  // next frame is taken, so it goes within two frames of its last yield.
+  wire head_old = head_live && (age_reg[0] >= OLD_LIMIT);
   wire head_stuck = head_old && !cand_fits[0];
 
-  // ENGINE READ RESERVE
-  // An engine message that can go and would read in F+1 keeps that lookup
-  // from every operation that is not an engine message, so a backlog of
-  // one bank never pushes it into the read cycle after.
-  reg     engine_read_wanted;
-  integer engine_want;
+  // The due message is the last entry, pushed in the cycle before.
+  reg [QUEUE_DEPTH-1:0] due_entry;
+  integer last;
 
   always @* begin
-    engine_read_wanted = protect_now && chk_op[`OB_OP_USE_OTAB] &&
-        (chk_op[`OB_OP_BANK] == phase_reg);
-    for (engine_want = 0; engine_want < QUEUE_DEPTH; engine_want = engine_want + 1) begin
-      if (cand_valid[engine_want] && cand_clear[engine_want] && cand_engine[engine_want] &&
-          cand_op[engine_want][`OB_OP_USE_OTAB] &&
-          (cand_op[engine_want][`OB_OP_BANK] == phase_reg)) begin
-        engine_read_wanted = 1'b1;
-      end
+    for (last = 0; last < QUEUE_DEPTH; last = last + 1) begin
+      due_entry[last] = ({{(32 - COUNT_W) {1'b0}}, count_reg} == last + 1);
     end
   end
 
+  wire    [    CAND_W-1:0] due_index = count_reg - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+
+  // Prompt engine messages: the protected incoming one and the due one
+  wire    [CANDIDATES-1:0] cand_prompt = {protect_now, {QUEUE_DEPTH{due_reg}} & due_entry};
+
+  // Prompt cold messages still within their limit, and those near it
+  reg     [CANDIDATES-1:0] cand_cold;
+  reg     [CANDIDATES-1:0] cand_cold_due;
+  reg     [    LOST_W-1:0] cand_lost;  // cycles lost by the next frame
+  integer                  cold;
+
+  always @* begin
+    for (cold = 0; cold < CANDIDATES; cold = cold + 1) begin
+      cand_lost = {{(LOST_W - `OB_WAIT_W) {1'b0}}, cand_op[cold][`OB_OP_WAIT]} +
+          ((cold < QUEUE_DEPTH) ? {{(LOST_W - AGE_W) {1'b0}}, age_reg[cold%QUEUE_DEPTH]} :
+                                  {LOST_W{1'b0}});
+      cand_cold[cold] = !cand_engine[cold] && (cand_lost <= COLD_LAST);
+      cand_cold_due[cold] = cand_cold[cold] && (cand_lost >= COLD_DUE);
+    end
+  end
+
+  // ENGINE READ RESERVE
+  // A prompt engine message that would read in F+1 keeps that lookup from
+  // every operation that is not a prompt engine message, so a backlog of
+  // one bank never pushes it into the read cycle after.
+  wire engine_read_wanted = protect_now && credit_any && chk_op[`OB_OP_USE_OTAB] &&
+      (chk_op[`OB_OP_BANK] == phase_reg);
   wire engine_hold = engine_read_wanted && !copy_spent;
   wire replay_hold = engine_read_wanted && (replay_first_reg ? !copy_spent : !drain_spent);
-  wire engine_hold_urgent = engine_read_wanted && !urgent_spent;
+
+  // An entry 0 that has waited HARD_LIMIT cycles goes ahead of prompt work.
+  wire head_hard = head_old && (age_reg[0] >= HARD_LIMIT);
 
   // A younger operation that would hold entry 0 back waits while entry 0
-  // does, unless it is an engine message, which has no margin to give. A
-  // message that is not an engine message gives way to the engine reserve.
-  reg     [CANDIDATES-1:0] cand_ok;
-  integer                  entry;
+  // does, unless it is a prompt message, whose limit comes before that of
+  // entry 0 until entry 0 reaches its hard limit. Every other message gives
+  // way to the engine reserve.
+  reg [CANDIDATES-1:0] cand_ok;
+  integer entry;
 
   always @* begin
     for (entry = 0; entry < CANDIDATES; entry = entry + 1) begin
       cand_ok[entry] = cand_fits[entry] && cand_clear[entry] &&
-          !(cand_blocks[entry] && (head_stuck || !cand_engine[entry])) &&
-          !(engine_read_wanted && !cand_engine[entry] && cand_late[entry] &&
-            !((entry == 0) && head_old));
+          !(cand_blocks[entry] && ((head_stuck && head_hard) ||
+                                   !(cand_prompt[entry] || cand_cold[entry]))) &&
+          !(engine_read_wanted && !cand_prompt[entry] && cand_late[entry] &&
+            !((entry == 0) && head_hard));
     end
   end
 
-  // Oldest issuable engine message, then the oldest issuable candidate
-  wire [CANDIDATES-1:0] engine_grant;
-  wire [    CAND_W-1:0] engine_index;
-  wire                  engine_ok;
+  // The protected incoming engine message, then the oldest prompt cold
+  // message, then the oldest issuable candidate
+  wire [CANDIDATES-1:0] engine_grant = {1'b1, {QUEUE_DEPTH{1'b0}}};
+  wire                  engine_ok = cand_ok[QUEUE_DEPTH] && protect_now;
+  wire [CANDIDATES-1:0] cold_grant;
+  wire [    CAND_W-1:0] cold_index;
+  wire                  cold_ok;
   wire [CANDIDATES-1:0] oldest_grant;
   wire [    CAND_W-1:0] oldest_index;
   wire                  head_ok;
@@ -419,11 +455,11 @@ module ob_hzd (
   ob_daisy #(
       .WIDTH  (CANDIDATES),
       .INDEX_W(CAND_W)
-  ) u_pick_engine (
-      .req  (cand_ok & cand_engine),
-      .grant(engine_grant),
-      .index(engine_index),
-      .any  (engine_ok)
+  ) u_pick_cold (
+      .req  (cand_ok & cand_cold),
+      .grant(cold_grant),
+      .index(cold_index),
+      .any  (cold_ok)
   );
 
   ob_daisy #(
@@ -436,17 +472,8 @@ module ob_hzd (
       .any  (head_ok)
   );
 
-  // The due message is the last entry, pushed in the cycle before.
-  reg [QUEUE_DEPTH-1:0] due_entry;
-  integer last;
-
-  always @* begin
-    for (last = 0; last < QUEUE_DEPTH; last = last + 1) begin
-      due_entry[last] = ({{(32 - COUNT_W) {1'b0}}, count_reg} == last + 1);
-    end
-  end
-
-  wire [CAND_W-1:0] due_index = count_reg - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  // The oldest prompt cold message is the nearest to its limit.
+  wire cold_due = (cand_ok & cand_cold_due) != {CANDIDATES{1'b0}};
   wire head_due = due_reg && ((cand_ok[QUEUE_DEPTH-1:0] & due_entry) != {QUEUE_DEPTH{1'b0}});
 
   // WALK CANDIDATES
@@ -465,41 +492,49 @@ module ob_hzd (
     walk_op1 = walk_op1 | ({{(`OB_OP_W - BUCKET_W) {1'b0}}, walk_req_row1, 1'b1} << `OB_OP_BANK);
   end
 
-  // An urgent visit may take the frame after a replay, which then slips.
   wire walk_able0 = walk_req_valid[0] && !((issue_phase == 1'b0) && slot_held);
   wire walk_able1 = walk_req_valid[1] && !((issue_phase == 1'b1) && slot_held);
   wire walk_ok0 = walk_able0 && !replay_reserve;
   wire walk_ok1 = walk_able1 && !replay_reserve;
-  wire urgent0 = walk_able0 && (wait0_reg == STARVE_LIMIT);
-  wire urgent1 = walk_able1 && (wait1_reg == STARVE_LIMIT);
-  wire walk_urgent = urgent0 || urgent1;
   wire walk_any = walk_ok0 || walk_ok1;
 
-  // Urgent first, then the visit that reads in F, then the other one
-  wire walk_bank = walk_urgent ? !urgent0 : (walk_ok0 && walk_ok1) ? issue_phase : !walk_ok0;
+  // The visit that reads in F, then the other one
+  wire walk_bank = (walk_ok0 && walk_ok1) ? issue_phase : !walk_ok0;
   wire [`OB_OP_W-1:0] walk_op = walk_bank ? walk_op1 : walk_op0;
 
-  // A visit that reads late holds the lookup of F+1. It is left for later
-  // while a waiting table operation would read in F+1, because that
-  // operation would then slip a frame, and the slips of one busy
-  // instrument add up. The same holds for the engine message in C1 that
-  // will read early in F+1.
-  wire engine_next_read = chk_next_hot && (chk_next_bank == phase_reg);
+  // SPARE WORK
+  // Walk visits and fills take only frames that no operation can use, and
+  // never hold one back in the next frame. A late visit or fill holds the
+  // lookup of F+1, so it is left for later while a waiting table operation,
+  // the next replay or the message in C1 would read in F+1, and a fill on a
+  // row bank is left for later while one of them would use that bank in
+  // F+1 (a C1 message not known to be on an engine counts as a row user).
+  // Messages need output credit, so without it they keep nothing.
   reg next_read_wanted;
+  reg [1:0] next_row_wanted;
   integer want;
 
   always @* begin
-    next_read_wanted = engine_next_read;
+    next_read_wanted = chk_next_valid && (chk_next_bank == phase_reg);
+    next_row_wanted  = {2{chk_next_valid && !chk_next_hot}} & {chk_next_inst[0], !chk_next_inst[0]};
     for (want = 0; want < CANDIDATES; want = want + 1) begin
       if (cand_valid[want] && cand_op[want][`OB_OP_USE_OTAB] &&
           (cand_op[want][`OB_OP_BANK] == phase_reg)) begin
         next_read_wanted = 1'b1;
+      end
+      if (cand_valid[want] && cand_op[want][`OB_OP_USE_ROW]) begin
+        next_row_wanted[cand_op[want][INST_LSB]] = 1'b1;
       end
     end
     if (park_release && replay_any && replay_op[`OB_OP_USE_OTAB] &&
         (replay_op[`OB_OP_BANK] == phase_reg)) begin
       next_read_wanted = 1'b1;
     end
+    if (park_release && replay_any && replay_op[`OB_OP_USE_ROW]) begin
+      next_row_wanted[replay_op[INST_LSB]] = 1'b1;
+    end
+    next_read_wanted = next_read_wanted && credit_any;
+    next_row_wanted  = next_row_wanted & {2{credit_any}};
   end
 
   wire walk_late = (walk_bank != issue_phase);
@@ -528,9 +563,13 @@ module ob_hzd (
 
   // Copies and fills read no table, so they read late behind a late read.
   wire copy_fits = copy_req_valid && !copy_busy && (copy_inst_busy == {(TRACK_LAST + 1) {1'b0}}) &&
-      (copy_inst_queued == {CANDIDATES{1'b0}}) && frame_ok(copy_req_op, frame_state);
+      (copy_inst_queued == {CANDIDATES{1'b0}}) && frame_ok(
+      copy_req_op, frame_state
+  );
   wire copy_ok = copy_fits && !(engine_hold && slot_held) &&
-      !(head_old && !slack_reg && head_blocked(copy_req_op, frame_state));
+      !(head_old && !slack_reg && head_blocked(
+      copy_req_op, frame_state
+  ));
 
   // MOVING INSTRUMENT
   // Until the copy, the queued messages of the migrating instrument go ahead
@@ -566,7 +605,7 @@ module ob_hzd (
   wire [CANDIDATES-1:0] moving_fit_vec = moving_grant & cand_fits & cand_clear &
       ~({CANDIDATES{head_old && !slack_reg}} & cand_blocks);
   wire moving_fits = moving_any && (moving_fit_vec != {CANDIDATES{1'b0}});
-  wire moving_ok = (moving_fit_vec & ~({CANDIDATES{engine_hold}} & ~cand_engine & cand_late)) !=
+  wire moving_ok = (moving_fit_vec & ~({CANDIDATES{engine_hold}} & ~cand_prompt & cand_late)) !=
       {CANDIDATES{1'b0}};
   wire moving_held = moving_fits && !moving_ok;
 
@@ -576,17 +615,19 @@ module ob_hzd (
   wire replay_late = replay_op[`OB_OP_USE_OTAB] ? (replay_op[`OB_OP_BANK] != issue_phase) : slot_held;
   wire replay_fits = park_release && replay_any && frame_ok(replay_op, frame_state);
   wire first_ok = replay_first_reg && replay_fits && !(replay_hold && replay_late) &&
-      !(head_old && !slack_reg && head_blocked(replay_op, frame_state));
+      !(head_old && !slack_reg && head_blocked(
+      replay_op, frame_state
+  ));
   wire later_ok = !replay_first_reg && replay_fits && !(replay_hold && replay_late) &&
-      !head_blocked(replay_op, frame_state);
+      !head_blocked(
+      replay_op, frame_state
+  );
 
   // FILL CANDIDATE
   // A rescan fill needs both output credits like a message. It waits while
   // an operation of its instrument is queued, parked, leaving C2 or in C1,
   // so it never holds a message of its instrument back, and the epoch in
-  // force at C0 is then the one of its place in the instrument's order. It
-  // takes a frame that no queued operation can use, or the next one it fits
-  // once it has waited the starvation limit.
+  // force at C0 is then the one of its place in the instrument's order.
   wire [15:0] fill_inst = fill_req_op[`OB_OP_INST];
   reg fill_behind;
   integer own;
@@ -603,48 +644,75 @@ module ob_hzd (
   end
 
   wire fill_fits = fill_req_valid && !fill_behind && frame_ok(fill_req_op, frame_state);
-  wire fill_due = (wait_fill_reg == STARVE_LIMIT);
-  wire fill_urgent = fill_fits && fill_due && !(engine_hold_urgent && slot_held) &&
-      !(head_stuck && !urgent_spent && head_blocked(fill_req_op, frame_state));
   wire fill_spare = fill_fits && !(next_read_wanted && slot_held) &&
-      !head_blocked(fill_req_op, frame_state);
+      !(fill_req_op[`OB_OP_USE_ROW] && next_row_wanted[fill_req_op[INST_LSB]]);
+
+  // A fill that has waited FILL_LIMIT cycles may also take the frame of
+  // every candidate that can go, when each of them can go in the next frame
+  // instead at no cost to the message behind it: it is not due, reads the
+  // table in F+1 anyway or not at all, and is not two frames behind an
+  // operation of its instrument or its row bank, which would make it one of
+  // a run that then slips for good.
+  reg [CANDIDATES-1:0] cand_movable;
+  integer movable;
+
+  always @* begin
+    for (movable = 0; movable < CANDIDATES; movable = movable + 1) begin
+      cand_movable[movable] = !((movable < QUEUE_DEPTH) && cand_prompt[movable]) &&
+          !(cand_op[movable][`OB_OP_USE_OTAB] && (cand_op[movable][`OB_OP_BANK] == issue_phase)) &&
+          !(cand_op[movable][`OB_OP_USE_ROW] && prev_row_reg &&
+            (cand_op[movable][INST_LSB] == track_inst_reg[1][0])) &&
+          !(track_owner_reg[1] && (cand_op[movable][INST_LSB+:`OB_INST_W] == track_inst_reg[1]));
+    end
+  end
+
+  wire fill_due = (wait_fill_reg == FILL_LIMIT);
+  wire fill_urgent = fill_spare && fill_due && ((cand_ok & ~cand_movable) == {CANDIDATES{1'b0}});
 
   // SELECTION
-  // An old entry 0 or a due message, then the work that the migration
-  // budget counts (a queued message of the moving instrument, the copy or
-  // the first replay), an urgent fill or walk visit, a later replay, then
-  // the queue, and a fill or walk visit when nothing else can go. An urgent
-  // fill or visit that the guard has lapsed for goes ahead of all of them.
+  // A due engine message, an entry 0 at its hard limit, a prompt cold
+  // message near its limit and an old entry 0, then the work that the
+  // migration budget counts (a queued message of the moving instrument, the
+  // copy or the first replay), a later replay, a fill that has waited its
+  // limit, then the queue with the protected engine message and the prompt
+  // cold messages first, and a fill or walk visit when nothing else can go.
   // An old entry 0 gives its first frame to the budget work, which keeps it
   // within its two frames because that work never holds it back. With the
   // slack of every queued entry the work also takes its second frame or
-  // holds it back.
-  wire walk_urgent_ok = walk_urgent && !(engine_hold_urgent && walk_late) &&
-      !(head_stuck && !urgent_spent && head_blocked(walk_op, frame_state));
-  wire urgent_ok = fill_urgent || walk_urgent_ok;
-  wire urgent_first = urgent_spent && urgent_ok;
+  // holds it back. An old entry 0 below its hard limit leaves the frame to
+  // a protected engine message.
   wire budget_ok = moving_ok || copy_ok || first_ok;
-  wire old_yield = (!old_seen_reg || slack_reg) && budget_ok && !head_due;
-  wire old_first = !urgent_first && head_old && cand_ok[0] && !old_yield;
-  wire due_first = !urgent_first && !old_first && head_due;
-  wire budget_first = !urgent_first && !old_first && !due_first && budget_ok;
-  wire head_first = old_first || due_first;
-  wire pick_open = !book_rst && !head_first && !budget_first;
-  wire take_copy = !book_rst && budget_first && copy_ok;
-  wire take_moving = !book_rst && budget_first && !copy_ok && moving_ok;
-  wire take_first = !book_rst && budget_first && !copy_ok && !moving_ok;
-  wire take_replay = take_first || (pick_open && !urgent_ok && later_ok);
-  wire spare = pick_open && !urgent_ok && !later_ok && !head_ok;
-  wire take_fill = pick_open && (fill_urgent || (spare && fill_spare));
-  wire take_walk = pick_open && !fill_urgent &&
-      (walk_urgent_ok || (spare && !fill_spare && walk_fill));
-  wire take_head = !book_rst && (take_moving || (head_ok && !budget_first && !take_replay &&
-      !take_walk && !take_fill));
 
-  wire [CANDIDATES-1:0] pick_grant = old_first ? {{(CANDIDATES - 1) {1'b0}}, 1'b1} :
-      due_first ? {1'b0, due_entry} : take_moving ? moving_grant :
-      engine_ok ? engine_grant : oldest_grant;
-  wire take_rest = take_head && !old_first && !due_first && !take_moving;
+  // The rules ahead of the budget work read the queue alone, and the old
+  // entry 0 rule is written out for the two outcomes of the budget work, so
+  // the late budget terms meet each take in one or two gates.
+  wire hard_ok = head_hard && cand_ok[0];
+  wire old_ok = head_old && cand_ok[0];
+  wire over_budget = head_due || hard_ok || cold_due;
+  wire old_keeps = old_ok && !engine_ok && old_seen_reg && !slack_reg;
+  wire due_first = head_due;
+  wire hard_first = !head_due && hard_ok;
+  wire cold_first = !head_due && !hard_ok && cold_due;
+  wire old_first = !over_budget && old_ok && !engine_ok &&
+      !((!old_seen_reg || slack_reg) && budget_ok);
+  wire head_first = over_budget || old_first;
+  wire budget_first = !book_rst && !over_budget && budget_ok && !old_keeps;
+  wire pick_open = !book_rst && !over_budget && !budget_ok && !(old_ok && !engine_ok);
+  wire take_copy = budget_first && copy_ok;
+  wire take_moving = budget_first && !copy_ok && moving_ok;
+  wire take_first = budget_first && !copy_ok && !moving_ok;
+  wire take_replay = take_first || (pick_open && later_ok);
+  wire fill_first = pick_open && !later_ok && fill_urgent;
+  wire spare = pick_open && !later_ok && !head_ok;
+  wire take_fill = fill_first || (spare && fill_spare);
+  wire take_walk = spare && !fill_spare && walk_fill;
+  wire take_rest = pick_open && !later_ok && !fill_urgent && head_ok;
+  wire take_head = !book_rst && (take_moving || head_first || take_rest);
+  wire entry0_first = hard_first || old_first;
+
+  wire [CANDIDATES-1:0] pick_grant = entry0_first ? {{(CANDIDATES - 1) {1'b0}}, 1'b1} :
+      due_first ? {1'b0, due_entry} : cold_first ? cold_grant : take_moving ? moving_grant :
+      engine_ok ? engine_grant : cold_ok ? cold_grant : oldest_grant;
 
   assign walk_req_ready[0] = take_walk && !walk_bank;
   assign walk_req_ready[1] = take_walk && walk_bank;
@@ -652,16 +720,21 @@ module ob_hzd (
   assign fill_req_ready = take_fill;
 
   // The queue choice arrives last, so each queue candidate is selected
-  // before it and the taken operation is one AND-OR of exclusive choices.
-  wire [CAND_W-1:0] rest_index = engine_ok ? engine_index : oldest_index;
-  wire [`OB_OP_W-1:0] rest_op = cand_op[rest_index];
+  // before it by its own index and the taken operation is one AND-OR of
+  // exclusive choices.
+  wire take_engine = take_rest && engine_ok;
+  wire take_cold = cold_first || (take_rest && !engine_ok && cold_ok);
+  wire take_oldest = take_rest && !engine_ok && !cold_ok;
+  wire [`OB_OP_W-1:0] oldest_op = cand_op[oldest_index];
   wire [`OB_OP_W-1:0] due_op = cand_op[due_index];
+  wire [`OB_OP_W-1:0] cold_op = cand_op[cold_index];
   wire [`OB_OP_W-1:0] moving_op = cand_op[moving_index];
   wire [`OB_OP_W-1:0] take_op = ({`OB_OP_W{take_copy}} & copy_req_op) |
       ({`OB_OP_W{take_replay}} & replay_op) | ({`OB_OP_W{take_fill}} & fill_req_op) |
-      ({`OB_OP_W{take_walk}} & walk_op) | ({`OB_OP_W{old_first}} & cand_op[0]) |
-      ({`OB_OP_W{due_first}} & due_op) | ({`OB_OP_W{take_moving}} & moving_op) |
-      ({`OB_OP_W{take_rest}} & rest_op);
+      ({`OB_OP_W{take_walk}} & walk_op) | ({`OB_OP_W{entry0_first}} & cand_op[0]) |
+      ({`OB_OP_W{due_first}} & due_op) | ({`OB_OP_W{take_cold}} & cold_op) |
+      ({`OB_OP_W{take_moving}} & moving_op) | ({`OB_OP_W{take_engine}} & chk_op) |
+      ({`OB_OP_W{take_oldest}} & oldest_op);
   wire take_msg = (take_head && take_op[`OB_OP_IS_MSG]) || take_replay;
   wire take_credit = take_msg || take_fill;
 
@@ -675,7 +748,7 @@ module ob_hzd (
   // An entry reaches the age of 15 at the latest 15 cycles on, and from then
   // on it and each entry behind it go within two frames of the one ahead, so
   // the pairs below bound the age at which every entry is taken, with room
-  // for lapsed urgent work and two frames of budget work ahead of it.
+  // for prompt messages and two frames of budget work ahead of it.
   reg [AGE_W-1:0] short_wait[0:QUEUE_DEPTH-1];  // cycles until the entry is old
   reg slack_ok;
   integer later;
@@ -777,23 +850,12 @@ module ob_hzd (
 
   // GUARD COUNTS
   // A hold is a frame in which the work fits but the engine reserve keeps it
-  // off, or, for urgent fills and visits, a due message or an old entry 0
-  // takes the frame.
+  // off.
   wire copy_held = !copy_spent && engine_read_wanted &&
       ((copy_fits && slot_held) || (replay_fits && replay_late && replay_first_reg) ||
        moving_held);
   wire drain_held = !drain_spent && engine_read_wanted && replay_fits && replay_late &&
       !replay_first_reg;
-  wire fill_pending = fill_req_valid && fill_due && !fill_behind;
-  wire urgent_pending = fill_pending || (walk_req_valid[0] && (wait0_reg == STARVE_LIMIT)) ||
-      (walk_req_valid[1] && (wait1_reg == STARVE_LIMIT));
-  wire fill_urgent_fit = fill_fits && fill_due;
-  wire urgent_held = !urgent_spent && (
-      (fill_urgent_fit && ((engine_read_wanted && slot_held) ||
-                           (head_stuck && head_blocked(fill_req_op, frame_state)))) ||
-      (walk_urgent && ((engine_read_wanted && walk_late) ||
-                       (head_stuck && head_blocked(walk_op, frame_state)))) ||
-      ((fill_urgent_fit || walk_urgent) && (due_first || old_first || budget_first)));
 
   always @(posedge clk) begin
     if (book_rst || take_copy || take_replay) begin
@@ -812,10 +874,18 @@ module ob_hzd (
   end
 
   always @(posedge clk) begin
-    if (book_rst || !urgent_pending) begin
-      urgent_run_reg <= 2'd0;
-    end else if (urgent_held) begin
-      urgent_run_reg <= urgent_run_reg + 2'd1;
+    if (book_rst || !fill_req_valid || fill_req_ready) begin
+      wait_fill_reg <= {FILL_WAIT_W{1'b0}};
+    end else if (wait_fill_reg != FILL_LIMIT) begin
+      wait_fill_reg <= wait_fill_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      prev_row_reg <= 1'b0;
+    end else begin
+      prev_row_reg <= last_row_busy;
     end
   end
 
@@ -876,8 +946,7 @@ module ob_hzd (
   // ISSUE REGISTER
   // Something is taken exactly when one of these can go, which is shallower
   // than the takes themselves.
-  wire take_any = !book_rst && (head_ok || budget_ok || urgent_ok || later_ok || fill_spare ||
-      walk_fill);
+  wire take_any = !book_rst && (head_ok || budget_ok || later_ok || fill_spare || walk_fill);
 
   always @(posedge clk) begin
     if (book_rst) begin
@@ -906,33 +975,6 @@ module ob_hzd (
       iss_replay_reg <= 1'b0;
     end else begin
       iss_replay_reg <= take_replay;
-    end
-  end
-
-  // STARVATION COUNTERS
-  always @(posedge clk) begin
-    if (book_rst) begin
-      wait0_reg <= {WAIT_W{1'b0}};
-      wait1_reg <= {WAIT_W{1'b0}};
-    end else begin
-      if (!walk_req_valid[0] || walk_req_ready[0]) begin
-        wait0_reg <= {WAIT_W{1'b0}};
-      end else if (wait0_reg != STARVE_LIMIT) begin
-        wait0_reg <= wait0_reg + 1'b1;
-      end
-      if (!walk_req_valid[1] || walk_req_ready[1]) begin
-        wait1_reg <= {WAIT_W{1'b0}};
-      end else if (wait1_reg != STARVE_LIMIT) begin
-        wait1_reg <= wait1_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (book_rst || !fill_req_valid || fill_req_ready) begin
-      wait_fill_reg <= {WAIT_W{1'b0}};
-    end else if (wait_fill_reg != STARVE_LIMIT) begin
-      wait_fill_reg <= wait_fill_reg + 1'b1;
     end
   end
 

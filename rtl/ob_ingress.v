@@ -78,7 +78,8 @@ module ob_ingress (
   localparam integer F_BUCKET = BEAT_W;
   localparam integer F_GAP = F_BUCKET + `OB_BUCKET_W;
   localparam integer F_REJ = F_GAP + 1;
-  localparam integer ENTRY_W = F_REJ + 4;
+  localparam integer F_STAMP = F_REJ + 4;
+  localparam integer ENTRY_W = F_STAMP + `OB_WAIT_W;
   localparam integer HASH_ROUNDS = 12;
   localparam integer HASH_SPLIT = 6;  // rounds run in I0
 
@@ -241,6 +242,16 @@ module ob_ingress (
     end
   end
 
+  // FIFO WAIT
+  // Each entry carries the low bits of the cycle it was written, and the
+  // head gives the cycles it waited. An entry written while the FIFO was
+  // not empty for the whole last 2^OB_WAIT_W cycles may have waited longer
+  // than the stamp can tell, so it reads as the saturated wait.
+  localparam [`OB_WAIT_W-1:0] WAIT_MAX = {`OB_WAIT_W{1'b1}};
+  localparam [`OB_WAIT_W:0] BUSY_LONG = {1'b1, {`OB_WAIT_W{1'b0}}};
+  reg  [`OB_WAIT_W-1:0] stamp_reg;
+  reg  [  `OB_WAIT_W:0] fifo_busy_reg;  // cycles since the FIFO was last empty
+
   // FIFO
   wire                  head_valid;
   wire                  head_ready;
@@ -255,13 +266,30 @@ module ob_ingress (
       .clk     (clk),
       .book_rst(book_rst),
       .wr_valid(i1_valid_reg),
-      .wr_data ({i1_rej, i1_gap, i1_bucket, i1_beat_reg}),
+      .wr_data ({stamp_reg, i1_rej, i1_gap, i1_bucket, i1_beat_reg}),
       .rd_valid(head_valid),
       .rd_ready(head_ready),
       .rd_data (head_entry),
       .free    (fifo_free),
       .level   (fifo_count)
   );
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      stamp_reg     <= {`OB_WAIT_W{1'b0}};
+      fifo_busy_reg <= {(`OB_WAIT_W + 1) {1'b0}};
+    end else begin
+      stamp_reg <= stamp_reg + 1'b1;
+      if (fifo_count == {(`OB_FIFO_W + 2) {1'b0}}) begin
+        fifo_busy_reg <= {(`OB_WAIT_W + 1) {1'b0}};
+      end else if (fifo_busy_reg != BUSY_LONG) begin
+        fifo_busy_reg <= fifo_busy_reg + 1'b1;
+      end
+    end
+  end
+
+  wire [`OB_WAIT_W-1:0] head_wait = (fifo_busy_reg == BUSY_LONG) ? WAIT_MAX :
+      stamp_reg - head_entry[F_STAMP+:`OB_WAIT_W];
 
   generate
     if (`OB_FIFO_W + 2 >= 10) begin : g_level_wide
@@ -311,6 +339,7 @@ module ob_ingress (
       .head_bucket   (head_entry[F_BUCKET+:`OB_BUCKET_W]),
       .head_gap      (head_entry[F_GAP]),
       .head_rej      (head_entry[F_REJ+:4]),
+      .head_wait     (head_wait),
       .dir_rd_valid  (dir_rd_valid),
       .dir_rd_inst   (dir_rd_inst),
       .dir_rd_entry  (dir_rd_entry),

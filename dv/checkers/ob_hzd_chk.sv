@@ -30,6 +30,7 @@ module ob_hzd_chk (
     input logic [               7:0] inflight,
     input logic                      guard_spent,
     input logic                      chk_next_hot,
+    input logic                      chk_next_valid,
     input logic                      fill_req_valid,
     input logic                      fill_req_ready
 );
@@ -39,12 +40,6 @@ module ob_hzd_chk (
   localparam int QueueDepth = 8;
   // Operations accepted and not yet presented: the queue and the issue register
   localparam int PendingMax = 9;
-  // Cycles a walk request can wait: the starvation limit, then two frames
-  // for each of the two holds of the engine guard before it lapses (a frame
-  // taken by the work of a migration budget is one), for the urgent fill and
-  // for the visit of the other bank, and one frame behind a late read. That
-  // is nine frames, and the limit keeps the thirteen of the bound.
-  localparam int WalkWaitMax = `OB_STARVE + 13;
 
   // Nothing is checked before the first book_rst, because the state is
   // random until then.
@@ -157,30 +152,18 @@ module ob_hzd_chk (
       iss_op[`OB_OP_BUCKET] >> `OB_BUCKET_W == '0)
   else $error("ob_hzd_chk a_walk_format: malformed visit");
 
-  // WALK STARVATION
-  int walk_wait[2];
-
-  always_ff @(posedge clk) begin
-    for (int bank = 0; bank < 2; bank++) begin
-      if (book_rst || !walk_req_valid[bank] || walk_req_ready[bank]) begin
-        walk_wait[bank] <= 0;
-      end else begin
-        walk_wait[bank] <= walk_wait[bank] + 1;
-      end
-    end
+  // CHECK-STAGE HANDSHAKE
+  // The wait field counts the cycles of the hold.
+  logic [`OB_OP_W-1:0] wait_bits;
+  always_comb begin
+    wait_bits = '0;
+    wait_bits[`OB_OP_WAIT] = '1;
   end
 
-  a_walk_starve :
-  assert property (@(posedge clk) disable iff (idle)
-      walk_wait[0] <= WalkWaitMax && walk_wait[1] <= WalkWaitMax)
-  else
-    $error("ob_hzd_chk a_walk_starve: walk waited %0d and %0d cycles", walk_wait[0], walk_wait[1]);
-
-  // CHECK-STAGE HANDSHAKE
   a_chk_hold :
   assert property (@(posedge clk) disable iff (idle)
       chk_valid && !chk_ready |=> chk_valid && $stable(
-      chk_op
+      chk_op & ~wait_bits
   ))
   else $error("ob_hzd_chk a_chk_hold: chk_op dropped or changed while stalled");
 
@@ -423,14 +406,15 @@ module ob_hzd_chk (
   else $error("ob_hzd_chk a_replay_pace: replay slipped a frame during the drain hold");
 
   // ENGINE MESSAGE WAIT
-  // An engine message taken from C2 while the queue is empty is on the bus
-  // in one of the next two cycles while output credits last. The exceptions
-  // are a message offered in the cycle after a protected one, because only
-  // every other cycle protects a message, and one that meets the guard of
-  // ob_hzd lapsed (guard_spent) as it arrives or in the cycle after, once
-  // the guard has held internal work back twice.
+  // A prompt engine message (one that has lost no cycle on its way to C2)
+  // taken from C2 while the queue is empty is on the bus in one of
+  // the next two cycles while output credits last. The exceptions are a
+  // message offered in the cycle after a protected one, because only every
+  // other cycle protects a message, and one that meets the guard of ob_hzd
+  // lapsed (guard_spent) as it arrives or in the cycle after, once the
+  // guard has held the copy or a replay back twice.
   wire engine_offer = chk_valid && !chk_park && chk_ready && chk_op[`OB_OP_IS_MSG] &&
-      chk_op[`OB_OP_PATH] != `OB_PATH_COLD;
+      chk_op[`OB_OP_PATH] != `OB_PATH_COLD && chk_op[`OB_OP_WAIT] == '0;
   logic protect_last;
   wire protect_now = engine_offer && !protect_last;
   wire engine_take = chk_take && protect_now;
@@ -463,29 +447,20 @@ module ob_hzd_chk (
 
   // ENGINE LOOKUP
   // A protected engine message that reads early in its first frame was in
-  // C1 in the cycle before, and a walk visit or fill taken then in a spare
-  // frame does not read late into its lookup. Urgent visits and fills, the
-  // copy, replays and queued messages may, at one cycle's cost.
-  int fill_wait;  // cycles the fill request has waited
-
-  always_ff @(posedge clk) begin
-    if (book_rst || !fill_req_valid || fill_req_ready) begin
-      fill_wait <= 0;
-    end else begin
-      fill_wait <= fill_wait + 1;
-    end
-  end
-
+  // C1 in the cycle before, and a walk visit or fill taken then does not
+  // read late into its lookup. The copy, replays and queued messages may,
+  // at one cycle's cost. Without output credit no message can go, so spare
+  // work may take the lookup then. The credit count here follows the issue
+  // bus, a cycle behind that of ob_hzd, so the check keeps a credit of
+  // margin.
   logic offer_waited;  // C2 held an operation that ob_hzd did not take
   logic next_kept;  // C1 held an engine message whose lookup was kept
-  logic spare_taken;  // the walk visit or fill granted in the last cycle had not waited its limit
+  logic spare_taken;  // a walk visit or fill was granted in the last cycle
   always_ff @(posedge clk) begin
     offer_waited <= !book_rst && chk_valid && !chk_ready;
     next_kept <= !book_rst && chk_next_hot;
-    spare_taken <= !book_rst &&
-        ((walk_req_ready[0] && walk_wait[0] < `OB_STARVE) ||
-         (walk_req_ready[1] && walk_wait[1] < `OB_STARVE) ||
-         (fill_req_ready && fill_wait < `OB_STARVE));
+    spare_taken <= !book_rst && (walk_req_ready != 2'b00 || fill_req_ready) &&
+        credit_depth > 1 && credit_bbo > 1;
   end
 
   wire frame_late = iss_valid && (iss_op[`OB_OP_USE_OTAB] ? iss_op[`OB_OP_BANK] != phase : late_last);
@@ -518,6 +493,29 @@ module ob_hzd_chk (
   ))
   else $error("ob_hzd_chk a_inflight: inflight %0d", inflight);
 
+  // WALK PROGRESS
+  // Visits take only frames that no operation can use, so they have no
+  // bound of their own. A visit still waits at most two cycles while
+  // nothing is queued, offered, in C1, parked or granted, because one of
+  // any two cycles in a row has a frame whose read it can take.
+  int walk_idle;  // cycles in a row with a visit waiting and nothing else about
+
+  wire nothing_else = pending.size() == 0 && !chk_valid && !chk_next_valid &&
+      parked.size() == 0 && !copy_req_valid && !fill_req_valid;
+
+  always_ff @(posedge clk) begin
+    if (book_rst || walk_req_valid == 2'b00 || walk_req_ready != 2'b00 || !nothing_else) begin
+      walk_idle <= 0;
+    end else begin
+      walk_idle <= walk_idle + 1;
+    end
+  end
+
+  a_walk_idle :
+  assert property (@(posedge clk) disable iff (idle) walk_idle <= 2)
+  else $error("ob_hzd_chk a_walk_idle: visit waited %0d cycles with nothing else to issue",
+              walk_idle);
+
 endmodule
 
 bind ob_hzd ob_hzd_chk u_hzd_chk (
@@ -544,8 +542,9 @@ bind ob_hzd ob_hzd_chk u_hzd_chk (
     .iss_op          (iss_op),
     .phase           (phase),
     .inflight        (inflight),
-    .guard_spent     (copy_spent || urgent_spent || drain_spent),
+    .guard_spent     (copy_spent || drain_spent),
     .chk_next_hot    (chk_next_hot),
+    .chk_next_valid  (chk_next_valid),
     .fill_req_valid  (fill_req_valid),
     .fill_req_ready  (fill_req_ready)
 );

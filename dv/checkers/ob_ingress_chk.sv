@@ -170,14 +170,28 @@ module ob_ingress_chk #(
     path_bits = '0;
     path_bits[`OB_OP_PATH] = '1;
     path_bits[`OB_OP_USE_ROW] = 1'b1;
+    path_bits[`OB_OP_WAIT] = '1;
   end
+
+  logic [`OB_OP_W-1:0] wait_bits;
+  always_comb begin
+    wait_bits = '0;
+    wait_bits[`OB_OP_WAIT] = '1;
+  end
+
+  // While C2 holds a message its wait field counts up, saturating.
+  a_chk_wait :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (chk_valid && !chk_ready) |=> chk_op[`OB_OP_WAIT] == (($past(chk_op[`OB_OP_WAIT]) == '1) ?
+      $past(chk_op[`OB_OP_WAIT]) : $past(chk_op[`OB_OP_WAIT]) + 1'b1))
+  else $error("ob_ingress_chk a_chk_wait: wait field did not count the hold");
 
   a_chk_hold :
   assert property (@(posedge clk) disable iff (checks_off)
       (chk_valid && !chk_ready) |=> (chk_valid && (chk_op & ~path_bits) == $past(
       chk_op & ~path_bits
-  ) && (chk_op == $past(
-      chk_op
+  ) && ((chk_op & ~wait_bits) == $past(
+      chk_op & ~wait_bits
   ) || !$stable(
       {bind_valid, bind_inst}
   ))));

@@ -40,12 +40,6 @@ module ob_rescan_chk (
 );
 
   localparam int InstW = `OB_INST_W;
-  localparam int CamRows = (`OB_CAM + `OB_WAYS - 1) / `OB_WAYS;
-  // Longest scan from its opening to its last fill: every walk visit, CAM
-  // row, fill and the probe may wait the starvation limit, 13 more frames in
-  // the issue pick and a full drain of the collect queue.
-  localparam longint Step = `OB_STARVE + 13 + 4 * `OB_WAYS + 8;
-  localparam longint ScanLimit = (2 * `OB_BANK_ROWS + CamRows + `OB_LEVELS + 2) * Step;
   localparam logic [3:0] StateIdle = 4'd0;
 
   logic reset_seen;
@@ -99,18 +93,12 @@ module ob_rescan_chk (
   assert property (@(posedge clk) disable iff (checks_off) !queue_overflow)
   else $error("ob_rescan_chk a_queue_overflow: request skid overflow");
 
-  // Requests are served in arrival order, once per side while it waits,
-  // and each one waits at most one scan bound per side ahead of it.
-  typedef struct {
-    int side_key;
-    longint asked;
-    int ahead;
-  } request_t;
+  // Requests are served in arrival order, once per side while it waits.
+  // Scans take only spare issue frames, so they have no bound in cycles.
+  typedef struct {int side_key;} request_t;
 
   request_t waiting[$];
   bit pending[int];
-  longint cyc;
-  longint opened;
 
   function automatic int key_of(logic [InstW-1:0] inst, logic side);
     return int'({inst, side});
@@ -120,38 +108,26 @@ module ob_rescan_chk (
     if (book_rst) begin
       waiting.delete();
       pending.delete();
-      cyc <= 0;
-      opened <= 0;
     end else begin
-      cyc <= cyc + 1;
       if (open_scan) begin
         if (waiting.size() == 0) $error("ob_rescan_chk a_queue_order: scan opened with no request");
         else begin
           if (waiting[0].side_key != key_of(queue_inst, queue_side))
             $error("ob_rescan_chk a_queue_order: scan of %0d opened, %0d was first",
                    key_of(queue_inst, queue_side), waiting[0].side_key);
-          if (cyc - waiting[0].asked > longint'(waiting[0].ahead + 1) * ScanLimit)
-            $error("ob_rescan_chk a_request_bound: request waited %0d cycles",
-                   cyc - waiting[0].asked);
           pending.delete(waiting[0].side_key);
           void'(waiting.pop_front());
         end
-        opened <= cyc;
       end
       if (rpt_valid && rpt_request && !pending.exists(key_of(rpt_inst, rpt_side))) begin
-        waiting.push_back('{key_of(rpt_inst, rpt_side), cyc, waiting.size() + 1});
+        waiting.push_back('{side_key: key_of(rpt_inst, rpt_side)});
         pending[key_of(rpt_inst, rpt_side)] = 1;
       end
       if (hrpt_valid && hrpt_request && !pending.exists(key_of(hrpt_inst, hrpt_side))) begin
-        waiting.push_back('{key_of(hrpt_inst, hrpt_side), cyc, waiting.size() + 1});
+        waiting.push_back('{side_key: key_of(hrpt_inst, hrpt_side)});
         pending[key_of(hrpt_inst, hrpt_side)] = 1;
       end
     end
   end
-
-  a_scan_bound :
-  assert property (@(posedge clk) disable iff (checks_off) state_reg != StateIdle |->
-      cyc - opened <= ScanLimit)
-  else $error("ob_rescan_chk a_scan_bound: scan open for more than %0d cycles", ScanLimit);
 
 endmodule

@@ -443,16 +443,20 @@ endtask
 // backlog in which the instrument's queued messages were checked before the newest marker. Each
 // burst drains before the next, and the bid refill runs across them. A FILL record must carry
 // an epoch between those of the records around it. The probe counts the cycles in which the fill
-// had waited the starvation limit while a queued message of its instrument carried an epoch older
+// had waited 64 cycles or more while a queued message of its instrument carried an epoch older
 // than the one in force, which is the case this test must reach.
+localparam int STARVE_PROBE_WAIT = 64;
 int starve_epoch_cycles = 0;
 int starve_cycles = 0;
 bit starve_probe_on = 0;
 
 task automatic starve_probe(int inst);
+  int waited = 0;
   while (starve_probe_on) begin
     @(posedge clk);
-    if (dut.u_hzd.fill_req_valid && dut.u_hzd.wait_fill_reg == `OB_STARVE &&
+    if (dut.u_hzd.fill_req_valid && !dut.u_hzd.fill_req_ready) waited++;
+    else waited = 0;
+    if (dut.u_hzd.fill_req_valid && waited >= STARVE_PROBE_WAIT &&
         dut.u_hzd.fill_req_op[`OB_OP_INST] == 16'(inst)) begin
       bit older = 0;
       starve_cycles++;
