@@ -721,22 +721,35 @@ the markers therefore see stream order. Records of different instruments can
 leave in another order, and the epoch field of each record places it
 against the markers.
 
+Each message carries the cycles it has lost on its way to the issue stage
+(``OB_OP_WAIT``, four bits, saturating). ob_ingress writes the low bits of
+the cycle into each FIFO entry and gives the head the difference, or the
+saturated value when the FIFO has not been empty in the last 16 cycles, so
+that the stamp cannot wrap. Each check stage adds the cycles it holds the
+message. A queued message has lost its age as well. A message is prompt
+while it has lost no more than its latency margin: none for an engine
+message, 11 cycles for a cold one. A message that has lost more comes out of
+a backlog and has no limit left to keep, only the 30 cycles from C2 to issue
+(below). The pick serves prompt messages first and the backlog by age.
+
 The pick takes, in this order:
 
-1. an urgent fill or walk visit for which the engine guard has lapsed
-   (below);
-2. queue entry 0 once it has waited ``OLD_LIMIT`` (15) cycles, apart from
-   the frames it leaves to the budget work (below);
-3. the due engine message (below);
-4. the budget work of a running migration: until the copy the oldest
+1. the due engine message (below);
+2. queue entry 0 once it has waited ``HARD_LIMIT`` (25) cycles;
+3. the oldest prompt cold message that has waited ``COLD_DUE`` (8)
+   cycles;
+4. queue entry 0 once it has waited ``OLD_LIMIT`` (15) cycles, apart from
+   the frames it leaves to the budget work and to the protected engine
+   message (below);
+5. the budget work of a running migration: until the copy the oldest
    queued message of the migrating instrument, then the copy when it meets
    its rule below, then the first replay;
-5. a rescan fill, then a walk visit, that has waited ``OB_STARVE`` (64)
-   cycles, the visit of bank 0 first when both have;
 6. a later replay, once ob_migr releases the replay queue;
-7. the oldest engine message among the queue candidates, or else the
-   oldest queue candidate;
-8. a fill, then a walk visit, when nothing above can go.
+7. a rescan fill that has waited ``FILL_LIMIT`` (64) cycles, in a frame
+   that it may take from the queue (below);
+8. the protected engine message, else the oldest prompt cold message, else
+   the oldest queue candidate;
+9. a fill, then a walk visit, when nothing above can go (spare work).
 
 The budget work is what the cost of a migration counts (Replay queue), so
 it goes ahead of everything that can wait. The queued messages of the
@@ -750,13 +763,12 @@ Younger operations could otherwise take turns at holding entry 0 back for
 as long as a backlog feeds them, one reading late and so holding its early
 read in the next frame, the next using its row bank. An operation taken in
 a frame that entry 0 does not use therefore must not hold it back in the
-next one: no younger queue candidate that is not an engine message or
-budget work, no later replay, and no fill or visit taken in a spare frame,
-may read late while entry 0 reads early in the next frame, or use the row
-bank of entry 0. Once entry 0 is old the rule covers every operation but
-lapsed urgent work, so it goes in that frame or the next. Engine messages
-and the budget work keep their place while entry 0 is young, because they
-have no margin to give.
+next one: no younger queue candidate that is not a prompt message or budget
+work, no later replay, and no fill or visit, may read late while entry 0
+reads early in the next frame, or use the row bank of entry 0. A prompt
+message may, because its limit comes first, until entry 0 has waited
+``HARD_LIMIT`` cycles. Entry 0 without output credit cannot go, so then
+nothing waits for it (``head_live``).
 
 Entry 0 that is old leaves its first frame as old entry 0 to budget work
 that can go (``old_seen_reg`` tells the first frame from the later ones).
@@ -771,94 +783,99 @@ they do behind a backlog of one row bank. Entry 0 becomes old within
 15 - a cycles of age a, and from then on each entry goes within two frames
 of the one ahead of it, so an entry of age a at place p, behind an entry of
 age b at place j, is taken by the age a + max(0, 15 - b) + 1 + 2(p - j),
-plus the six frames of lapsed urgent work below. The slack holds when this
+plus six frames for the prompt messages below. The slack holds when this
 stays within 29 for every such pair with two frames more, and for an entry
 pushed in the next cycle. The pick registers the test from the ages of the
 cycle before, so the test takes each entry one cycle older than its age and
 the new entry one place further back than it can land.
 
 An engine message has one cycle of margin on its 14-cycle limit, which the
-pick may spend once but never twice. An engine message that C2 offers is
-protected, unless one was protected in the cycle before, so at most every
-other cycle protects one and back-to-back messages above the rated input
-cannot take every frame. Two rules keep the margin:
+pick may spend once but never twice. A prompt engine message that C2
+offers is protected, unless one was protected in the cycle before, so at
+most every other cycle protects one and back-to-back messages above the
+rated input cannot take every frame. Two rules keep the margin:
 
-* The engine reserve. While an engine message that can go would read in
-  F+1 (a protected arriving one, or a queued one with no older operation
-  it must follow), nothing but an engine message takes the lookup of F+1 in
-  frame F: no queue candidate that is not an engine message and reads late
-  (an old entry 0 excepted), and no copy, replay, fill or walk visit that
-  reads late. Copies and fills read no table, so they read late exactly
-  when the operation of frame F-1 is late. A backlog of one bank therefore
-  never pushes an engine message into the read cycle after its own.
+* The engine reserve. While the protected message would read in F+1,
+  nothing but a prompt engine message takes the lookup of F+1 in frame F:
+  no queue candidate that reads late (an entry 0 at its hard limit
+  excepted), and no copy, replay, fill or walk visit that reads late.
+  Copies and fills read no table, so they read late exactly when the
+  operation of frame F-1 is late. A backlog of one bank therefore never
+  pushes a prompt engine message into the read cycle after its own.
 * Due. A protected message that still loses its first frame lands last in
-  the queue with ``due_reg`` set, and in the next frame it goes ahead of the
-  copy, the replays, fills and walk visits. Like every queued message it
-  ignores the replay reserve (Replay queue).
+  the queue with ``due_reg`` set, and in the next frame it goes first. Like
+  every queued message it ignores the replay reserve (Replay queue).
+
+A prompt cold message has 11 cycles of margin. It goes ahead of the
+backlog, and once it has waited ``COLD_DUE`` cycles ahead of the budget
+work and an old entry 0, so it issues within its margin while prompt
+messages arrive no faster than the rated input.
 
 Engine messages of one bank two cycles apart can take every read of that
-bank, so these rules could hold a walk visit or a replay of that bank for
-as long as they last. They therefore lapse after holding internal work
-twice. A hold is a frame in which the work fits but the reserve keeps it
-off, or, for urgent fills and visits, a due message, an old entry 0 or
-budget work takes its frame or its read. The queued messages of the
-migrating instrument and its copy share one count (``copy_spent``), and the
-first replay has it again, because the count is cleared when a copy or a
-replay is taken. The later replays only
-lengthen the drain, so they have a count of their own (``drain_spent``)
-that lapses after ``DRAIN_LIMIT`` (8) holds in one migration. Urgent fills
-and visits have a third (``urgent_spent``), cleared when none of them
-waits. An engine message loses a second frame only to an old entry 0 or to
-work the guard has lapsed for.
+bank, so the reserve could hold the copy or a replay of that bank for as
+long as they last. It therefore lapses after holding that work twice. A
+hold is a frame in which the work fits but the reserve keeps it off. The
+queued messages of the migrating instrument and its copy share one count
+(``copy_spent``), and the first replay has it again, because the count is
+cleared when a copy or a replay is taken. The later replays only lengthen
+the drain, so they have a count of their own (``drain_spent``) that lapses
+after ``DRAIN_LIMIT`` (8) holds in one migration. A prompt engine message
+loses a second frame only to an entry 0 at its hard limit or to work the
+guard has lapsed for.
+
+Walk visits and fills are spare work. They take a frame only when nothing
+above can go, and never one in which they would hold back an operation in
+the next frame. A visit of the phase bank reads in F and one of the other
+bank in F+1. A visit that would read in F+1, or a fill that reads late
+behind a late read, is held back while a queue candidate, the next replay
+or the message in C1 would read early in F+1 (``next_read_wanted``), and a
+fill on a row bank while one of them would use that bank in F+1
+(``next_row_wanted``). ob_check gives the C1 instrument and bank
+(``chk_next_valid``, ``chk_next_inst``, ``chk_next_bank``) and whether it
+is bound to an engine and of a type that reads the table
+(``chk_next_hot``, given only while C0 is empty), and a C1 message that is
+not known to be on an engine counts as a row user. Spare work therefore
+never delays a message, and a run of messages that takes every read of one
+bank, as messages of that bank two cycles apart do, holds the walk of that
+bank for as long as it lasts. Nothing but the release of incarnations and
+the scans waits for the walk.
+
+A fill also waits while an operation of its instrument is in C1, on the C2
+output, in the issue queue or in the replay queue, because a fill in the
+frame before it would hold it back by one cycle under the instrument rule.
+At the rated input an instrument that takes every other message can leave
+its fills no spare frame at all, so a fill that has waited ``FILL_LIMIT``
+(64) cycles may take a frame from the queue candidates that can go, when
+every one of them can move to the next frame at no cost to the messages
+behind it (``cand_movable``): it is not the due message, it reads the table
+in F+1 anyway or not at all, and neither its instrument nor, for a row
+user, its row bank issued in frame F-2 (``prev_row_reg``), which would make
+it one of a run of two-frame spacing. The fill itself holds nothing back in
+F+1 under the spare rule, so every candidate it moves goes in F+1 or later
+only by the pick. A fill never passes its own instrument. It takes the
+epoch in force at C0, and since no operation of its instrument is then
+between C0 and issue, every record of the instrument ahead of it carries
+that epoch or an older one and every record behind it that epoch or a
+newer one.
 
 The bounds that follow from the order, with both output credit counters
 above zero:
 
-* Entry 0 that is old goes within two frames, and within six more when
-  lapsed urgent work comes first, because a fill and two visits each take
-  at most one frame and hold the next. Each of the up to seven entries
-  ahead of a message goes within two frames of the one before it and is at
-  least one cycle older, so every queued message is taken by the age of
-  15 + 1 + 7 + 6 = 29 cycles and is on the issue bus within 30 cycles of
-  leaving C2. Budget work that takes the second frame of an old entry 0 or
-  holds it back costs every entry two frames, and the slack test lets it
-  do so only while every entry stays within that age.
-* An urgent walk visit loses at most two frames to each of its two holds,
-  a frame that budget work takes counting as one of them, two to the
-  urgent fill and two to the visit of the other bank, and one more frame in
-  which it reads early behind a late read. That is nine frames, so a walk
-  request still waits at most ``OB_STARVE`` + 13 = 77 cycles.
-
-A fill also waits while an operation of its instrument is in C1, on the C2
-output, in the issue queue or in the replay queue. ob_check gives the C1
-instrument (``chk_next_valid``, ``chk_next_inst``) for this, because an
-operation in C1 can be offered in the next cycle, and a fill in the frame
-before it would hold it back by one cycle under the instrument rule. A fill
-that has waited 64 cycles therefore still never passes its own instrument,
-only operations of others. The fill takes the epoch in force at C0, and
-since no operation of its instrument is then between C0 and issue, every
-record of the instrument ahead of it carries that epoch or an older one and
-every record behind it that epoch or a newer one. A visit of the phase bank
-reads in F and one of the other bank in F+1. A visit that would read in F+1
-is held back while a waiting table operation wants the lookup of F+1,
-because that operation would slip a frame and the slips of one busy
-instrument add up. Each bank has its own wait counter, which clears when its
-visit is taken.
-
-A spare visit or fill is held back in the same way while the engine message
-in C1 will read early in F+1. It reaches C2 in the next cycle, and a late
-read taken in frame F would cost it its first frame and, with its read a
-whole bank phase later, the read of the next message of its bank as well.
-ob_check gives the bank of the C1 message and whether it is bound to an
-engine and of a type that reads the table (``chk_next_hot``,
-``chk_next_bank``), from the binding of the C1 cycle and with the C1 rejects
-left out, so a wrong guess only delays spare work. It gives these only while
-C0 is empty, as at the rated input, because behind a FIFO backlog no latency
-limit applies and held visits would only turn urgent sooner. The copy,
-replays, urgent fills and visits and queue candidates are not held for it,
-because their guards would then lapse more often and a run of engine
-messages would keep cold messages of its bank past the cold limit. The one
-cycle they can cost the C1 message is within its margin.
+* Entry 0 that is old goes within two frames of its last yield to prompt
+  messages, which take at most six of its frames before it reaches its
+  hard limit. Each of the up to seven entries ahead of a message goes
+  within two frames of the one before it and is at least one cycle older,
+  so every queued message is taken by the age of 15 + 1 + 7 + 6 = 29
+  cycles and is on the issue bus within 30 cycles of leaving C2. Budget
+  work that takes the second frame of an old entry 0 or holds it back
+  costs every entry two frames, and the slack test lets it do so only
+  while every entry stays within that age. The six frames for prompt
+  messages are not derived for every input: prompt messages that take
+  every frame or every read that entry 0 can use keep it until its hard
+  limit, and from then on it goes ahead of them (Known issues).
+* A prompt engine message is on the issue bus within two cycles of C2,
+  unless an entry 0 at its hard limit or work the guard has lapsed for
+  takes its second frame.
 
 A copy waits until no operation of its instrument is queued, arriving from
 C2 unparked, on the issue bus or in F+1 to F+7, until no other copy is in
@@ -898,13 +915,12 @@ issues at most every other frame, so without the hold an instrument that
 takes every message would refill the queue as fast as its replays leave it.
 The hold lasts two cycles per queued operation, because the frame after a
 replay is kept for the next one (``replay_reserve``). In that frame no walk
-visit is taken unless it is urgent, and no operation whose table read would
-land in the next frame while the replay reads in it, nor one on the
-replay's row bank. The exception is a queued message, which is of another
-instrument and has already lost a frame, so it goes and the next replay
-slips a frame. A replay also slips behind the rules for engine messages and
-for entry 0 in Issue frames, and behind urgent fills and visits, which go
-ahead of it. A full queue drains in 32 cycles while output credits last and
+visit is taken, and no operation whose table read would land in the next
+frame while the replay reads in it, nor one on the replay's row bank. The
+exception is a queued message, which is of another instrument and has
+already lost a frame, so it goes and the next replay slips a frame. A
+replay also slips behind the rules for prompt messages and for entry 0 in
+Issue frames. A full queue drains in 32 cycles while output credits last and
 no other instrument's message issues. With a full queue the check stage
 holds the stream behind the next message of i, so only the eight
 issue-queue entries can cost the drain a frame each, or two when a replay
@@ -1507,7 +1523,7 @@ length, ob_migr keeps a 16-bit age for every engine (its unbind) and every
 hot slot (its bind). An age is 1 in the cycle after a change of the list or
 ``hot_apply``, goes on counting while its move is owed and is cleared
 otherwise. Ages stop at 65,535, and moves owed that long count as equal,
-which is far past the 2,452 cycles within which the specification ends
+which is far past the 4,096 cycles within which the specification ends
 every move. A move stays owed while a migration of the same instrument in the
 other direction runs. A change that puts a listed instrument in another slot
 carries its age across from the old slot, which takes an 8-by-8 compare of

@@ -937,13 +937,17 @@ is stated in the test list.
        message of the run is two cycles later. In a probe run outside the
        project's tests, 20,000 such MODIFYs had records of up to 1,088
        cycles on either path, and ``s_msg_tready`` was low in about 1,820
-       cycles.
+       cycles. A scan open during such a run does the same.
      - serious (rate and latency for that input)
-     - Not mended. The run leaves the bank no read for the walk, and
-       holding the walk off would keep the CLEAR from retiring. The
-       specification states the case (Latency and rate), and it is listed
-       in Known issues.
-     - None in the project
+     - Walk visits and scan reads take only issue frames that no message,
+       replay or copy can use, and never the read or row bank that a
+       waiting operation or the message in C1 needs in the next frame. A
+       run that takes every read of a bank holds the walk of that bank,
+       which only delays the release of incarnations (which a CLEAR may
+       already wait for) and the scan, so the walk wait and the scan bound
+       are no longer bounds in cycles (Rebuild).
+     - ``bank_run_clear``, ``bank_run_clear_hot``, ``bank_run_rescan``,
+       ``a_walk_idle`` of ob_hzd_chk
    * - R76
      - The full-size link missed the clock by 14.2 ps (TNS -898.7 ps) on
        the path from ``c2_inst_reg`` of ob_check through its compare with
@@ -958,6 +962,47 @@ is stated in the test list.
        the compare one cycle old never reaches an operation that takes its
        path from the table.
      - ``a_chk_path`` of ob_ingress_chk in every test, ``make synth``
+   * - R77
+     - An APPLY with ``m_depth`` stalled: entry 0 of the issue queue is a
+       message that has waited 31 cycles for output credit, which the
+       stalled stream never returns, and the copy of both migrations waits
+       behind the rule that no work holds an old entry 0 back. BUSY stays
+       high past 200 cycles. The same rule held the moving instrument's
+       messages, the replays, the urgent work and the engine reserve for
+       an entry that cannot go.
+     - serious (the APPLY bound)
+     - Entry 0 and every waiting message count only while both output
+       credit counters are above zero, so without credit no work waits for
+       them, and the engine reserve is kept only for a message that can go.
+     - ``apply_depth_stall`` (two seeds), ``a_apply_bound`` of ob_migr_chk
+   * - R78
+     - Target (b) outside the migration classes, at the rated input with
+       the outputs ready: a cold message of an instrument that never moves,
+       taken after the FIFO read empty behind a migration, waited past 24
+       cycles behind the backlog of the moving instrument, whose older
+       engine messages went first as engine messages and whose old entry 0
+       kept the frames that would have held it back. Engine messages of an
+       instrument that never moves took 15 to 23 cycles behind the same
+       backlog, behind urgent fills and walk visits after their guard had
+       lapsed, and behind queued messages that had waited 15 cycles. The
+       specification had been widened to allow these cases.
+     - serious (target (b))
+     - A message offered by C2 for the first time with C1 empty is prompt
+       and keeps its margin. The engine protection, the due frame and the
+       engine reserve apply to prompt engine messages only, and prompt cold
+       messages go ahead of the backlog, ahead of the budget work once they
+       have waited 8 cycles, and may hold an old entry 0 back. An entry 0
+       goes ahead of prompt messages only from 25 cycles, for the bound of
+       30 cycles from C2. Walk visits are spare work, and a fill that has
+       waited 64 cycles moves only messages that lose nothing by it. The
+       widened paragraphs of Latency and rate are gone. A prompt message
+       can still miss its limit behind an entry 0 at its hard limit, behind
+       the copy or a replay after its guard has lapsed, and behind budget
+       work and prompt messages that take every frame it can use (Known
+       issues).
+     - ``pick_share_80`` and ``pick_share_80_hot`` (ci and four regress
+       seeds each), ``migr_share_80`` seed 2, ``migr_target``,
+       ``a_engine_wait`` of ob_hzd_chk
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions
@@ -966,8 +1011,8 @@ that it owes, the copy comes within 24 cycles of the start, BAD_TYPE and
 SEQ_STALE messages that name i are held, a change of stale state checked
 during a migration acts on the held messages in stream order, lengths count
 from the cycle the marker leaves C0, moves owed from earlier markers go
-first, and the scan bound leaves out the cycles in which a migration holds
-the fills of its instrument. R42 and R49 broke the check-stage hold only,
+first, and a fill that a migration holds counts its wait again from the
+marked point. R42 and R49 broke the check-stage hold only,
 and the bounds now rest on the lost issue cycles (R55).
 
 Two more questions of that review are now settled by the start rule of R40

@@ -413,11 +413,14 @@ Fills use the issue slots that messages leave, and a fill never goes ahead
 of a message of its own instrument. A fill waits while a message of its
 instrument has passed the first check stage (C0) and not yet issued, and in
 the slot right after one of them issues, so no message of its instrument is
-held back by a fill. A fill that has waited 64 cycles takes the next slot
-it may use ahead of waiting messages of other instruments, which can hold
-one of them back by one cycle. It never holds back for a second cycle a
-message on a hot engine, except where the block has already held urgent
-fills and walk visits back twice for such messages (Latency and rate).
+held back by a fill. A fill also waits while it would take the order-table
+read or the row bank that a waiting operation or the message in C1 needs
+in the next slot. A fill that has waited 64 cycles may take a slot that
+waiting messages of other instruments could use, when every one of them
+can issue in the next slot with its table read where it was, none is an
+engine message that has lost a slot already, and none is two slots behind
+an operation of its own instrument or row bank. Each of them is then held
+back by one cycle, and no message behind them (Latency and rate).
 
 .. list-table::
    :header-rows: 1
@@ -445,24 +448,19 @@ fills and walk visits back twice for such messages (Latency and rate).
    * - book reset
      - Every request and refill is dropped.
 
-One scan, from its probe to its last fill, takes at most
-(2 x 8,192 + 16 + 66) x 149 = 2,453,434 cycles at full size, because every
-bucket visit of the two banks, every CAM row, every fill and the probe waits
-at most 77 cycles to issue (the 64-cycle starvation limit and 13 frames
-that messages, copies and the other urgent work can take) and one drain of
-the collect queue. A
-request is served within one such bound for each side waiting ahead of it
-and one more. At the full message rate a scan reads about one bucket every
-2.5 cycles, so its lap takes about 41,000 cycles.
+One scan, from its probe to its last fill, issues 2 x 8,192 bucket visits
+and 16 CAM rows at full size, up to 66 fills and the probe. The visits and
+CAM rows take only slots that messages, replays and copies leave (Latency
+and rate), so a scan has no bound in cycles. A visit of one order-table
+bank waits while messages take every read of that bank, as messages of
+that bank two cycles apart do, and the scan waits with it. With the input
+at the full rate and order IDs spread over both banks, a scan reads about
+one bucket every 2.5 cycles, so its lap takes about 41,000 cycles. Requests
+are served one scan at a time in the order above.
 
-The bound assumes that every fill of the side finds a slot in which its own
-instrument lets it go (above) by the time it has waited 64 cycles. A fill
-never goes ahead of a message of its own instrument, so an instrument that
-takes every message at the full rate, or whose messages wait in a backlog,
-gives its fills no such slot and gets no refill until its stream pauses.
-The bound then holds with the cycles in which a message of the instrument
-was between C0 and issue left out, so it is met once the stream pauses for
-as long as the remaining fills need.
+A fill never goes ahead of a message of its own instrument, so an
+instrument that takes every message at the full rate, or whose messages
+wait in a backlog, gets no refill until its stream pauses.
 
 Integrity faults
 ~~~~~~~~~~~~~~~~
@@ -640,9 +638,10 @@ back.
   (or up to the marked point, when no message of i is held), the issue stage
   holds output credit, and no message of i issues in it or in the cycle
   before. The copy and a fill are not messages.
-* Every migration reaches its marked point within 102 cycles of its start,
-  and within 4,096 cycles of the marker or APPLY from which its move is
-  owed. Its length counts from the cycle after that marker or APPLY acts
+* Every migration reaches its marked point within 96 cycles of its start,
+  later only by the frames that messages which go ahead of the later
+  replays take (below), and within 4,096 cycles of the marker or APPLY
+  from which its move is owed. Its length counts from the cycle after that marker or APPLY acts
   to its marked point, both counted (MIGR_WORST bits 15:0 give the
   longest).
 * Every message reaches the output queues within 40 cycles of leaving the
@@ -655,8 +654,10 @@ The copy waits for the messages of i that left C2 by the start. They are
 at most the eight entries of the issue queue. Until the copy they go ahead
 of every other queued message, whatever backlog of other instruments
 surrounds them, and after them the copy and then the first replay go ahead
-of every queued message, the later replays, and fills and walk visits
-whose guard has not lapsed. A queued message that has waited 15 cycles
+of the later replays, fills, walk visits and every queued message but a
+due engine message, a prompt cold message that has waited 8 cycles and a
+queued message that has waited 25 cycles (Latency and rate). A queued
+message that has waited 15 cycles
 leaves its first frame to this work, and its later frames too while every
 queued message could still wait two frames more within the bound of 40
 cycles above. The messages of i therefore issue two cycles apart from the cycle
@@ -666,25 +667,23 @@ i loses no cycle. From the last of them the copy waits nine cycles and the
 first replay nine more, so i loses 16 cycles there. It loses more only in
 these cases:
 
-* a fill or walk visit whose guard has lapsed goes first (Latency and
-  rate), at most one fill and two visits in a migration, each taking a
-  frame and holding the next, so 6 cycles in all;
 * an engine message keeps its read from this work until the guard has
   held the messages of i and the copy back twice, and the first replay
   twice, each hold costing two frames, so 8 cycles in all;
-* a due engine message goes first, and its late read can hold the next
-  frame, two cycles each time;
+* a due engine message, a prompt cold message that has waited 8 cycles or
+  a queued message that has waited 25 cycles goes first, and its late read
+  or its row bank can hold the next frame, two cycles each time;
 * the operation of the frame before holds a message of i, the copy or the
   first replay back by its late read or its row bank, one cycle each time;
 * a queued message that has waited 15 cycles keeps its second frame, or
   is not held back, while some queued message could not wait two frames
   more.
 
-The first two cases cost at most 14 cycles, so with them alone a migration
-costs i at most 30 cycles. The last three are not bounded by the issue
-pick. A due message and a hold by the frame before can each arise once for
-every message of i in the issue queue at the start and once for the copy
-and the first replay, and a message that has waited 15 cycles can keep its
+The first case costs at most 8 cycles, so with it alone a migration costs i
+at most 24 cycles. The last three are not bounded by the issue pick. A
+message that goes first and a hold by the frame before can each arise once
+for every message of i in the issue queue at the start and once for the
+copy and the first replay, and a message that has waited 15 cycles can keep its
 frames for as long as such messages follow each other on the row bank or
 in the read phase of that work. A backlog of i at the marker
 adds none of these cycles. It only adds messages that wait in the replay
@@ -694,10 +693,11 @@ The copy is written eight cycles after it is taken. The replay queue holds
 at most 16 messages, and the drain hold takes two cycles for each, so the
 marked point comes within 24 + 8 + 32 = 64 cycles of the start, with any
 backlog, and later by the frames the drain slips. It slips by two frames
-for each of the eight issue-queue entries, for each of the eight holds of
-the later replays before their guard lapses (Latency and rate) and for each
-urgent fill or walk visit, 38 frames in all, so the marked point comes
-within 102 cycles of the start. Without a backlog at most 16 messages of i
+for each of the eight issue-queue entries and for each of the eight holds
+of the later replays before their guard lapses (Latency and rate), 32
+frames in all, so the marked point comes within 96 cycles of the start,
+and later by two frames for each message that goes first during the drain
+as above. Without a backlog at most 16 messages of i
 reach C2 in the 32 cycles before the copy write, so the queue does not fill. A backlog reaches
 C2 at one message per cycle and can fill the queue before the copy write.
 C2 then waits on the full queue and the drain hold follows, so the check
@@ -709,8 +709,9 @@ At most 16 moves can be owed at once, one unbind per engine and one bind
 per hot request. A move therefore waits behind at most the 15 others owed
 when its marker acts and, by the last rule of the order, one later unbind
 for each of the at most 8 binds among them and itself. It ends within
-4 + 24 x 102 = 2,452 cycles of its marker, apart from the cycles a start
-waits for C2 (step 1).
+4 + 24 x 96 = 2,308 cycles of its marker, apart from the cycles a start
+waits for C2 (step 1) and the frames of the messages that go first during
+the drains.
 
 A message that is never held back follows the latency limits as usual.
 MIGR_STATUS.BUSY is 1 while the binding differs from the active hot
@@ -756,11 +757,8 @@ The special cases have these outcomes:
 * A side of i with a refill open keeps it. The scan goes on across the
   copy, the boundary price P travels with the side state, and the fills
   issue after the marked point on the new path (Rebuild above). No fill of
-  i issues from the start to the marked point, and the scan bound of
-  Rebuild leaves those cycles out. Each migration of i during a scan adds
-  at most its own length from the start and one more starvation limit of
-  64 cycles to that bound, because a fill held by it waits the limit again
-  after the marked point.
+  i issues from the start to the marked point, and a fill held by the
+  migration counts its 64 cycles again from the marked point.
 * A marker that changes the hot request of i again during its migration
   does not stop it. When it ends, the binding is compared with the
   requests again, and i migrates back as a migration of its own, whose
@@ -1586,8 +1584,7 @@ when every message is for one instrument. ``s_msg_tready`` falls only when
 the FIFO is close to full, which does not happen at one message every two
 cycles with the outputs ready, except by the migration backlog of an
 instrument that takes every message, or most of them while migrations follow
-each other closely (Migration), and by a run of messages on one order-table
-bank while the table walk needs that bank (below). A CLEAR or SNAP_BEGIN
+each other closely (Migration). A CLEAR or SNAP_BEGIN
 never waits for other instruments, however many have been cleared. It waits
 only when seven earlier CLEARs and SNAP_BEGINs of its own instrument are
 still held by the table walk (above), because the instrument then has no
@@ -1601,7 +1598,10 @@ for one instrument, whose messages issue at most one every two cycles.
 From the handshake of a message to ``m_bbo_tvalid`` of its record, with the
 outputs ready and the input at no more than the rated rate, the latency is at
 most 24 cycles on the cold path and at most 14 cycles for an instrument
-bound to a hot engine, apart from the cases below. With nothing ahead of
+bound to a hot engine. The messages that a migration holds back, and those
+behind them (Migration), and the messages behind a CLEAR or SNAP_BEGIN
+that waits for its incarnations (above) are not bound by these limits. With
+nothing ahead of
 it, a record is presented 13 cycles after the handshake on either path, on
 both ``m_depth`` and ``m_bbo``, and the issue stage delays a hot message by
 one cycle at most, whatever waits in the issue queue.
@@ -1614,30 +1614,28 @@ leaves, C0 can stay busy, and the command then waits at most 16 cycles and
 holds the message in C0 for one cycle. Either way the command ends within
 the 100 cycles of BUSY.
 
-The issue stage holds other work back for engine messages, and that work
-goes ahead of them once it has waited its limit: a fill or walk visit that
-has waited 64 cycles after two such holds, the queued messages of a
-migrating instrument and its copy after two holds, the first replay after
-two holds, and the later replays after eight holds in one migration. A
-message that has waited 15 cycles in the issue queue goes ahead of every
-other, apart from the frames it leaves to a migrating instrument
-(Migration). A hot message whose issue frame or table read one of
-these operations takes is delayed by two cycles, and so can be the hot
-messages of its order-table bank that follow it two cycles apart, so their
-records can take 15 cycles or more.
+Internal work gives way to messages. A walk visit (the table walk and the
+reads of a scan) takes only an issue cycle that no message, replay or copy
+can use, and never one in which it would take the order-table read or the
+row bank that a waiting message, the next replay or the message behind in
+the check stage needs in the next cycle. A fill takes such cycles too, and
+one that has waited 64 cycles may also take a cycle that messages of other
+instruments could use, when each of them can then issue in the next cycle
+with its read in the same cycle as before and none is two cycles behind a
+message of its own instrument or row bank (Rebuild). That costs such a
+message one cycle and no message behind it any. Messages that read one
+order-table bank and arrive two cycles apart take every read of that bank,
+so the walk of that bank waits for as long as they do, however long that
+is, and only the release of incarnations and the scans wait with it.
 
-Messages that read one order-table bank and arrive two cycles apart take
-every read of that bank. Other work that needs a read of that bank, and any
-other message of that bank, then wait until the run leaves a read free or
-until their limit, when they take one of the run's reads, so their records
-can take more than 14 cycles on an engine and more than 24 on the cold path.
-Each read so taken delays the message of the run that wanted it and every
-later one by up to two cycles more, on either path, until the run leaves a
-read of that bank free. A run of one instrument whose every message reads
-one bucket (repeated MODIFYs of one order, for example) therefore falls
-behind by two cycles for each walk visit of that bank while the walk retires
-a CLEAR or SNAP_BEGIN or a rescan runs, about one every 70 cycles, so its
-latency grows for as long as it lasts and the FIFO can fill.
+The issue stage counts the cycles each message has lost since it was
+written into the FIFO, in the FIFO, the check stages and the issue queue. A
+message that has lost no more than its margin (none for an engine, 11
+cycles for the cold path) is served within its limit ahead of messages that
+have lost more, which come out of a backlog and are served by age. One of
+those goes ahead of the prompt messages only once it has waited 25 cycles
+in the issue queue, so that it still issues within 30 cycles of leaving the
+check stage (Migration).
 
 Records of both paths enter one queue per stream in the order their
 operations issued, at most one per cycle, so a record never waits behind a

@@ -268,7 +268,12 @@ Left out: CLEAR and the order table contents, credits and the walk, EPOCH
 issue, other engines, and B in the every-message runs, so a backlog there
 is one of A alone and every cycle without a message of A counts against
 the cost. The age rule for an old first entry and the slack test that lets
-the budget work pass it are left out with it. The cold
+the budget work pass it are left out with it, and so are the cycles a
+message has lost before the issue stage. Every message of B in the model
+is prompt, which the ``first`` entry of B stands for, so the hard limit of
+an old entry, the rule that puts a prompt cold message near its limit
+ahead of the budget work and the fill that may move queued messages after
+64 cycles are not modelled. The cold
 path's own row forwarding between messages is taken as exact, because that
 part is built and tested already, and only the copies' part in it is
 modelled.

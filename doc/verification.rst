@@ -219,7 +219,8 @@ unit, and the book checkers hold the invariants of the requirements:
    * - ob_rebuild_chk, ob_rescan_chk, ob_collect_chk, ob_refill_chk
      - purge ranges, walk laps, scan boundary, collect once, fill contents
    * - ob_flow_chk, ob_hzd_chk
-     - frame rules, bank phases, instrument spacing, credits
+     - frame rules, bank phases, instrument spacing, credits, the two
+       frames of a prompt engine message, walk visits in idle frames
    * - ob_ingress_chk, ob_idir_chk, ob_otab_chk, ob_cold_chk
      - sequence check, FIFO, epoch flip, table forwarding, row forwarding
    * - ob_pub_chk, ob_outq_chk

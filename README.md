@@ -120,22 +120,25 @@ Latency is counted from the last beat of a message on `s_msg` to
 | (a) 200,000 messages uniform over 2,048 instruments, one every two cycles | no backpressure | `s_msg_tready` low in 0 cycles, FIFO high mark 0 | `make test` (`rate_uniform_latency`) |
 | (a) the same with 60% on one instrument bound to an engine | no backpressure | `s_msg_tready` low in 0 cycles, FIFO high mark 0 | `make test` (`rate_hot_latency`) |
 | (a) one instrument taking every message, cold and on an engine | no backpressure | `s_msg_tready` low in 0 cycles | `make test` (`one_inst_rate`, `one_inst_rate_hot`) |
-| (b) hot latency, the 60% of `rate_hot_latency` on the engine | at most 14 cycles | mean 13.17, worst 14 (10,205 records) | `make test` (`rate_hot_latency`) |
-| (b) cold latency, uniform traffic | at most 24 cycles | mean 13.53, worst 14 (42,296 records) | `make test` (`rate_uniform_latency`) |
-| (b) hot and cold latency with refills kept open | at most 14 and 24 cycles | hot worst 14 (10,161 records), cold worst 15 | `make test` (`rate_rescan_latency`) |
-| (b) hot and cold issues in alternate cycles from a backlog, with refills open | at most 14 and 24 cycles | hot worst 14 (12,245 records), cold worst 14, 36 FILL records | `make test` (`hot_cold_interleave`) |
+| (b) hot latency, the 60% of `rate_hot_latency` on the engine | at most 14 cycles | mean 13.00, worst 13 (10,205 records) | `make test` (`rate_hot_latency`) |
+| (b) cold latency, uniform traffic | at most 24 cycles | mean 13.00, worst 13 (42,296 records) | `make test` (`rate_uniform_latency`) |
+| (b) hot and cold latency with refills kept open | at most 14 and 24 cycles | hot worst 13 (10,362 records), cold worst 14 (25,154 records) | `make test` (`rate_rescan_latency`) |
+| (b) hot and cold issues in alternate cycles from a backlog, with refills open | at most 14 and 24 cycles | hot worst 13 (12,312 records), cold worst 14, 36 FILL records | `make test` (`hot_cold_interleave`) |
 | (b) either path with nothing ahead | at most 14 and 24 cycles | 13 and 13 | `make test` (`latency_hot`, `latency_cold`) |
 | (b) during migrations, records outside the holds | at most 14 and 24 cycles | hot worst 14 (710 records), cold worst 18 at 100 migrations in each mix; `migr_rated_mix` hot worst 14 (1,233 records), cold worst 17; at 300 migrations outside CI (`+MIGRATIONS=300,+MAX_CYCLES=5000000`) hot worst 14 (1,946 records) and cold worst 26, one record (missed, Known issues) | `make test` (`migr_target`, `migr_rated_mix`) |
-| (c) at CI length, uniform and 60% hot | each migration within 4,096 cycles, input stall at most 32, no mismatch | 200 migrations at 69 markers, worst duration 77 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained | `make test` (`migr_target`) |
+| (b) 80% of the messages on one of eight instruments, which moves at every marker, markers 0 to 300 cycles apart, records of the other seven taken after each marker's quiet point (marker acted, MIGR_STATUS idle, FIFO_LEVEL 0) | at most 14 and 24 cycles | cold worst 24 (290 records) in `pick_share_80`; engine worst 14 (24 records) and cold worst 22 (158 records) in `pick_share_80_hot`, instrument 1 on an engine | `make test` (`pick_share_80`, `pick_share_80_hot`) |
+| (a), (b) 24,000 MODIFYs of one order every two cycles, one order-table bank, behind a CLEAR of another instrument or with its refill scan open | no backpressure, at most 14 and 24 cycles | `s_msg_tready` low in 0 cycles, worst 13 on either path, walk or scan open in 715 of 715 and 716 of 718 status reads | `make test` (`bank_run_clear`, `bank_run_clear_hot`, `bank_run_rescan`) |
+| APPLY of two binds with `m_depth_tready` low and the input FIFO full | DIR_STATUS.BUSY low within 200 cycles | low 26 and 28 cycles after the command, both migrations ended | `make test` (`apply_depth_stall`) |
+| (c) at CI length, uniform and 60% hot | each migration within 4,096 cycles, input stall at most 32, no mismatch | 201 migrations at 70 markers, worst duration 71 cycles, budget 26, `s_msg_tready` low in 0 cycles, every window drained | `make test` (`migr_target`) |
 | (c) at full length, 1,000 migrations in each mix | the same | 1,004 migrations at 350 markers uniform and 1,000 at 356 markers in the 60% mix, worst duration 90 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained, hot worst 14 (7,154 records) and cold worst 23 outside the holds (commit 61c8486) | `make test-migr` |
 | migration of an instrument taking 100% of the messages, markers back to back | input stall at most 32 cycles per migration | at most 15 cycles of input stall per migration (448 cycles of low `s_msg_tready` over 102), budget 16, length 66, FIFO full from the 73rd | `make test` (`migr_share_100`) |
-| the same at 90%, 80% and 60% | the same | input stall 0, budget 19, 20 and 18, length 68, 66 and 46 | `make test` (`migr_share_90`, `_80`, `_60`) |
-| 16 instruments with CLEARs and snapshots at the rated input, one to three hot requests flipped per marker | the same | 777 migrations at 380 markers, `s_msg_tready` low in 0 cycles, budget at most 20, length at most 68 | `make test` (`migr_rated_mix`) |
-| markers behind the FIFO backlog of a CLEAR or SNAP_BEGIN waiting for its incarnations, rated input, outputs ready | budget at most 32, input stall at most 32 apart from the waits | budget at most 28 (cold) and 24 (hot), length at most 89, 32 migrations started with a backlog, every low `s_msg_tready` cycle in a CLEAR wait | `make test` (`migr_snap_backlog`, `migr_snap_backlog_hot`) |
-| a marker behind a backlog of the moving instrument in the issue queue and check stages | the same | input stall 0, budget 19, length 66 | `make test` (`migr_queue_backlog`) |
+| the same at 90%, 80% and 60% | the same | input stall 0, budget 20, 20 and 17, length 68, 67 and 42 | `make test` (`migr_share_90`, `_80`, `_60`) |
+| 16 instruments with CLEARs and snapshots at the rated input, one to three hot requests flipped per marker | the same | 777 migrations at 380 markers, `s_msg_tready` low in 0 cycles, budget at most 20, length at most 51 | `make test` (`migr_rated_mix`) |
+| markers behind the FIFO backlog of a CLEAR or SNAP_BEGIN waiting for its incarnations, rated input, outputs ready | budget at most 32, input stall at most 32 apart from the waits | budget at most 22 (cold) and 22 (hot), length at most 87, 29 migrations started with a backlog, every low `s_msg_tready` cycle in a CLEAR wait | `make test` (`migr_snap_backlog`, `migr_snap_backlog_hot`) |
+| a marker behind a backlog of the moving instrument in the issue queue and check stages | the same | input stall 0, budget 24, length 67 | `make test` (`migr_queue_backlog`) |
 | (d) 65,536 live orders with IDs built to collide under the hash with its key at zero, random key | within Theorem 1's bound, 2.48 CAM entries expected at h = 4, d = 16 | mean CAM occupancy 0.000 over 977 polls, CAM_HWM 0, no TABLE_FULL | `make test` (`cam_theorem`) |
 | (d) the same IDs with the key at zero | must overflow | CAM_HWM 256, 10,330 TABLE_FULL | `make test` (`cam_theorem_zero`) |
-| rescan lap at the `rate_rescan_latency` traffic | at most 2,453,434 cycles | 5 scans, mean 69,424, worst 70,361 cycles | `make test` (`rate_rescan_latency`) |
+| rescan lap at the `rate_rescan_latency` traffic | the rebuild runs in spare cycles, every scan ends | 3 scans timed, mean 100,294, worst 102,514 cycles, hot worst 13 and cold worst 14 meanwhile | `make test` (`rate_rescan_latency`) |
 | gap, then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles | `make test` (`purge_burst`) |
 | line and branch coverage of `rtl/`, every unit | at least 90% | 593 of 595 lines (99.7%), 1,039 of 1,050 branches (99.0%), every unit at 92.9% or more, 59 of 59 cover points (`pick_share_80`, listed known, failed in that run and wrote no data) | `make ci` (`make coverage`) |
 | proofs at the formal size | every proof decided | 16 of 16 pass, the longest `hot_level` with 40 s of CPU | `make formal` |
@@ -160,12 +163,13 @@ found by a run or by reasoning, with its reason.
 
 - The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed. Its worst path (+123.0 ps, 46 levels) runs from `cam_rd_row` of ob_rescan through the CAM read of ob_otab to the collect queue, the worst through the issue pick (+169.4 ps, 39 levels) from `park_inst` of ob_migr through the park compare of ob_check and the pick of ob_hzd to the enable registers of the bucket macros of ob_otab, and the OpenSTA link needs 12.9 GB.
 - `make pnr` is not complete. Nine of the eleven units are laid out clean at both corners (Implementation notes, Layout results), and two are not. The reduced ob_hzd misses setup at WC by 26.4 ps after global routing, on 84 paths from the path field of its input `chk_op` through the engine tests of the issue pick and the 240-bit operation mux to its output `iss_next_op`. These paths have no register inside the unit and carry both port delays, and an engine flag of the C2 operation registered in ob_check would take the decode of the path field off them. A second run at a placement density of 0.80 had -44.7 ps. The reduced ob_otab stops in hold repair after global routing (-387.6 ps at a data input of a bucket macro), because its clock tree reaches the bucket macros 587 ps and the flops that write them up to 954 ps after the edge at WC, and a run at 50% utilization did not pass global routing. With its clock sinks clustered at 20 um, as in ob_pub, 1,270 endpoints still missed hold after global routing, the worst by 297.4 ps, and that run was stopped in the hold repair. The detailed router of the reduced ob_cold peaks at 18.7 GB, so that step needs the 24 GB machine to itself.
-- Target (b) is met by the engine records outside the migration classes in this revision's runs (the ci tier, and `migr_target` at 300 migrations, `+MIGRATIONS=300,+MAX_CYCLES=5000000`, outside CI), but not for every input at the rated rate. Work that the issue pick has held back to its limit (an urgent fill or walk visit, the copy or a replay after its holds) or a message that has waited 15 cycles can take the frame or the read of a hot message, and messages of one order-table bank two cycles apart leave other messages of that bank no read, so hot records of 15 cycles or more and cold records over 24 remain possible (Latency and rate, design review R74). The 300-migration run has one cold record of 26 cycles of that kind, and `pick_share_80` seed 1 (ci tier, listed known) one of 25, a message of instrument 7 behind engine messages of instrument 0 on its bank that the backlog of a drain hold left two cycles apart. `make test-migr` (1,000 migrations in each mix) passes, with hot worst 14 and cold worst 23.
-- The budget of 32 issue cycles per migration is not derived for every input that the Migration section covers. The issue pick now serves the queued messages of the moving instrument, its copy and its first replay ahead of other queued work, which bounds what lapsed urgent work and the engine guard cost the moving instrument (14 cycles over the 16 of the copy and its hold), but not what due engine messages, the operation of the frame before, and queued messages that have waited 15 cycles while the queue has no slack for them can cost (Migration, design review R73). `migr_snap_backlog` and `migr_snap_backlog_hot`, which send their markers behind the FIFO backlog of a CLEAR or SNAP_BEGIN waiting for its incarnations, saw budgets of 34 and 33 before that rule and at most 28 and 24 with it, and probe runs outside the project's tests saw at most 30.
-- `pick_share_80` seed 1 (ci tier, listed known) has one cold record of instrument 7, which never moves, at 25 cycles, behind engine messages of instrument 0 on its order-table bank that the backlog of a drain hold left two cycles apart (Latency and rate). Seed 101 (regress tier, listed known) has 17 cold records of instruments that never move at 25 to 28 cycles, taken 3 to 27 cycles after `FIFO_LEVEL` read empty, and `migr_share_80` seed 2 (regress tier, listed known) one engine record of the moving instrument 6 at 15 cycles, a few cycles after `FIFO_LEVEL` read empty behind its migration, while the backlog of its drain hold may still be in the check stages and the issue queue. The specification does not say whether such records are held behind the hold.
-- A run of one instrument whose every message reads one bucket at the rated input, while the walk retires a CLEAR or SNAP_BEGIN or a rescan runs, loses one read of its bank to each walk visit of that bank and falls behind without bound (Latency and rate, design review R75). In a probe run outside the project's tests (20,000 MODIFYs of one order every two cycles behind one CLEAR of another instrument), records reached 1,088 cycles on either path and `s_msg_tready` was low in about 1,820 cycles, on this revision and on commit e4b156f. No test of the project sends such a run.
-- The bounds of the issue pick (30 cycles from C2 to the issue bus, a walk visit within 77 cycles, the rescan step of 149 cycles and the marked point within 102 cycles of the start) are derived by reasoning and not proved, the 24-cycle copy bound was not derived again after the pick changed, and the marked-point bound is not checked at the top level, because the start of a migration cannot be seen at the ports. The migration pipe model leaves out the rule for an entry that has waited 15 cycles, the lapses of the guard, the protection of engine messages in a queue that is not empty and the rule that keeps spare walk visits and fills off the lookup of an engine message in C1, and it models no directory command.
-- ob_hzd and ob_cold hold 742 and 758 lines of logic, past the split at about 600 lines that the house style sets. The checkers reach into both by hierarchical names (ob_hzd_chk, ob_move_chk, ob_copy_chk), so a split was left until their bindings can change with it.
+- Target (b) is met by every record outside the migration classes in this revision's runs, but it is not derived for every input at the rated rate. The issue pick serves prompt messages first, and a prompt message can still lose more than its margin behind a queued message that has waited 25 cycles, behind the copy or a replay after the engine guard has held it twice, and behind budget work, other prompt messages and entry 0 that between them take every frame or every read it can use (Issue frames, design review R78).
+- The budget of 32 issue cycles per migration is not derived for every input that the Migration section covers. The issue pick serves the queued messages of the moving instrument, its copy and its first replay ahead of other queued work, which bounds what the engine guard costs the moving instrument (8 cycles over the 16 of the copy and its hold), but not what due engine messages, prompt cold messages near their limit, queued messages at their hard limit, the operation of the frame before, and queued messages that have waited 15 cycles while the queue has no slack for them can cost (Migration, design review R73). `migr_snap_backlog` and `migr_snap_backlog_hot`, which send their markers behind the FIFO backlog of a CLEAR or SNAP_BEGIN waiting for its incarnations, saw budgets of 34 and 33 before that rule and at most 28 and 24 with it, and probe runs outside the project's tests saw at most 30.
+- An APPLY whose moving instrument has a message in C2 while the issue queue is full of messages waiting for output credit cannot start that migration until credit returns (Migration, step 1), so DIR_STATUS.BUSY can stay high past 200 cycles while `m_depth` or `m_bbo` is stalled (found by reasoning). `apply_depth_stall` has only other instruments in C2.
+- Walk visits and scan reads take only issue frames that messages leave, so a run of messages that takes every read of one order-table bank, as messages of that bank two cycles apart do, holds the walk and any scan of that bank for as long as it lasts (Latency and rate). A CLEAR or SNAP_BEGIN that needs an incarnation the walk has not released waits with it, and the FIFO fills behind it. `bank_run_clear` and `bank_run_rescan` run such a run and need no release.
+- A fill of an instrument whose messages leave it no spare frame takes one after 64 cycles only from messages that lose nothing by it, so it waits on while every message that could go is due, reads the order table early or is two frames behind its own instrument or row bank.
+- The bounds of the issue pick (30 cycles from C2 to the issue bus and the marked point within 96 cycles of the start, apart from the messages that go first during the drain) are derived by reasoning and not proved, the six frames that prompt messages may take from an old entry 0 are not derived for every input, the 24-cycle copy bound was not derived again after the pick changed, and the marked-point bound is not checked at the top level, because the start of a migration cannot be seen at the ports. The migration pipe model leaves out the rule for an entry that has waited 15 cycles, the lapses of the guard, the cycles a message loses before the issue stage, the hard limit of an old entry, the prompt cold messages near their limit and the fill that moves queued messages, and it models no directory command.
+- ob_hzd and ob_cold hold 755 and 758 lines of logic, past the split at about 600 lines that the house style sets. The checkers reach into both by hierarchical names (ob_hzd_chk, ob_move_chk, ob_copy_chk), so a split was left until their bindings can change with it.
 - Not proved: conservation between the order table and the levels of a whole book (`table_delta` not decided, bounded to 12 steps; `hot_level` is proved for a bound engine only), the rescan over a whole lap (`rescan_track` not decided, bounded to 28 steps) and the wait from C2 to issue (`issue_wait` not decided). These are checked in simulation only (ob_level_chk, ob_scan_sum_chk, ob_wait_chk). Each was tried by k-induction and by abc pdr (Verification plan, Proofs).
 - `migr_copy` holds at the formal size (one row bank of depth one per instrument) with the side datapaths as free stand-ins, and `purge_walk` holds for ob_rebuild with the dead rule of ob_otab copied into its wrapper and without the CAM. Row addressing in deep banks, the real `way_dead` and the retirement of every entry within a lap are checked in simulation only.
 - The retirement bound is stated from C2, not from the `s_msg` handshake, because a FIFO backlog or a drain hold can hold a message before C2 for longer.
@@ -192,6 +196,6 @@ found by a run or by reasoning, with its reason.
 - The specification does not order an overlapping AXI4-Lite read and write or W before AW, so the testbench checks only what the handshake fixes, and the register tests run only on the full configuration.
 - The row and side-state RAMs need the macros to hold their read data between reads, an assumption of the wrappers that `make gls` runs only in its model bench.
 - `make lint` checks the simulation view. The synthesis view of the RAM wrappers is read only by `make elab`.
-- Of the planted-fault table, 73 lines ran on commit 861370a and 70 fired. The lines written since have not run, line h2 now names the renamed conflict term of the issue pick and has not run on it, and 161 assertions have no planted fault, among them the new `a_book_reset_hold`, `a_quiet_in_hold`, `a_hold_counts`, the `a_stall_bound` of ob_top_chk, `a_engine_lookup` of ob_hzd_chk and `a_command_port` and `a_command_wait` of ob_idir_chk. `a_engine_lookup` fired in a run outside the table with the C1 term of the spare-work rule of ob_hzd removed. `a_level_table` has not been shown to fire on a planted fault.
+- Of the planted-fault table, 73 lines ran on commit 861370a and 70 fired. The lines written since have not run, line h2 now names the renamed conflict term of the issue pick and has not run on it, and 161 assertions have no planted fault, among them the new `a_walk_idle` of ob_hzd_chk, `a_chk_wait` of ob_ingress_chk, `a_book_reset_hold`, `a_quiet_in_hold`, `a_hold_counts`, the `a_stall_bound` of ob_top_chk, `a_engine_lookup` of ob_hzd_chk and `a_command_port` and `a_command_wait` of ob_idir_chk. `a_engine_lookup` fired in a run outside the table with the C1 term of the spare-work rule of ob_hzd removed. `a_level_table` has not been shown to fire on a planted fault.
 - The port-delay check of `syn/layout_report.py` catches a delay missing from the SDC but not one removed with `unset_output_delay`.
 - Every port delay counts from the clock at one flop of the unit, so a neighbour whose clock arrives earlier or later than the unit's by more than the unit's own skew is not modelled, and the block-level clock tree must bring every unit to the same insertion delay (Implementation notes, Layout).
