@@ -767,7 +767,8 @@ is stated in the test list.
        work and is then held back by nothing, so every queued message is on
        the issue bus within 30 cycles of leaving C2 (Issue frames). Old
        entries are rare at the rated input, because the first rule already
-       bounds the ordinary waits.
+       bounds the ordinary waits. Since R78 a prompt message may hold entry
+       0 back too, until entry 0 has waited 25 cycles.
      - ``clear_older_ops``, ``clear_older_ops_hot``, ``migr_share_80``
        seeds 2 to 6 of the regress tier, ``a_wait_issue``
    * - R64
@@ -815,7 +816,8 @@ is stated in the test list.
        queued message that has waited 15 cycles (Latency and rate). At 300
        migrations of ``migr_target`` records of 15 cycles remain, each
        one frame late in the issue pick and one cycle late after it, and
-       are listed in Known issues.
+       are listed in Known issues. Since R78 these rules apply to prompt
+       engine messages only, and there is no urgent work.
      - ``migr_target``, ``migr_target`` at 300 migrations,
        ``a_engine_wait`` of ob_hzd_chk
    * - R67
@@ -825,11 +827,11 @@ is stated in the test list.
        fill, the visit of the other bank and a second copy. A visit waited
        72 cycles at one beat per cycle with random output stalls.
      - serious (the scan bound of Rebuild)
-     - Urgent fills and visits go ahead of the replays and may take the
-       frame after a replay. A walk request waits at most 64 + 13 = 77
-       cycles (Issue frames), and the scan step of Rebuild is 149 cycles.
-     - ``hot_cold_interleave``, ``rate_rescan_latency``, ``a_walk_starve``
-       of ob_hzd_chk, ob_rescan_chk
+     - Urgent fills and visits went ahead of the replays and could take
+       the frame after a replay, for a walk wait of 77 cycles. Since R75
+       walk visits take only spare frames and have no bound in cycles.
+     - ``hot_cold_interleave``, ``rate_rescan_latency``, ``a_walk_idle``
+       of ob_hzd_chk
    * - R68
      - A CONTROL write of BOOK_RESET under traffic at one beat per cycle:
        the write is answered in h+2, but ``s_msg_tready`` was still high in
@@ -905,7 +907,9 @@ is stated in the test list.
        while every queued entry has slack for two more frames, so the
        issue bound of 30 cycles still holds. The same probes then stay at
        30 cycles or less, but the budget is not derived for every input
-       (Known issues).
+       (Known issues). Since R78 there is no urgent work, and prompt cold
+       messages near their limit and entries at their hard limit go ahead
+       of the budget work.
      - ``migr_snap_backlog``, ``migr_snap_backlog_hot``, ``a_stall_bound``
        of ob_top_chk and ``a_wait_issue`` of ob_wait_chk
    * - R74
@@ -925,7 +929,8 @@ is stated in the test list.
        work and queue candidates are not held for it, because when they
        were, their guards lapsed more often (a record of 15 in
        ``migr_target``) and cold messages behind a run of engine messages
-       of their bank waited past 24 cycles (``rate_hot_latency``).
+       of their bank waited past 24 cycles (``rate_hot_latency``). Since
+       R75 spare work keeps off the lookup of any message in C1.
      - ``migr_target`` at 300 migrations (outside CI), ``migr_rated_mix``
        seeds 1 and 6, ``a_engine_lookup`` of ob_hzd_chk,
        ``a_command_port`` and ``a_command_wait`` of ob_idir_chk
