@@ -736,7 +736,7 @@ The pick takes, in this order:
 
 1. the due engine message (below);
 2. queue entry 0 once it has waited ``HARD_LIMIT`` (25) cycles;
-3. the oldest prompt cold message that has waited ``COLD_DUE`` (8)
+3. the oldest prompt cold message that has lost ``COLD_DUE`` (8)
    cycles;
 4. queue entry 0 once it has waited ``OLD_LIMIT`` (15) cycles, apart from
    the frames it leaves to the budget work and to the protected engine
@@ -807,7 +807,7 @@ rated input cannot take every frame. Two rules keep the margin:
   every queued message it ignores the replay reserve (Replay queue).
 
 A prompt cold message has 11 cycles of margin. It goes ahead of the
-backlog, and once it has waited ``COLD_DUE`` cycles ahead of the budget
+backlog, and once it has lost ``COLD_DUE`` cycles ahead of the budget
 work and an old entry 0, so it issues within its margin while prompt
 messages arrive no faster than the rated input.
 

@@ -996,7 +996,7 @@ is stated in the test list.
        and keeps its margin. The engine protection, the due frame and the
        engine reserve apply to prompt engine messages only, and prompt cold
        messages go ahead of the backlog, ahead of the budget work once they
-       have waited 8 cycles, and may hold an old entry 0 back. An entry 0
+       have lost 8 cycles, and may hold an old entry 0 back. An entry 0
        goes ahead of prompt messages only from 25 cycles, for the bound of
        30 cycles from C2. Walk visits are spare work, and a fill that has
        waited 64 cycles moves only messages that lose nothing by it. The

@@ -321,14 +321,17 @@ Layout results
 Every run below was made with the port delays of the Layout notes, which
 count from the clock at a flop of the unit. The commit is the last one that
 changed ``rtl/`` before the run, and the RTL of each unit and of everything
-inside it is the same in that commit and in this revision. Figures come
+inside it is the same in that commit and in this revision, apart from the
+white space that the formatter changed in ob_ingress and ob_check after
+cba28ef (``git diff -w`` shows no change). Figures come
 from ``syn/layout_timing.tcl`` on the final database with the extracted
 parasitics. Cells are the standard cells placed, with the buffers, tie cells
 and clock buffers that the flow adds and without fill and tap cells.
 Internal hold is the worst hold slack between registers and port hold the
 worst of the paths into, out of and through the unit. Run time is the sum
 of the flow's stages and memory the peak of any stage, on a shared machine,
-with four cores for the runs on 646d084 and two for the others.
+with four cores for the runs on 646d084, three for those on cba28ef and
+later, and two for the others.
 
 .. list-table::
    :header-rows: 1
@@ -379,14 +382,14 @@ with four cores for the runs on 646d084 and two for the others.
      - ``make pnr-unit UNIT=ob_rebuild``
    * - ob_ingress
      - layout
-     - 3b90509
-     - 22,414 and 2 macros
-     - 23,223, 0
+     - cba28ef
+     - 22,651 and 2 macros
+     - 23,469, 0
      - 0
-     - +205.6
-     - +31.4
-     - +14.3, +11.8
-     - 76 min, 10.1 GB
+     - +161.0
+     - +18.9
+     - +2.9, +9.6
+     - 89 min, 11.1 GB
      - ``make pnr-unit UNIT=ob_ingress``
    * - ob_pub
      - layout

@@ -655,7 +655,7 @@ at most the eight entries of the issue queue. Until the copy they go ahead
 of every other queued message, whatever backlog of other instruments
 surrounds them, and after them the copy and then the first replay go ahead
 of the later replays, fills, walk visits and every queued message but a
-due engine message, a prompt cold message that has waited 8 cycles and a
+due engine message, a prompt cold message that has lost 8 cycles and a
 queued message that has waited 25 cycles (Latency and rate). A queued
 message that has waited 15 cycles
 leaves its first frame to this work, and its later frames too while every
@@ -670,7 +670,7 @@ these cases:
 * an engine message keeps its read from this work until the guard has
   held the messages of i and the copy back twice, and the first replay
   twice, each hold costing two frames, so 8 cycles in all;
-* a due engine message, a prompt cold message that has waited 8 cycles or
+* a due engine message, a prompt cold message that has lost 8 cycles or
   a queued message that has waited 25 cycles goes first, and its late read
   or its row bank can hold the next frame, two cycles each time;
 * the operation of the frame before holds a message of i, the copy or the
