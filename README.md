@@ -125,12 +125,12 @@ Latency is counted from the last beat of a message on `s_msg` to
 | (b) hot and cold latency with refills kept open | at most 14 and 24 cycles | hot worst 13 (10,362 records), cold worst 14 (25,154 records) | `make test` (`rate_rescan_latency`) |
 | (b) hot and cold issues in alternate cycles from a backlog, with refills open | at most 14 and 24 cycles | hot worst 13 (12,312 records), cold worst 14, 36 FILL records | `make test` (`hot_cold_interleave`) |
 | (b) either path with nothing ahead | at most 14 and 24 cycles | 13 and 13 | `make test` (`latency_hot`, `latency_cold`) |
-| (b) during migrations, records outside the holds | at most 14 and 24 cycles | hot worst 14 (710 records), cold worst 18 at 100 migrations in each mix; `migr_rated_mix` hot worst 14 (1,233 records), cold worst 17; at 300 migrations outside CI (`+MIGRATIONS=300,+MAX_CYCLES=5000000`) hot worst 14 (1,946 records) and cold worst 26, one record (missed, Known issues) | `make test` (`migr_target`, `migr_rated_mix`) |
+| (b) during migrations, records outside the holds | at most 14 and 24 cycles | hot worst 14 (707 records), cold worst 16 at 100 migrations in each mix; `migr_rated_mix` hot worst 13 (1,235 records), cold worst 17; at 300 migrations outside CI (`+MIGRATIONS=300,+MAX_CYCLES=5000000`, commit 888c663) hot worst 14 (1,910 records) and cold worst 19 | `make test` (`migr_target`, `migr_rated_mix`) |
 | (b) 80% of the messages on one of eight instruments, which moves at every marker, markers 0 to 300 cycles apart, records of the other seven taken after each marker's quiet point (marker acted, MIGR_STATUS idle, FIFO_LEVEL 0) | at most 14 and 24 cycles | cold worst 24 (290 records) in `pick_share_80`; engine worst 14 (24 records) and cold worst 22 (158 records) in `pick_share_80_hot`, instrument 1 on an engine | `make test` (`pick_share_80`, `pick_share_80_hot`) |
 | (a), (b) 24,000 MODIFYs of one order every two cycles, one order-table bank, behind a CLEAR of another instrument or with its refill scan open | no backpressure, at most 14 and 24 cycles | `s_msg_tready` low in 0 cycles, worst 13 on either path, walk or scan open in 715 of 715 and 716 of 718 status reads | `make test` (`bank_run_clear`, `bank_run_clear_hot`, `bank_run_rescan`) |
 | APPLY of two binds with `m_depth_tready` low and the input FIFO full | DIR_STATUS.BUSY low within 200 cycles | low 26 and 28 cycles after the command, both migrations ended | `make test` (`apply_depth_stall`) |
 | (c) at CI length, uniform and 60% hot | each migration within 4,096 cycles, input stall at most 32, no mismatch | 201 migrations at 70 markers, worst duration 71 cycles, budget 26, `s_msg_tready` low in 0 cycles, every window drained | `make test` (`migr_target`) |
-| (c) at full length, 1,000 migrations in each mix | the same | 1,004 migrations at 350 markers uniform and 1,000 at 356 markers in the 60% mix, worst duration 90 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained, hot worst 14 (7,154 records) and cold worst 23 outside the holds (commit 61c8486) | `make test-migr` |
+| (c) at full length, 1,000 migrations in each mix | the same, and target (b) outside the holds | 1,000 migrations at 350 markers uniform and 1,001 at 346 markers in the 60% mix, worst duration 89 cycles, budget 30, `s_msg_tready` low in 0 cycles, every window drained, cold worst 20 (44,517 records) and hot worst 18 (7,048 records), one record over 14 (missed, Known issues; commit 888c663) | `make test-migr` |
 | migration of an instrument taking 100% of the messages, markers back to back | input stall at most 32 cycles per migration | at most 15 cycles of input stall per migration (448 cycles of low `s_msg_tready` over 102), budget 16, length 66, FIFO full from the 73rd | `make test` (`migr_share_100`) |
 | the same at 90%, 80% and 60% | the same | input stall 0, budget 20, 20 and 17, length 68, 67 and 42 | `make test` (`migr_share_90`, `_80`, `_60`) |
 | 16 instruments with CLEARs and snapshots at the rated input, one to three hot requests flipped per marker | the same | 777 migrations at 380 markers, `s_msg_tready` low in 0 cycles, budget at most 20, length at most 51 | `make test` (`migr_rated_mix`) |
@@ -163,7 +163,8 @@ found by a run or by reasoning, with its reason.
 
 - The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed. Its worst path (+123.0 ps, 46 levels) runs from `cam_rd_row` of ob_rescan through the CAM read of ob_otab to the collect queue, the worst through the issue pick (+169.4 ps, 39 levels) from `park_inst` of ob_migr through the park compare of ob_check and the pick of ob_hzd to the enable registers of the bucket macros of ob_otab, and the OpenSTA link needs 12.9 GB.
 - `make pnr` is not complete. Nine of the eleven units are laid out clean at both corners (Implementation notes, Layout results), and two are not. The reduced ob_hzd misses setup at WC by 26.4 ps after global routing, on 84 paths from the path field of its input `chk_op` through the engine tests of the issue pick and the 240-bit operation mux to its output `iss_next_op`. These paths have no register inside the unit and carry both port delays, and an engine flag of the C2 operation registered in ob_check would take the decode of the path field off them. A second run at a placement density of 0.80 had -44.7 ps. The reduced ob_otab stops in hold repair after global routing (-387.6 ps at a data input of a bucket macro), because its clock tree reaches the bucket macros 587 ps and the flops that write them up to 954 ps after the edge at WC, and a run at 50% utilization did not pass global routing. With its clock sinks clustered at 20 um, as in ob_pub, 1,270 endpoints still missed hold after global routing, the worst by 297.4 ps, and that run was stopped in the hold repair. The detailed router of the reduced ob_cold peaks at 18.7 GB, so that step needs the 24 GB machine to itself.
-- Target (b) is met by every record outside the migration classes in this revision's runs, but it is not derived for every input at the rated rate. The issue pick serves prompt messages first, and a prompt message can still lose more than its margin behind a queued message that has waited 25 cycles, behind the copy or a replay after the engine guard has held it twice, and behind budget work, other prompt messages and entry 0 that between them take every frame or every read it can use (Issue frames, design review R78).
+- Target (b) is met by every record outside the migration classes in the ci and regress tiers, but not in `make test-migr` (below), and it is not derived for every input at the rated rate. The issue pick serves prompt messages first, and a prompt message can still lose more than its margin behind a queued message that has waited 25 cycles, behind the copy or a replay after the engine guard has held it twice, and behind budget work, other prompt messages and entry 0 that between them take every frame or every read it can use (Issue frames, design review R78).
+- `make test-migr` fails on one engine record of instrument 0 (60% of the messages) at 18 cycles outside the holds in the 60% mix at 1,000 migrations, the best figure of this revision. The message was prompt but waited behind older messages of its own instrument, which had lost their margin and waited by age behind prompt cold messages of other instruments. A pick that let those older messages go first, and one that served prompt cold messages by age, each made other runs miss (`pick_share_80_hot`, `migr_share_60` seed 2, and a migration cost of 36 cycles at 1,000 migrations).
 - The budget of 32 issue cycles per migration is not derived for every input that the Migration section covers. The issue pick serves the queued messages of the moving instrument, its copy and its first replay ahead of other queued work, which bounds what the engine guard costs the moving instrument (8 cycles over the 16 of the copy and its hold), but not what due engine messages, prompt cold messages near their limit, queued messages at their hard limit, the operation of the frame before, and queued messages that have waited 15 cycles while the queue has no slack for them can cost (Migration, design review R73). `migr_snap_backlog` and `migr_snap_backlog_hot`, which send their markers behind the FIFO backlog of a CLEAR or SNAP_BEGIN waiting for its incarnations, saw budgets of 34 and 33 before that rule and at most 28 and 24 with it, and probe runs outside the project's tests saw at most 30.
 - An APPLY whose moving instrument has a message in C2 while the issue queue is full of messages waiting for output credit cannot start that migration until credit returns (Migration, step 1), so DIR_STATUS.BUSY can stay high past 200 cycles while `m_depth` or `m_bbo` is stalled (found by reasoning). `apply_depth_stall` has only other instruments in C2.
 - Walk visits and scan reads take only issue frames that messages leave, so a run of messages that takes every read of one order-table bank, as messages of that bank two cycles apart do, holds the walk and any scan of that bank for as long as it lasts (Latency and rate). A CLEAR or SNAP_BEGIN that needs an incarnation the walk has not released waits with it, and the FIFO fills behind it. `bank_run_clear` and `bank_run_rescan` run such a run and need no release.
