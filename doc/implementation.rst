@@ -171,13 +171,13 @@ Synthesis results
    :header-rows: 1
 
    * - figure
-     - ``make synth`` (3b90509)
-     - ``make synth-pnr`` (3b90509)
+     - ``make synth`` (888c663)
+     - ``make synth-pnr`` (PNRCOMMIT)
    * - standard cells, macros
-     - 3,409,660, 3,197
-     - 1,091,467, 403
+     - 3,413,053, 3,197
+     - PNRCELLS
    * - area of cells and macros (um2)
-     - 413,338 and 2,577,066
+     - 413,750 and 2,577,066
      - 137,780 and 225,652
    * - worst setup slack, total negative slack
      - +123.0 ps, 0 ps
@@ -188,16 +188,18 @@ Synthesis results
      - ``park_inst`` of ob_migr to an enable register of a bucket macro
        group of ob_otab (42 levels)
    * - OpenSTA link
-     - 264 s of CPU, 12.9 GB
+     - 502 s of CPU, 12.9 GB
      - 89 s of CPU, 4.4 GB
 
 The compare of the C2 instrument with the binding table of ob_migr ends in
 a register (design review R76). The worst path through the issue pick
 starts at ``park_inst`` of ob_migr, whose compare with the C2 instrument
 decides whether the operation is parked, and ends at the ``AHEAD`` enable
-registers of ob_otab (+169.4 ps, 39 levels).
+registers of ob_otab (+169.4 ps, 39 levels, on 3b90509). On 888c663 the
+worst path through the pick starts at the migration state of ob_migr and
+ends at the same registers (+135.1 ps, 41 levels).
 
-The worst path that ends in each unit of the full-size link (3b90509):
+The worst path that ends in each unit of the full-size link (888c663):
 
 .. list-table::
    :header-rows: 1
@@ -211,26 +213,26 @@ The worst path that ends in each unit of the full-size link (3b90509):
      - 46
      - ``cam_rd_row`` to ``slot_qty_reg`` of the collect queue
    * - ob_otab
-     - +169.4
-     - 39
-     - ``park_inst`` of ob_migr to an enable register of a bucket macro
+     - +135.1
+     - 41
+     - ``state_reg`` of ob_migr to an enable register of a bucket macro
        group
    * - ob_hot
      - +299.5
      - 33
      - ``index_shift_reg`` of an engine side to ``res_depth``
-   * - ob_rebuild
-     - +320.9
-     - 34
-     - ``park_inst`` of ob_migr to ``walk_req_row0``
    * - ob_hzd
-     - +333.1
+     - +183.5
+     - 40
+     - ``state_reg`` of ob_migr to ``credit_bbo_reg``
+   * - ob_rebuild
+     - +323.0
      - 34
-     - ``park_inst`` of ob_migr to ``queue_reg``
+     - ``state_reg`` of ob_migr to ``walk_req_row0``
    * - ob_migr
-     - +433.9
-     - 31
-     - ``park_inst`` to ``bind_inst_reg``
+     - +360.2
+     - 33
+     - ``state_reg`` to ``bind_inst_reg``
    * - ob_cold
      - +437.8
      - 27
@@ -244,9 +246,10 @@ The worst path that ends in each unit of the full-size link (3b90509):
      - 24
      - ``hot_valid_reg`` of ob_pub to ``rej_count_reg``
    * - ob_ingress
-     - +731.4
-     - 24
-     - ``rd_copy_reg`` of ob_idir to ``c2_term1_reg`` of ob_check
+     - +705.8
+     - 23
+     - a read port of a directory macro of ob_idir to the prefetch queue of
+       the FIFO
    * - ob_pub
      - +1,081.2
      - 5
@@ -256,10 +259,12 @@ At the layout configuration ob_cold alone has +327.3 ps on commit 3506dc1
 (``make synth-unit UNIT=ob_cold CFG=pnr``).
 
 ob_hzd alone at full size (``make synth-unit UNIT=ob_hzd CFG=full``) has
-+62.7 ps and 50,899 cells on commit 5843497, whose ob_hzd is that of this
-revision, on a path of 24 levels from the input ``copy_req_op`` to the
-output ``iss_next_op``, which carries the SDC's input and output delays of
-375.2 ps each. In the block the paths into the pick start at registers of
++19.0 ps and 53,891 cells on commit cba28ef, whose ob_hzd differs from that
+of this revision in formatting and one wire name only (Yosys
+``equiv_simple`` proves the two equivalent at the reduced configuration),
+on a path of 24 levels from the wait field of the input
+``chk_op`` to the output ``iss_next_op``, which carries the SDC's input
+and output delays of 375.2 ps each. In the block the paths into the pick start at registers of
 ob_check and ob_migr and end at the ``AHEAD`` registers of ob_otab, where
 the full-size link times them whole.
 
@@ -272,8 +277,9 @@ before the ones that use them. The BBO table of ob_pub is split into banks
 of one macro row with write registers of their own.
 
 The full-size parts of ``make synth`` took these resources on commit
-3b90509, two parts at a time (``PART_JOBS=2``) with two cores each. CPU time
-is the user and system time of the part's flow run, ABC included.
+888c663, two parts at a time (``PART_JOBS=2``) with two cores each, on the
+machine shared with layout and simulation runs. CPU time is the user and
+system time of the part's flow run, ABC included.
 
 .. list-table::
    :header-rows: 1
@@ -282,38 +288,38 @@ is the user and system time of the part's flow run, ABC included.
      - CPU time
      - peak memory
      - cells with macros
-   * - ob_rescan (area script)
-     - 611 s
-     - 1.07 GB
-     - 219,345
-   * - ob_cold
-     - 602 s
-     - 1.23 GB
-     - 467,449
    * - ob_idir
-     - 574 s
+     - 1,127 s
      - 0.92 GB
      - 280,828
+   * - ob_rescan (area script)
+     - 1,081 s
+     - 1.04 GB
+     - 219,345
+   * - ob_cold
+     - 1,075 s
+     - 1.23 GB
+     - 467,449
    * - ob_hot_engine
-     - 408 s
-     - 0.79 GB
+     - 739 s
+     - 0.78 GB
      - 202,955
    * - ob_cam (area script)
-     - 269 s
-     - 1.21 GB
+     - 478 s
+     - 1.22 GB
      - 473,358
    * - ob_rebuild
-     - 248 s
+     - 404 s
      - 0.40 GB
      - 105,505
    * - ob_otab
-     - 150 s
-     - 0.28 GB
+     - 245 s
+     - 0.29 GB
      - 77,812
    * - ob_hzd, ob_ingress, ob_hot, ob_migr, ob_csr, ob_pub, ob_top
-     - 256 s together
+     - 484 s together
      - 0.50 GB or less
-     - 164,860 together
+     - 168,253 together
 
 Layout results
 --------------

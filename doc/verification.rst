@@ -347,10 +347,9 @@ keep the models until the end, and the build fails if the edit does not
 apply. The modules that the engine shares with the cold path are counted
 over both.
 
-The figures below are from the ci tier in ``make ci`` on commit 85937c7,
-whose RTL is that of this revision. ``pick_share_80`` (listed known) failed
-in that run and wrote no data, so 157 of the 158 runs count. The totals are
-593 of 595 lines (99.7%) and 1,039 of 1,050 branches (99.0%). The RAM tiles,
+The figures below are from the ci tier in ``make ci`` on commit 06ddf4a,
+whose RTL and tests are those of this revision, and all 164 runs count. The
+totals are 598 of 600 lines (99.7%) and 1,049 of 1,060 branches (99.0%). The RAM tiles,
 which the simulation view does not use, and ob_rank, whose only statements
 are in its excluded constant function, have no coverage point. All 59 cover
 points of the test plan were hit, the fewest being ``p_refill_book_reset``
@@ -370,8 +369,8 @@ points of the test plan were hit, the fewest being ``p_refill_book_reset``
      - 13 of 13, 100.0%
      - 13 of 14, 92.9%
    * - ob_check
-     - 32 of 32, 100.0%
-     - 42 of 42, 100.0%
+     - 37 of 37, 100.0%
+     - 50 of 50, 100.0%
    * - ob_cold
      - 27 of 27, 100.0%
      - 66 of 66, 100.0%
@@ -397,14 +396,14 @@ points of the test plan were hit, the fewest being ``p_refill_book_reset``
      - 7 of 7, 100.0%
      - 64 of 64, 100.0%
    * - ob_hzd
-     - 72 of 72, 100.0%
-     - 98 of 98, 100.0%
+     - 70 of 70, 100.0%
+     - 94 of 94, 100.0%
    * - ob_idir
      - 37 of 39, 94.9%
      - 61 of 64, 95.3%
    * - ob_ingress
-     - 7 of 7, 100.0%
-     - 16 of 16, 100.0%
+     - 9 of 9, 100.0%
+     - 22 of 22, 100.0%
    * - ob_migr
      - 58 of 58, 100.0%
      - 61 of 64, 95.3%

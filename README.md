@@ -110,8 +110,9 @@ and laid out unit by unit, the large units at the reduced size
 
 ## Measured results
 
-Test figures are from the ci tier of `make ci` on commit 85937c7, whose RTL
-is that of this revision, and each figure measured on another commit names it.
+Test figures are from the ci tier of `make ci` on commit 06ddf4a, whose RTL
+and tests are those of this revision, and each figure measured on another
+commit names it.
 Latency is counted from the last beat of a message on `s_msg` to
 `m_bbo_tvalid` of its record, with the outputs ready.
 
@@ -140,15 +141,15 @@ Latency is counted from the last beat of a message on `s_msg` to
 | (d) the same IDs with the key at zero | must overflow | CAM_HWM 256, 10,330 TABLE_FULL | `make test` (`cam_theorem_zero`) |
 | rescan lap at the `rate_rescan_latency` traffic | the rebuild runs in spare cycles, every scan ends | 3 scans timed, mean 100,294, worst 102,514 cycles, hot worst 13 and cold worst 14 meanwhile | `make test` (`rate_rescan_latency`) |
 | gap, then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles | `make test` (`purge_burst`) |
-| line and branch coverage of `rtl/`, every unit | at least 90% | 593 of 595 lines (99.7%), 1,039 of 1,050 branches (99.0%), every unit at 92.9% or more, 59 of 59 cover points (`pick_share_80`, listed known, failed in that run and wrote no data) | `make ci` (`make coverage`) |
-| proofs at the formal size | every proof decided | 16 of 16 pass, the longest `hot_level` with 40 s of CPU | `make formal` |
+| line and branch coverage of `rtl/`, every unit | at least 90% | 598 of 600 lines (99.7%), 1,049 of 1,060 branches (99.0%), every unit at 92.9% or more, 59 of 59 cover points | `make ci` (`make coverage`) |
+| proofs at the formal size | every proof decided | 16 of 16 pass, the longest `hot_level` with 73 s of CPU | `make formal` |
 | mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived | `make ci` (`ci-mutants`) |
-| `.ci/run` on eight cores | aim 30 minutes | 1,141 s (19 minutes) on commit 85937c7, passed, beside one layout run | `.ci/run` |
+| `.ci/run` on eight cores | aim 30 minutes | 1,917 s (32 minutes) on commit 06ddf4a, passed, beside one layout run and `make synth-pnr` (aim missed on the shared machine) | `.ci/run` |
 | `.ci/run` pinned to two cores | at most 100 minutes | 3,184 s (53 minutes) on commit 85937c7, passed, on the machine shared with layout and synthesis runs | `taskset -c 0,1 .ci/run` |
-| regress tier and unit benches in every configuration (outside CI) | every test passes | the 19 regress lines on commit 61c8486: 17 pass, and `migr_share_80` seed 2 and `pick_share_80` seed 101 fail (listed known); every regress line of the unit benches passes on commit 28bd5b9, whose units with a bench are unchanged since | `make regress` |
+| regress tier and unit benches in every configuration (outside CI) | every test passes | the 27 regress lines pass on commit 888c663, whose RTL and tests are those of this revision; every regress line of the unit benches passes on commit 28bd5b9, whose units with a bench are unchanged since | `make regress` |
 | protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,433,573 and 1,033,056 states), 11 of 11 variants (model files of this revision) | `make model` |
 | synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +92.0 ps, TNS 0, 1,091,467 cells, 403 macros (RTL of commit 3b90509, that of this revision) | `make synth-pnr` |
-| synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,409,660 cells, 3,197 macros (RTL of commit 3b90509, that of this revision) | `make synth` |
+| synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,413,053 cells, 3,197 macros (RTL of commit 888c663, that of this revision) | `make synth` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | 9 of 11 units clean at both corners: ob_migr, ob_csr, ob_rebuild, ob_ingress and ob_pub, and the reduced ob_idir, ob_rescan, ob_cold and hot engine (worst setup at WC +29.8 ps in ob_rescan, worst hold at BC +0.0 ps in ob_rescan and +4.2 ps in ob_pub); the reduced ob_hzd misses setup by 26.4 ps after global routing, and the reduced ob_otab has no finished layout (missed, Known issues) | `make pnr` |
 | gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 252,244 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles (RTL of commit 3b90509) | `make gls` |
 
@@ -161,7 +162,7 @@ Implementation notes.
 Each line is a missed target, a check not run or not decided, or a weakness
 found by a run or by reasoning, with its reason.
 
-- The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed. Its worst path (+123.0 ps, 46 levels) runs from `cam_rd_row` of ob_rescan through the CAM read of ob_otab to the collect queue, the worst through the issue pick (+169.4 ps, 39 levels) from `park_inst` of ob_migr through the park compare of ob_check and the pick of ob_hzd to the enable registers of the bucket macros of ob_otab, and the OpenSTA link needs 12.9 GB.
+- The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed. Its worst path (+123.0 ps, 46 levels) runs from `cam_rd_row` of ob_rescan through the CAM read of ob_otab to the collect queue, the worst through the issue pick (+135.1 ps, 41 levels) from the migration state of ob_migr through the pick of ob_hzd to the enable registers of the bucket macros of ob_otab, and the OpenSTA link needs 12.9 GB.
 - `make pnr` is not complete. Nine of the eleven units are laid out clean at both corners (Implementation notes, Layout results), and two are not. The reduced ob_hzd misses setup at WC by 26.4 ps after global routing, on 84 paths from the path field of its input `chk_op` through the engine tests of the issue pick and the 240-bit operation mux to its output `iss_next_op`. These paths have no register inside the unit and carry both port delays, and an engine flag of the C2 operation registered in ob_check would take the decode of the path field off them. A second run at a placement density of 0.80 had -44.7 ps. The reduced ob_otab stops in hold repair after global routing (-387.6 ps at a data input of a bucket macro), because its clock tree reaches the bucket macros 587 ps and the flops that write them up to 954 ps after the edge at WC, and a run at 50% utilization did not pass global routing. With its clock sinks clustered at 20 um, as in ob_pub, 1,270 endpoints still missed hold after global routing, the worst by 297.4 ps, and that run was stopped in the hold repair. The detailed router of the reduced ob_cold peaks at 18.7 GB, so that step needs the 24 GB machine to itself.
 - Target (b) is met by every record outside the migration classes in the ci and regress tiers, but not in `make test-migr` (below), and it is not derived for every input at the rated rate. The issue pick serves prompt messages first, and a prompt message can still lose more than its margin behind a queued message that has waited 25 cycles, behind the copy or a replay after the engine guard has held it twice, and behind budget work, other prompt messages and entry 0 that between them take every frame or every read it can use (Issue frames, design review R78).
 - `make test-migr` fails on one engine record of instrument 0 (60% of the messages) at 18 cycles outside the holds in the 60% mix at 1,000 migrations, the best figure of this revision. The message was prompt but waited behind older messages of its own instrument, which had lost their margin and waited by age behind prompt cold messages of other instruments. A pick that let those older messages go first, and one that served prompt cold messages by age, each made other runs miss (`pick_share_80_hot`, `migr_share_60` seed 2, and a migration cost of 36 cycles at 1,000 migrations).
