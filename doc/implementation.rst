@@ -165,31 +165,31 @@ Synthesis results
 -----------------
 
 ``make synth`` and ``make synth-pnr`` ran whole on the RTL of commit
-3b90509, which is that of this revision.
+888c663, which is that of this revision.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
      - ``make synth`` (888c663)
-     - ``make synth-pnr`` (PNRCOMMIT)
+     - ``make synth-pnr`` (888c663)
    * - standard cells, macros
      - 3,413,053, 3,197
-     - PNRCELLS
+     - 1,094,945, 403
    * - area of cells and macros (um2)
      - 413,750 and 2,577,066
-     - 137,780 and 225,652
+     - 138,099 and 225,652
    * - worst setup slack, total negative slack
      - +123.0 ps, 0 ps
-     - +92.0 ps, 0 ps
+     - +138.4 ps, 0 ps
    * - worst path
      - ``cam_rd_row`` of ob_rescan through the CAM read of ob_otab to
        ``slot_qty_reg`` of the collect queue (46 levels)
-     - ``park_inst`` of ob_migr to an enable register of a bucket macro
-       group of ob_otab (42 levels)
+     - ``park_inst`` of ob_migr to ``credit_bbo_reg`` of ob_hzd (43
+       levels)
    * - OpenSTA link
      - 502 s of CPU, 12.9 GB
-     - 89 s of CPU, 4.4 GB
+     - 178 s of CPU, 4.4 GB
 
 The compare of the C2 instrument with the binding table of ob_migr ends in
 a register (design review R76). The worst path through the issue pick

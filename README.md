@@ -148,10 +148,10 @@ Latency is counted from the last beat of a message on `s_msg` to
 | `.ci/run` pinned to two cores | at most 100 minutes | 3,184 s (53 minutes) on commit 85937c7, passed, on the machine shared with layout and synthesis runs | `taskset -c 0,1 .ci/run` |
 | regress tier and unit benches in every configuration (outside CI) | every test passes | the 27 regress lines pass on commit 888c663, whose RTL and tests are those of this revision; every regress line of the unit benches passes on commit 28bd5b9, whose units with a bench are unchanged since | `make regress` |
 | protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,433,573 and 1,033,056 states), 11 of 11 variants (model files of this revision) | `make model` |
-| synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +92.0 ps, TNS 0, 1,091,467 cells, 403 macros (RTL of commit 3b90509, that of this revision) | `make synth-pnr` |
+| synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +138.4 ps, TNS 0, 1,094,945 cells, 403 macros (RTL of commit 888c663, that of this revision) | `make synth-pnr` |
 | synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,413,053 cells, 3,197 macros (RTL of commit 888c663, that of this revision) | `make synth` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | 9 of 11 units clean at both corners: ob_migr, ob_csr, ob_rebuild, ob_ingress and ob_pub, and the reduced ob_idir, ob_rescan, ob_cold and hot engine (worst setup at WC +29.8 ps in ob_rescan, worst hold at BC +0.0 ps in ob_rescan and +4.2 ps in ob_pub); the reduced ob_hzd misses setup by 26.4 ps after global routing, and the reduced ob_otab has no finished layout (missed, Known issues) | `make pnr` |
-| gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 252,244 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles (RTL of commit 3b90509) | `make gls` |
+| gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 256,685 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles (RTL of commit 888c663, that of this revision) | `make gls` |
 
 The per-unit coverage of that run, the proofs and the mutant table are in
 the Verification plan, and the synthesis and layout figures per unit in the
