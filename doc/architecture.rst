@@ -874,8 +874,8 @@ above zero:
   every frame or every read that entry 0 can use keep it until its hard
   limit, and from then on it goes ahead of them (Known issues).
 * A prompt engine message is on the issue bus within two cycles of C2,
-  unless an entry 0 at its hard limit or work the guard has lapsed for
-  takes its second frame.
+  unless an entry 0 at its hard limit takes the read of its second frame or
+  work the guard has lapsed for takes that frame.
 
 A copy waits until no operation of its instrument is queued, arriving from
 C2 unparked, on the issue bus or in F+1 to F+7, until no other copy is in

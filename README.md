@@ -145,7 +145,7 @@ Latency is counted from the last beat of a message on `s_msg` to
 | proofs at the formal size | every proof decided | 16 of 16 pass, the longest `hot_level` with 73 s of CPU | `make formal` |
 | mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived | `make ci` (`ci-mutants`) |
 | `.ci/run` on eight cores | aim 30 minutes | 1,917 s (32 minutes) on commit 06ddf4a, passed, beside one layout run and `make synth-pnr` (aim missed on the shared machine) | `.ci/run` |
-| `.ci/run` pinned to two cores | at most 100 minutes | 3,184 s (53 minutes) on commit 85937c7, passed, on the machine shared with layout and synthesis runs | `taskset -c 0,1 .ci/run` |
+| `.ci/run` pinned to two cores | at most 100 minutes | 3,184 s (53 minutes) on commit 85937c7, passed, on the machine shared with layout and synthesis runs; not measured again on this revision, whose run was stopped to leave the memory to a layout run | `taskset -c 0,1 .ci/run` |
 | regress tier and unit benches in every configuration (outside CI) | every test passes | the 27 regress lines pass on commit 888c663, whose RTL and tests are those of this revision; every regress line of the unit benches passes on commit 28bd5b9, whose units with a bench are unchanged since | `make regress` |
 | protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,433,573 and 1,033,056 states), 11 of 11 variants (model files of this revision) | `make model` |
 | synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +138.4 ps, TNS 0, 1,094,945 cells, 403 macros (RTL of commit 888c663, that of this revision) | `make synth-pnr` |
