@@ -327,9 +327,11 @@ Layout results
 Every run below was made with the port delays of the Layout notes, which
 count from the clock at a flop of the unit. The commit is the last one that
 changed ``rtl/`` before the run, and the RTL of each unit and of everything
-inside it is the same in that commit and in this revision, apart from the
-white space that the formatter changed in ob_ingress and ob_check after
-cba28ef (``git diff -w`` shows no change). Figures come
+inside it is the same in that commit and in this revision, apart from what
+the formatter changed after cba28ef: white space in ob_ingress and ob_check
+(``git diff -w`` shows no change), and white space, comments and one wire
+name in ob_hzd, whose two versions Yosys proves equivalent at the reduced
+configuration (``equiv_simple``, every one of 10,359 points). Figures come
 from ``syn/layout_timing.tcl`` on the final database with the extracted
 parasitics. Cells are the standard cells placed, with the buffers, tie cells
 and clock buffers that the flow adds and without fill and tap cells.
@@ -443,14 +445,14 @@ later, and two for the others.
      - ``make pnr-unit UNIT=ob_hot_engine CFG=pnr_reduced``
    * - ob_hzd
      - reduced
-     - 5843497
-     - 37,277 after global routing
-     - not routed
-     - not reached
-     - -26.4 after global routing
-     - +57.5 after global routing
-     - +34.3, +27.4 after global routing
-     - stopped after global routing
+     - cba28ef
+     - 39,953
+     - 40,497, 0
+     - 0
+     - +5.8
+     - +45.5
+     - +34.7, +17.8
+     - 86 min, 15.7 GB
      - ``make pnr-unit UNIT=ob_hzd CFG=pnr_reduced``
    * - ob_cold
      - reduced
@@ -543,21 +545,15 @@ write data input of the ``u_ram_b`` macro (+6.7 ps). The path from the input
 hold slack at BC. The clock tree reaches the sinks after 188 to 271 ps at
 WC, with the reference flop at 242 ps, and 3 hold buffers were inserted.
 
-The reduced ob_hzd misses setup at WC, so its run was stopped after global
-routing. 84 outputs miss (TNS -616.3 ps), all of them ``iss_next_op``, and
-83 of the paths start at the input ``chk_op[54]``, a bit of the path field
-of the C2 operation. The worst (-26.4 ps, 24 cells) has no register inside
-the unit, so it carries the input and the output delay and has 1,125.6 ps
-for 1,152.0 ps of logic and wire. The path field reaches the issue pick
-through its engine tests (``incoming_engine`` and ``cand_engine``), which
-feed the engine read reserve and the candidate grants ahead of the 240-bit
-operation mux, whose select drives about 100 loads. The paths between
-registers have +95.6 ps, and no hold path fails. A run at a placement
-density of 0.80 had -44.7 ps after global routing. An engine flag of the C2
-operation registered in ob_check would take the decode of the path field
-off this path. In the block the path starts at registers of ob_check and
-ob_migr and ends at the ``AHEAD`` registers of ob_otab, where ``make
-synth`` times it whole before placement.
+In the reduced ob_hzd the worst setup path at WC (+5.8 ps) runs from the
+input ``copy_req_op`` through the issue pick to the output ``iss_next_op``,
+with no register inside the unit, so it carries the input and the output
+delay. After global routing it had -9.5 ps, and the repair and the
+detailed routes closed it. The detailed router went from 11,086 violations
+after its first iteration to none and peaked at 15.7 GB with eight
+threads, so that step needs the machine nearly to itself. The earlier RTL
+of 5843497 missed setup by 26.4 ps after global routing on paths from the
+path field of ``chk_op``.
 
 The reduced ob_cold is placed at a density of 0.40 (``PLACE_DENSITY`` in
 ``syn/config.mk``). At the flow's 0.60 the placer packed its cells into the

@@ -150,7 +150,7 @@ Latency is counted from the last beat of a message on `s_msg` to
 | protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,433,573 and 1,033,056 states), 11 of 11 variants (model files of this revision) | `make model` |
 | synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +138.4 ps, TNS 0, 1,094,945 cells, 403 macros (RTL of commit 888c663, that of this revision) | `make synth-pnr` |
 | synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,413,053 cells, 3,197 macros (RTL of commit 888c663, that of this revision) | `make synth` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | 9 of 11 units clean at both corners: ob_migr, ob_csr, ob_rebuild, ob_ingress and ob_pub, and the reduced ob_idir, ob_rescan, ob_cold and hot engine (worst setup at WC +29.8 ps in ob_rescan, worst hold at BC +0.0 ps in ob_rescan and +4.2 ps in ob_pub); the reduced ob_hzd misses setup by 26.4 ps after global routing, and the reduced ob_otab has no finished layout (missed, Known issues) | `make pnr` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | 10 of 11 units clean at both corners: ob_migr, ob_csr, ob_rebuild, ob_ingress and ob_pub, and the reduced ob_idir, ob_hzd, ob_rescan, ob_cold and hot engine (worst setup at WC +5.8 ps in ob_hzd, worst hold at BC +0.0 ps in ob_rescan and +2.9 ps in ob_ingress); the reduced ob_otab has no finished layout (missed, Known issues) | `make pnr` |
 | gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 256,685 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles (RTL of commit 888c663, that of this revision) | `make gls` |
 
 The per-unit coverage of that run, the proofs and the mutant table are in
@@ -163,7 +163,7 @@ Each line is a missed target, a check not run or not decided, or a weakness
 found by a run or by reasoning, with its reason.
 
 - The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed. Its worst path (+123.0 ps, 46 levels) runs from `cam_rd_row` of ob_rescan through the CAM read of ob_otab to the collect queue, the worst through the issue pick (+135.1 ps, 41 levels) from the migration state of ob_migr through the pick of ob_hzd to the enable registers of the bucket macros of ob_otab, and the OpenSTA link needs 12.9 GB.
-- `make pnr` is not complete. Nine of the eleven units are laid out clean at both corners (Implementation notes, Layout results), and two are not. The reduced ob_hzd misses setup at WC by 26.4 ps after global routing, on 84 paths from the path field of its input `chk_op` through the engine tests of the issue pick and the 240-bit operation mux to its output `iss_next_op`. These paths have no register inside the unit and carry both port delays, and an engine flag of the C2 operation registered in ob_check would take the decode of the path field off them. A second run at a placement density of 0.80 had -44.7 ps. The reduced ob_otab stops in hold repair after global routing (-387.6 ps at a data input of a bucket macro), because its clock tree reaches the bucket macros 587 ps and the flops that write them up to 954 ps after the edge at WC, and a run at 50% utilization did not pass global routing. With its clock sinks clustered at 20 um, as in ob_pub, 1,270 endpoints still missed hold after global routing, the worst by 297.4 ps, and that run was stopped in the hold repair. The detailed router of the reduced ob_cold peaks at 18.7 GB, so that step needs the 24 GB machine to itself.
+- `make pnr` is not complete. Ten of the eleven units are laid out clean at both corners (Implementation notes, Layout results), and the reduced ob_otab is not. It stops in hold repair after global routing (-387.6 ps at a data input of a bucket macro), because its clock tree reaches the bucket macros 587 ps and the flops that write them up to 954 ps after the edge at WC, and a run at 50% utilization did not pass global routing. With its clock sinks clustered at 20 um, as in ob_pub, 1,270 endpoints still missed hold after global routing, the worst by 297.4 ps, and that run was stopped in the hold repair. The detailed routers of the reduced ob_cold and ob_hzd peak at 18.7 and 15.7 GB, so those steps need the 24 GB machine nearly to themselves.
 - Target (b) is met by every record outside the migration classes in the ci and regress tiers, but not in `make test-migr` (below), and it is not derived for every input at the rated rate. The issue pick serves prompt messages first, and a prompt message can still lose more than its margin behind a queued message that has waited 25 cycles, behind the copy or a replay after the engine guard has held it twice, and behind budget work, other prompt messages and entry 0 that between them take every frame or every read it can use (Issue frames, design review R78).
 - `make test-migr` fails on one engine record of instrument 0 (60% of the messages) at 18 cycles outside the holds in the 60% mix at 1,000 migrations, the best figure of this revision. The message was prompt but waited behind older messages of its own instrument, which had lost their margin and waited by age behind prompt cold messages of other instruments. A pick that let those older messages go first, and one that served prompt cold messages by age, each made other runs miss (`pick_share_80_hot`, `migr_share_60` seed 2, and a migration cost of 36 cycles at 1,000 migrations).
 - The budget of 32 issue cycles per migration is not derived for every input that the Migration section covers. The issue pick serves the queued messages of the moving instrument, its copy and its first replay ahead of other queued work, which bounds what the engine guard costs the moving instrument (8 cycles over the 16 of the copy and its hold), but not what due engine messages, prompt cold messages near their limit, queued messages at their hard limit, the operation of the frame before, and queued messages that have waited 15 cycles while the queue has no slack for them can cost (Migration, design review R73). `migr_snap_backlog` and `migr_snap_backlog_hot`, which send their markers behind the FIFO backlog of a CLEAR or SNAP_BEGIN waiting for its incarnations, saw budgets of 34 and 33 before that rule and at most 28 and 24 with it, and probe runs outside the project's tests saw at most 30.
