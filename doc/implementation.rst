@@ -165,7 +165,8 @@ Synthesis results
 -----------------
 
 ``make synth`` and ``make synth-pnr`` ran whole on the RTL of commit
-888c663, which is that of this revision.
+888c663, whose logic is that of this revision (later commits change only
+comments and white space in ``rtl/``).
 
 .. list-table::
    :header-rows: 1
@@ -327,10 +328,9 @@ Layout results
 Every run below was made with the port delays of the Layout notes, which
 count from the clock at a flop of the unit. The commit is the last one that
 changed ``rtl/`` before the run, and the RTL of each unit and of everything
-inside it is the same in that commit and in this revision, apart from what
-the formatter changed after cba28ef: white space in ob_ingress and ob_check
-(``git diff -w`` shows no change), and white space, comments and one wire
-name in ob_hzd, whose two versions Yosys proves equivalent at the reduced
+inside it is the same in that commit and in this revision, apart from
+comments and white space in ob_ingress, ob_check and the shared
+definitions, and white space, comments and one wire name in ob_hzd, whose two versions Yosys proves equivalent at the reduced
 configuration (``equiv_simple``, every one of 10,359 points). Figures come
 from ``syn/layout_timing.tcl`` on the final database with the extracted
 parasitics. Cells are the standard cells placed, with the buffers, tie cells

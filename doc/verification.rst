@@ -348,7 +348,7 @@ apply. The modules that the engine shares with the cold path are counted
 over both.
 
 The figures below are from the ci tier in ``make ci`` on commit 06ddf4a,
-whose RTL and tests are those of this revision, and all 164 runs count. The
+whose logic and tests are those of this revision, and all 164 runs count. The
 totals are 598 of 600 lines (99.7%) and 1,049 of 1,060 branches (99.0%). The RAM tiles,
 which the simulation view does not use, and ob_rank, whose only statements
 are in its excluded constant function, have no coverage point. All 59 cover

@@ -111,8 +111,6 @@
 `define OB_OUTQ        32
 `define OB_OUTQ_W      5
 
-// Internal work waiting this long goes ahead of the FIFO head
-
 // Beats of s_msg held in the stages ahead of the FIFO
 `define OB_PRE_FIFO    3
 

@@ -244,9 +244,9 @@ module ob_ingress (
 
   // FIFO WAIT
   // Each entry carries the low bits of the cycle it was written, and the
-  // head gives the cycles it waited. An entry written while the FIFO was
-  // not empty for the whole last 2^OB_WAIT_W cycles may have waited longer
-  // than the stamp can tell, so it reads as the saturated wait.
+  // head gives the cycles it waited. When the FIFO has not been empty in the
+  // last 2^OB_WAIT_W cycles, the head may have waited longer than the stamp
+  // can tell, so it reads as the saturated wait.
   localparam [`OB_WAIT_W-1:0] WAIT_MAX = {`OB_WAIT_W{1'b1}};
   localparam [`OB_WAIT_W:0] BUSY_LONG = {1'b1, {`OB_WAIT_W{1'b0}}};
   reg  [`OB_WAIT_W-1:0] stamp_reg;

@@ -110,7 +110,7 @@ and laid out unit by unit, the large units at the reduced size
 
 ## Measured results
 
-Test figures are from the ci tier of `make ci` on commit 06ddf4a, whose RTL
+Test figures are from the ci tier of `make ci` on commit 06ddf4a, whose logic
 and tests are those of this revision, and each figure measured on another
 commit names it.
 Latency is counted from the last beat of a message on `s_msg` to
@@ -146,12 +146,12 @@ Latency is counted from the last beat of a message on `s_msg` to
 | mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived | `make ci` (`ci-mutants`) |
 | `.ci/run` on eight cores | aim 30 minutes | 1,917 s (32 minutes) on commit 06ddf4a, passed, beside one layout run and `make synth-pnr` (aim missed on the shared machine) | `.ci/run` |
 | `.ci/run` pinned to two cores | at most 100 minutes | 3,184 s (53 minutes) on commit 85937c7, passed, on the machine shared with layout and synthesis runs; not measured again on this revision, whose run was stopped to leave the memory to a layout run | `taskset -c 0,1 .ci/run` |
-| regress tier and unit benches in every configuration (outside CI) | every test passes | the 27 regress lines pass on commit 888c663, whose RTL and tests are those of this revision; every regress line of the unit benches passes on commit 28bd5b9, whose units with a bench are unchanged since | `make regress` |
+| regress tier and unit benches in every configuration (outside CI) | every test passes | the 27 regress lines pass on commit 888c663, whose logic and tests are those of this revision; every regress line of the unit benches passes on commit 28bd5b9, whose units with a bench are unchanged since | `make regress` |
 | protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,433,573 and 1,033,056 states), 11 of 11 variants (model files of this revision) | `make model` |
-| synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +138.4 ps, TNS 0, 1,094,945 cells, 403 macros (RTL of commit 888c663, that of this revision) | `make synth-pnr` |
-| synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,413,053 cells, 3,197 macros (RTL of commit 888c663, that of this revision) | `make synth` |
+| synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +138.4 ps, TNS 0, 1,094,945 cells, 403 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth-pnr` |
+| synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,413,053 cells, 3,197 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | 10 of 11 units clean at both corners: ob_migr, ob_csr, ob_rebuild, ob_ingress and ob_pub, and the reduced ob_idir, ob_hzd, ob_rescan, ob_cold and hot engine (worst setup at WC +5.8 ps in ob_hzd, worst hold at BC +0.0 ps in ob_rescan and +2.9 ps in ob_ingress); the reduced ob_otab has no finished layout (missed, Known issues) | `make pnr` |
-| gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 256,685 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles (RTL of commit 888c663, that of this revision) | `make gls` |
+| gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 256,685 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles (RTL of commit 888c663, whose logic is that of this revision) | `make gls` |
 
 The per-unit coverage of that run, the proofs and the mutant table are in
 the Verification plan, and the synthesis and layout figures per unit in the
