@@ -154,8 +154,11 @@ module ob_hzd_chk (
 
   // CHECK-STAGE HANDSHAKE
   // The wait field counts the cycles of the hold.
-  wire [`OB_OP_W-1:0] wait_bits = {{(`OB_OP_W - `OB_WAIT_W) {1'b0}}, {`OB_WAIT_W{1'b1}}} <<
-      (0 ? `OB_OP_WAIT);
+  logic [`OB_OP_W-1:0] wait_bits;
+  always_comb begin
+    wait_bits = '0;
+    wait_bits[`OB_OP_WAIT] = '1;
+  end
 
   a_chk_hold :
   assert property (@(posedge clk) disable iff (idle)

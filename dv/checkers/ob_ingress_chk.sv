@@ -173,8 +173,11 @@ module ob_ingress_chk #(
     path_bits[`OB_OP_WAIT] = '1;
   end
 
-  wire [`OB_OP_W-1:0] wait_bits = {{(`OB_OP_W - `OB_WAIT_W) {1'b0}}, {`OB_WAIT_W{1'b1}}} <<
-      (0 ? `OB_OP_WAIT);
+  logic [`OB_OP_W-1:0] wait_bits;
+  always_comb begin
+    wait_bits = '0;
+    wait_bits[`OB_OP_WAIT] = '1;
+  end
 
   // While C2 holds a message its wait field counts up, saturating.
   a_chk_wait :
