@@ -773,12 +773,16 @@ An APPLY holds DIR_BUSY high from the command until the binding follows
 the hot requests it made active, and the FIFO head does not move while it
 is high, so messages wait in the FIFO as before. The hold acts at the FIFO
 output only. Messages already past it go on through the check stage, so a
-message of a moving instrument held there leaves and its migration can
-start. This takes at most 200
-cycles after the command at full size, where an APPLY can move 8
-instruments off the engines and 8 onto them. Commands written meanwhile
-are ignored with ERROR 5. Migrations started by an EPOCH marker raise
-neither DIR_BUSY nor ERROR 5, so COMMIT and READ go on during them.
+message of a moving instrument (one whose binding the APPLY changes) held
+there leaves and its migration can start. The migrations wait for these
+messages (step 1 and the copy above), and they issue only with output
+credit. DIR_BUSY is therefore high for at most 200 cycles after the command
+at full size, where an APPLY can move 8 instruments off the engines and 8
+onto them, not counting the cycles without output credit in which a message
+of a moving instrument is past the FIFO and has not issued. Commands
+written meanwhile are ignored with ERROR 5. Migrations started by an EPOCH
+marker raise neither DIR_BUSY nor ERROR 5, so COMMIT and READ go on during
+them.
 
 Records
 -------
@@ -1308,8 +1312,10 @@ takes effect in the cycle before its bvalid.
 * APPLY makes every pending entry active at once. It is refused with ERROR 3
   while INTAKE_EN is 1. It is meant for the initial load. The binding then
   follows the new hot requests by migrations (Migration above), and BUSY
-  stays high until the last one has ended, at most 200 cycles after the
-  command at full size. Messages taken meanwhile wait in the FIFO.
+  stays high until the last one has ended. That is at most 200 cycles after
+  the command at full size, not counting the cycles without output credit in
+  which a message of an instrument that the APPLY moves is past the input
+  FIFO and has not issued. Messages taken meanwhile wait in the FIFO.
 * READ copies the active copy of entry ``DIR_INDEX`` to the read-back
   registers.
 

@@ -113,6 +113,46 @@ bind ob_top ob_level_chk u_level_chk (
     .cam_kill_inst(u_otab.t3_commit_inst)
 );
 
+// MIGRATION
+// ob_migr_chk sits at the top level because the APPLY bound also follows the
+// messages from s_msg through the input FIFO.
+bind ob_top ob_migr_chk u_migr_chk (
+    .clk           (clk),
+    .book_rst      (u_migr.book_rst),
+    .hot_valid     (u_migr.hot_valid),
+    .hot_inst      (u_migr.hot_inst),
+    .hot_apply     (u_migr.hot_apply),
+    .bind_valid    (u_migr.bind_valid),
+    .bind_inst     (u_migr.bind_inst),
+    .bind_busy     (u_migr.bind_busy),
+    .copy_req_valid(u_migr.copy_req_valid),
+    .copy_req_op   (u_migr.copy_req_op),
+    .copy_req_ready(u_migr.copy_req_ready),
+    .park_valid    (u_migr.park_valid),
+    .park_inst     (u_migr.park_inst),
+    .park_path     (u_migr.park_path),
+    .park_release  (u_migr.park_release),
+    .park_hold     (u_migr.park_hold),
+    .replay_idle   (u_migr.replay_idle),
+    .park_stall    (u_migr.park_stall),
+    .chk_wait_valid(u_migr.chk_wait_valid),
+    .chk_wait_inst (u_migr.chk_wait_inst),
+    .iss_valid     (u_migr.iss_valid),
+    .iss_op        (u_migr.iss_op),
+    .credit_ok     (u_migr.credit_ok),
+    .migr_busy     (u_migr.migr_busy),
+    .migr_inst     (u_migr.migr_inst),
+    .migr_pending  (u_migr.migr_pending),
+    .migr_done     (u_migr.migr_done),
+    .migr_length   (u_migr.migr_length),
+    .migr_stall    (u_migr.migr_stall),
+    .s_msg_tvalid  (s_msg_tvalid),
+    .s_msg_tready  (s_msg_tready),
+    .s_msg_tdata   (s_msg_tdata),
+    .fifo_rd_valid (u_ingress.u_fifo.rd_valid),
+    .fifo_rd_ready (u_ingress.u_fifo.rd_ready)
+);
+
 // BOOK PATH
 bind ob_side ob_book_chk u_book_chk (
     .clk       (clk),

@@ -33,7 +33,12 @@ module ob_migr_chk (
     input logic                              migr_pending,
     input logic                              migr_done,
     input logic [                      15:0] migr_length,
-    input logic [                      15:0] migr_stall
+    input logic [                      15:0] migr_stall,
+    input logic                              s_msg_tvalid,
+    input logic                              s_msg_tready,
+    input logic [             `OB_MSG_W-1:0] s_msg_tdata,
+    input logic                              fifo_rd_valid,
+    input logic                              fifo_rd_ready
 );
 
   // Checks start once a reset has been seen, because book_rst is itself a
@@ -51,12 +56,13 @@ module ob_migr_chk (
   initial bounds_on = !$test$plusargs("migr_unit_bench");
 
   localparam int Engines = `OB_ENGINES;
+  localparam int Insts = `OB_INST;
   localparam int InstW = `OB_INST_W;
   localparam int CopyWritten = 9;  // cycles from taking a copy to the end of its F+7 write
   localparam int StartLimit = 4;  // cycles from a settled mismatch to the next start
   localparam int StallLimit = 32;  // issue cycles one migration costs its instrument
   localparam int MigrLimit = 4096;  // cycles from the marker to the marked point
-  localparam int ApplyLimit = 200;  // cycles from hot_apply to bind_busy low
+  localparam int ApplyLimit = 200;  // counted cycles from hot_apply to bind_busy low
 
   wire copy_fire = copy_req_valid && copy_req_ready;
   wire [3:0] copy_path = copy_req_op[`OB_OP_PATH];
@@ -437,15 +443,75 @@ module ob_migr_chk (
       $fell(bind_busy) |-> !mismatch_q && !park_valid)
   else $error("ob_migr_chk a_match_at_end: binding differs from the hot list when busy fell");
 
+  // The bound counts every cycle of bind_busy but those without output credit
+  // in which a message of a moving instrument (owed a move or parked since
+  // the APPLY) is past the input FIFO and has not issued. The FIFO head does
+  // not move while bind_busy is high, so those messages left it before the
+  // APPLY. Messages leave the FIFO in the order s_msg took them.
+  wire [15:0] msg_inst = s_msg_tdata[`OB_MSG_INST];
+  wire msg_take = s_msg_tvalid && s_msg_tready;
+  wire msg_owned = s_msg_tdata[`OB_MSG_TYPE] != `OB_T_EPOCH && 32'(msg_inst) < Insts;
+  wire fifo_pop = fifo_rd_valid && fifo_rd_ready;
+  wire iss_owned = iss_msg && 32'(iss_inst) < Insts;
+  wire [InstW-1:0] iss_index = iss_inst[InstW-1:0];
+
+  int stream_q[$];  // instrument of every message taken and still in the FIFO, -1 for none
+  int unsigned past_fifo[Insts];  // left the FIFO, not issued
+  logic [Insts-1:0] moving_seen;  // owed or parked since the last APPLY
+
+  int pop_inst;
+  always_comb pop_inst = (fifo_pop && stream_q.size() != 0) ? stream_q[0] : -1;
+
+  logic apply_wait;
+  always_comb begin
+    apply_wait = 1'b0;
+    if (bind_busy && !credit_ok) begin
+      for (int e = 0; e < Engines; e++) begin
+        if (unbind_owed[e] && past_fifo[target_inst[e]] != 0) apply_wait = 1'b1;
+        if (bind_owed[e] && past_fifo[inst_of(hot_inst, e)] != 0) apply_wait = 1'b1;
+      end
+      if (park_valid && past_fifo[park_inst] != 0) apply_wait = 1'b1;
+      if (!hot_apply) begin
+        for (int i = 0; i < Insts; i++) if (moving_seen[i] && past_fifo[i] != 0) apply_wait = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (checks_off) begin
+      stream_q.delete();
+      for (int i = 0; i < Insts; i++) past_fifo[i] <= 0;
+      moving_seen <= '0;
+    end else begin
+      if (fifo_pop && stream_q.size() != 0) void'(stream_q.pop_front());
+      if (msg_take) stream_q.push_back(msg_owned ? int'(msg_inst) : -1);
+      if (pop_inst >= 0 && !(iss_owned && int'(iss_index) == pop_inst))
+        past_fifo[pop_inst] <= past_fifo[pop_inst] + 1;
+      if (iss_owned && past_fifo[iss_index] != 0 && int'(iss_index) != pop_inst)
+        past_fifo[iss_index] <= past_fifo[iss_index] - 1;
+      if (hot_apply) moving_seen <= '0;
+      for (int e = 0; e < Engines; e++) begin
+        if (unbind_owed[e]) moving_seen[target_inst[e]] <= 1'b1;
+        if (bind_owed[e]) moving_seen[inst_of(hot_inst, e)] <= 1'b1;
+      end
+      if (park_valid) moving_seen[park_inst] <= 1'b1;
+    end
+  end
+
   int busy_cycles;
   always_ff @(posedge clk) begin
     if (checks_off) busy_cycles <= 0;
-    else busy_cycles <= bind_busy ? busy_cycles + 1 : 0;
+    else if (!bind_busy) busy_cycles <= 0;
+    else if (!apply_wait) busy_cycles <= busy_cycles + 1;
   end
 
   a_apply_bound :
   assert property (@(posedge clk) disable iff (checks_off) busy_cycles <= ApplyLimit)
-  else $error("ob_migr_chk a_apply_bound: bind_busy high for more than %0d cycles", ApplyLimit);
+  else
+    $error(
+        "ob_migr_chk a_apply_bound: bind_busy high for more than %0d cycles outside the credit waits",
+        ApplyLimit
+    );
 
   p_migr_unbind :
   cover property (@(posedge clk) disable iff (checks_off) copy_fire && !copy_is_bind);
@@ -466,5 +532,3 @@ module ob_migr_chk (
       migr_done && mismatch && chk_wait_valid && (chk_wait_inst == park_inst));
 
 endmodule
-
-bind ob_migr ob_migr_chk u_migr_chk (.*);

@@ -2335,9 +2335,9 @@ task automatic t_dir_busy_error();
 endtask
 
 // An APPLY that binds two instruments while m_depth is stopped, with the input FIFO full behind
-// messages of the moving instruments. The APPLY bound of DIR_CMD has no condition on the
-// outputs, so BUSY must fall within APPLY_LIMIT cycles of the command with m_depth_tready still
-// low, and both migrations must have ended by then.
+// messages of the moving instruments. Only messages of other instruments are past the FIFO, so
+// no cycle is left out of the APPLY bound of DIR_CMD. BUSY must fall within APPLY_LIMIT cycles of
+// the command with m_depth_tready still low, and both migrations must have ended by then.
 localparam int APPLY_STALL_POLL = 1000;  // cycles the test polls BUSY with m_depth stopped
 localparam int APPLY_STALL_ADDS = 4000;
 bit apply_reads = 0;
@@ -2432,6 +2432,108 @@ task automatic t_apply_depth_stall();
   csr_read(`OB_A_MIGR_COUNT, count_after);
   if (count_after - count_before != 2)
     error($sformatf("MIGR_COUNT rose by %0d after the APPLY, expected 2", count_after - count_before));
+endtask
+
+// The same stall with ADDs of the two instruments that the APPLY binds among the first 120, so
+// messages of both are past the FIFO and wait for output credit at the command. Their migrations
+// cannot end before m_depth_tready rises. The APPLY bound leaves out the cycles in which such a
+// message waits for credit, which is every cycle of the stall, so BUSY must fall within
+// APPLY_LIMIT cycles of the rise.
+localparam int APPLY_WAIT_STALL = 600;  // cycles m_depth_tready stays low after the command
+
+task automatic t_apply_credit_wait();
+  int first_insts[5] = '{5, 2, 6, 3, 7};
+  bit [31:0] count_before;
+  bit [31:0] count_after;
+  bit [31:0] status;
+  bit busy_at_rise;
+  longint start;
+  longint rise;
+  longint asked;
+  longint fall = -1;
+  int adds = 0;
+  bit [63:0] id = 64'h7800_0000;
+  hot_list = '{};
+  wait_init();
+  for (int i = 0; i < 8; i++) dir_commit(i, entry(1, i % CHANNELS, 0, 1000, 1));
+  apply_dir();
+  open_intake();
+  csr_read(`OB_A_MIGR_COUNT, count_before);
+
+  // Read port requests for instruments 1 to 4 in about a third of the cycles
+  apply_reads = 1;
+  fork
+    while (apply_reads) begin
+      @(posedge clk);
+      if ($urandom() % 3 == 0) rd_sweep.push_back(1 + int'($urandom() % 4));
+    end
+  join_none
+
+  // m_depth stops, then one beat per cycle until s_msg_tready falls
+  bp_depth_mode = 3;
+  drv_period = 1;
+  for (int k = 0; k < 120; k++) send_add(first_insts[k % 5], 0, id++, 100, 1);
+  while (!(s_msg_tvalid && !s_msg_tready)) begin
+    if (adds >= APPLY_STALL_ADDS) begin
+      error($sformatf("s_msg_tready still high after %0d ADDs with m_depth_tready low", adds));
+      break;
+    end
+    if (stim.inj_data.size() < 2) begin
+      send_add(1 + adds % 4, 0, id++, 100, 1);
+      adds++;
+    end
+    @(posedge clk);
+  end
+  $display("NOTE apply_credit_wait: s_msg_tready fell at cycle %0d after %0d messages, %0d ADDs of instruments 1 to 4",
+           cyc, msgs_taken, adds);
+
+  // Intake off, hot requests of 2 and 3 committed, then APPLY with m_depth still stopped
+  wait_cycles(50);
+  csr_write(`OB_A_CONTROL, 0);
+  intake_ok = 0;
+  for (int i = 2; i <= 3; i++) begin
+    dir_t e = model.active[i];
+    e.hot = 1;
+    dir_commit(i, e);
+    if (model.dir_error != 0)
+      error($sformatf("commit of inst %0d refused, error %0d", i, model.dir_error));
+  end
+  csr_write(`OB_A_DIR_CMD, 2);
+  start = cyc;
+  wait_cycles(APPLY_WAIT_STALL);
+  csr_read(`OB_A_DIR_STATUS, status);
+  busy_at_rise = status[0];
+
+  // m_depth released, then BUSY must fall within the limit counted from the rise
+  bp_depth_mode = 0;
+  while (!m_depth_tready) @(posedge clk);
+  rise = cyc;
+  do begin
+    asked = cyc;
+    csr_read(`OB_A_DIR_STATUS, status);
+    if (!status[0]) fall = cyc;
+    else if (asked > rise + APPLY_LIMIT) begin
+      error($sformatf("DIR_STATUS.BUSY high %0d cycles after m_depth_tready rose, limit %0d",
+                      asked - rise, APPLY_LIMIT));
+      break;
+    end
+  end while (status[0]);
+  $display("NOTE apply_credit_wait: APPLY at cycle %0d, BUSY read %0d at the end of the stall, m_depth_tready rose %0d cycles after APPLY, BUSY read low %0d cycles after the rise",
+           start, busy_at_rise, rise - start, (fall < 0) ? -1 : fall - rise);
+  if (fall < 0) error("DIR_STATUS.BUSY never fell after the APPLY");
+  if (!busy_at_rise)
+    error("DIR_STATUS.BUSY fell before m_depth_tready rose, so no migration waited for credit");
+  ctl.wait_dir();
+  ctl.check_bind();
+  csr_read(`OB_A_MIGR_COUNT, count_after);
+  if (count_after - count_before != 2)
+    error($sformatf("MIGR_COUNT rose by %0d by the time BUSY fell, expected 2",
+                    count_after - count_before));
+
+  // Intake on again, and every record compared
+  apply_reads = 0;
+  open_intake();
+  drain();
 endtask
 
 // Rebuild rescan and overflow CAM tests
@@ -2631,6 +2733,7 @@ task automatic run_test(string name);
     "dir_commit_epoch": t_dir_commit_epoch();
     "dir_busy_error": t_dir_busy_error();
     "apply_depth_stall": t_apply_depth_stall();
+    "apply_credit_wait": t_apply_credit_wait();
     "migr_target": t_migr_target();
     "migr_clear": t_migr_midstream(0);
     "migr_snapshot": t_migr_midstream(1);

@@ -650,3 +650,13 @@ module tb_migr;
   end
 
 endmodule
+
+// The bench drives no message stream, so the APPLY bound counts every busy cycle.
+bind ob_migr ob_migr_chk u_migr_chk (
+    .*,
+    .s_msg_tvalid (1'b0),
+    .s_msg_tready (1'b0),
+    .s_msg_tdata  ('0),
+    .fifo_rd_valid(1'b0),
+    .fifo_rd_ready(1'b0)
+);

@@ -167,7 +167,6 @@ found by a run or by reasoning, with its reason.
 - Target (b) is met by every record outside the migration classes in the ci and regress tiers, but not in `make test-migr` (below), and it is not derived for every input at the rated rate. The issue pick serves prompt messages first, and a prompt message can still lose more than its margin behind a queued message that has waited 25 cycles, behind the copy or a replay after the engine guard has held it twice, and behind budget work, other prompt messages and entry 0 that between them take every frame or every read it can use (Issue frames, design review R78).
 - `make test-migr` fails on one engine record of instrument 0 (60% of the messages) at 18 cycles outside the holds in the 60% mix at 1,000 migrations, the best figure of this revision. The message was prompt but waited behind older messages of its own instrument, which had lost their margin and waited by age behind prompt cold messages of other instruments. A pick that let those older messages go first, and one that served prompt cold messages by age, each made other runs miss (`pick_share_80_hot`, `migr_share_60` seed 2, and a migration cost of 36 cycles at 1,000 migrations).
 - The budget of 32 issue cycles per migration is not derived for every input that the Migration section covers. The issue pick serves the queued messages of the moving instrument, its copy and its first replay ahead of other queued work, which bounds what the engine guard costs the moving instrument (8 cycles over the 16 of the copy and its hold), but not what due engine messages, prompt cold messages near their limit, queued messages at their hard limit, the operation of the frame before, and queued messages that have waited 15 cycles while the queue has no slack for them can cost (Migration, design review R73). `migr_snap_backlog` and `migr_snap_backlog_hot`, which send their markers behind the FIFO backlog of a CLEAR or SNAP_BEGIN waiting for its incarnations, saw budgets of 34 and 33 before that rule and at most 28 and 24 with it, and probe runs outside the project's tests saw at most 30.
-- An APPLY whose moving instrument has a message in C2 while the issue queue is full of messages waiting for output credit cannot start that migration until credit returns (Migration, step 1), so DIR_STATUS.BUSY can stay high past 200 cycles while `m_depth` or `m_bbo` is stalled (found by reasoning). `apply_depth_stall` has only other instruments in C2.
 - Walk visits and scan reads take only issue frames that messages leave, so a run of messages that takes every read of one order-table bank, as messages of that bank two cycles apart do, holds the walk and any scan of that bank for as long as it lasts (Latency and rate). A CLEAR or SNAP_BEGIN that needs an incarnation the walk has not released waits with it, and the FIFO fills behind it. `bank_run_clear` and `bank_run_rescan` run such a run and need no release.
 - A fill of an instrument whose messages leave it no spare frame takes one after 64 cycles only from messages that lose nothing by it, so it waits on while every message that could go is due, reads the order table early or is two frames behind its own instrument or row bank.
 - The bounds of the issue pick (30 cycles from C2 to the issue bus and the marked point within 96 cycles of the start, apart from the messages that go first during the drain) are derived by reasoning and not proved, the six frames that prompt messages may take from an old entry 0 are not derived for every input, the 24-cycle copy bound was not derived again after the pick changed, and the marked-point bound is not checked at the top level, because the start of a migration cannot be seen at the ports. The migration pipe model leaves out the rule for an entry that has waited 15 cycles, the lapses of the guard, the cycles a message loses before the issue stage, the hard limit of an old entry, the prompt cold messages near their limit and the fill that moves queued messages, and it models no directory command.
