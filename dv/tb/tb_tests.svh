@@ -2763,6 +2763,7 @@ task automatic run_test(string name);
     "migr_queue_backlog": t_migr_queue_backlog();
     "migr_exec_clear": t_migr_exec_clear();
     "migr_busy_refill": t_migr_busy_refill();
+    "migr_no_inst": t_migr_no_inst();
     "pick_share_80": t_pick_share_80(0);
     "pick_share_80_hot": t_pick_share_80(1);
     "pick_burst_clear": t_pick_burst_clear(0);

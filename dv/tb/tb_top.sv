@@ -154,6 +154,9 @@ module tb_top;
   bit hot_mode = 0;
   int hot_list[$];
 
+  // C2 and issue watch of the pick tests (pick_stage_watch), stamped with the monitors' cycle
+  bit pick_stage_on = 0;
+
   // Monitors
   bit intake_ok = 0;
   bit quiet_outputs = 0;
@@ -196,6 +199,10 @@ module tb_top;
   bit [31:0] mlat_base = 0;  // MIGR_COUNT when the measurement began
   longint mlat_due = 0;  // marked points owed by the windows opened so far
   lat_rec_t mlat_recs[$];
+  longint mlat_msg_hs[longint];  // every message taken while measuring, by stream position
+  int mlat_msg_inst[longint];
+  longint mlat_msg_depth[longint];  // its m_depth record
+  bit mlat_msg_behind[longint];  // follows a held or behind message of its own instrument
   ob_mlat_window mlat_windows[$];
   longint mlat_prev_hs = -10;
   // Runs of handshakes less than two cycles apart, from the second of them to the first
@@ -326,6 +333,7 @@ module tb_top;
       else begin
         exp_depth_t e = t.dq.pop_front();
         outstanding_depth--;
+        if (mlat_on) mlat_msg_depth[e.pos] = cyc;
         depth_done[e.pos] = 1;
         while (depth_done.exists(
             depth_done_upto + 1
@@ -798,6 +806,7 @@ module tb_top;
       monitor_bbo();
 
       if (s_msg_tvalid && s_msg_tready) take_message();
+      if (pick_stage_on) pick_stage_watch();
       drive_message();
       m_depth_tready <= ready_draw(bp_depth_mode, run_depth);
       m_bbo_tready   <= ready_draw(bp_bbo_mode, run_bbo);
@@ -1178,7 +1187,10 @@ module tb_top;
   //   (this also takes in messages that left the check stage before the start);
   // - behind: any other record presented after the handshake whose message comes later in the
   //   stream than the first message of a moving instrument still in flight at the marker or
-  //   taken after it, and was taken up to the first FIFO_LEVEL answer of zero after that read.
+  //   taken after it, and was taken up to the first FIFO_LEVEL answer of zero after that read,
+  //   and any later message of an instrument taken while an earlier message of the instrument
+  //   in one of these classes still had its m_depth record to come, because it follows that
+  //   message through the issue queue (mlat_mark_behind).
   // A window with no message of a moving instrument holds nothing behind it, because no drain
   // hold or full replay queue then stops the check stage. The limits also assume the input at
   // no more than one message every two cycles, so a record whose message was taken from a
@@ -1191,6 +1203,10 @@ module tb_top;
     mlat_base = count;
     mlat_due = 0;
     mlat_recs.delete();
+    mlat_msg_hs.delete();
+    mlat_msg_inst.delete();
+    mlat_msg_depth.delete();
+    mlat_msg_behind.delete();
     mlat_windows.delete();
     mlat_fast_from.delete();
     mlat_fast_last.delete();
@@ -1209,6 +1225,10 @@ module tb_top;
       end
     end
     mlat_prev_hs = hs;
+    if (res.key >= 0 && res.key < INSTS) begin
+      mlat_msg_hs[res.pos] = hs;
+      mlat_msg_inst[res.pos] = res.key;
+    end
 
     if (data[`OB_MSG_TYPE] == `OB_T_EPOCH) begin
       ob_mlat_window w = new();
@@ -1278,6 +1298,33 @@ module tb_top;
     else if (reads > mlat_drain_worst) mlat_drain_worst = reads;
   endtask
 
+  // Marks every message that follows, through the issue queue, an earlier message of its own
+  // instrument that is held or behind (as the records below) and whose m_depth record came after
+  // its handshake. A message without an m_depth record yet counts as still due.
+  function automatic void mlat_mark_behind();
+    longint due[int];  // latest m_depth record of a held or behind message of an instrument
+    int lo = 0;  // windows before this one have ended and drained before the messages to come
+    foreach (mlat_msg_hs[p]) begin
+      longint hs = mlat_msg_hs[p];
+      int inst = mlat_msg_inst[p];
+      longint depth = mlat_msg_depth.exists(p) ? mlat_msg_depth[p] : longint'(1) << 60;
+      bit exempt = due.exists(inst) && due[inst] > hs;
+      if (exempt) mlat_msg_behind[p] = 1;
+      while (lo < mlat_windows.size() && mlat_windows[lo].ended >= 0 &&
+             mlat_windows[lo].ended < hs && mlat_windows[lo].drained >= 0 &&
+             mlat_windows[lo].drained < hs)
+        lo++;
+      for (int k = lo; k < mlat_windows.size(); k++) begin
+        ob_mlat_window w = mlat_windows[k];
+        if (w.marker >= depth) break;
+        if (w.moving.exists(inst) && (w.ended < 0 || hs <= w.ended)) exempt = 1;
+        else if (w.first_pos >= 0 && p > w.first_pos && (w.drained < 0 || hs <= w.drained))
+          exempt = 1;
+      end
+      if (exempt && (!due.exists(inst) || due[inst] < depth)) due[inst] = depth;
+    end
+  endfunction
+
   // Sorts the records into the paths and the two hold classes, then prints and checks them
   function automatic void mlat_finish();
     string names[6] = '{"cold", "hot", "held", "behind cold", "behind hot", "above rate"};
@@ -1290,6 +1337,7 @@ module tb_top;
     int undrained = 0;
     string line;
     if (!mlat_on) return;
+    mlat_mark_behind();
     mlat_on = 0;
     foreach (mlat_windows[k]) begin
       if (mlat_windows[k].ended < 0) open++;
@@ -1311,6 +1359,7 @@ module tb_top;
         else if (w.first_pos >= 0 && x.pos > w.first_pos && (w.drained < 0 || x.hs <= w.drained))
           behind = 1;
       end
+      if (mlat_msg_behind.exists(x.pos)) behind = 1;
       cls = held ? 2 : fast ? 5 : behind ? 3 + int'(x.hot) : int'(x.hot);
       n[cls]++;
       sum[cls] += lat;

@@ -454,11 +454,275 @@ task automatic t_migr_snap_backlog(bit hot);
                     budget_stall_over));
 endtask
 
+// MIGRATIONS BEHIND THE DRAIN HOLD OF A BUSY ENGINE INSTRUMENT
+localparam int DRAIN_INSTS = 40;
+localparam int DRAIN_MIGRATIONS = 200;  // marked points at least (+MIGRATIONS)
+localparam int DRAIN_BUSY_PCT = 60;
+localparam int DRAIN_GAP_MIN = 300;  // quiet cycles after FIFO_LEVEL reads 0
+localparam int DRAIN_GAP_MAX = 1100;
+localparam int DRAIN_RD_PCT = 33;  // cycles with a read-port request
+
+bit drain_on = 0;
+longint drain_b2b = 0;  // handshakes in consecutive cycles
+longint drain_unready = 0;  // cycles with m_depth or m_bbo not ready
+
+// The window of a_stall_bound in ob_top_chk closes on either, so the test fails on them
+task automatic drain_watch();
+  fork
+    begin
+      bit taken_last = 0;
+      forever begin
+        @(posedge clk);
+        if (!rst_n || !drain_on) begin
+          taken_last = 0;
+          continue;
+        end
+        if (s_msg_tvalid && s_msg_tready) begin
+          if (taken_last) drain_b2b++;
+          taken_last = 1;
+        end else taken_last = 0;
+        if (!m_depth_tready || !m_bbo_tready) drain_unready++;
+      end
+    end
+  join_none
+endtask
+
+// Instruments 0 to 39 with random bands and tick sizes, instrument 0 bound to an engine
+task automatic drain_bringup();
+  wait_init();
+  for (int c = 0; c < CHANNELS; c++) begin
+    for (int i = c; i < DRAIN_INSTS; i += CHANNELS) begin
+      bit [31:0] lo = 32'(1000 + $urandom() % 400000);
+      bit [31:0] hi = 32'(600000 + $urandom() % 400000);
+      dir_t e = entry(1, i % CHANNELS, lo, hi, default_tick(int'($urandom())));
+      e.hot = (i == 0);
+      dir_commit(i, e);
+    end
+  end
+  apply_dir();
+  if (model.engine_of(0) < 0) error("model left inst 0 unbound after bring-up");
+  stim.insts.delete();
+  stim.disabled_insts.delete();
+  for (int i = 1; i < DRAIN_INSTS; i++) stim.insts.push_back(i);
+  for (int i = DRAIN_INSTS; i < DRAIN_INSTS + 8; i++) stim.disabled_insts.push_back(i);
+  open_intake();
+endtask
+
+// Commits of one marker: inst 0 leaves its engine at every eighth marker and comes back at the
+// next, and up to three other engines are released and up to three other instruments bound
+task automatic drain_flips(int round, ref int leave[$], ref int enter[$]);
+  int bound[$];
+  int pool_out[$];
+  int room;
+  int n_out = int'($urandom() % 4);
+  int n_in = int'($urandom() % 4);
+  bit busy_leaves = (round % 8 == 7);
+  int guard = 0;
+  leave.delete();
+  enter.delete();
+  migr_bound(bound);
+  foreach (bound[k]) if (bound[k] != 0) pool_out.push_back(bound[k]);
+  if (busy_leaves && listed(bound, 0)) leave.push_back(0);
+  while (leave.size() < n_out + (busy_leaves ? 1 : 0) && pool_out.size() > 0) begin
+    int at = int'($urandom() % pool_out.size());
+    leave.push_back(pool_out[at]);
+    pool_out.delete(at);
+  end
+  if (!busy_leaves && !listed(bound, 0)) enter.push_back(0);
+  room = ENGINES - (bound.size() - leave.size());
+  while (enter.size() > room && pool_out.size() > 0) begin
+    int at = int'($urandom() % pool_out.size());
+    leave.push_back(pool_out[at]);
+    pool_out.delete(at);
+    room++;
+  end
+  while (enter.size() < n_in + (listed(enter, 0) ? 1 : 0) && enter.size() < room &&
+         guard++ < 1000) begin
+    int c = stim.insts[$urandom()%stim.insts.size()];
+    if (listed(bound, c) || listed(enter, c)) continue;
+    enter.push_back(c);
+  end
+  if (leave.size() + enter.size() == 0) begin
+    if (pool_out.size() > 0) leave.push_back(pool_out[0]);
+    else if (room > 0) enter.push_back(stim.insts[0]);
+  end
+  foreach (leave[k]) migr_request(leave[k], 0);
+  foreach (enter[k]) migr_request(enter[k], 1);
+endtask
+
+// Instrument 0 stays on an engine with 60% of the messages of 40 at the rated input, with both
+// outputs ready and read-port requests in a third of the cycles, and moves to the cold path at
+// every eighth marker and back at the next. Each marker also releases and binds up to three
+// engines of the other instruments, so a migration can start at the marked point of the move of
+// instrument 0, behind the messages of instrument 0 that its drain hold kept in the FIFO. Every
+// marker is sent once the one before has acted, MIGR_STATUS has read idle and FIFO_LEVEL has
+// read 0, and 300 to 1,100 cycles after that. MIGR_WORST is never cleared during the run.
+task automatic t_migr_drain_budget();
+  string name = "migr_drain_budget";
+  int want = DRAIN_MIGRATIONS;
+  int round = 0;
+  int busy_rounds = 0;
+  int lost_worst = 0;
+  int length_worst = 0;
+  int lost_first = -1;  // round whose reading first passed the limit, MIGR_WORST never cleared
+  int length_first = -1;
+  int span_over = 0;
+  int count_over = 0;
+  longint span_worst = 0;
+  longint low_seen = 0;
+  bit [31:0] base;
+  bit [31:0] count;
+  bit [31:0] v;
+  void'($value$plusargs("MIGRATIONS=%d", want));
+  drain_bringup();
+  migr_start();
+  base = migr_count_seen;
+  count = base;
+  drain_watch();
+  rd_on = 1;
+  rd_pct = DRAIN_RD_PCT;
+  drv_period = 2;
+  stim.w_add = 400;
+  stim.w_modify = 120;
+  stim.w_execute = 120;
+  stim.w_cancel = 80;
+  stim.w_delete = 140;
+  stim.w_clear = 0;
+  stim.w_snap = 0;
+  stim.live_target = 40;
+  stim.span = 60;
+  stim.hot_inst = 0;
+  stim.hot_pct = DRAIN_BUSY_PCT;
+  stim.clear_hot_ok = 0;
+  watch_tready = 1;
+  tready_low = 0;
+  drain_on = 1;
+  start_gen(64'd1 << 40);
+  wait_taken(2000);
+
+  while (count - base < want) begin
+    string step = $sformatf("%s round %0d", name, round);
+    int leave[$];
+    int enter[$];
+    int moves[$];
+    int owed;
+    int level;
+    int guard = 0;
+    bit late = 0;
+    longint seen;
+    longint hs;
+    longint asked;
+
+    // Commits and the marker
+    wait_epochs();
+    drain_flips(round, leave, enter);
+    owed = migr_moves();
+    if (owed != leave.size() + enter.size())
+      error($sformatf("%s: %0d migrations predicted for %0d requests", step, owed,
+                      leave.size() + enter.size()));
+    if (listed(leave, 0)) busy_rounds++;
+    moves = leave;
+    foreach (enter[k]) moves.push_back(enter[k]);
+    seen = epoch_hs;
+    migr_marker();
+    while (epoch_hs == seen && guard++ < 200000) @(posedge clk);
+    hs = epoch_hs;
+    migr_wait_acted(step);
+
+    // Every migration of the marker ends within MIGR_LIMIT cycles of it
+    guard = 0;
+    do begin
+      asked = cyc;
+      csr_read(`OB_A_MIGR_STATUS, v);
+      if (v[0] && !late && asked > hs + MIGR_LIMIT + MIGR_SLACK) begin
+        if (span_over == 0)
+          error($sformatf("%s: MIGR_STATUS.BUSY still high %0d cycles after the marker", step,
+                          asked - hs));
+        span_over++;
+        late = 1;
+      end
+      if (++guard > 20000) begin
+        error($sformatf("%s: MIGR_STATUS.BUSY never fell", step));
+        break;
+      end
+    end while (v[0]);
+    if (asked - hs > span_worst) span_worst = asked - hs;
+    csr_read(`OB_A_MIGR_COUNT, v);
+    if (v - count != owed) begin
+      if (count_over == 0)
+        error($sformatf("%s: MIGR_COUNT rose by %0d, %0d moves owed", step, v - count, owed));
+      count_over++;
+    end
+    count = v;
+
+    // Quiet point
+    guard = 0;
+    do begin
+      if (guard % 2 == 1) @(posedge clk);
+      budget_fifo(level);
+      if (++guard > 20000) begin
+        error($sformatf("%s: FIFO_LEVEL never read empty", step));
+        break;
+      end
+    end while (level != 0);
+
+    // Running figures of MIGR_WORST
+    csr_read(`OB_A_MIGR_WORST, v);
+    if (int'(v[31:16]) > lost_worst)
+      $display("MIGR %s: marker at %0d moves %s, MIGR_WORST stall up to %0d, length %0d", step,
+               hs, budget_list(moves), v[31:16], v[15:0]);
+    if (v[31:16] > MIGR_STALL_LIMIT && lost_first < 0) begin
+      error($sformatf("%s: a migration cost its instrument %0d issue cycles (MIGR_WORST bits 31:16), limit %0d, %0d migrations done",
+                      step, v[31:16], MIGR_STALL_LIMIT, count - base));
+      lost_first = round;
+    end
+    if ((v[15:0] > MIGR_LIMIT || v[15:0] == 0) && length_first < 0) begin
+      error($sformatf("%s: MIGR_WORST shows a length of %0d cycles, limit %0d", step, v[15:0],
+                      MIGR_LIMIT));
+      length_first = round;
+    end
+    if (int'(v[31:16]) > lost_worst) lost_worst = int'(v[31:16]);
+    if (int'(v[15:0]) > length_worst) length_worst = int'(v[15:0]);
+    if (tready_low > low_seen) begin
+      if (low_seen == 0)
+        error($sformatf("%s: s_msg_tready low in %0d cycles at the rated input", step, tready_low));
+      low_seen = tready_low;
+    end
+    ctl.check_bind();
+    round++;
+    wait_cycles(DRAIN_GAP_MIN + int'($urandom() % (DRAIN_GAP_MAX - DRAIN_GAP_MIN + 1)));
+  end
+  gen_left = 0;
+  watch_tready = 0;
+  drain_on = 0;
+
+  csr_read(`OB_A_MIGR_WORST, v);
+  $display("NOTE %s: %0d migrations at %0d markers, %0d of them moving inst 0 off its engine, worst budget %0d cycles (MIGR_WORST bits 31:16, limit %0d), worst length %0d cycles (limit %0d), marker to idle up to %0d cycles",
+           name, count - base, round, busy_rounds, v[31:16], MIGR_STALL_LIMIT, v[15:0],
+           MIGR_LIMIT, span_worst);
+  $display("NOTE %s: s_msg_tready low in %0d cycles, %0d handshakes in consecutive cycles, %0d cycles with an output not ready",
+           name, tready_low, drain_b2b, drain_unready);
+  if (v[31:16] > MIGR_STALL_LIMIT || int'(v[31:16]) < lost_worst)
+    error($sformatf("%s: MIGR_WORST bits 31:16 read %0d at the end, %0d seen during the run, limit %0d, first passed at round %0d",
+                    name, v[31:16], lost_worst, MIGR_STALL_LIMIT, lost_first));
+  if (v[15:0] > MIGR_LIMIT || int'(v[15:0]) < length_worst)
+    error($sformatf("%s: MIGR_WORST bits 15:0 read %0d at the end, %0d seen during the run, limit %0d, first passed at round %0d",
+                    name, v[15:0], length_worst, MIGR_LIMIT, length_first));
+  if (busy_rounds == 0) error($sformatf("%s: inst 0 never left its engine", name));
+  if (drain_b2b + drain_unready > 0)
+    error($sformatf("%s: the run left the rated input of a_stall_bound (%0d handshakes in consecutive cycles, %0d cycles with an output not ready)",
+                    name, drain_b2b, drain_unready));
+  if (span_over + count_over > 0 || tready_low != 0)
+    error($sformatf("%s: %0d markers with a migration past %0d cycles, MIGR_COUNT off at %0d markers, s_msg_tready low in %0d cycles",
+                    name, span_over, MIGR_LIMIT, count_over, tready_low));
+endtask
+
 task automatic run_budget_test(string name, output bit found);
   found = 1;
   case (name)
     "migr_snap_backlog": t_migr_snap_backlog(0);
     "migr_snap_backlog_hot": t_migr_snap_backlog(1);
+    "migr_drain_budget": t_migr_drain_budget();
     default: found = 0;
   endcase
 endtask

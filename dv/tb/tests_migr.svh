@@ -2509,3 +2509,168 @@ task automatic t_migr_busy_refill();
   watch_inst = -1;
   migr_report("migr_busy_refill");
 endtask
+
+// MESSAGES OF NO INSTRUMENT
+localparam int NO_INST_ENABLED = 8;  // instruments 0 to 7 are enabled
+localparam int NO_INST_LEAD = 60;  // ADDs of the other instrument ahead of the marker
+localparam int NO_INST_MIDDLE = 30;  // messages of no instrument right behind it
+localparam int NO_INST_TAIL = 40;  // ADDs of both instruments in turn behind them
+localparam int NO_INST_COPY_LIMIT = 4 + 24;  // cycles from the marker acting to the copy
+
+// One message of no instrument behind the marker that moves x. The random kind is an EPOCH with
+// a random instrument field or an ADD with one at or above INST_COUNT. A third of them name x in
+// the low bits of the field, as 2,049 does for instrument 1, and a third an enabled instrument.
+function automatic string no_inst_message(string kind, int x, ref bit [63:0] id);
+  int chan = int'($urandom() % CHANNELS);
+  bit epoch = (kind == "epoch1");
+  int field = INSTS + x;
+  if (kind == "epoch1") field = x;
+  if (kind == "random") begin
+    epoch = $urandom() % 2;
+    case ($urandom() % 3)
+      0: field = x + INSTS * int'($urandom() % (65536 / INSTS));
+      1: field = epoch ? int'($urandom() % 65536) : INSTS + int'($urandom() % (65536 - INSTS));
+      default: field = int'($urandom() % NO_INST_ENABLED) + (epoch ? 0 : INSTS);
+    endcase
+    if (!epoch && field < INSTS) field += INSTS;
+  end
+  if (epoch)
+    stim.inject(mk_beat(`OB_T_EPOCH, 4'(chan), stim.take_seq(chan), 16'(field), 0, 0, 0, 0,
+                        migr_epoch++), 1);
+  else
+    stim.inject(mk_beat(`OB_T_ADD, 4'(chan), stim.take_seq(chan), 16'(field), 0, id++, 500, 1, 0),
+                1);
+  return $sformatf(" %s%0d", epoch ? "E" : "A", field);
+endfunction
+
+// Eight cold instruments with the band 0 to 1,000, and a commit that flips the hot request of x.
+// From the start of a round m_depth_tready is low, and at the rated input come 60 ADDs of y, the
+// marker that moves x, 30 messages of no instrument (EPOCH markers naming x, ADDs naming 2,049 or
+// random fields, as +NO_INST chooses) and 40 ADDs of x and y in turn. m_depth_tready rises as the
+// last of them is taken, before the marker has acted, so the migration runs at the rated input
+// with both outputs ready and the messages of no instrument reach C2 right behind its start.
+// They belong to no instrument, so the copy must not wait for them and they are not held back.
+// Each round checks the copy against the marker at the register port, that the migration ends,
+// its MIGR_WORST figures against the limits and the binding, and the scoreboard checks every
+// record. +UNBIND=1 binds x with a marker of its own
+// first, so the first round unbinds it, and every later round (+ROUNDS) flips it again.
+task automatic t_migr_no_inst();
+  int x = 1;
+  int y = 2;
+  string kind = "epoch1";
+  int unbind = 0;
+  int rounds = 1;
+  int budget_worst = 0;
+  int length_worst = 0;
+  int moved;
+  bit [63:0] id = 64'h7e00_0000;
+  void'($value$plusargs("NO_INST=%s", kind));
+  void'($value$plusargs("UNBIND=%d", unbind));
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  if (kind != "epoch1" && kind != "inst2049" && kind != "random") begin
+    error($sformatf("migr_no_inst: +NO_INST=%s is none of epoch1, inst2049 and random", kind));
+    return;
+  end
+  hot_list = '{};
+  wait_init();
+  for (int i = 0; i < NO_INST_ENABLED; i++) dir_commit(i, entry(1, i % CHANNELS, 0, 1000, 1));
+  apply_dir();
+  open_intake();
+  migr_start();
+  drv_period = 2;
+
+  // The bind ahead of an unbind, on a quiet input
+  if (unbind) begin
+    migr_request(x, 1);
+    migr_marker();
+    migr_settle(1, 1, "migr_no_inst, bind ahead of the unbind", moved);
+    drain();
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    bit hot = !migr_hot_request(x);
+    string move = "unbind";
+    string what;
+    longint taken;
+    longint acted;
+    longint last_old;
+    bit [15:0] marker_epoch;
+    bit [31:0] v;
+    string fields = "";
+    int e;
+    bit was_bound;
+    int guard = 0;
+    if (hot) move = "bind";
+    what = $sformatf("migr_no_inst %s, %s of inst %0d, round %0d", kind, move, x, round);
+    migr_request(x, hot);
+    e = move_engine(x);
+    was_bound = model.engine_of(x) >= 0;
+    wait_idle(what);
+
+    // m_depth stopped, then the input at the rated rate
+    taken = msgs_taken;
+    bp_depth_mode = 3;
+    for (int k = 0; k < NO_INST_LEAD; k++)
+    send_add(y, k[0], id++, k[0] ? 32'(600 + k % 8) : 32'(400 - k % 8), 32'(1 + k % 5));
+    marker_epoch = migr_epoch;
+    migr_marker();
+    for (int k = 0; k < NO_INST_MIDDLE; k++) fields = {fields, no_inst_message(kind, x, id)};
+    for (int k = 0; k < NO_INST_TAIL; k++)
+    send_add(k[0] ? y : x, k[1], id++, k[1] ? 32'(550 + k % 4) : 32'(450 - k % 4), 32'(2 + k % 3));
+
+    // m_depth ready again from the last handshake on, and the marker must not have acted
+    while (msgs_taken < taken + NO_INST_LEAD + 1 + NO_INST_MIDDLE + NO_INST_TAIL) begin
+      @(posedge clk);
+      if (++guard > 100000) begin
+        error($sformatf("%s: the input was never taken", what));
+        break;
+      end
+    end
+    bp_depth_mode = 0;
+    csr_read(`OB_A_EPOCH, v);
+    $display("NOTE %s: last handshake at cycle %0d, m_depth_tready high from then on, EPOCH %0d",
+             what, last_hs, v[15:0]);
+    if (kind == "random")
+      $display("NOTE %s: messages of no instrument (E for EPOCH, A for ADD, with the field):%s",
+               what, fields);
+    if (v[15:0] >= marker_epoch)
+      error($sformatf("%s: EPOCH read %0d as m_depth_tready rose, the marker %0d had acted", what,
+                      v[15:0], marker_epoch));
+
+    // The copy against the marker. The start comes at most four cycles after the marker acts, and
+    // BIND changes in the cycle the copy is taken, so a read of the old binding that was asked
+    // more than 28 cycles after a read of the new epoch was answered shows a late copy.
+    guard = 0;
+    while (v[15:0] < marker_epoch) begin
+      csr_read(`OB_A_EPOCH, v);
+      if (++guard > 20000) begin
+        error($sformatf("%s: the marker never acted", what));
+        break;
+      end
+    end
+    acted = cyc;
+    copy_seen(e, was_bound, last_old, what);
+    if (last_old < 0)
+      $display("NOTE %s: BIND %0d had changed by its first read, %0d cycles after EPOCH showed the marker",
+               what, e, cyc - acted);
+    else
+      $display("NOTE %s: BIND %0d read unchanged %0d cycles after EPOCH showed the marker", what,
+               e, last_old - acted);
+    if (last_old - acted > NO_INST_COPY_LIMIT)
+      error($sformatf("%s: BIND %0d read unchanged %0d cycles after EPOCH showed the marker, so the copy came more than 24 cycles after the start",
+                      what, e, last_old - acted));
+
+    // The end of the migration, its figures and the records
+    migr_worst_time  = 0;
+    migr_worst_stall = 0;
+    migr_settle(1, 1, what, moved);
+    drain();
+    $display("NOTE %s: MIGR_WORST budget %0d issue cycles, length %0d cycles", what,
+             migr_worst_stall, migr_worst_time);
+    if (migr_worst_stall > budget_worst) budget_worst = migr_worst_stall;
+    if (migr_worst_time > length_worst) length_worst = migr_worst_time;
+  end
+  migr_worst_stall = budget_worst;
+  migr_worst_time  = length_worst;
+  migr_report($sformatf("migr_no_inst %s", kind));
+endtask

@@ -31,7 +31,36 @@ longint pick_taken = 0;
 lat_rec_t pick_open[bit [35:0]];  // messages taken whose m_depth record is still due
 lat_rec_t pick_drecs[$];
 
+// ISSUE STAGE TIMES
+// The last check stage (C2) and the issue stage are watched at the ports of ob_hzd, by stream
+// position from 1, in the clocked block of the testbench so that the cycles are those of the
+// m_bbo records. Messages leave C2 in stream order, so C2 is matched against the next position
+// due there, and an issue against the channel and sequence that left C2.
+localparam int PICK_C2_SEARCH = 16;  // positions looked ahead when C2 shows another message
+bit [35:0] pick_key[$];
+int pick_inst[$];
+longint pick_hs[$];
+longint pick_dpresent[$];  // m_depth record taken, -1 while due
+longint pick_c2_at[$];  // first cycle in C2
+longint pick_c2_left[$];
+bit pick_parked[$];  // left C2 into the replay queue
+longint pick_issued[$];
+int pick_queue_at[$];  // earlier messages in the issue queue when it reached C2
+int pick_queue_most[$];  // most of them while it stayed in C2
+int pick_replay_at[$];  // earlier messages in the replay queue when it reached C2
+longint pick_pos_at[longint];  // stream position by handshake cycle
+longint pick_issue_due[bit [35:0]];
+longint pick_depth_due[bit [35:0]];
+longint pick_c2_pos = 1;
+int pick_in_queue = 0;
+int pick_in_replay = 0;
+int pick_c2_skipped = 0;  // positions never seen in C2
+int pick_c2_unknown = 0;  // C2 cycles that matched no position due
+int pick_issue_unknown = 0;  // issued messages that matched no message past C2
+
 task automatic pick_depth_watch();
+  pick_stage_push(0, -1, -1);
+  pick_stage_on = 1;
   fork
     forever begin
       @(posedge clk);
@@ -53,6 +82,144 @@ task automatic pick_depth_watch();
     end
   join_none
 endtask
+
+function automatic void pick_stage_push(bit [35:0] key, int inst, longint hs);
+  pick_key.push_back(key);
+  pick_inst.push_back(inst);
+  pick_hs.push_back(hs);
+  pick_dpresent.push_back(-1);
+  pick_c2_at.push_back(-1);
+  pick_c2_left.push_back(-1);
+  pick_parked.push_back(0);
+  pick_issued.push_back(-1);
+  pick_queue_at.push_back(-1);
+  pick_queue_most.push_back(-1);
+  pick_replay_at.push_back(-1);
+  if (hs >= 0) pick_pos_at[hs] = pick_key.size() - 1;
+endfunction
+
+// The queue figures of a message are taken before the departures and issues of the cycle
+function automatic void pick_stage_watch();
+  if (s_msg_tvalid && s_msg_tready) begin
+    bit [35:0] key = {s_msg_tdata[`OB_MSG_CHAN], s_msg_tdata[`OB_MSG_SEQ]};
+    pick_depth_due[key] = pick_key.size();
+    pick_stage_push(key, int'(s_msg_tdata[`OB_MSG_INST]), cyc);
+  end
+  if (m_depth_tvalid && m_depth_tready && m_depth_tdata[`OB_DREC_KIND] != `OB_KIND_FILL) begin
+    bit [35:0] key = {m_depth_tdata[`OB_DREC_CHAN], m_depth_tdata[`OB_DREC_SEQ]};
+    if (pick_depth_due.exists(key)) begin
+      pick_dpresent[pick_depth_due[key]] = cyc;
+      pick_depth_due.delete(key);
+    end
+  end
+  if (dut.u_hzd.chk_valid) begin
+    bit [35:0] key = {dut.u_hzd.chk_op[`OB_OP_CHAN], dut.u_hzd.chk_op[`OB_OP_SEQ]};
+    longint p = -1;
+    for (longint k = pick_c2_pos; k < pick_key.size() && k < pick_c2_pos + PICK_C2_SEARCH; k++)
+    if (pick_key[k] == key && pick_c2_left[k] < 0) begin
+      p = k;
+      break;
+    end
+    if (p < 0) pick_c2_unknown++;
+    else begin
+      if (pick_c2_at[p] < 0) begin
+        pick_c2_skipped += int'(p - pick_c2_pos);
+        pick_c2_pos = p;
+        pick_c2_at[p] = cyc;
+        pick_queue_at[p] = pick_in_queue;
+        pick_replay_at[p] = pick_in_replay;
+      end
+      if (pick_in_queue > pick_queue_most[p]) pick_queue_most[p] = pick_in_queue;
+      if (dut.u_hzd.chk_ready) begin
+        pick_c2_left[p] = cyc;
+        pick_parked[p] = dut.u_hzd.chk_park;
+        if (dut.u_hzd.chk_park) pick_in_replay++;
+        else pick_in_queue++;
+        pick_issue_due[key] = p;
+        pick_c2_pos = p + 1;
+      end
+    end
+  end
+  if (dut.u_hzd.iss_valid && dut.u_hzd.iss_op[`OB_OP_IS_MSG]) begin
+    bit [35:0] key = {dut.u_hzd.iss_op[`OB_OP_CHAN], dut.u_hzd.iss_op[`OB_OP_SEQ]};
+    if (!pick_issue_due.exists(key)) pick_issue_unknown++;
+    else begin
+      longint p = pick_issue_due[key];
+      pick_issued[p] = cyc;
+      if (pick_parked[p]) pick_in_replay--;
+      else pick_in_queue--;
+      pick_issue_due.delete(key);
+    end
+  end
+endfunction
+
+// Latest earlier message of the record's own instrument taken before cycle quiet whose m_depth
+// record was still due at the record's handshake, or -1. The records of one instrument keep
+// message order, so the search stops at the first such message whose record was taken by then.
+function automatic longint pick_own_due(lat_rec_t x, longint quiet);
+  longint p;
+  if (!pick_pos_at.exists(x.hs)) return -1;
+  for (p = pick_pos_at[x.hs] - 1; p > 0; p--) begin
+    if (pick_inst[p] != x.inst || pick_hs[p] >= quiet) continue;
+    if (pick_dpresent[p] >= 0 && pick_dpresent[p] <= x.hs) return -1;
+    return p;
+  end
+  return -1;
+endfunction
+
+// Cycles the message of a record reached C2 later than with nothing ahead of it, or -1. A message
+// held in the input FIFO or the check stages after the quiet point waited there behind earlier
+// messages that the issue queue had no room for, so it is behind them (Migration).
+localparam int PICK_C2_NOMINAL = 5;  // handshake to C2 with the FIFO and the check stages empty
+
+function automatic longint pick_held_before(lat_rec_t x);
+  longint p;
+  if (!pick_pos_at.exists(x.hs)) return -1;
+  p = pick_pos_at[x.hs];
+  if (pick_c2_at[p] < 0) return -1;
+  return pick_c2_at[p] - pick_hs[p] - PICK_C2_NOMINAL;
+endfunction
+
+// What the message of a record met on its way, for the PICK lines
+function automatic string pick_stage_text(lat_rec_t x, longint quiet);
+  longint p;
+  longint own;
+  string text;
+  if (!pick_pos_at.exists(x.hs)) return "no watched handshake in that cycle";
+  p = pick_pos_at[x.hs];
+  own = pick_own_due(x, quiet);
+  if (own < 0) text = "no earlier message of its own due";
+  else
+    text = $sformatf("own message taken at %0d still due (m_depth record at %0d)", pick_hs[own],
+                     pick_dpresent[own]);
+  return $sformatf("%s, in C2 from %0d to %0d, %0d earlier messages in the issue queue on arrival and %0d at most while there, %0d in the replay queue on arrival, issued %0d",
+                   text, pick_c2_at[p], pick_c2_left[p], pick_queue_at[p], pick_queue_most[p],
+                   pick_replay_at[p], pick_issued[p]);
+endfunction
+
+// The stage figures cannot be told when the watch lost its place
+function automatic void pick_stage_sound(string what);
+  $display("NOTE %s: stage watch: %0d positions, %0d never seen in C2, %0d C2 cycles and %0d issues matched nothing, %0d m_depth records due",
+           what, pick_key.size() - 1, pick_c2_skipped, pick_c2_unknown, pick_issue_unknown,
+           pick_depth_due.size());
+  if (pick_c2_skipped + pick_c2_unknown + pick_issue_unknown + pick_depth_due.size() > 0)
+    error($sformatf("%s: the stage watch lost its place in the stream", what));
+  begin
+    longint fastest = -1;
+    longint nominal = 0;
+    for (int k = 1; k < pick_key.size(); k++) begin
+      longint c2 = pick_c2_at[k] - pick_hs[k];
+      if (pick_c2_at[k] < 0) continue;
+      if (fastest < 0 || c2 < fastest) fastest = c2;
+      if (c2 == PICK_C2_NOMINAL) nominal++;
+    end
+    $display("NOTE %s: handshake to C2 at least %0d cycles, %0d messages in exactly %0d", what,
+             fastest, nominal, PICK_C2_NOMINAL);
+    if (fastest != PICK_C2_NOMINAL)
+      error($sformatf("%s: the fastest handshake to C2 took %0d cycles, not %0d", what, fastest,
+                      PICK_C2_NOMINAL));
+  end
+endfunction
 
 // POLLING
 // Reads the migration registers up to cycle deadline. MIGR_COUNT and FIFO_LEVEL answers close the
@@ -259,11 +426,12 @@ function automatic void pick_latency_check(string what, int skip[$]);
   longint skip_n = 0;
   longint skip_over = 0;
   longint skip_worst = 0;
+  mlat_mark_behind();
   foreach (mlat_recs[r]) begin
     lat_rec_t x = mlat_recs[r];
     longint lat = x.present - x.hs;
     int path = int'(x.hot);
-    if (pick_held(x) || pick_behind(x) || pick_fast(x)) continue;
+    if (pick_held(x) || pick_behind(x) || pick_fast(x) || mlat_msg_behind.exists(x.pos)) continue;
     if (listed(skip, x.inst)) begin
       skip_n++;
       if (lat > skip_worst) skip_worst = lat;
@@ -295,13 +463,16 @@ endfunction
 
 function automatic void pick_show_window(string what, lat_rec_t x);
   string near = "no window before it";
+  longint drained = -1;
   foreach (mlat_windows[k]) begin
     if (mlat_windows[k].marker >= x.present) break;
     near = $sformatf("latest window: marker %0d, ended %0d, drained %0d",
                      mlat_windows[k].marker, mlat_windows[k].ended, mlat_windows[k].drained);
+    drained = mlat_windows[k].drained;
   end
-  $display("PICK %s: %s record of inst %0d over its limit: handshake %0d, presented %0d, %0d cycles, %s",
-           what, x.hot ? "hot" : "cold", x.inst, x.hs, x.present, x.present - x.hs, near);
+  $display("PICK %s: %s record of inst %0d over its limit: handshake %0d, presented %0d, %0d cycles, %s, %s",
+           what, x.hot ? "hot" : "cold", x.inst, x.hs, x.present, x.present - x.hs, near,
+           pick_stage_text(x, drained));
 endfunction
 
 // Migration section: a message reaches the output queues within PICK_ISSUE_LIMIT cycles of
@@ -426,6 +597,7 @@ task automatic t_pick_share_80(bit hot);
                     tready_low, migr_count_seen - mlat_base, MIGR_STALL_LIMIT));
   pick_latency_check(what, '{x});
   pick_issue_check(what);
+  pick_stage_sound(what);
 endtask
 
 // Handshake of the latest marker taken before cycle hs, or -1
@@ -445,7 +617,10 @@ endfunction
 
 // Target (b) for the m_bbo records of instruments first to last whose message was taken after
 // the latest marker had acted (EPOCH read back), MIGR_STATUS had then read idle and FIFO_LEVEL
-// had then read 0, engine and cold records apart. Every other record is only counted.
+// had then read 0, engine and cold records apart. A message taken before the quiet point can
+// still be held behind the migration, so a record is left out too while an earlier message of
+// its own instrument taken before that point has no m_depth record yet at its handshake
+// (Migration). Every other record is only counted.
 function automatic void pick_quiet_check(string what, int first, int last);
   longint limit[2] = '{LAT_LIMIT_COLD, LAT_LIMIT_HOT};
   string names[2] = '{"cold", "engine"};
@@ -453,6 +628,9 @@ function automatic void pick_quiet_check(string what, int first, int last);
   longint worst[2] = '{0, 0};
   longint over[2] = '{0, 0};
   longint left_out = 0;
+  longint behind = 0;
+  longint behind_worst = 0;
+  longint behind_over = 0;
   foreach (mlat_recs[r]) begin
     lat_rec_t x = mlat_recs[r];
     longint lat = x.present - x.hs;
@@ -464,21 +642,36 @@ function automatic void pick_quiet_check(string what, int first, int last);
       left_out++;
       continue;
     end
+    if (pick_own_due(x, pick_quiet[marker]) >= 0 || pick_held_before(x) > 0) begin
+      behind++;
+      if (lat > behind_worst) behind_worst = lat;
+      if (lat > limit[path]) begin
+        if (behind_over < PICK_SHOW)
+          $display("PICK %s: %s record of inst %0d behind its own message or held before C2 over %0d cycles (not checked): handshake %0d, presented %0d, %0d cycles, marker taken at %0d, quiet from %0d, %s",
+                   what, names[path], x.inst, limit[path], x.hs, x.present, lat, marker,
+                   pick_quiet[marker], pick_stage_text(x, pick_quiet[marker]));
+        behind_over++;
+      end
+      continue;
+    end
     n[path]++;
     if (lat > worst[path]) worst[path] = lat;
     if (lat > limit[path]) begin
       if (over[0] + over[1] < PICK_SHOW)
-        $display("PICK %s: %s record of inst %0d over %0d cycles: handshake %0d, presented %0d, %0d cycles, marker taken at %0d, quiet from %0d",
+        $display("PICK %s: %s record of inst %0d over %0d cycles: handshake %0d, presented %0d, %0d cycles, marker taken at %0d, quiet from %0d, %s",
                  what, names[path], x.inst, limit[path], x.hs, x.present, lat, marker,
-                 pick_quiet[marker]);
+                 pick_quiet[marker], pick_stage_text(x, pick_quiet[marker]));
       over[path]++;
     end
   end
+  pick_stage_sound(what);
   for (int path = 1; path >= 0; path--)
     $display("NOTE %s: %0d %s m_bbo records of inst %0d to %0d taken after a quiet point, worst %0d, %0d over %0d",
              what, n[path], names[path], first, last, worst[path], over[path], limit[path]);
   $display("NOTE %s: %0d records of inst %0d to %0d taken before the quiet point of their marker, %0d of %0d markers reached one",
            what, left_out, first, last, pick_quiet.size(), pick_markers.size());
+  $display("NOTE %s: %0d records of inst %0d to %0d taken after a quiet point behind a message of their own taken before it or held before C2, worst %0d, %0d over their limits (not checked)",
+           what, behind, first, last, behind_worst, behind_over);
   for (int path = 1; path >= 0; path--) begin
     if (n[path] == 0)
       error($sformatf("%s: no %s m_bbo record taken after a quiet point", what, names[path]));
