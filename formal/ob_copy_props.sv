@@ -277,7 +277,14 @@ module ob_copy_props (
     is_owner = op[`OB_OP_IS_MSG] || op[`OB_OP_KIND] != `OB_K_WALK;
   endfunction
 
-  logic near_owner;  // an operation of the instrument in the last Gap frames
+  // EPOCH markers and instrument fields above OB_INST_W belong to no
+  // instrument, so a copy does not wait for them.
+  function automatic logic is_owned(input logic [`OB_OP_W-1:0] op);
+    is_owned = is_owner(op) && in_range(op) &&
+        !(op[`OB_OP_IS_MSG] && op[`OB_OP_TYPE] == `OB_T_EPOCH);
+  endfunction
+
+  logic near_owner;  // an operation that belongs to the instrument in the last Gap frames
   logic near_copy;  // a copy of the instrument in the last Gap frames
   logic copy_before;  // any copy in the last Gap frames
   always @(*) begin
@@ -286,10 +293,10 @@ module ob_copy_props (
     copy_before = 1'b0;
     for (int k = 1; k <= Gap; k++) begin
       if (stage_valid[k] && is_copy(stage_op[k])) copy_before = 1'b1;
-      if (stage_valid[k] && is_owner(stage_op[k]) && stage_op[k][`OB_OP_INST] == iss_inst) begin
+      if (stage_valid[k] && is_owned(stage_op[k]) && stage_op[k][`OB_OP_INST] == iss_inst)
         near_owner = 1'b1;
-        if (is_copy(stage_op[k])) near_copy = 1'b1;
-      end
+      if (stage_valid[k] && is_copy(stage_op[k]) && stage_op[k][`OB_OP_INST] == iss_inst)
+        near_copy = 1'b1;
     end
   end
 
@@ -301,8 +308,8 @@ module ob_copy_props (
   // Nothing issues before the init walk ends (a_row_after_init of
   // ob_cold_chk). Row users of one bank and operations of one instrument
   // never fill consecutive frames (a_iss_row, a_iss_inst_spacing of
-  // ob_flow_chk). A copy finds its instrument drained for 8 frames and
-  // nothing of it follows for 8 frames (a_copy_drained and a_copy_alone of
+  // ob_flow_chk). A copy finds the operations that belong to its instrument
+  // drained for 8 frames and nothing of it follows for 8 frames (a_copy_drained and a_copy_alone of
   // ob_flow_chk, a_copy_drained and a_copy_first of ob_hzd_chk), and two
   // copies are at least nine frames apart (a_copy_apart of ob_copy_chk).
   wire idle = book_rst;
@@ -332,7 +339,12 @@ module ob_copy_props (
     uses_table = op[`OB_OP_USE_OTAB];
     copy_type = op[`OB_OP_TYPE] == `OB_COPY_BIND || op[`OB_OP_TYPE] == `OB_COPY_UNBIND;
     if (path > 4'(Engines)) well_formed = 1'b0;
-    else if (op[`OB_OP_IS_MSG]) well_formed = path == `OB_PATH_COLD || !uses_row;
+    else if (op[`OB_OP_IS_MSG])
+      // A message of no instrument takes the cold path without a row (a_chk_path,
+      // a_chk_epoch_unused and a_chk_reject_unused of ob_ingress_chk)
+      well_formed = (path == `OB_PATH_COLD || !uses_row) &&
+          ((op[`OB_OP_TYPE] != `OB_T_EPOCH && in_range(op)) ||
+           (path == `OB_PATH_COLD && !uses_row));
     else if (kind == `OB_K_WALK) well_formed = uses_table && !uses_row;
     else if (kind == `OB_K_COPY)
       well_formed = uses_row && !uses_table && path != `OB_PATH_COLD && in_range(op) && copy_type;
@@ -703,13 +715,11 @@ module ob_copy_props (
       end
       for (int j = 1; j <= Stages; j++) begin
         next = stage_op[j];
-        if (j != k && stage_valid[k] && stage_valid[j] && is_copy(
-                op
-            ) && (is_copy(
-                next
-            ) || (is_owner(
-                next
-            ) && next[`OB_OP_INST] == op[`OB_OP_INST])))
+        // Stage j above k is older than the copy at k, so it need only not
+        // belong to the copy's instrument.
+        if (j != k && stage_valid[k] && stage_valid[j] && is_copy(op) &&
+            (is_copy(next) || ((j < k ? is_owner(next) : is_owned(next)) &&
+                               next[`OB_OP_INST] == op[`OB_OP_INST])))
           rules_kept = 1'b0;
       end
     end

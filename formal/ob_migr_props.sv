@@ -479,7 +479,7 @@ module ob_migr_props (
       for (genvar stage = 1; stage < Gap; stage++) begin : g_stage
         h_owner_seen :
         assert property (@(posedge clk) book_rst || !owner_seen[inst][stage-1] ||
-            (u_hzd.track_owner_reg[stage] && track_inst[stage] == inst));
+            (u_hzd.track_owned_reg[stage] && track_inst[stage] == inst));
         h_copy_seen :
         assert property (@(posedge clk) book_rst || copy_seen[inst][stage-1] ==
             (u_hzd.track_copy_reg[stage] && track_inst[stage] == inst));

@@ -60,6 +60,7 @@ module ob_hzd (
   localparam integer TRACK_LAST = 7;  // F+7 (B0+3), the last cycle counted in flight
   localparam integer INFLIGHT_W = 8;
   localparam integer INST_LSB = `OB_HZD_LOW(`OB_OP_INST);
+  localparam integer INST_HIGH_W = 16 - `OB_INST_W;
   localparam integer BUCKET_W = `OB_BUCKET_W;
 
   localparam [COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH[COUNT_W-1:0];
@@ -74,7 +75,8 @@ module ob_hzd (
   localparam [AGE_W-1:0] HARD_LIMIT = 5'd25;  // wait from which entry 0 goes ahead of prompt work
   localparam integer LOST_W = AGE_W + 1;
   localparam [LOST_W-1:0] COLD_DUE = 6'd8;  // loss from which a prompt cold message goes first
-  localparam [LOST_W-1:0] COLD_LAST = 6'd11;  // last loss within the cold latency limit
+  localparam [LOST_W-1:0] COLD_LAST = 6'd11;  // last loss at the offer of a prompt cold message
+  localparam [1:0] COLD_GUARD = 2'd2;  // budget frames prompt cold messages may take per migration
   localparam [AGE_W-1:0] AGE_MAX = 5'd31;
   localparam integer TAKEN_AGE = 29;  // a queued message is taken by this age
   localparam integer YIELD_FRAMES = 6;  // prompt messages ahead of an old entry 0
@@ -103,11 +105,13 @@ module ob_hzd (
   reg [CREDIT_W-1:0] credit_depth_reg;
   reg [CREDIT_W-1:0] credit_bbo_reg;
   reg [TRACK_LAST:1] track_valid_reg;
-  reg [TRACK_LAST:1] track_owner_reg;
+  reg [TRACK_LAST:1] track_owned_reg;  // the operation belongs to an instrument
+  reg prev_owner_reg;  // the operation of frame F-2 was no walk visit
   reg [`OB_INST_W-1:0] track_inst_reg[1:TRACK_LAST];
   reg [TRACK_LAST:1] track_copy_reg;
   reg iss_replay_reg;  // the operation on the bus is a replay
   reg [AGE_W-1:0] age_reg[0:QUEUE_DEPTH-1];  // cycles since the push
+  reg [QUEUE_DEPTH-1:0] backlog_reg;  // the entry came out of a backlog
   reg [FILL_WAIT_W-1:0] wait_fill_reg;
   reg prev_row_reg;  // the operation of frame F-2 used a row
   reg due_reg;  // the last entry is an engine message that has lost one frame
@@ -115,6 +119,8 @@ module ob_hzd (
   reg replay_first_reg;  // no replay taken since the release
   reg [1:0] guard_run_reg;  // holds of the copy or the first replay since one went
   reg [3:0] drain_run_reg;  // holds of the later replays since the release
+  reg [1:0] cold_run_reg;  // budget frames taken by prompt cold messages in this migration
+  reg copy_req_last_reg;
   reg old_seen_reg;  // entry 0 was old in the last cycle and stayed
   reg slack_reg;  // every queued entry can wait two more frames
 
@@ -123,7 +129,12 @@ module ob_hzd (
   // youngest candidate, so C2 can be followed by F without a queue cycle.
   localparam integer CANDIDATES = QUEUE_DEPTH + 1;
 
+  // The last entry is kept for an engine message, whose margin is one cycle,
+  // so a queue full of cold backlog never holds one in C2.
   wire queue_full = (count_reg == QUEUE_FULL);
+  wire queue_last = (count_reg == QUEUE_FULL - 1'b1);
+  wire chk_engine = chk_op[`OB_OP_IS_MSG] && (chk_op[`OB_OP_PATH] != `OB_PATH_COLD);
+  wire queue_shut = queue_full || (queue_last && !chk_engine);
 
   // REPLAY QUEUE
   // Operations of the migrating instrument leave C2 into the replay queue
@@ -140,7 +151,7 @@ module ob_hzd (
   wire park_wait = replay_full || park_hold;
   wire park_push = chk_valid && chk_park && !park_wait;
 
-  assign chk_ready   = chk_park ? !park_wait : !queue_full;
+  assign chk_ready   = chk_park ? !park_wait : !queue_shut;
   assign replay_idle = !replay_any && !park_push;
   assign park_stall  = chk_valid && chk_park && park_wait;
 
@@ -153,16 +164,37 @@ module ob_hzd (
       cand_valid[fill] = (fill < count_reg);
       cand_op[fill]    = queue_reg[fill];
     end
-    cand_valid[QUEUE_DEPTH] = chk_valid && !chk_park && !queue_full;
+    cand_valid[QUEUE_DEPTH] = chk_valid && !chk_park && !queue_shut;
     cand_op[QUEUE_DEPTH]    = chk_op;
+  end
+
+  // Operations that belong to an instrument, one call per statement
+  reg     [ CANDIDATES-1:0] cand_owned;
+  integer                   own_index;
+
+  always @* begin
+    for (own_index = 0; own_index < CANDIDATES; own_index = own_index + 1) begin
+      cand_owned[own_index] = owned(cand_op[own_index]);
+    end
+  end
+
+  // Queued messages of the incoming message's instrument
+  reg     [QUEUE_DEPTH-1:0] joined;  // the incoming message follows the entry
+  integer                   follow;
+
+  always @* begin
+    for (follow = 0; follow < QUEUE_DEPTH; follow = follow + 1) begin
+      joined[follow] = cand_valid[follow] && cand_owned[follow] && cand_owned[QUEUE_DEPTH] &&
+          (cand_op[follow][`OB_OP_INST] == chk_op[`OB_OP_INST]);
+    end
   end
 
   // PROMPT MESSAGES
   // Every message carries the cycles it lost between the FIFO write and its
   // offer here (OB_OP_WAIT), and a queued one has lost its age as well. A
-  // message that has lost no more than its latency margin is prompt. One
-  // that has lost more is behind a backlog and has no limit left to keep, so
-  // it is served by age alone.
+  // message offered within its latency margin is prompt. One offered later,
+  // or behind a queued backlog message of its own instrument, comes out of a
+  // backlog and has no limit left to keep, so it is served by age alone.
   wire [`OB_WAIT_W-1:0] incoming_wait = chk_op[`OB_OP_WAIT];
   wire incoming_fresh = (incoming_wait == {`OB_WAIT_W{1'b0}});
 
@@ -172,8 +204,7 @@ module ob_hzd (
   // goes to nothing else that reads late while its own read would fall in
   // the cycle that late read takes. Only every other cycle protects a
   // message, so engine messages back to back cannot take every frame.
-  wire incoming_engine = cand_valid[QUEUE_DEPTH] && chk_op[`OB_OP_IS_MSG] &&
-      (chk_op[`OB_OP_PATH] != `OB_PATH_COLD) && incoming_fresh;
+  wire incoming_engine = cand_valid[QUEUE_DEPTH] && chk_engine && incoming_fresh;
   wire protect_now = incoming_engine && !protect_last_reg;
 
   // Engine messages of one bank two cycles apart take every read of that
@@ -185,6 +216,12 @@ module ob_hzd (
   wire copy_spent = (guard_run_reg == GUARD_LIMIT);
   wire drain_spent = (drain_run_reg == DRAIN_LIMIT);
 
+  // Prompt cold messages near their limit go ahead of the budget work of a
+  // migration at most COLD_GUARD times, because messages of one row bank two
+  // cycles apart could otherwise keep it off for as long as they last.
+  wire budget_window = copy_req_valid || (park_release && replay_first_reg);
+  wire cold_spent = budget_window && (cold_run_reg == COLD_GUARD);
+
   // OPERATION ON THE BUS (FRAME F-1)
   // The choice made now is presented in the next cycle, frame F, so every
   // phase test uses the phase that cycle will have.
@@ -195,6 +232,7 @@ module ob_hzd (
   wire iss_owner = iss_op_reg[`OB_OP_IS_MSG] || (iss_op_reg[`OB_OP_KIND] != `OB_K_WALK);
   wire iss_copy = !iss_op_reg[`OB_OP_IS_MSG] && (iss_op_reg[`OB_OP_KIND] == `OB_K_COPY);
   wire last_owner = iss_valid_reg && iss_owner;
+  wire last_owned = iss_valid_reg && owned(iss_op_reg);
   wire [`OB_INST_W-1:0] last_inst = iss_op_reg[INST_LSB+:`OB_INST_W];
   wire credit_any = (credit_depth_reg != {CREDIT_W{1'b0}}) && (credit_bbo_reg != {CREDIT_W{1'b0}});
   assign credit_ok = credit_any;
@@ -279,6 +317,19 @@ module ob_hzd (
 
   /* verilator lint_off UNUSEDSIGNAL */
 
+  // A message belongs to the instrument it names unless it is an EPOCH or
+  // names one at or above OB_INST. A field from INST_COUNT up never names an
+  // instrument that moves, so the bits above OB_INST_W are enough here.
+  // Copies and fills belong to their instrument, walk visits to none.
+  function owned;
+    input [`OB_OP_W-1:0] op;
+    begin
+      owned = op[`OB_OP_IS_MSG] ? ((op[`OB_OP_TYPE] != `OB_T_EPOCH) &&
+                                   (op[INST_LSB+`OB_INST_W+:INST_HIGH_W] == {INST_HIGH_W{1'b0}})) :
+          (op[`OB_OP_KIND] != `OB_K_WALK);
+    end
+  endfunction
+
   function frame_late;
     input [`OB_OP_W-1:0] op;
     input [FRAME_W-1:0] frame;
@@ -332,12 +383,16 @@ module ob_hzd (
 
   // An operation may pass an older one of another instrument. It never passes
   // one of its own instrument, one on its bucket or an older epoch marker, so
-  // each instrument, each bucket and the markers keep stream order.
+  // each instrument, each bucket and the markers keep stream order. Two
+  // operations have one instrument when their fields match and both or
+  // neither belong to one.
   function conflict;
     input [`OB_OP_W-1:0] older;
     input [`OB_OP_W-1:0] younger;
+    input older_owned;
+    input younger_owned;
     begin
-      conflict = (older[`OB_OP_INST] == younger[`OB_OP_INST]) ||
+      conflict = ((older[`OB_OP_INST] == younger[`OB_OP_INST]) && (older_owned == younger_owned)) ||
           (older[`OB_OP_USE_OTAB] && younger[`OB_OP_USE_OTAB] &&
            (older[`OB_OP_BUCKET] == younger[`OB_OP_BUCKET])) ||
           (older[`OB_OP_IS_MSG] && younger[`OB_OP_IS_MSG] &&
@@ -367,7 +422,9 @@ module ob_hzd (
       cand_blocks[young] = (young != 0) && head_blocked(cand_op[young], frame_state);
       cand_clear[young] = 1'b1;
       for (old = 0; old < young; old = old + 1) begin
-        if (cand_valid[old] && conflict(cand_op[old], cand_op[young])) begin
+        if (cand_valid[old] && conflict(
+                cand_op[old], cand_op[young], cand_owned[old], cand_owned[young]
+            )) begin
           cand_clear[young] = 1'b0;
         end
       end
@@ -396,7 +453,14 @@ module ob_hzd (
   // Prompt engine messages: the protected incoming one and the due one
   wire    [CANDIDATES-1:0] cand_prompt = {protect_now, {QUEUE_DEPTH{due_reg}} & due_entry};
 
-  // Prompt cold messages still within their limit, and those near it
+  // A message that arrives past its margin comes out of a backlog.
+  wire incoming_late = chk_engine ? !incoming_fresh :
+      ({{(LOST_W - `OB_WAIT_W) {1'b0}}, incoming_wait} > COLD_LAST);
+
+  // Prompt cold messages, and those near their limit. A cold message that
+  // reaches the queue within its margin stays prompt until it issues, so one
+  // that other prompt messages have made late still goes by its loss ahead
+  // of the backlog.
   reg     [CANDIDATES-1:0] cand_cold;
   reg     [CANDIDATES-1:0] cand_cold_due;
   reg     [    LOST_W-1:0] cand_lost;  // cycles lost by the next frame
@@ -407,7 +471,8 @@ module ob_hzd (
       cand_lost = {{(LOST_W - `OB_WAIT_W) {1'b0}}, cand_op[cold][`OB_OP_WAIT]} +
           ((cold < QUEUE_DEPTH) ? {{(LOST_W - AGE_W) {1'b0}}, age_reg[cold%QUEUE_DEPTH]} :
                                   {LOST_W{1'b0}});
-      cand_cold[cold] = !cand_engine[cold] && (cand_lost <= COLD_LAST);
+      cand_cold[cold] = !cand_engine[cold] &&
+          ((cold < QUEUE_DEPTH) ? !backlog_reg[cold%QUEUE_DEPTH] : !incoming_late);
       cand_cold_due[cold] = cand_cold[cold] && (cand_lost >= COLD_DUE);
     end
   end
@@ -427,7 +492,8 @@ module ob_hzd (
   // A younger operation that would hold entry 0 back waits while entry 0
   // does, unless it is a prompt message, whose limit comes before that of
   // entry 0 until entry 0 reaches its hard limit. Every other message gives
-  // way to the engine reserve.
+  // way to the engine reserve, but for one of the protected message's own
+  // instrument, which that message must follow.
   reg [CANDIDATES-1:0] cand_ok;
   integer entry;
 
@@ -437,7 +503,7 @@ module ob_hzd (
           !(cand_blocks[entry] && ((head_stuck && head_hard) ||
                                    !(cand_prompt[entry] || cand_cold[entry]))) &&
           !(engine_read_wanted && !cand_prompt[entry] && cand_late[entry] &&
-            !((entry == 0) && head_hard));
+            !((entry == 0) && head_hard) && !((entry < QUEUE_DEPTH) && joined[entry%QUEUE_DEPTH]));
     end
   end
 
@@ -550,13 +616,13 @@ module ob_hzd (
   integer queued;
 
   always @* begin
-    copy_inst_busy[0] = last_owner && (last_inst == copy_req_inst);
+    copy_inst_busy[0] = last_owned && (last_inst == copy_req_inst);
     for (busy_stage = 1; busy_stage <= TRACK_LAST; busy_stage = busy_stage + 1) begin
-      copy_inst_busy[busy_stage] = track_owner_reg[busy_stage] &&
+      copy_inst_busy[busy_stage] = track_owned_reg[busy_stage] &&
           (track_inst_reg[busy_stage] == copy_req_inst);
     end
     for (queued = 0; queued < CANDIDATES; queued = queued + 1) begin
-      copy_inst_queued[queued] = cand_valid[queued] &&
+      copy_inst_queued[queued] = cand_valid[queued] && cand_owned[queued] &&
           (cand_op[queued][INST_LSB+:`OB_INST_W] == copy_req_inst);
     end
   end
@@ -584,7 +650,7 @@ module ob_hzd (
   always @* begin
     for (mover = 0; mover < CANDIDATES; mover = mover + 1) begin
       moving_queued[mover] = (mover < QUEUE_DEPTH) && copy_req_valid && cand_valid[mover] &&
-          (cand_op[mover][INST_LSB+:`OB_INST_W] == copy_req_inst);
+          cand_owned[mover] && (cand_op[mover][INST_LSB+:`OB_INST_W] == copy_req_inst);
     end
   end
 
@@ -634,10 +700,10 @@ module ob_hzd (
 
   always @* begin
     fill_behind = (chk_next_valid && (chk_next_inst == fill_inst)) ||
-        (chk_valid && (chk_op[`OB_OP_INST] == fill_inst)) ||
+        (chk_valid && cand_owned[QUEUE_DEPTH] && (chk_op[`OB_OP_INST] == fill_inst)) ||
         (replay_any && (replay_op[`OB_OP_INST] == fill_inst));
     for (own = 0; own < QUEUE_DEPTH; own = own + 1) begin
-      if (cand_valid[own] && (cand_op[own][`OB_OP_INST] == fill_inst)) begin
+      if (cand_valid[own] && cand_owned[own] && (cand_op[own][`OB_OP_INST] == fill_inst)) begin
         fill_behind = 1'b1;
       end
     end
@@ -662,7 +728,7 @@ module ob_hzd (
           !(cand_op[movable][`OB_OP_USE_OTAB] && (cand_op[movable][`OB_OP_BANK] == issue_phase)) &&
           !(cand_op[movable][`OB_OP_USE_ROW] && prev_row_reg &&
             (cand_op[movable][INST_LSB] == track_inst_reg[1][0])) &&
-          !(track_owner_reg[1] && (cand_op[movable][INST_LSB+:`OB_INST_W] == track_inst_reg[1]));
+          !(prev_owner_reg && (cand_op[movable][INST_LSB+:`OB_INST_W] == track_inst_reg[1]));
     end
   end
 
@@ -688,11 +754,11 @@ module ob_hzd (
   // the late budget terms meet each take in one or two gates.
   wire hard_ok = head_hard && cand_ok[0];
   wire old_ok = head_old && cand_ok[0];
-  wire over_budget = head_due || hard_ok || cold_due;
+  wire over_budget = head_due || hard_ok || (cold_due && !cold_spent);
   wire old_keeps = old_ok && !engine_ok && old_seen_reg && !slack_reg;
   wire due_first = head_due;
   wire hard_first = !head_due && hard_ok;
-  wire cold_first = !head_due && !hard_ok && cold_due;
+  wire cold_first = !head_due && !hard_ok && cold_due && !cold_spent;
   wire old_first = !over_budget && old_ok && !engine_ok &&
       !((!old_seen_reg || slack_reg) && budget_ok);
   wire head_first = over_budget || old_first;
@@ -741,7 +807,15 @@ module ob_hzd (
   // Taken queue entry, and whether the incoming operation is taken directly
   wire [QUEUE_DEPTH-1:0] take_entry = take_head ? pick_grant[QUEUE_DEPTH-1:0] : {QUEUE_DEPTH{1'b0}};
   wire take_incoming = take_head && pick_grant[QUEUE_DEPTH];
-  wire push = chk_valid && !chk_park && !queue_full && !take_incoming;
+  wire push = chk_valid && !chk_park && !queue_shut && !take_incoming;
+
+  // BACKLOG
+  // A message that joins a queued message of its own instrument from a
+  // backlog comes out of that backlog too, and is served by age, because it
+  // cannot go before that message. An entry taken in this cycle no longer
+  // counts.
+  wire incoming_backlog = incoming_late ||
+      ((joined & backlog_reg & ~take_entry) != {QUEUE_DEPTH{1'b0}});
   wire pop = |take_entry;
 
   // OLD ENTRY SLACK
@@ -840,6 +914,21 @@ module ob_hzd (
     end
   end
 
+  // Backlog marks follow the same moves
+  integer backlog_slot;
+
+  always @(posedge clk) begin
+    for (backlog_slot = 0; backlog_slot < QUEUE_DEPTH; backlog_slot = backlog_slot + 1) begin
+      if (book_rst) begin
+        backlog_reg[backlog_slot] <= 1'b0;
+      end else if (push && (backlog_slot == {{(32 - COUNT_W) {1'b0}}, count_left})) begin
+        backlog_reg[backlog_slot] <= incoming_backlog;
+      end else if (behind_taken[backlog_slot] && (backlog_slot + 1 < QUEUE_DEPTH)) begin
+        backlog_reg[backlog_slot] <= backlog_reg[(backlog_slot+1)%QUEUE_DEPTH];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (book_rst) begin
       count_reg <= {COUNT_W{1'b0}};
@@ -862,6 +951,22 @@ module ob_hzd (
       guard_run_reg <= 2'd0;
     end else if (copy_held) begin
       guard_run_reg <= guard_run_reg + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst || (copy_req_valid && !copy_req_last_reg)) begin
+      cold_run_reg <= 2'd0;
+    end else if (cold_first && budget_ok) begin
+      cold_run_reg <= cold_run_reg + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (book_rst) begin
+      copy_req_last_reg <= 1'b0;
+    end else begin
+      copy_req_last_reg <= copy_req_valid;
     end
   end
 
@@ -1000,11 +1105,13 @@ module ob_hzd (
   always @(posedge clk) begin
     if (book_rst) begin
       track_valid_reg <= {TRACK_LAST{1'b0}};
-      track_owner_reg <= {TRACK_LAST{1'b0}};
+      prev_owner_reg  <= 1'b0;
+      track_owned_reg <= {TRACK_LAST{1'b0}};
       track_copy_reg  <= {TRACK_LAST{1'b0}};
     end else begin
       track_valid_reg <= {track_valid_reg[TRACK_LAST-1:1], iss_valid_reg};
-      track_owner_reg <= {track_owner_reg[TRACK_LAST-1:1], last_owner};
+      prev_owner_reg  <= last_owner;
+      track_owned_reg <= {track_owned_reg[TRACK_LAST-1:1], last_owned};
       track_copy_reg  <= {track_copy_reg[TRACK_LAST-1:1], iss_valid_reg && iss_copy};
     end
   end

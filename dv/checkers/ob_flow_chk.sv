@@ -138,6 +138,10 @@ module ob_flow_chk (
   wire iss_row = iss_valid && iss_op[`OB_OP_USE_ROW];
   wire iss_owner = iss_valid && (iss_op[`OB_OP_IS_MSG] || iss_op[`OB_OP_KIND] != `OB_K_WALK);
   wire iss_copy = iss_valid && !iss_op[`OB_OP_IS_MSG] && iss_op[`OB_OP_KIND] == `OB_K_COPY;
+  // EPOCH markers and instrument fields at or above INST_COUNT belong to no
+  // instrument, so a copy does not wait for them.
+  wire iss_owned = iss_owner &&
+      !(iss_op[`OB_OP_IS_MSG] && (iss_op[`OB_OP_TYPE] == `OB_T_EPOCH || iss_inst >= `OB_INST));
   logic phase_prev;
   logic row_prev;
   logic row_bank_prev;
@@ -198,15 +202,18 @@ module ob_flow_chk (
   // COPY DRAIN
   // Owner operations of the last CopyWindow frames
   logic [CopyWindow:1] hist_owner;
+  logic [CopyWindow:1] hist_owned;
   logic [CopyWindow:1] hist_copy;
   logic [15:0] hist_inst[1:CopyWindow];
 
   always_ff @(posedge clk) begin
     if (rst) begin
       hist_owner <= '0;
+      hist_owned <= '0;
       hist_copy  <= '0;
     end else begin
       hist_owner <= {hist_owner[CopyWindow-1:1], iss_owner};
+      hist_owned <= {hist_owned[CopyWindow-1:1], iss_owned};
       hist_copy  <= {hist_copy[CopyWindow-1:1], iss_copy};
     end
     hist_inst[1] <= iss_inst;
@@ -219,10 +226,8 @@ module ob_flow_chk (
     copy_early = 1'b0;
     after_copy = 1'b0;
     for (int k = 1; k <= CopyWindow; k++) begin
-      if (hist_owner[k] && hist_inst[k] == iss_inst) begin
-        if (iss_copy) copy_early = 1'b1;
-        if (hist_copy[k]) after_copy = 1'b1;
-      end
+      if (hist_owned[k] && hist_inst[k] == iss_inst && iss_copy) copy_early = 1'b1;
+      if (hist_owner[k] && hist_copy[k] && hist_inst[k] == iss_inst) after_copy = 1'b1;
     end
   end
 

@@ -96,6 +96,9 @@ module ob_hzd_chk (
   logic owner_last;
   logic [15:0] inst_last;
   wire iss_owner = iss_valid && !iss_walk;
+  // The copy waits for the operations of its instrument only: EPOCH markers
+  // and instrument fields at or above INST_COUNT belong to none.
+  wire iss_owned = iss_owner && owned(iss_op);
 
   always_ff @(posedge clk) begin
     owner_last <= !book_rst && iss_owner;
@@ -176,8 +179,13 @@ module ob_hzd_chk (
   int match_index;
   bit match_conflict;
 
+  function automatic bit owned(logic [`OB_OP_W-1:0] op);
+    if (!op[`OB_OP_IS_MSG]) return 1'b1;
+    return op[`OB_OP_TYPE] != `OB_T_EPOCH && op[`OB_OP_INST] < `OB_INST;
+  endfunction
+
   function automatic bit conflict(logic [`OB_OP_W-1:0] older, logic [`OB_OP_W-1:0] younger);
-    return (older[`OB_OP_INST] == younger[`OB_OP_INST]) ||
+    return (older[`OB_OP_INST] == younger[`OB_OP_INST] && owned(older) && owned(younger)) ||
         (older[`OB_OP_USE_OTAB] && younger[`OB_OP_USE_OTAB] &&
          older[`OB_OP_BUCKET] == younger[`OB_OP_BUCKET]) ||
         (older[`OB_OP_IS_MSG] && younger[`OB_OP_IS_MSG] &&
@@ -287,9 +295,13 @@ module ob_hzd_chk (
   assert property (@(posedge clk) disable iff (idle) pending_count <= PendingMax)
   else $error("ob_hzd_chk a_pending_bound: %0d operations held", pending_count);
 
+  // The last entry is kept for an engine message.
+  wire chk_engine = chk_op[`OB_OP_IS_MSG] && chk_op[`OB_OP_PATH] != `OB_PATH_COLD;
+
   a_ready_not_full :
   assert property (@(posedge clk) disable iff (idle)
-      !chk_park && pending_count < QueueDepth |-> chk_ready)
+      !chk_park && (pending_count < QueueDepth - 1 || (chk_engine && pending_count < QueueDepth))
+      |-> chk_ready)
   else $error("ob_hzd_chk a_ready_not_full: chk_ready low with room in the queue");
 
   // COPY HANDSHAKE
@@ -318,15 +330,18 @@ module ob_hzd_chk (
   // in flight to F+7, and its instrument issues nothing until it is done.
   localparam int CopyWindow = TrackStages;
   logic [CopyWindow:1] hist_owner;
+  logic [CopyWindow:1] hist_owned;
   logic [CopyWindow:1] hist_copy;
   logic [15:0] hist_inst[1:CopyWindow];
 
   always_ff @(posedge clk) begin
     if (book_rst) begin
       hist_owner <= '0;
+      hist_owned <= '0;
       hist_copy  <= '0;
     end else begin
       hist_owner <= {hist_owner[CopyWindow-1:1], iss_owner};
+      hist_owned <= {hist_owned[CopyWindow-1:1], iss_owned};
       hist_copy  <= {hist_copy[CopyWindow-1:1], iss_copy};
     end
     hist_inst[1] <= iss_inst;
@@ -341,13 +356,11 @@ module ob_hzd_chk (
     after_copy = 1'b0;
     copy_queued = 1'b0;
     for (int k = 1; k <= CopyWindow; k++) begin
-      if (hist_owner[k] && hist_inst[k] == iss_inst) begin
-        copy_in_flight = 1'b1;
-        if (hist_copy[k]) after_copy = 1'b1;
-      end
+      if (hist_owned[k] && hist_inst[k] == iss_inst) copy_in_flight = 1'b1;
+      if (hist_owner[k] && hist_copy[k] && hist_inst[k] == iss_inst) after_copy = 1'b1;
     end
     foreach (pending[i]) begin
-      if (pending[i][`OB_OP_INST] == iss_inst) copy_queued = 1'b1;
+      if (owned(pending[i]) && pending[i][`OB_OP_INST] == iss_inst) copy_queued = 1'b1;
     end
   end
 

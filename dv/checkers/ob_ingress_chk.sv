@@ -207,6 +207,12 @@ module ob_ingress_chk #(
       (chk_valid && (chk_op[`OB_OP_REJ] != `OB_R_NONE) && (chk_op[`OB_OP_REJ] != `OB_R_TICK)) |->
       (!chk_op[`OB_OP_USE_OTAB] && !chk_op[`OB_OP_USE_ROW]));
 
+  // An EPOCH marker belongs to no instrument and touches no book.
+  a_chk_epoch_unused :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (chk_valid && (chk_op[`OB_OP_TYPE] == `OB_T_EPOCH)) |->
+      (!chk_op[`OB_OP_USE_OTAB] && !chk_op[`OB_OP_USE_ROW]));
+
   // STEERING
   logic [3:0] expect_path;
   logic       path_fixed_cold;
