@@ -708,8 +708,9 @@ A candidate can take frame F when all of these hold:
   which is always free.
 * It uses a row (``OB_OP_USE_ROW``) only if the operation of frame F-1 did
   not use the same row bank.
-* Its instrument is not that of the operation of frame F-1. Messages,
-  copies and fills belong to an instrument, and walk visits to none.
+* Its instrument is not that of the operation of frame F-1. For this rule
+  messages, copies and fills have the instrument their field names, and
+  walk visits none.
 * No copy of its instrument is on the issue bus or in F+1 to F+7.
 * A message or a fill needs both credit counters above zero.
 
@@ -727,17 +728,40 @@ the cycle into each FIFO entry and gives the head the difference, or the
 saturated value when the FIFO has not been empty in the last 16 cycles, so
 that the stamp cannot wrap. Each check stage adds the cycles it holds the
 message. A queued message has lost its age as well. A message is prompt
-while it has lost no more than its latency margin: none for an engine
-message, 11 cycles for a cold one. A message that has lost more comes out of
-a backlog and has no limit left to keep, only the 30 cycles from C2 to issue
-(below). The pick serves prompt messages first and the backlog by age.
+when it reaches the issue stage having lost no more than its latency
+margin (none for an engine message, 11 cycles for a cold one) and does not
+join a queued message of its own instrument that came out of a backlog.
+Every other message comes out of a backlog (``backlog_reg``, set when the
+message is pushed) and has no limit left to keep, only the 30 cycles from
+C2 to issue (below). The pick serves prompt messages first and the backlog
+by age.
+
+A message that joins a backlog entry of its own instrument cannot go
+before it, so it is part of the same backlog, and it stays so after that
+entry has gone. An instrument that takes most of the input keeps such a
+run of queued messages for a long time after the drain hold of its
+migration, all of them behind the messages that the hold kept back
+(Migration), and without this rule the run would take every frame of its
+row bank ahead of prompt messages of other instruments on that bank. A
+cold message that reached the queue prompt stays prompt until it issues,
+so one that other prompt messages have made late still goes by its loss
+ahead of the backlog rather than waiting for the hard limit of an old
+entry. An entry taken in the cycle the new message arrives passes nothing
+on.
+
+Of the eight queue entries the last is kept for an engine message. A
+message of the cold path enters the queue only while it holds fewer than
+seven entries, so a queue full of cold backlog never keeps an engine
+message in C2, where it would lose its one cycle of margin before it is
+offered.
 
 The pick takes, in this order:
 
 1. the due engine message (below);
 2. queue entry 0 once it has waited ``HARD_LIMIT`` (25) cycles;
 3. the oldest prompt cold message that has lost ``COLD_DUE`` (8)
-   cycles;
+   cycles, unless the cold guard of a running migration has lapsed
+   (below);
 4. queue entry 0 once it has waited ``OLD_LIMIT`` (15) cycles, apart from
    the frames it leaves to the budget work and to the protected engine
    message (below);
@@ -790,15 +814,17 @@ cycle before, so the test takes each entry one cycle older than its age and
 the new entry one place further back than it can land.
 
 An engine message has one cycle of margin on its 14-cycle limit, which the
-pick may spend once but never twice. A prompt engine message that C2
-offers is protected, unless one was protected in the cycle before, so at
-most every other cycle protects one and back-to-back messages above the
-rated input cannot take every frame. Two rules keep the margin:
+pick may spend once but never twice. An engine message that C2 offers
+without a lost cycle is protected, unless one was protected in the cycle
+before, so at most every other cycle protects one and back-to-back messages
+above the rated input cannot take every frame. Two rules keep the margin:
 
 * The engine reserve. While the protected message would read in F+1,
   nothing but a prompt engine message takes the lookup of F+1 in frame F:
   no queue candidate that reads late (an entry 0 at its hard limit
-  excepted), and no copy, replay, fill or walk visit that reads late.
+  excepted, and a queued message of the protected message's own
+  instrument, which it must follow), and no copy, replay, fill or walk
+  visit that reads late.
   Copies and fills read no table, so they read late exactly when the
   operation of frame F-1 is late. A backlog of one bank therefore never
   pushes a prompt engine message into the read cycle after its own.
@@ -807,9 +833,19 @@ rated input cannot take every frame. Two rules keep the margin:
   every queued message it ignores the replay reserve (Replay queue).
 
 A prompt cold message has 11 cycles of margin. It goes ahead of the
-backlog, and once it has lost ``COLD_DUE`` cycles ahead of the budget
-work and an old entry 0, so it issues within its margin while prompt
-messages arrive no faster than the rated input.
+backlog, and once it has lost ``COLD_DUE`` cycles ahead of an old entry 0
+and of the budget work, so it issues within its margin while prompt
+messages arrive no faster than the rated input. Prompt cold messages of one
+row bank two cycles apart could take every frame that the budget work of
+that bank can use, so ahead of the budget work this rule lapses after
+``COLD_GUARD`` (2) frames in one migration (``cold_run_reg``, cleared when a
+copy is requested). A frame counts when the budget work could go and a
+prompt cold message takes it. From then on, until the first replay, the
+budget work goes first and prompt cold messages near their limit take
+their place among the other prompt messages. The budget work and prompt
+cold messages of one row bank can between them ask for more frames than
+the bank has, so one of them must lose, and the budget is the bound that
+the input stall rests on.
 
 Engine messages of one bank two cycles apart can take every read of that
 bank, so the reserve could hold the copy or a replay of that bank for as
@@ -879,7 +915,15 @@ above zero:
 
 A copy waits until no operation of its instrument is queued, arriving from
 C2 unparked, on the issue bus or in F+1 to F+7, until no other copy is in
-flight, and until it meets the frame rules. The owner bits mark every
+flight, and until it meets the frame rules. Here, and for the queued
+messages of the migrating instrument that the budget work takes first, an
+operation is of the instrument as Migration defines it (``owned``): a copy
+or a fill of it, or a message that names it and is no EPOCH, and whose
+instrument field has no bit set above ``OB_INST_W``. An instrument field in
+the range from ``INST_COUNT`` up to ``OB_INST`` never names an instrument
+that can move. The order rule compares whole instrument fields and applies
+only between two operations that both belong to an instrument or both do
+not. The owner bits mark every
 operation but a walk visit, so a fill of the instrument issued before the
 start holds the copy back until it has passed F+7. Its instrument then issues
 nothing until the copy has passed F+7 (B0+3), by which time the rows or the

@@ -1008,6 +1008,70 @@ is stated in the test list.
      - ``pick_share_80`` and ``pick_share_80_hot`` (ci and four regress
        seeds each), ``migr_share_80`` seed 2, ``migr_target``,
        ``a_engine_wait`` of ob_hzd_chk
+   * - R79
+     - Eight instruments, 80% of the messages on instrument 0, which moves
+       at every marker: after its marked point instrument 0 keeps a run of
+       five queued messages, each within its margin, and the oldest-first
+       order among prompt cold messages gives them every frame of their row
+       bank while a prompt message of instrument 6 on that bank waits. At
+       12 cycles it is no longer prompt, and from then on every message of
+       the run that has lost 8 cycles goes first, so the record of 6 comes
+       39 cycles after its handshake. An engine message found the issue
+       queue full of such a run in C2 and lost its one cycle of margin
+       there, and the reserve of an engine message that was protected
+       behind one of its own instrument held back the message it waited
+       for.
+     - serious (target (b))
+     - A message that joins a backlog entry of its own instrument counts
+       with that backlog for good, so the run the hold left behind is served
+       by age, and a cold message that reached the queue prompt stays prompt
+       until it issues. The last queue entry is kept for an engine message,
+       and the engine reserve never holds back a queued message of the
+       protected message's own instrument.
+     - ``pick_share_80`` seeds 51 and 53, ``pick_share_80_hot`` seeds 6,
+       36 and 53, both pick tests with the exemptions of Migration (a
+       record behind a message of its own instrument still due, a message
+       held before C2 behind a full issue queue), ``migr_queue_backlog``
+   * - R80
+     - 40 instruments, instrument 0 on an engine with 60% of the messages
+       moves to the cold path at every eighth marker: at its marked point
+       the drain hold releases its FIFO backlog, whose messages have lost 8
+       to 11 cycles, and another migration starts on the same row bank.
+       These prompt cold messages near their limit go ahead of the copy in
+       every other frame and hold the frame between, so the migration costs
+       its instrument 40 issue cycles, and up to 64 in other seeds.
+     - serious (migration budget)
+     - Prompt cold messages near their limit go ahead of the budget work in
+       at most two frames of one migration (``COLD_GUARD``). The
+       messages that join a backlog entry of their instrument, such as the
+       held message that the drain hold releases, are not prompt (R79).
+     - ``migr_drain_budget`` (ci at 300 migrations, regress at 1,000),
+       ``a_stall_bound`` of ob_top_chk
+   * - R81
+     - EPOCH markers whose instrument field names the moving instrument,
+       and ADDs naming 2,049, whose low bits name it, reach the issue queue
+       right behind the marker with ``m_depth`` stalled. The copy waits for
+       them as messages of the instrument, and they are taken one by one as
+       its queued messages ahead of everything, so the migration costs
+       about 80 issue cycles.
+     - serious (migration budget)
+     - Every test of a message of the instrument in the issue stage (copy
+       wait, queued messages of the moving instrument, operations in flight
+       before the copy, the order rule, the fill wait) takes the Migration
+       definition: no EPOCH, no instrument bit above ``OB_INST_W``.
+     - ``migr_no_inst`` (six lines), ``a_copy_drained`` of ob_hzd_chk and
+       ob_flow_chk with the same definition
+   * - R82
+     - An APPLY with ``m_depth`` stalled and messages of both moving
+       instruments past the FIFO: the migrations must wait for those
+       messages, which issue only with output credit, so BUSY stays high
+       for as long as the stall lasts, and the 200-cycle bound could not be
+       met by any design.
+     - serious (the APPLY bound as written)
+     - The bound leaves out the cycles without output credit in which a
+       message of a moving instrument is past the FIFO and has not issued,
+       and ``a_apply_bound`` counts only the other cycles.
+     - ``apply_credit_wait``, ``apply_depth_stall`` (two seeds)
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions

@@ -619,8 +619,12 @@ migration, except for the places of the order table that held messages and
 later messages of other instruments compete for (Meeting points). The
 records of i keep message order. A migration therefore
 changes only the latency of the messages of i taken between its start and
-its marked point, and of the messages held behind them. These are not
-bound by the latency limits of the Latency and rate section.
+its marked point, and of the messages held behind them. A message is held
+behind them while one of them, or a message held behind one, is ahead of it
+in the stream and keeps it in the input FIFO or the check stages, as a full
+issue queue does, and when it follows such a message of its own instrument
+through the issue queue.
+These are not bound by the latency limits of the Latency and rate section.
 
 The bounds below hold at the rated input (at most one message every two
 cycles on ``s_msg``) with ``m_depth`` and ``m_bbo`` ready. They hold whatever
@@ -656,7 +660,10 @@ of every other queued message, whatever backlog of other instruments
 surrounds them, and after them the copy and then the first replay go ahead
 of the later replays, fills, walk visits and every queued message but a
 due engine message, a prompt cold message that has lost 8 cycles and a
-queued message that has waited 25 cycles (Latency and rate). A queued
+queued message that has waited 25 cycles (Latency and rate). Prompt cold
+messages that have lost 8 cycles go ahead of this work in at most two
+frames of one migration, and from then on they wait for it too. Messages
+that belong to no instrument never count as messages of i here. A queued
 message that has waited 15 cycles
 leaves its first frame to this work, and its later frames too while every
 queued message could still wait two frames more within the bound of 40
@@ -670,17 +677,21 @@ these cases:
 * an engine message keeps its read from this work until the guard has
   held the messages of i and the copy back twice, and the first replay
   twice, each hold costing two frames, so 8 cycles in all;
-* a due engine message, a prompt cold message that has lost 8 cycles or
-  a queued message that has waited 25 cycles goes first, and its late read
-  or its row bank can hold the next frame, two cycles each time;
+* a prompt cold message that has lost 8 cycles goes first, and its late
+  read or its row bank can hold the next frame, two cycles each time and
+  at most twice, so 4 cycles in all;
+* a due engine message or a queued message that has waited 25 cycles goes
+  first, and its late read or its row bank can hold the next frame, two
+  cycles each time;
 * the operation of the frame before holds a message of i, the copy or the
   first replay back by its late read or its row bank, one cycle each time;
 * a queued message that has waited 15 cycles keeps its second frame, or
   is not held back, while some queued message could not wait two frames
   more.
 
-The first case costs at most 8 cycles, so with it alone a migration costs i
-at most 24 cycles. The last three are not bounded by the issue pick. A
+The first two cases cost at most 8 and 4 cycles, so with them alone a
+migration costs i at most 28 cycles. The last three are not bounded by the
+issue pick. A
 message that goes first and a hold by the frame before can each arise once
 for every message of i in the issue queue at the start and once for the
 copy and the first replay, and a message that has waited 15 cycles can keep its
@@ -1641,7 +1652,12 @@ cycles for the cold path) is served within its limit ahead of messages that
 have lost more, which come out of a backlog and are served by age. One of
 those goes ahead of the prompt messages only once it has waited 25 cycles
 in the issue queue, so that it still issues within 30 cycles of leaving the
-check stage (Migration).
+check stage (Migration). A message that follows a queued message of its
+own instrument from a backlog cannot go before it and counts with that
+backlog, and a cold message that reached the issue queue within its margin
+keeps its place ahead of the backlog until it issues. The last of the eight
+queue entries is kept for a message of an engine, so a queue full of cold
+messages never holds one back in the check stage.
 
 Records of both paths enter one queue per stream in the order their
 operations issued, at most one per cycle, so a record never waits behind a

@@ -272,8 +272,12 @@ the budget work pass it are left out with it, and so are the cycles a
 message has lost before the issue stage. Every message of B in the model
 is prompt, which the ``first`` entry of B stands for, so the hard limit of
 an old entry, the rule that puts a prompt cold message near its limit
-ahead of the budget work and the fill that may move queued messages after
-64 cycles are not modelled. The cold
+ahead of the budget work (with its guard of two frames per migration), the
+backlog mark that a message takes from a queued message of its own
+instrument, the queue entry kept for an engine message and the fill that
+may move queued messages after 64 cycles are not modelled. EPOCH markers
+and instrument fields at or above ``INST_COUNT`` are not modelled either,
+so the rule that they belong to no instrument rests on ``migr_no_inst``. The cold
 path's own row forwarding between messages is taken as exact, because that
 part is built and tested already, and only the copies' part in it is
 modelled.

@@ -56,10 +56,34 @@ those limits:
   the marker's handshake and the ``MIGR_COUNT`` read that shows its last
   marked point;
 * behind, any other record whose message follows the first held message
-  in the stream, up to the first later ``FIFO_LEVEL`` read of zero;
+  in the stream, up to the first later ``FIFO_LEVEL`` read of zero, and any
+  record taken while an earlier record of its own instrument in one of
+  these classes had not yet been presented, because its message follows
+  that one through the issue queue;
 * above rate, a record whose message came one cycle after the one before,
   up to the next ``FIFO_LEVEL`` read of zero;
 * every other record, checked against the limit of its path.
+
+The pick tests (``pick_share_80`` and its hot twin) count a record only
+when its message was taken after the latest marker had acted, ``MIGR_STATUS``
+had read idle and ``FIFO_LEVEL`` had read zero. They leave out a record
+whose own instrument still had a message taken before that point without
+its ``m_depth`` record, and a record whose message reached C2 later than
+the five cycles it takes with the FIFO and the check stages empty, because
+it then waited behind earlier messages that the issue queue had no room
+for. A stage watch at the ports of ob_hzd gives both, and the test fails
+when the watch loses its place in the stream or no message reaches C2 in
+exactly five cycles.
+
+``migr_drain_budget`` moves an engine's instrument with 60% of the messages
+of 40 to the cold path at every eighth marker while other engines are
+released and bound, and checks ``MIGR_WORST`` against the budget of 32 and
+``a_stall_bound`` at the rated input. ``migr_no_inst`` sends EPOCH markers
+and ADDs whose instrument fields name no instrument (the moving one in
+their low bits, or random) right behind the marker that moves it, with
+``m_depth`` stalled until the last is taken. ``apply_credit_wait`` is the
+stall of ``apply_depth_stall`` with messages of the moving instruments past
+the FIFO, so BUSY can fall only after ``m_depth_tready`` rises.
 
 The held, behind and above-rate classes are printed and not checked, because
 the specification gives them no bound from the handshake. The windows open
@@ -834,9 +858,10 @@ simulation:
   ob_cold_chk);
 * row users of one bank and operations of one instrument never in
   consecutive frames (``a_iss_row``, ``a_iss_inst_spacing`` of ob_flow_chk);
-* no operation of the instrument in the 8 frames before or after its copy
-  (``a_copy_drained`` and ``a_copy_alone`` of ob_flow_chk, ``a_copy_drained``
-  and ``a_copy_first`` of ob_hzd_chk);
+* no operation that belongs to the instrument (no EPOCH, no instrument bit
+  above ``OB_INST_W``) in the 8 frames before its copy, and no operation
+  naming it in the 8 frames after (``a_copy_drained`` and ``a_copy_alone``
+  of ob_flow_chk, ``a_copy_drained`` and ``a_copy_first`` of ob_hzd_chk);
 * copies at least nine frames apart (``a_copy_apart`` of ob_copy_chk);
 * the operation formats of ob_migr, ob_rescan, ob_hzd and ob_check
   (``a_copy_fields``, ``a_fill_fields``, ``a_walk_format``,
