@@ -145,7 +145,7 @@ Latency is counted from the last beat of a message on `s_msg` to
 | rescan lap at the `rate_rescan_latency` traffic | the rebuild runs in spare cycles, every scan ends | 3 scans timed, mean 100,294, worst 102,514 cycles, hot worst 13 and cold worst 14 meanwhile | `make test` (`rate_rescan_latency`) |
 | gap, then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles | `make test` (`purge_burst`) |
 | line and branch coverage of `rtl/`, every unit | at least 90% | 598 of 600 lines (99.7%), 1,049 of 1,060 branches (99.0%), every unit at 92.9% or more, 59 of 59 cover points | `make ci` (`make coverage`) |
-| proofs at the formal size | every proof decided | 16 of 16 pass, the longest `hot_level` with 73 s of CPU | `make formal` |
+| proofs at the formal size | every proof decided | 16 of 16 pass on commit 08990d5, the longest `hot_level` with 38 s of CPU | `make formal` |
 | mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived | `make ci` (`ci-mutants`) |
 | `.ci/run` on eight cores | aim 30 minutes | 1,917 s (32 minutes) on commit 06ddf4a, passed, beside one layout run and `make synth-pnr` (aim missed on the shared machine) | `.ci/run` |
 | `.ci/run` pinned to two cores | at most 100 minutes | 3,184 s (53 minutes) on commit 85937c7, passed, on the machine shared with layout and synthesis runs; not measured again on this revision, whose run was stopped to leave the memory to a layout run | `taskset -c 0,1 .ci/run` |
@@ -154,7 +154,7 @@ Latency is counted from the last beat of a message on `s_msg` to
 | synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +138.4 ps, TNS 0, 1,094,945 cells, 403 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth-pnr` |
 | synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,413,053 cells, 3,197 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | 10 of 11 units clean at both corners: ob_migr, ob_csr, ob_rebuild, ob_ingress and ob_pub, and the reduced ob_idir, ob_hzd, ob_rescan, ob_cold and hot engine (worst setup at WC +5.8 ps in ob_hzd, worst hold at BC +0.0 ps in ob_rescan and +2.9 ps in ob_ingress); the reduced ob_otab has no finished layout (missed, Known issues) | `make pnr` |
-| gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 256,685 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles (RTL of commit 888c663, whose logic is that of this revision) | `make gls` |
+| gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 256,026 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles (commit 08990d5) | `make gls` |
 
 The per-unit coverage of that run, the proofs and the mutant table are in
 the Verification plan, and the synthesis and layout figures per unit in the
