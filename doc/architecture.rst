@@ -709,9 +709,12 @@ A candidate can take frame F when all of these hold:
 * It uses a row (``OB_OP_USE_ROW``) only if the operation of frame F-1 did
   not use the same row bank.
 * Its instrument is not that of the operation of frame F-1. For this rule
-  messages, copies and fills have the instrument their field names, and
-  walk visits none.
-* No copy of its instrument is on the issue bus or in F+1 to F+7.
+  an operation has an instrument as Migration defines it (``owned``, below),
+  so EPOCH markers, messages whose field is at or above ``OB_INST`` and walk
+  visits are kept apart from nothing. None of them reads the table or a
+  row.
+* No copy of its instrument is on the issue bus or in F+1 to F+7, by the
+  same definition.
 * A message or a fill needs both credit counters above zero.
 
 The oldest queue candidate that meets the rules is picked by a daisy chain.
@@ -729,7 +732,8 @@ saturated value when the FIFO has not been empty in the last 16 cycles, so
 that the stamp cannot wrap. Each check stage adds the cycles it holds the
 message. A queued message has lost its age as well. A message is prompt
 when it reaches the issue stage having lost no more than its latency
-margin (none for an engine message, 11 cycles for a cold one) and does not
+margin (none for an engine message, whose one spare cycle is left to the
+pick, and 11 cycles for a cold one) and does not
 join a queued message of its own instrument that came out of a backlog.
 Every other message comes out of a backlog (``backlog_reg``, set when the
 message is pushed) and has no limit left to keep, only the 30 cycles from
@@ -918,14 +922,14 @@ C2 unparked, on the issue bus or in F+1 to F+7, until no other copy is in
 flight, and until it meets the frame rules. Here, and for the queued
 messages of the migrating instrument that the budget work takes first, an
 operation is of the instrument as Migration defines it (``owned``): a copy
-or a fill of it, or a message that names it and is no EPOCH, and whose
-instrument field has no bit set above ``OB_INST_W``. An instrument field in
+or a fill of it, or a message that names it, is no EPOCH and has an
+instrument field below ``OB_INST``. An instrument field in
 the range from ``INST_COUNT`` up to ``OB_INST`` never names an instrument
 that can move. The order rule compares whole instrument fields and applies
 only between two operations that both belong to an instrument or both do
-not. The owner bits mark every
-operation but a walk visit, so a fill of the instrument issued before the
-start holds the copy back until it has passed F+7. Its instrument then issues
+not. The owned bits of the scoreboard mark these operations, so a fill of
+the instrument issued before the start holds the copy back until it has
+passed F+7. Its instrument then issues
 nothing until the copy has passed F+7 (B0+3), by which time the rows or the
 engine are written, so copies never need row forwarding. Two copies are at
 least nine cycles apart.

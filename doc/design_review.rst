@@ -1057,8 +1057,9 @@ is stated in the test list.
      - serious (migration budget)
      - Every test of a message of the instrument in the issue stage (copy
        wait, queued messages of the moving instrument, operations in flight
-       before the copy, the order rule, the fill wait) takes the Migration
-       definition: no EPOCH, no instrument bit above ``OB_INST_W``.
+       before the copy, the order rule, the fill wait, the instrument and
+       copy frame rules) takes the Migration definition: no EPOCH and an
+       instrument field below ``OB_INST``.
      - ``migr_no_inst`` (six lines), ``a_copy_drained`` of ob_hzd_chk and
        ob_flow_chk with the same definition
    * - R82
@@ -1072,6 +1073,17 @@ is stated in the test list.
        message of a moving instrument is past the FIFO and has not issued,
        and ``a_apply_bound`` counts only the other cycles.
      - ``apply_credit_wait``, ``apply_depth_stall`` (two seeds)
+   * - R83
+     - A copy request rises while the guard count of the migration before
+       is 0 or 1, and a prompt cold message near its limit takes that frame
+       ahead of the budget work. The count was cleared in that cycle without
+       counting the frame, so two more frames followed, and the migration
+       gave three frames (6 cycles) against the 4 cycles of the budget sum.
+     - minor (migration budget, 30 of 32)
+     - The count of the migration before does not hold in the cycle the
+       copy request rises, and the frame of that cycle counts for the new
+       migration.
+     - ``a_cold_guard`` of ob_hzd_chk in every top-level test
 
 The review of the drain hold also left seven questions that the Migration
 section did not settle. The specification now settles them: the conditions

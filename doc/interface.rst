@@ -635,7 +635,8 @@ full. They hold for every migration, also one that starts at the marked point
 of another behind the messages that the drain hold of the other one kept
 back.
 
-* The copy is taken within 24 cycles of the start.
+* The copy is taken within 24 cycles of the start, later only by the
+  cycles that the cases listed below add before it.
 * A migration costs its instrument at most 32 issue cycles (MIGR_WORST bits
   31:16 give the most). A cycle is lost to the migration when it comes after
   the start and before the first message of i that issues on the new path
@@ -662,8 +663,7 @@ of the later replays, fills, walk visits and every queued message but a
 due engine message, a prompt cold message that has lost 8 cycles and a
 queued message that has waited 25 cycles (Latency and rate). Prompt cold
 messages that have lost 8 cycles go ahead of this work in at most two
-frames of one migration, and from then on they wait for it too. Messages
-that belong to no instrument never count as messages of i here. A queued
+frames of one migration, and from then on they wait for it too. A queued
 message that has waited 15 cycles
 leaves its first frame to this work, and its later frames too while every
 queued message could still wait two frames more within the bound of 40
@@ -1323,10 +1323,8 @@ takes effect in the cycle before its bvalid.
 * APPLY makes every pending entry active at once. It is refused with ERROR 3
   while INTAKE_EN is 1. It is meant for the initial load. The binding then
   follows the new hot requests by migrations (Migration above), and BUSY
-  stays high until the last one has ended. That is at most 200 cycles after
-  the command at full size, not counting the cycles without output credit in
-  which a message of an instrument that the APPLY moves is past the input
-  FIFO and has not issued. Messages taken meanwhile wait in the FIFO.
+  stays high until the last one has ended, within the bound given in
+  Migration. Messages taken meanwhile wait in the FIFO.
 * READ copies the active copy of entry ``DIR_INDEX`` to the read-back
   registers.
 
@@ -1647,8 +1645,9 @@ is, and only the release of incarnations and the scans wait with it.
 
 The issue stage counts the cycles each message has lost since it was
 written into the FIFO, in the FIFO, the check stages and the issue queue. A
-message that has lost no more than its margin (none for an engine, 11
-cycles for the cold path) is served within its limit ahead of messages that
+message that has lost no more than its margin (none for an engine, whose
+one spare cycle is left to the issue stage, and 11 cycles for the cold
+path) is served within its limit ahead of messages that
 have lost more, which come out of a backlog and are served by age. One of
 those goes ahead of the prompt messages only once it has waited 25 cycles
 in the issue queue, so that it still issues within 30 cycles of leaving the

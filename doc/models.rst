@@ -264,8 +264,8 @@ instruments that drain from a backlog at one message a cycle on the bank
 of A, which is past what the model can hold, so no variant is kept for it
 and the burst run, past the time limit, is not part of ``make model``.
 
-Left out: CLEAR and the order table contents, credits and the walk, EPOCH
-issue, other engines, and B in the every-message runs, so a backlog there
+Left out: CLEAR and the order table contents, credits and the walk, other
+engines, and B in the every-message runs, so a backlog there
 is one of A alone and every cycle without a message of A counts against
 the cost. The age rule for an old first entry and the slack test that lets
 the budget work pass it are left out with it, and so are the cycles a
@@ -276,8 +276,9 @@ ahead of the budget work (with its guard of two frames per migration), the
 backlog mark that a message takes from a queued message of its own
 instrument, the queue entry kept for an engine message and the fill that
 may move queued messages after 64 cycles are not modelled. EPOCH markers
-and instrument fields at or above ``INST_COUNT`` are not modelled either,
-so the rule that they belong to no instrument rests on ``migr_no_inst``. The cold
+at the issue stage and instrument fields at or above ``INST_COUNT`` are not
+modelled either, so the rule that they belong to no instrument rests on
+``migr_no_inst``. The cold
 path's own row forwarding between messages is taken as exact, because that
 part is built and tested already, and only the copies' part in it is
 modelled.

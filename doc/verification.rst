@@ -244,7 +244,9 @@ unit, and the book checkers hold the invariants of the requirements:
      - purge ranges, walk laps, scan boundary, collect once, fill contents
    * - ob_flow_chk, ob_hzd_chk
      - frame rules, bank phases, instrument spacing, credits, the two
-       frames of a prompt engine message, walk visits in idle frames
+       frames of a prompt engine message, the two frames per migration that
+       prompt cold messages may take from the budget work, walk visits in
+       idle frames
    * - ob_ingress_chk, ob_idir_chk, ob_otab_chk, ob_cold_chk
      - sequence check, FIFO, epoch flip, table forwarding, row forwarding
    * - ob_pub_chk, ob_outq_chk
@@ -857,10 +859,12 @@ simulation:
 * nothing issued before the init walk ends (``a_row_after_init`` of
   ob_cold_chk);
 * row users of one bank and operations of one instrument never in
-  consecutive frames (``a_iss_row``, ``a_iss_inst_spacing`` of ob_flow_chk);
-* no operation that belongs to the instrument (no EPOCH, no instrument bit
-  above ``OB_INST_W``) in the 8 frames before its copy, and no operation
-  naming it in the 8 frames after (``a_copy_drained`` and ``a_copy_alone``
+  consecutive frames (``a_iss_row``, ``a_iss_inst_spacing`` of ob_flow_chk),
+  where a message of no instrument has none and uses neither the table
+  nor a row (``a_iss_unowned_unused``);
+* no operation that belongs to the instrument (no EPOCH, an instrument field
+  below ``OB_INST``) in the 8 frames before its copy, and none in the 8
+  frames after (``a_copy_drained`` and ``a_copy_alone``
   of ob_flow_chk, ``a_copy_drained`` and ``a_copy_first`` of ob_hzd_chk);
 * copies at least nine frames apart (``a_copy_apart`` of ob_copy_chk);
 * the operation formats of ob_migr, ob_rescan, ob_hzd and ob_check
@@ -890,7 +894,7 @@ at depth 2, where yices had not finished after five minutes and bitwuzla
 decides it. ``make formal-migr_copy`` reports 16 s of CPU for the whole
 run on commit 08990d5, within the budget of a proof in ``FORMAL_PROOFS``.
 Its input rules take a message of no instrument (an EPOCH, or an
-instrument field above ``OB_INST_W``) on the cold path without a row, and
+instrument field at or above ``OB_INST``) on the cold path without a row, and
 let it stand in flight before a copy of the instrument its field names.
 
 The wrapper also carries four covers, which a run by hand in cover mode

@@ -300,7 +300,8 @@ module ob_copy_props (
     end
   end
 
-  wire owner_last = stage_valid[1] && is_owner(stage_op[1]);
+  wire iss_owned = iss_valid && is_owned(iss_op);
+  wire owned_last = stage_valid[1] && is_owned(stage_op[1]);
   wire row_last = stage_valid[1] && stage_op[1][`OB_OP_USE_ROW];
   wire [15:0] inst_last = stage_op[1][`OB_OP_INST];
 
@@ -309,16 +310,16 @@ module ob_copy_props (
   // ob_cold_chk). Row users of one bank and operations of one instrument
   // never fill consecutive frames (a_iss_row, a_iss_inst_spacing of
   // ob_flow_chk). A copy finds the operations that belong to its instrument
-  // drained for 8 frames and nothing of it follows for 8 frames (a_copy_drained and a_copy_alone of
+  // drained for 8 frames and none of them follows for 8 frames (a_copy_drained and a_copy_alone of
   // ob_flow_chk, a_copy_drained and a_copy_first of ob_hzd_chk), and two
   // copies are at least nine frames apart (a_copy_apart of ob_copy_chk).
   wire idle = book_rst;
 
   assume property (@(posedge clk) idle || !iss_valid || cold_init_done);
   assume property (@(posedge clk) idle || !(iss_row && row_last) || iss_inst[0] != inst_last[0]);
-  assume property (@(posedge clk) idle || !(iss_owner && owner_last) || iss_inst != inst_last);
+  assume property (@(posedge clk) idle || !(iss_owned && owned_last) || iss_inst != inst_last);
   assume property (@(posedge clk) idle || !iss_copy || !near_owner);
-  assume property (@(posedge clk) idle || !iss_owner || !near_copy);
+  assume property (@(posedge clk) idle || !iss_owned || !near_copy);
   assume property (@(posedge clk) idle || !iss_copy || !copy_before);
   assume property (@(posedge clk) !book_rst || !iss_valid);
 
@@ -710,16 +711,13 @@ module ob_copy_props (
         next = stage_op[k+1];
         if (op[`OB_OP_USE_ROW] && next[`OB_OP_USE_ROW] && op[InstLsb] == next[InstLsb])
           rules_kept = 1'b0;
-        if (is_owner(op) && is_owner(next) && op[`OB_OP_INST] == next[`OB_OP_INST])
+        if (is_owned(op) && is_owned(next) && op[`OB_OP_INST] == next[`OB_OP_INST])
           rules_kept = 1'b0;
       end
       for (int j = 1; j <= Stages; j++) begin
         next = stage_op[j];
-        // Stage j above k is older than the copy at k, so it need only not
-        // belong to the copy's instrument.
         if (j != k && stage_valid[k] && stage_valid[j] && is_copy(op) &&
-            (is_copy(next) || ((j < k ? is_owner(next) : is_owned(next)) &&
-                               next[`OB_OP_INST] == op[`OB_OP_INST])))
+            (is_copy(next) || (is_owned(next) && next[`OB_OP_INST] == op[`OB_OP_INST])))
           rules_kept = 1'b0;
       end
     end

@@ -224,20 +224,24 @@ module ob_path_props (
   // ISSUE RULES
   // The frame rules of ob_hzd that ob_flow_chk asserts: nothing issues
   // before both init walks end, one lookup per cycle, one read per bank and
-  // cycle, row banks and instruments apart in consecutive frames, and a path
-  // field that names the cold path or an engine.
+  // cycle, row banks and instruments apart in consecutive frames (a message
+  // of no instrument is kept apart from none), and a path field that names
+  // the cold path or an engine.
   logic row_prev;
   logic row_bank_prev;
   logic late_prev;
   logic late_table_prev;
   logic late_bank_prev;
-  logic owner_prev;
+  logic owned_prev;
   logic [15:0] inst_prev;
 
   wire [15:0] iss_inst = iss_op[`OB_OP_INST];
   wire iss_table = iss_valid && iss_op[`OB_OP_USE_OTAB];
   wire iss_row = iss_valid && iss_op[`OB_OP_USE_ROW];
-  wire iss_owner = iss_valid && (iss_op[`OB_OP_IS_MSG] || iss_op[`OB_OP_KIND] != `OB_K_WALK);
+  wire iss_unowned = iss_op[`OB_OP_IS_MSG] &&
+      (iss_op[`OB_OP_TYPE] == `OB_T_EPOCH || iss_inst >= `OB_INST);
+  wire iss_owned = iss_valid && !iss_unowned &&
+      (iss_op[`OB_OP_IS_MSG] || iss_op[`OB_OP_KIND] != `OB_K_WALK);
   wire read_now_table = iss_table && iss_op[`OB_OP_BANK] == phase;
   wire iss_late = iss_valid && (iss_op[`OB_OP_USE_OTAB] ? iss_op[`OB_OP_BANK] != phase : late_prev);
 
@@ -246,12 +250,12 @@ module ob_path_props (
       row_prev <= 1'b0;
       late_prev <= 1'b0;
       late_table_prev <= 1'b0;
-      owner_prev <= 1'b0;
+      owned_prev <= 1'b0;
     end else begin
       row_prev <= iss_row;
       late_prev <= iss_late;
       late_table_prev <= iss_late && iss_table;
-      owner_prev <= iss_owner;
+      owned_prev <= iss_owned;
     end
     row_bank_prev <= iss_inst[0];
     late_bank_prev <= iss_op[`OB_OP_BANK];
@@ -266,13 +270,14 @@ module ob_path_props (
   assume property (@(posedge clk)
       idle || !(late_table_prev && read_now_table) || iss_op[`OB_OP_BANK] != late_bank_prev);
   assume property (@(posedge clk) idle || !(iss_row && row_prev) || iss_inst[0] != row_bank_prev);
-  assume property (@(posedge clk) idle || !(iss_owner && owner_prev) || iss_inst != inst_prev);
+  assume property (@(posedge clk) idle || !(iss_owned && owned_prev) || iss_inst != inst_prev);
   assume property (@(posedge clk) !book_rst || !iss_valid);
 
   // OPERATION FORMATS
   // Walk visits read the table only, copies the rows only, a fill uses the
-  // rows on the cold path, and a message on an engine never uses the rows
-  // (ob_hzd, ob_migr, ob_rescan and ob_check build them so).
+  // rows on the cold path, a message on an engine never uses the rows, and a
+  // message of no instrument uses neither (ob_hzd, ob_migr, ob_rescan and
+  // ob_check build them so).
   wire [1:0] iss_kind = iss_op[`OB_OP_KIND];
   wire iss_cold_path = iss_op[`OB_OP_PATH] == `OB_PATH_COLD;
 
@@ -289,6 +294,8 @@ module ob_path_props (
       (!iss_op[`OB_OP_USE_OTAB] && iss_op[`OB_OP_USE_ROW] == iss_cold_path));
   assume property (@(posedge clk)
       !iss_valid || !iss_op[`OB_OP_IS_MSG] || iss_cold_path || !iss_op[`OB_OP_USE_ROW]);
+  assume property (@(posedge clk)
+      !iss_valid || !iss_unowned || (!iss_op[`OB_OP_USE_OTAB] && !iss_op[`OB_OP_USE_ROW]));
 
   // EXPECTED RESULTS
   wire iss_fill = iss_valid && !iss_op[`OB_OP_IS_MSG] && iss_op[`OB_OP_KIND] == `OB_K_FILL;

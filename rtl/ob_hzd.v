@@ -106,7 +106,7 @@ module ob_hzd (
   reg [CREDIT_W-1:0] credit_bbo_reg;
   reg [TRACK_LAST:1] track_valid_reg;
   reg [TRACK_LAST:1] track_owned_reg;  // the operation belongs to an instrument
-  reg prev_owner_reg;  // the operation of frame F-2 was no walk visit
+  reg prev_owner_reg;  // the operation of frame F-2 belonged to an instrument
   reg [`OB_INST_W-1:0] track_inst_reg[1:TRACK_LAST];
   reg [TRACK_LAST:1] track_copy_reg;
   reg iss_replay_reg;  // the operation on the bus is a replay
@@ -218,9 +218,12 @@ module ob_hzd (
 
   // Prompt cold messages near their limit go ahead of the budget work of a
   // migration at most COLD_GUARD times, because messages of one row bank two
-  // cycles apart could otherwise keep it off for as long as they last.
+  // cycles apart could otherwise keep it off for as long as they last. The
+  // count of the last migration does not hold in the cycle the copy request
+  // rises, which counts for the new one.
   wire budget_window = copy_req_valid || (park_release && replay_first_reg);
-  wire cold_spent = budget_window && (cold_run_reg == COLD_GUARD);
+  wire copy_req_rise = copy_req_valid && !copy_req_last_reg;
+  wire cold_spent = budget_window && !copy_req_rise && (cold_run_reg == COLD_GUARD);
 
   // OPERATION ON THE BUS (FRAME F-1)
   // The choice made now is presented in the next cycle, frame F, so every
@@ -229,9 +232,7 @@ module ob_hzd (
   wire slot_held = iss_valid_reg && iss_late_reg;
   wire last_row_busy = iss_valid_reg && iss_op_reg[`OB_OP_USE_ROW];
   wire last_row_bank = iss_op_reg[INST_LSB];
-  wire iss_owner = iss_op_reg[`OB_OP_IS_MSG] || (iss_op_reg[`OB_OP_KIND] != `OB_K_WALK);
   wire iss_copy = !iss_op_reg[`OB_OP_IS_MSG] && (iss_op_reg[`OB_OP_KIND] == `OB_K_COPY);
-  wire last_owner = iss_valid_reg && iss_owner;
   wire last_owned = iss_valid_reg && owned(iss_op_reg);
   wire [`OB_INST_W-1:0] last_inst = iss_op_reg[INST_LSB+:`OB_INST_W];
   wire credit_any = (credit_depth_reg != {CREDIT_W{1'b0}}) && (credit_bbo_reg != {CREDIT_W{1'b0}});
@@ -299,7 +300,7 @@ module ob_hzd (
     head_reads_next,
     credit_any,
     copy_busy,
-    last_owner,
+    last_owned,
     last_row_bank,
     last_row_busy,
     slot_held,
@@ -362,8 +363,10 @@ module ob_hzd (
       frame_ok = !(frame[FS_RESERVE] && replay_blocked(op, frame)) &&
           !(op[`OB_OP_USE_OTAB] && (op[`OB_OP_BANK] == frame[FS_PHASE]) && frame[FS_HELD]) &&
           !(op[`OB_OP_USE_ROW] && frame[FS_ROW_BUSY] && (op[INST_LSB] == frame[FS_ROW_BANK])) &&
-          !(frame[FS_OWNER] && (op[INST_LSB+:`OB_INST_W] == frame[FS_LAST_INST+:`OB_INST_W])) &&
-          !(frame[FS_COPY_BUSY] && (op[INST_LSB+:`OB_INST_W] == frame[FS_COPY_INST+:`OB_INST_W])) &&
+          !(frame[FS_OWNER] && owned(op) &&
+            (op[INST_LSB+:`OB_INST_W] == frame[FS_LAST_INST+:`OB_INST_W])) &&
+          !(frame[FS_COPY_BUSY] && owned(op) &&
+            (op[INST_LSB+:`OB_INST_W] == frame[FS_COPY_INST+:`OB_INST_W])) &&
           ((!op[`OB_OP_IS_MSG] && (op[`OB_OP_KIND] != `OB_K_FILL)) || frame[FS_CREDIT]);
     end
   endfunction
@@ -728,7 +731,8 @@ module ob_hzd (
           !(cand_op[movable][`OB_OP_USE_OTAB] && (cand_op[movable][`OB_OP_BANK] == issue_phase)) &&
           !(cand_op[movable][`OB_OP_USE_ROW] && prev_row_reg &&
             (cand_op[movable][INST_LSB] == track_inst_reg[1][0])) &&
-          !(prev_owner_reg && (cand_op[movable][INST_LSB+:`OB_INST_W] == track_inst_reg[1]));
+          !(prev_owner_reg && cand_owned[movable] &&
+            (cand_op[movable][INST_LSB+:`OB_INST_W] == track_inst_reg[1]));
     end
   end
 
@@ -955,8 +959,10 @@ module ob_hzd (
   end
 
   always @(posedge clk) begin
-    if (book_rst || (copy_req_valid && !copy_req_last_reg)) begin
+    if (book_rst) begin
       cold_run_reg <= 2'd0;
+    end else if (copy_req_rise) begin
+      cold_run_reg <= {1'b0, cold_first && budget_ok};
     end else if (cold_first && budget_ok) begin
       cold_run_reg <= cold_run_reg + 2'd1;
     end
@@ -1110,7 +1116,7 @@ module ob_hzd (
       track_copy_reg  <= {TRACK_LAST{1'b0}};
     end else begin
       track_valid_reg <= {track_valid_reg[TRACK_LAST-1:1], iss_valid_reg};
-      prev_owner_reg  <= last_owner;
+      prev_owner_reg  <= last_owned;
       track_owned_reg <= {track_owned_reg[TRACK_LAST-1:1], last_owned};
       track_copy_reg  <= {track_copy_reg[TRACK_LAST-1:1], iss_valid_reg && iss_copy};
     end

@@ -148,7 +148,7 @@ module ob_flow_chk (
   logic late_prev;  // the operation of the previous frame reads in this cycle
   logic late_table_prev;
   logic late_bank_prev;
-  logic owner_prev;
+  logic owned_prev;
   logic [15:0] inst_prev;
 
   wire read_now_table = iss_table && iss_op[`OB_OP_BANK] == phase;
@@ -161,13 +161,13 @@ module ob_flow_chk (
       row_bank_prev <= 1'b0;
       late_prev <= 1'b0;
       late_table_prev <= 1'b0;
-      owner_prev <= 1'b0;
+      owned_prev <= 1'b0;
     end else begin
       row_prev <= iss_row;
       row_bank_prev <= iss_inst[0];
       late_prev <= iss_late;
       late_table_prev <= iss_late && iss_table;
-      owner_prev <= iss_owner;
+      owned_prev <= iss_owned;
     end
     late_bank_prev <= iss_op[`OB_OP_BANK];
     inst_prev <= iss_inst;
@@ -193,9 +193,18 @@ module ob_flow_chk (
   else
     $error("ob_flow_chk a_iss_row: row bank %0d issued in two consecutive frames", row_bank_prev);
 
+  // A message of no instrument is spaced from nothing, so it must touch no
+  // book state.
+  a_iss_unowned_unused :
+  assert property (@(posedge clk) disable iff (rst)
+      iss_valid && iss_op[`OB_OP_IS_MSG] && !iss_owned |->
+      !iss_op[`OB_OP_USE_OTAB] && !iss_op[`OB_OP_USE_ROW])
+  else $error("ob_flow_chk a_iss_unowned_unused: message of no instrument (field %0d) uses a book",
+              iss_inst);
+
   a_iss_inst_spacing :
   assert property (@(posedge clk) disable iff (rst)
-      iss_owner && owner_prev |-> iss_inst != inst_prev)
+      iss_owned && owned_prev |-> iss_inst != inst_prev)
   else $error("ob_flow_chk a_iss_inst_spacing: instrument %0d issued in consecutive frames",
               iss_inst);
 
@@ -237,7 +246,7 @@ module ob_flow_chk (
               iss_inst);
 
   a_copy_alone :
-  assert property (@(posedge clk) disable iff (rst) iss_owner |-> !after_copy)
+  assert property (@(posedge clk) disable iff (rst) iss_owned |-> !after_copy)
   else $error("ob_flow_chk a_copy_alone: instrument %0d issued behind its own copy", iss_inst);
 
   a_phase_toggle :
@@ -286,18 +295,20 @@ module ob_flow_chk (
     );
 
   // Two book-bus operations of one instrument are at least two cycles apart.
-  logic bk_owner_prev;
+  logic bk_owned_prev;
   logic [15:0] bk_inst_prev;
-  wire bk_owner = bk_valid && (bk_op[`OB_OP_IS_MSG] || bk_op[`OB_OP_KIND] != `OB_K_WALK);
+  wire bk_owned = bk_valid && (bk_op[`OB_OP_IS_MSG] ?
+      (bk_op[`OB_OP_TYPE] != `OB_T_EPOCH && bk_op[`OB_OP_INST] < `OB_INST) :
+      bk_op[`OB_OP_KIND] != `OB_K_WALK);
 
   always_ff @(posedge clk) begin
-    bk_owner_prev <= !rst && bk_owner;
+    bk_owned_prev <= !rst && bk_owned;
     bk_inst_prev  <= bk_op[`OB_OP_INST];
   end
 
   a_bk_inst_spacing :
   assert property (@(posedge clk) disable iff (rst)
-      bk_owner && bk_owner_prev |-> bk_op[`OB_OP_INST] != bk_inst_prev)
+      bk_owned && bk_owned_prev |-> bk_op[`OB_OP_INST] != bk_inst_prev)
   else
     $error("ob_flow_chk a_bk_inst_spacing: instrument %0d on the book bus in consecutive cycles",
            bk_op[`OB_OP_INST]);

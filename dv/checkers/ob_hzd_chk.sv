@@ -29,6 +29,7 @@ module ob_hzd_chk (
     input logic                      phase,
     input logic [               7:0] inflight,
     input logic                      guard_spent,
+    input logic                      cold_ahead,
     input logic                      chk_next_hot,
     input logic                      chk_next_valid,
     input logic                      fill_req_valid,
@@ -93,7 +94,7 @@ module ob_hzd_chk (
       iss_valid && iss_op[`OB_OP_USE_ROW] && row_last |-> iss_inst[0] != row_bank_last)
   else $error("ob_hzd_chk a_row_spacing: row bank used in two consecutive frames");
 
-  logic owner_last;
+  logic owned_last;
   logic [15:0] inst_last;
   wire iss_owner = iss_valid && !iss_walk;
   // The copy waits for the operations of its instrument only: EPOCH markers
@@ -101,13 +102,13 @@ module ob_hzd_chk (
   wire iss_owned = iss_owner && owned(iss_op);
 
   always_ff @(posedge clk) begin
-    owner_last <= !book_rst && iss_owner;
+    owned_last <= !book_rst && iss_owned;
     inst_last  <= iss_inst;
   end
 
   a_inst_spacing :
   assert property (@(posedge clk) disable iff (idle)
-      iss_owner && owner_last |-> iss_inst != inst_last)
+      iss_owned && owned_last |-> iss_inst != inst_last)
   else $error("ob_hzd_chk a_inst_spacing: instrument %0d in two consecutive frames", iss_inst);
 
   // WALK HANDSHAKE
@@ -173,7 +174,8 @@ module ob_hzd_chk (
   // QUEUE ORDER
   // Every accepted operation is presented once. It may pass older operations
   // of other instruments, but never one of its own instrument, one on its
-  // bucket or an older epoch marker.
+  // bucket or an older epoch marker. Two messages of no instrument with one
+  // field keep their order too.
   logic [`OB_OP_W-1:0] pending[$];
   int pending_count;
   int match_index;
@@ -185,7 +187,7 @@ module ob_hzd_chk (
   endfunction
 
   function automatic bit conflict(logic [`OB_OP_W-1:0] older, logic [`OB_OP_W-1:0] younger);
-    return (older[`OB_OP_INST] == younger[`OB_OP_INST] && owned(older) && owned(younger)) ||
+    return (older[`OB_OP_INST] == younger[`OB_OP_INST] && owned(older) == owned(younger)) ||
         (older[`OB_OP_USE_OTAB] && younger[`OB_OP_USE_OTAB] &&
          older[`OB_OP_BUCKET] == younger[`OB_OP_BUCKET]) ||
         (older[`OB_OP_IS_MSG] && younger[`OB_OP_IS_MSG] &&
@@ -369,7 +371,7 @@ module ob_hzd_chk (
   else $error("ob_hzd_chk a_copy_drained: copy of %0d issued with its instrument busy", iss_inst);
 
   a_copy_first :
-  assert property (@(posedge clk) disable iff (idle) iss_owner |-> !after_copy)
+  assert property (@(posedge clk) disable iff (idle) iss_owned |-> !after_copy)
   else $error("ob_hzd_chk a_copy_first: instrument %0d issued behind its own copy", iss_inst);
 
   c_copy :
@@ -457,6 +459,34 @@ module ob_hzd_chk (
 
   c_engine_wait :
   cover property (@(posedge clk) disable iff (idle) fresh_valid[2]);
+
+  // COLD GUARD
+  // A prompt cold message near its limit takes a frame that the budget work
+  // of a migration could use (cold_ahead) at most twice per migration,
+  // counted from the rise of its copy request.
+  localparam int ColdGuard = 2;
+  logic copy_req_last;
+  int cold_ahead_count;
+  wire copy_req_rise = copy_req_valid && !copy_req_last;
+  wire [31:0] cold_ahead_before = copy_req_rise ? 0 : cold_ahead_count;
+
+  always_ff @(posedge clk) begin
+    if (book_rst) begin
+      copy_req_last <= 1'b0;
+      cold_ahead_count <= 0;
+    end else begin
+      copy_req_last <= copy_req_valid;
+      cold_ahead_count <= cold_ahead_before + (cold_ahead ? 1 : 0);
+    end
+  end
+
+  a_cold_guard :
+  assert property (@(posedge clk) disable iff (idle) cold_ahead |-> cold_ahead_before < ColdGuard)
+  else $error("ob_hzd_chk a_cold_guard: prompt cold message ahead of the budget work %0d times",
+              cold_ahead_before + 1);
+
+  c_cold_guard :
+  cover property (@(posedge clk) disable iff (idle) cold_ahead && cold_ahead_before == ColdGuard - 1);
 
   // ENGINE LOOKUP
   // A protected engine message that reads early in its first frame was in
@@ -556,6 +586,7 @@ bind ob_hzd ob_hzd_chk u_hzd_chk (
     .phase           (phase),
     .inflight        (inflight),
     .guard_spent     (copy_spent || drain_spent),
+    .cold_ahead      (cold_first && budget_ok),
     .chk_next_hot    (chk_next_hot),
     .chk_next_valid  (chk_next_valid),
     .fill_req_valid  (fill_req_valid),

@@ -127,13 +127,13 @@ Latency is counted from the last beat of a message on `s_msg` to
 | (b) hot and cold issues in alternate cycles from a backlog, with refills open | at most 14 and 24 cycles | hot worst 13 (12,307 records), cold worst 14 (12,334 records), 36 FILL records | `make test` (`hot_cold_interleave`) |
 | (b) either path with nothing ahead | at most 14 and 24 cycles | 13 and 13 | `make test` (`latency_hot`, `latency_cold`) |
 | (b) during migrations, records outside the holds | at most 14 and 24 cycles | hot worst 14 (588 records), cold worst 16 (12,602 records) at 100 migrations in each mix; `migr_rated_mix` hot worst 13 (1,224 records), cold worst 17 (1,760 records) | `make test` (`migr_target`, `migr_rated_mix`) |
-| (b) 80% of the messages on one of eight instruments, which moves at every marker, markers 0 to 300 cycles apart, records of the other seven taken after each marker's quiet point (marker acted, MIGR_STATUS idle, FIFO_LEVEL 0), apart from those behind a message of their own instrument still due and those held before C2 (Verification plan) | at most 14 and 24 cycles | cold worst 22 (259 records) in `pick_share_80` seed 1; engine worst 14 (18 records) and cold worst 21 (152 records) in `pick_share_80_hot` seed 1, instrument 1 on an engine; seeds 51 and 53 and 6, 36 and 53 of the two tests pass too | `make test` (`pick_share_80`, `pick_share_80_hot`) |
+| (b) 80% of the messages on one of eight instruments, which moves at every marker, markers 0 to 300 cycles apart, records of the other seven taken after each marker's quiet point (marker acted, MIGR_STATUS idle, FIFO_LEVEL 0), apart from those of an instrument with an earlier message still without its `m_depth` record and those held before C2 behind a full issue queue (Verification plan, Testbench) | at most 14 and 24 cycles | cold worst 22 (259 records) in `pick_share_80` seed 1; engine worst 14 (18 records) and cold worst 21 (152 records) in `pick_share_80_hot` seed 1, instrument 1 on an engine; seeds 51 and 53 and 6, 36 and 53 of the two tests pass too | `make test` (`pick_share_80`, `pick_share_80_hot`) |
 | (a), (b) 24,000 MODIFYs of one order every two cycles, one order-table bank, behind a CLEAR of another instrument or with its refill scan open | no backpressure, at most 14 and 24 cycles | `s_msg_tready` low in 0 cycles, worst 13 on either path, walk or scan open in 715 of 715 and 716 of 718 status reads | `make test` (`bank_run_clear`, `bank_run_clear_hot`, `bank_run_rescan`) |
 | APPLY of two binds with `m_depth_tready` low and the input FIFO full | DIR_STATUS.BUSY low within 200 cycles | low 26 and 28 cycles after the command, both migrations ended | `make test` (`apply_depth_stall`) |
 | APPLY of two binds with `m_depth_tready` low for 600 cycles and messages of both moving instruments past the FIFO | DIR_STATUS.BUSY low within 200 cycles, the credit waits of those messages left out | BUSY high when `m_depth_tready` rose, low 37 cycles after, both migrations ended | `make test` (`apply_credit_wait`) |
-| (c) at CI length, uniform and 60% hot | each migration within 4,096 cycles, input stall at most 32, no mismatch | 201 migrations at 71 markers, worst duration 77 cycles, budget 17, `s_msg_tready` low in 0 cycles, every window drained | `make test` (`migr_target`) |
+| (c) at CI length, uniform and 60% hot | each migration within 4,096 cycles, no model mismatch, input stall at most 32 | 201 migrations at 71 markers, worst duration 76 cycles, budget 17, `s_msg_tready` low in 0 cycles, every window drained | `make test` (`migr_target`) |
 | (c) at full length, 1,000 migrations in each mix | the same, and target (b) outside the holds | 1,000 migrations at 350 markers uniform and 1,000 at 348 markers in the 60% mix, worst duration 84 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained, cold worst 20 (43,820 records) and hot worst 14 (6,105 records) | `make test-migr` |
-| (c) 40 instruments, an engine's instrument with 60% of the messages moved to the cold path at every eighth marker while other engines are released and bound | budget at most 32, each migration within 4,096 cycles, no backpressure | 301 migrations at 94 markers, budget 18, length 84, `s_msg_tready` low in 0 cycles; 1,000 migrations at 339 markers in the regress line, budget 21, length 94 | `make test` (`migr_drain_budget`), `make regress` |
+| (c) 40 instruments, an engine's instrument with 60% of the messages moved to the cold path at every eighth marker while other engines are released and bound | budget at most 32, each migration within 4,096 cycles, no backpressure | 301 migrations at 94 markers, budget 18, length 85, `s_msg_tready` low in 0 cycles; 1,000 migrations at 339 markers in the regress line, budget 21, length 94 | `make test` (`migr_drain_budget`), `make regress` |
 | migration of an instrument taking 100% of the messages, markers back to back | input stall at most 32 cycles per migration | at most 15 cycles of input stall per migration (450 cycles of low `s_msg_tready` over 102), budget 17, length 66, FIFO full from the 73rd | `make test` (`migr_share_100`) |
 | the same at 90%, 80% and 60% | the same | input stall 0, budget 18, 20 and 17, length 66, 65 and 42 | `make test` (`migr_share_90`, `_80`, `_60`) |
 | 16 instruments with CLEARs and snapshots at the rated input, one to three hot requests flipped per marker | the same | 777 migrations at 380 markers, `s_msg_tready` low in 0 cycles, budget at most 20, length at most 51 | `make test` (`migr_rated_mix`) |
@@ -168,12 +168,12 @@ found by a run or by reasoning, with its reason.
 - The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed. Its worst path (+123.0 ps, 46 levels) runs from `cam_rd_row` of ob_rescan through the CAM read of ob_otab to the collect queue, the worst through the issue pick (+135.1 ps, 41 levels) from the migration state of ob_migr through the pick of ob_hzd to the enable registers of the bucket macros of ob_otab, and the OpenSTA link needs 12.9 GB.
 - `make pnr` is not complete. Ten of the eleven units are laid out clean at both corners (Implementation notes, Layout results), and the reduced ob_otab is not. It stops in hold repair after global routing (-387.6 ps at a data input of a bucket macro), because its clock tree reaches the bucket macros 587 ps and the flops that write them up to 954 ps after the edge at WC, and a run at 50% utilization did not pass global routing. With its clock sinks clustered at 20 um, as in ob_pub, 1,270 endpoints still missed hold after global routing, the worst by 297.4 ps, and that run was stopped in the hold repair. The detailed routers of the reduced ob_cold and ob_hzd peak at 18.7 and 15.7 GB, so those steps need the 24 GB machine nearly to themselves.
 - Target (b) is met by every record outside the migration classes in the ci and regress tiers, but it is not derived for every input at the rated rate. The issue pick serves prompt messages first, and a prompt message can still lose more than its margin behind a queued message that has waited 25 cycles, behind the copy or a replay after the engine guard has held it twice, behind the budget work of a migration once the cold guard has let two prompt cold messages go ahead of it, and behind other prompt messages and entry 0 that between them take every frame or every read it can use (Issue frames, design review R78 to R80). Prompt cold messages and the budget work of one row bank can between them need more frames than the bank has, and the guard then gives the frames to the budget work.
-- The budget of 32 issue cycles per migration is not derived for every input that the Migration section covers. The issue pick serves the queued messages of the moving instrument, its copy and its first replay ahead of other queued work, which bounds what the engine guard (8 cycles) and the prompt cold messages near their limit (4 cycles, `COLD_GUARD`) cost the moving instrument over the 16 of the copy and its hold, but not what due engine messages, queued messages at their hard limit, the operation of the frame before, and queued messages that have waited 15 cycles while the queue has no slack for them can cost (Migration, design review R73). `migr_snap_backlog` and `migr_snap_backlog_hot`, which send their markers behind the FIFO backlog of a CLEAR or SNAP_BEGIN waiting for its incarnations, saw budgets of 34 and 33 before that rule and at most 28 and 24 with it, and probe runs outside the project's tests saw at most 30.
+- The budget of 32 issue cycles per migration is not derived for every input that the Migration section covers. The issue pick serves the queued messages of the moving instrument, its copy and its first replay ahead of other queued work, which bounds what the engine guard (8 cycles) and the prompt cold messages near their limit cost the moving instrument (4 cycles in the two frames of `COLD_GUARD`) over the 16 of the copy and its hold, but not what due engine messages, queued messages at their hard limit, the operation of the frame before, and queued messages that have waited 15 cycles while the queue has no slack for them can cost (Migration, design review R73).
 - Walk visits and scan reads take only issue frames that messages leave, so a run of messages that takes every read of one order-table bank, as messages of that bank two cycles apart do, holds the walk and any scan of that bank for as long as it lasts (Latency and rate). A CLEAR or SNAP_BEGIN that needs an incarnation the walk has not released waits with it, and the FIFO fills behind it. `bank_run_clear` and `bank_run_rescan` run such a run and need no release.
 - A fill of an instrument whose messages leave it no spare frame takes one after 64 cycles only from messages that lose nothing by it, so it waits on while every message that could go is due, reads the order table early or is two frames behind its own instrument or row bank.
-- The bounds of the issue pick (30 cycles from C2 to the issue bus and the marked point within 96 cycles of the start, apart from the messages that go first during the drain) are derived by reasoning and not proved, the six frames that prompt messages may take from an old entry 0 are not derived for every input, the 24-cycle copy bound was not derived again after the pick changed, and the marked-point bound is not checked at the top level, because the start of a migration cannot be seen at the ports. The migration pipe model leaves out the rule for an entry that has waited 15 cycles, the lapses of the guards, the cycles a message loses before the issue stage, the backlog mark, the hard limit of an old entry, the prompt cold messages near their limit, the queue entry kept for engine messages, messages that belong to no instrument and the fill that moves queued messages, and it models no directory command.
-- ob_hzd and ob_cold hold 826 and 758 lines of logic, past the split at about 600 lines that the house style sets. The checkers reach into both by hierarchical names (ob_hzd_chk, ob_move_chk, ob_copy_chk), so a split was left until their bindings can change with it.
-- Not proved: conservation between the order table and the levels of a whole book (`table_delta` not decided, bounded to 12 steps; `hot_level` is proved for a bound engine only), the rescan over a whole lap (`rescan_track` not decided, bounded to 28 steps) and the wait from C2 to issue (`issue_wait` not decided). These are checked in simulation only (ob_level_chk, ob_scan_sum_chk, ob_wait_chk). Each was tried by k-induction and by abc pdr (Verification plan, Proofs).
+- The bounds of the issue pick (30 cycles from C2 to the issue bus and the marked point within 96 cycles of the start, apart from the messages that go first during the drain) are derived by reasoning and not proved, the six frames that prompt messages may take from an old entry 0 are not derived for every input, the copy is bounded at 24 cycles from the start only while no message of i slips, and the marked-point bound is not checked at the top level, because the start of a migration cannot be seen at the ports. The migration pipe model leaves out the rule for an entry that has waited 15 cycles, the lapses of the guards, the cycles a message loses before the issue stage, the backlog mark, the hard limit of an old entry, the prompt cold messages near their limit, the queue entry kept for engine messages, messages that belong to no instrument and the fill that moves queued messages, and it models no directory command.
+- ob_hzd and ob_cold hold 826 and 758 lines of logic, past the split at about 600 lines that the house style sets. The checkers reach into both by hierarchical names (ob_hzd_chk, ob_move_chk, ob_copy_chk), so they stay whole until their bindings can change with them.
+- Not proved: conservation between the order table and the levels of a whole book (`table_delta` not decided, bounded to 12 steps; `hot_level` is proved for a bound engine only), the rescan over a whole lap (`rescan_track` not decided, bounded to 28 steps) and the wait from C2 to issue (`issue_wait` not decided). These are checked in simulation only (ob_level_chk, ob_scan_sum_chk, ob_wait_chk). Each was tried by k-induction and by abc pdr (Verification plan, Formal proofs).
 - `migr_copy` holds at the formal size (one row bank of depth one per instrument) with the side datapaths as free stand-ins, and `purge_walk` holds for ob_rebuild with the dead rule of ob_otab copied into its wrapper and without the CAM. Row addressing in deep banks, the real `way_dead` and the retirement of every entry within a lap are checked in simulation only.
 - The retirement bound is stated from C2, not from the `s_msg` handshake, because a FIFO backlog or a drain hold can hold a message before C2 for longer.
 - `migr_issue` models C2 after ob_check rather than using its RTL, and its lemmas read internal registers of ob_hzd and ob_migr. The rules of C2 are asserted in simulation by ob_ingress_chk.
@@ -188,7 +188,6 @@ found by a run or by reasoning, with its reason.
 - `m_depth_tdata` and `m_bbo_tdata` are driven through the merge select and the pass-through mux of an empty queue, not straight from a flop, a layout risk. The read address of the BBO table fans out from `s_bbo_rd_instrument` to every table macro, which input ports hide before placement.
 - The read-port check accepts any record between the last one presented and the newest message taken, so it cannot check the exact cycle in which a record was queued.
 - The reference model takes the fault of a fill when its FILL record leaves `m_depth` and that of a message when the message is taken, so in a race it may disagree on which came first. No test makes that race.
-- An EPOCH, or a message whose instrument field is at or above `OB_INST`, still keeps the frame rules of the instrument that the low bits of its field name, so it does not issue in the frame after an operation of that instrument or while a copy of it is in flight, so it can lose up to eight cycles of its margin behind a copy (found by reasoning). It belongs to no instrument for the copy and the migration rules. No test measures the latency of such a record.
 - `FIFO_LEVEL` read while the FIFO fills can show its high mark one below the present count, which the lag rule of the counters allows and `fifo_level()` of the testbench refuses. No test has hit it.
 - `migr_held_rejects` and `migr_stale_copy` show only some of their messages between the start and the copy (12 of 120 rejects, 5 of 6 stale changes), because the copy comes within about ten cycles of the marker.
 - ob_migr ages an owed move in a 16-bit counter that stops at 65,535 cycles, so older moves are then taken in the order of one marker.
@@ -199,6 +198,6 @@ found by a run or by reasoning, with its reason.
 - The specification does not order an overlapping AXI4-Lite read and write or W before AW, so the testbench checks only what the handshake fixes, and the register tests run only on the full configuration.
 - The row and side-state RAMs need the macros to hold their read data between reads, an assumption of the wrappers that `make gls` runs only in its model bench.
 - `make lint` checks the simulation view. The synthesis view of the RAM wrappers is read only by `make elab`.
-- Of the planted-fault table, 73 lines ran on commit 861370a and 70 fired. The lines written since have not run, lines h2 and h8 now name the rewritten conflict term and ready of the issue pick and have not run on them, and 162 assertions have no planted fault, among them the new `a_chk_epoch_unused` of ob_ingress_chk, `a_walk_idle` of ob_hzd_chk, `a_chk_wait` of ob_ingress_chk, `a_book_reset_hold`, `a_quiet_in_hold`, `a_hold_counts`, the `a_stall_bound` of ob_top_chk, `a_engine_lookup` of ob_hzd_chk and `a_command_port` and `a_command_wait` of ob_idir_chk. `a_engine_lookup` fired in a run outside the table with the C1 term of the spare-work rule of ob_hzd removed. `a_level_table` has not been shown to fire on a planted fault.
+- Of the planted-fault table, 73 lines ran on commit 861370a and 70 fired. The lines written since have not run, lines h1, h2 and h8 name the instrument frame rule, the conflict term and the ready of the issue pick as they are written now and have not run on them, and 164 assertions have no planted fault, among them `a_cold_guard` of ob_hzd_chk, `a_iss_unowned_unused` of ob_flow_chk, `a_chk_epoch_unused` of ob_ingress_chk, `a_walk_idle` of ob_hzd_chk, `a_chk_wait` of ob_ingress_chk, `a_book_reset_hold`, `a_quiet_in_hold`, `a_hold_counts`, the `a_stall_bound` of ob_top_chk, `a_engine_lookup` of ob_hzd_chk and `a_command_port` and `a_command_wait` of ob_idir_chk. `a_engine_lookup` fired in a run outside the table with the C1 term of the spare-work rule of ob_hzd removed. `a_level_table` has not been shown to fire on a planted fault.
 - The port-delay check of `syn/layout_report.py` catches a delay missing from the SDC but not one removed with `unset_output_delay`.
 - Every port delay counts from the clock at one flop of the unit, so a neighbour whose clock arrives earlier or later than the unit's by more than the unit's own skew is not modelled, and the block-level clock tree must bring every unit to the same insertion delay (Implementation notes, Layout).
