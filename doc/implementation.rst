@@ -260,12 +260,9 @@ At the layout configuration ob_cold alone has +327.3 ps on commit 3506dc1
 (``make synth-unit UNIT=ob_cold CFG=pnr``).
 
 ob_hzd alone at full size (``make synth-unit UNIT=ob_hzd CFG=full``) has
-+19.0 ps and 53,891 cells on commit cba28ef, whose ob_hzd differs from that
-of this revision in formatting and one wire name only (Yosys
-``equiv_simple`` proves the two equivalent at the reduced configuration),
-on a path of 24 levels from the wait field of the input
-``chk_op`` to the output ``iss_next_op``, which carries the SDC's input
-and output delays of 375.2 ps each. In the block the paths into the pick start at registers of
++48.2 ps and 53,727 cells on commit 566ed2e, on a path of 24 levels from
+the input ``copy_req_op`` to the output ``iss_next_op``, which carries the
+SDC's input and output delays of 375.2 ps each. In the block the paths into the pick start at registers of
 ob_check and ob_migr and end at the ``AHEAD`` registers of ob_otab, where
 the full-size link times them whole.
 

@@ -110,7 +110,7 @@ and laid out unit by unit, the large units at the reduced size
 
 ## Measured results
 
-Test figures are from the ci tier of `make test` on commit 885d731, whose
+Test figures are from the ci tier of `make test` on commit 566ed2e, whose
 logic and tests are those of this revision, and each figure measured on
 another commit names it.
 Latency is counted from the last beat of a message on `s_msg` to
@@ -132,8 +132,8 @@ Latency is counted from the last beat of a message on `s_msg` to
 | APPLY of two binds with `m_depth_tready` low and the input FIFO full | DIR_STATUS.BUSY low within 200 cycles | low 26 and 28 cycles after the command, both migrations ended | `make test` (`apply_depth_stall`) |
 | APPLY of two binds with `m_depth_tready` low for 600 cycles and messages of both moving instruments past the FIFO | DIR_STATUS.BUSY low within 200 cycles, the credit waits of those messages left out | BUSY high when `m_depth_tready` rose, low 37 cycles after, both migrations ended | `make test` (`apply_credit_wait`) |
 | (c) at CI length, uniform and 60% hot | each migration within 4,096 cycles, no model mismatch, input stall at most 32 | 201 migrations at 71 markers, worst duration 76 cycles, budget 17, `s_msg_tready` low in 0 cycles, every window drained | `make test` (`migr_target`) |
-| (c) at full length, 1,000 migrations in each mix | the same, and target (b) outside the holds | 1,000 migrations at 350 markers uniform and 1,000 at 348 markers in the 60% mix, worst duration 84 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained, cold worst 20 (43,820 records) and hot worst 14 (6,105 records) | `make test-migr` |
-| (c) 40 instruments, an engine's instrument with 60% of the messages moved to the cold path at every eighth marker while other engines are released and bound | budget at most 32, each migration within 4,096 cycles, no backpressure | 301 migrations at 94 markers, budget 18, length 85, `s_msg_tready` low in 0 cycles; 1,000 migrations at 339 markers in the regress line, budget 21, length 94 | `make test` (`migr_drain_budget`), `make regress` |
+| (c) at full length, 1,000 migrations in each mix | the same, and target (b) outside the holds | 1,000 migrations at 350 markers uniform and 1,002 at 351 markers in the 60% mix, worst duration 86 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained, cold worst 23 (44,037 records) and hot worst 14 (5,788 records) | `make test-migr` |
+| (c) 40 instruments, an engine's instrument with 60% of the messages moved to the cold path at every eighth marker while other engines are released and bound | budget at most 32, each migration within 4,096 cycles, no backpressure | 301 migrations at 94 markers, budget 18, length 85, `s_msg_tready` low in 0 cycles; 1,002 migrations at 326 markers in the regress line, budget 21, length 104 | `make test` (`migr_drain_budget`), `make regress` |
 | migration of an instrument taking 100% of the messages, markers back to back | input stall at most 32 cycles per migration | at most 15 cycles of input stall per migration (450 cycles of low `s_msg_tready` over 102), budget 17, length 66, FIFO full from the 73rd | `make test` (`migr_share_100`) |
 | the same at 90%, 80% and 60% | the same | input stall 0, budget 18, 20 and 17, length 66, 65 and 42 | `make test` (`migr_share_90`, `_80`, `_60`) |
 | 16 instruments with CLEARs and snapshots at the rated input, one to three hot requests flipped per marker | the same | 777 migrations at 380 markers, `s_msg_tready` low in 0 cycles, budget at most 20, length at most 51 | `make test` (`migr_rated_mix`) |
@@ -145,11 +145,11 @@ Latency is counted from the last beat of a message on `s_msg` to
 | rescan lap at the `rate_rescan_latency` traffic | the rebuild runs in spare cycles, every scan ends | 3 scans timed, mean 100,294, worst 102,514 cycles, hot worst 13 and cold worst 14 meanwhile | `make test` (`rate_rescan_latency`) |
 | gap, then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles | `make test` (`purge_burst`) |
 | line and branch coverage of `rtl/`, every unit | at least 90% | 598 of 600 lines (99.7%), 1,049 of 1,060 branches (99.0%), every unit at 92.9% or more, 59 of 59 cover points | `make ci` (`make coverage`) |
-| proofs at the formal size | every proof decided | 16 of 16 pass on commit 08990d5, the longest `hot_level` with 38 s of CPU | `make formal` |
+| proofs at the formal size | every proof decided | 16 of 16 pass on commit 566ed2e, the longest `hot_level` with 74 s of CPU | `make formal` |
 | mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived | `make ci` (`ci-mutants`) |
 | `.ci/run` on eight cores | aim 30 minutes | 1,917 s (32 minutes) on commit 06ddf4a, passed, beside one layout run and `make synth-pnr` (aim missed on the shared machine) | `.ci/run` |
 | `.ci/run` pinned to two cores | at most 100 minutes | 3,184 s (53 minutes) on commit 85937c7, passed, on the machine shared with layout and synthesis runs; not measured again on this revision, whose run was stopped to leave the memory to a layout run | `taskset -c 0,1 .ci/run` |
-| regress tier and unit benches in every configuration (outside CI) | every test passes | the 28 regress lines pass on commit 885d731, whose logic and tests are those of this revision, beside the ci lines of the same tests; every regress line of the unit benches passes on commit 28bd5b9, whose units with a bench are unchanged since but for the ob_migr bench, whose FULL, PNR and FORMAL configurations pass on this revision | `make regress` |
+| regress tier and unit benches in every configuration (outside CI) | every test passes | the 28 regress lines pass on commit 566ed2e, whose logic and tests are those of this revision, beside the ci lines of the same tests; every regress line of the unit benches passes on commit 28bd5b9, whose units with a bench are unchanged since but for the ob_migr bench, whose FULL, PNR and FORMAL configurations pass on this revision | `make regress` |
 | protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,433,573 and 1,033,056 states), 11 of 11 variants (model files of this revision) | `make model` |
 | synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +138.4 ps, TNS 0, 1,094,945 cells, 403 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth-pnr` |
 | synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,413,053 cells, 3,197 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth` |
