@@ -596,11 +596,11 @@ routing.
 Gate-level results
 ------------------
 
-``make gls`` on commit ff6dfbd passed: the macro models against the
-wrappers (14 arrays), the RTL run and the netlist run, each with 14
-``m_depth`` and 10 ``m_bbo`` records and 2 read answers in 421 cycles, and
-the record log of the netlist run is the same as that of the RTL run. The
-netlist has 244,273 standard cells and 15 macros, and its worst setup slack
-before placement is +122.3 ps, from ``rd_copy_reg`` of ob_idir to
-``c2_term1_reg`` of ob_check (37 levels). Every control output is known
-from cycle 2 of the 10 reset cycles.
+``make gls`` on commit 566ed2e passed: the macro models against the
+wrappers, the RTL run and the netlist run, each with 14 ``m_depth`` and 10
+``m_bbo`` records and 2 read answers in 423 cycles, and the record log of
+the netlist run is the same as that of the RTL run. The netlist has 254,534
+standard cells and 15 macros, and its worst setup slack before placement is
++294.0 ps, from ``visit_count`` to the refill array of the collect queue of
+ob_rescan (32 levels). Every control output is known from cycle 2 of the 10
+reset cycles.

@@ -62,6 +62,7 @@ module ob_hzd (
   localparam integer INST_LSB = `OB_HZD_LOW(`OB_OP_INST);
   localparam integer INST_HIGH_W = 16 - `OB_INST_W;
   localparam integer BUCKET_W = `OB_BUCKET_W;
+  localparam integer BUCKET_LSB = `OB_HZD_LOW(`OB_OP_BUCKET);
 
   localparam [COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH[COUNT_W-1:0];
   localparam [CREDIT_W-1:0] CREDIT_INIT = `OB_OUTQ;
@@ -185,7 +186,7 @@ module ob_hzd (
   always @* begin
     for (follow = 0; follow < QUEUE_DEPTH; follow = follow + 1) begin
       joined[follow] = cand_valid[follow] && cand_owned[follow] && cand_owned[QUEUE_DEPTH] &&
-          (cand_op[follow][`OB_OP_INST] == chk_op[`OB_OP_INST]);
+          (cand_op[follow][INST_LSB+:`OB_INST_W] == chk_op[INST_LSB+:`OB_INST_W]);
     end
   end
 
@@ -387,17 +388,21 @@ module ob_hzd (
   // An operation may pass an older one of another instrument. It never passes
   // one of its own instrument, one on its bucket or an older epoch marker, so
   // each instrument, each bucket and the markers keep stream order. Two
-  // operations have one instrument when their fields match and both or
-  // neither belong to one.
+  // operations have one instrument when both or neither belong to one and
+  // their fields match. Only the low OB_INST_W bits are compared, which is
+  // exact when both belong to one and keeps more order than needed when
+  // neither does, and only the BUCKET_W bits that a bucket uses, because
+  // these compares with the C2 operation are on the path to the issue bus.
   function conflict;
     input [`OB_OP_W-1:0] older;
     input [`OB_OP_W-1:0] younger;
     input older_owned;
     input younger_owned;
     begin
-      conflict = ((older[`OB_OP_INST] == younger[`OB_OP_INST]) && (older_owned == younger_owned)) ||
+      conflict = ((older[INST_LSB+:`OB_INST_W] == younger[INST_LSB+:`OB_INST_W]) &&
+                  (older_owned == younger_owned)) ||
           (older[`OB_OP_USE_OTAB] && younger[`OB_OP_USE_OTAB] &&
-           (older[`OB_OP_BUCKET] == younger[`OB_OP_BUCKET])) ||
+           (older[BUCKET_LSB+:BUCKET_W] == younger[BUCKET_LSB+:BUCKET_W])) ||
           (older[`OB_OP_IS_MSG] && younger[`OB_OP_IS_MSG] &&
            (older[`OB_OP_TYPE] == `OB_T_EPOCH) && (younger[`OB_OP_TYPE] == `OB_T_EPOCH));
     end

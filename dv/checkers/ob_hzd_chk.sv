@@ -156,6 +156,12 @@ module ob_hzd_chk (
       iss_op[`OB_OP_BUCKET] >> `OB_BUCKET_W == '0)
   else $error("ob_hzd_chk a_walk_format: malformed visit");
 
+  // The order rule of ob_hzd compares only the bucket bits below OB_BUCKET_W.
+  a_chk_bucket_range :
+  assert property (@(posedge clk) disable iff (idle)
+      chk_valid |-> chk_op[`OB_OP_BUCKET] >> `OB_BUCKET_W == '0)
+  else $error("ob_hzd_chk a_chk_bucket_range: C2 bucket field beyond OB_BUCKET_W");
+
   // CHECK-STAGE HANDSHAKE
   // The wait field counts the cycles of the hold.
   logic [`OB_OP_W-1:0] wait_bits;

@@ -154,7 +154,7 @@ Latency is counted from the last beat of a message on `s_msg` to
 | synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +138.4 ps, TNS 0, 1,094,945 cells, 403 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth-pnr` |
 | synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,413,053 cells, 3,197 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | 10 of 11 units clean at both corners: ob_migr, ob_csr, ob_rebuild, ob_ingress and ob_pub, and the reduced ob_idir, ob_hzd, ob_rescan, ob_cold and hot engine (worst setup at WC +5.8 ps in ob_hzd, worst hold at BC +0.0 ps in ob_rescan and +2.9 ps in ob_ingress); the reduced ob_otab has no finished layout (missed, Known issues) | `make pnr` |
-| gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 256,026 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles (commit 08990d5) | `make gls` |
+| gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 254,534 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles (commit 566ed2e) | `make gls` |
 
 The per-unit coverage of that run, the proofs and the mutant table are in
 the Verification plan, and the synthesis and layout figures per unit in the
