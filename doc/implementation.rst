@@ -260,7 +260,7 @@ At the layout configuration ob_cold alone has +327.3 ps on commit 3506dc1
 (``make synth-unit UNIT=ob_cold CFG=pnr``).
 
 ob_hzd alone at full size (``make synth-unit UNIT=ob_hzd CFG=full``) has
-+48.2 ps and 53,727 cells on commit 566ed2e, on a path of 24 levels from
++50.2 ps and 52,743 cells on commit 8378b67, on a path of 25 levels from
 the input ``copy_req_op`` to the output ``iss_next_op``, which carries the
 SDC's input and output delays of 375.2 ps each. In the block the paths into the pick start at registers of
 ob_check and ob_migr and end at the ``AHEAD`` registers of ob_otab, where

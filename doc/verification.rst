@@ -891,8 +891,8 @@ induction passed 14 steps and then waited on the solver for ten minutes,
 and abc pdr on the same wrapper reached frame 12 after about 700 s of CPU
 without converging. Both were stopped. With the lemmas the induction closes
 at depth 2, where yices had not finished after five minutes and bitwuzla
-decides it. ``make formal-migr_copy`` reports 31 s of CPU for the whole
-run on commit 566ed2e, within the budget of a proof in ``FORMAL_PROOFS``.
+decides it. ``make formal-migr_copy`` reports 38 s of CPU for the whole
+run on commit 8378b67, within the budget of a proof in ``FORMAL_PROOFS``.
 Its input rules take a message of no instrument (an EPOCH, or an
 instrument field at or above ``OB_INST``) on the cold path without a row, and
 let it stand in flight before a copy of the instrument its field names.

@@ -110,7 +110,7 @@ and laid out unit by unit, the large units at the reduced size
 
 ## Measured results
 
-Test figures are from the ci tier of `make test` on commit 566ed2e, whose
+Test figures are from the ci tier of `make test` on commit 8378b67, whose
 logic and tests are those of this revision, and each figure measured on
 another commit names it.
 Latency is counted from the last beat of a message on `s_msg` to
@@ -145,7 +145,7 @@ Latency is counted from the last beat of a message on `s_msg` to
 | rescan lap at the `rate_rescan_latency` traffic | the rebuild runs in spare cycles, every scan ends | 3 scans timed, mean 100,294, worst 102,514 cycles, hot worst 13 and cold worst 14 meanwhile | `make test` (`rate_rescan_latency`) |
 | gap, then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles | `make test` (`purge_burst`) |
 | line and branch coverage of `rtl/`, every unit | at least 90% | 598 of 600 lines (99.7%), 1,049 of 1,060 branches (99.0%), every unit at 92.9% or more, 59 of 59 cover points | `make ci` (`make coverage`) |
-| proofs at the formal size | every proof decided | 16 of 16 pass on commit 566ed2e, the longest `hot_level` with 74 s of CPU | `make formal` |
+| proofs at the formal size | every proof decided | 16 of 16 pass on commit 8378b67, the longest `hot_level` with 90 s of CPU | `make formal` |
 | mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived | `make ci` (`ci-mutants`) |
 | `.ci/run` on eight cores | aim 30 minutes | 1,917 s (32 minutes) on commit 06ddf4a, passed, beside one layout run and `make synth-pnr` (aim missed on the shared machine) | `.ci/run` |
 | `.ci/run` pinned to two cores | at most 100 minutes | 3,184 s (53 minutes) on commit 85937c7, passed, on the machine shared with layout and synthesis runs; not measured again on this revision, whose run was stopped to leave the memory to a layout run | `taskset -c 0,1 .ci/run` |
@@ -172,7 +172,7 @@ found by a run or by reasoning, with its reason.
 - Walk visits and scan reads take only issue frames that messages leave, so a run of messages that takes every read of one order-table bank, as messages of that bank two cycles apart do, holds the walk and any scan of that bank for as long as it lasts (Latency and rate). A CLEAR or SNAP_BEGIN that needs an incarnation the walk has not released waits with it, and the FIFO fills behind it. `bank_run_clear` and `bank_run_rescan` run such a run and need no release.
 - A fill of an instrument whose messages leave it no spare frame takes one after 64 cycles only from messages that lose nothing by it, so it waits on while every message that could go is due, reads the order table early or is two frames behind its own instrument or row bank.
 - The bounds of the issue pick (30 cycles from C2 to the issue bus and the marked point within 96 cycles of the start, apart from the messages that go first during the drain) are derived by reasoning and not proved, the six frames that prompt messages may take from an old entry 0 are not derived for every input, the copy is bounded at 24 cycles from the start only while no message of i slips, and the marked-point bound is not checked at the top level, because the start of a migration cannot be seen at the ports. The migration pipe model leaves out the rule for an entry that has waited 15 cycles, the lapses of the guards, the cycles a message loses before the issue stage, the backlog mark, the hard limit of an old entry, the prompt cold messages near their limit, the queue entry kept for engine messages, messages that belong to no instrument and the fill that moves queued messages, and it models no directory command.
-- ob_hzd and ob_cold hold 826 and 758 lines of logic, past the split at about 600 lines that the house style sets. The checkers reach into both by hierarchical names (ob_hzd_chk, ob_move_chk, ob_copy_chk), so they stay whole until their bindings can change with them.
+- ob_hzd and ob_cold hold 832 and 758 lines of logic, past the split at about 600 lines that the house style sets. The checkers reach into both by hierarchical names (ob_hzd_chk, ob_move_chk, ob_copy_chk), so they stay whole until their bindings can change with them.
 - Not proved: conservation between the order table and the levels of a whole book (`table_delta` not decided, bounded to 12 steps; `hot_level` is proved for a bound engine only), the rescan over a whole lap (`rescan_track` not decided, bounded to 28 steps) and the wait from C2 to issue (`issue_wait` not decided). These are checked in simulation only (ob_level_chk, ob_scan_sum_chk, ob_wait_chk). Each was tried by k-induction and by abc pdr (Verification plan, Formal proofs).
 - `migr_copy` holds at the formal size (one row bank of depth one per instrument) with the side datapaths as free stand-ins, and `purge_walk` holds for ob_rebuild with the dead rule of ob_otab copied into its wrapper and without the CAM. Row addressing in deep banks, the real `way_dead` and the retirement of every entry within a lap are checked in simulation only.
 - The retirement bound is stated from C2, not from the `s_msg` handshake, because a FIFO backlog or a drain hold can hold a message before C2 for longer.
