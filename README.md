@@ -126,14 +126,14 @@ Latency is counted from the last beat of a message on `s_msg` to
 | (b) hot and cold latency with refills kept open | at most 14 and 24 cycles | hot worst 13 (10,362 records), cold worst 14 (25,154 records) | `make test` (`rate_rescan_latency`) |
 | (b) hot and cold issues in alternate cycles from a backlog, with refills open | at most 14 and 24 cycles | hot worst 13 (12,307 records), cold worst 14 (12,334 records), 36 FILL records | `make test` (`hot_cold_interleave`) |
 | (b) either path with nothing ahead | at most 14 and 24 cycles | 13 and 13 | `make test` (`latency_hot`, `latency_cold`) |
-| (b) during migrations, records outside the holds | at most 14 and 24 cycles | hot worst 14 (588 records), cold worst 16 (12,602 records) at 100 migrations in each mix; `migr_rated_mix` hot worst 13 (1,224 records), cold worst 17 (1,760 records) | `make test` (`migr_target`, `migr_rated_mix`) |
-| (b) 80% of the messages on one of eight instruments, which moves at every marker, markers 0 to 300 cycles apart, records of the other seven taken after each marker's quiet point (marker acted, MIGR_STATUS idle, FIFO_LEVEL 0), apart from those of an instrument with an earlier message still without its `m_depth` record and those held before C2 behind a full issue queue (Verification plan, Testbench) | at most 14 and 24 cycles | cold worst 22 (259 records) in `pick_share_80` seed 1; engine worst 14 (18 records) and cold worst 21 (152 records) in `pick_share_80_hot` seed 1, instrument 1 on an engine; seeds 51 and 53 and 6, 36 and 53 of the two tests pass too | `make test` (`pick_share_80`, `pick_share_80_hot`) |
+| (b) during migrations, records outside the holds | at most 14 and 24 cycles | hot worst 14 (588 records), cold worst 16 (12,602 records) at 100 migrations in each mix, and `migr_rated_mix` hot worst 13 (1,224 records), cold worst 17 (1,760 records) | `make test` (`migr_target`, `migr_rated_mix`) |
+| (b) 80% of the messages on one of eight instruments, which moves at every marker, markers 0 to 300 cycles apart, records of the other seven taken after each marker's quiet point (marker acted, MIGR_STATUS idle, FIFO_LEVEL 0), apart from those of an instrument with an earlier message still without its `m_depth` record and those held before C2 behind a full issue queue (Verification plan, Testbench) | at most 14 and 24 cycles | cold worst 22 (259 records) in `pick_share_80` seed 1; engine worst 14 (18 records) and cold worst 21 (152 records) in `pick_share_80_hot` seed 1, instrument 1 on an engine, and seeds 51 and 53 and 6, 36 and 53 of the two tests pass too | `make test` (`pick_share_80`, `pick_share_80_hot`) |
 | (a), (b) 24,000 MODIFYs of one order every two cycles, one order-table bank, behind a CLEAR of another instrument or with its refill scan open | no backpressure, at most 14 and 24 cycles | `s_msg_tready` low in 0 cycles, worst 13 on either path, walk or scan open in 715 of 715 and 716 of 718 status reads | `make test` (`bank_run_clear`, `bank_run_clear_hot`, `bank_run_rescan`) |
 | APPLY of two binds with `m_depth_tready` low and the input FIFO full | DIR_STATUS.BUSY low within 200 cycles | low 26 and 28 cycles after the command, both migrations ended | `make test` (`apply_depth_stall`) |
 | APPLY of two binds with `m_depth_tready` low for 600 cycles and messages of both moving instruments past the FIFO | DIR_STATUS.BUSY low within 200 cycles, the credit waits of those messages left out | BUSY high when `m_depth_tready` rose, low 37 cycles after, both migrations ended | `make test` (`apply_credit_wait`) |
 | (c) at CI length, uniform and 60% hot | each migration within 4,096 cycles, no model mismatch, input stall at most 32 | 201 migrations at 71 markers, worst duration 76 cycles, budget 17, `s_msg_tready` low in 0 cycles, every window drained | `make test` (`migr_target`) |
 | (c) at full length, 1,000 migrations in each mix | the same, and target (b) outside the holds | 1,000 migrations at 350 markers uniform and 1,002 at 351 markers in the 60% mix, worst duration 86 cycles, budget 18, `s_msg_tready` low in 0 cycles, every window drained, cold worst 23 (44,037 records) and hot worst 14 (5,788 records) | `make test-migr` |
-| (c) 40 instruments, an engine's instrument with 60% of the messages moved to the cold path at every eighth marker while other engines are released and bound | budget at most 32, each migration within 4,096 cycles, no backpressure | 301 migrations at 94 markers, budget 18, length 85, `s_msg_tready` low in 0 cycles; 1,002 migrations at 326 markers in the regress line, budget 21, length 104 | `make test` (`migr_drain_budget`), `make regress` |
+| (c) 40 instruments, an engine's instrument with 60% of the messages moved to the cold path at every eighth marker while other engines are released and bound | budget at most 32, each migration within 4,096 cycles, no backpressure | 301 migrations at 94 markers, budget 18, length 85, `s_msg_tready` low in 0 cycles, and 1,002 migrations at 326 markers in the regress line, budget 21, length 104 | `make test` (`migr_drain_budget`), `make regress` |
 | migration of an instrument taking 100% of the messages, markers back to back | input stall at most 32 cycles per migration | at most 15 cycles of input stall per migration (450 cycles of low `s_msg_tready` over 102), budget 17, length 66, FIFO full from the 73rd | `make test` (`migr_share_100`) |
 | the same at 90%, 80% and 60% | the same | input stall 0, budget 18, 20 and 17, length 66, 65 and 42 | `make test` (`migr_share_90`, `_80`, `_60`) |
 | 16 instruments with CLEARs and snapshots at the rated input, one to three hot requests flipped per marker | the same | 777 migrations at 380 markers, `s_msg_tready` low in 0 cycles, budget at most 20, length at most 51 | `make test` (`migr_rated_mix`) |
@@ -144,11 +144,11 @@ Latency is counted from the last beat of a message on `s_msg` to
 | (d) the same IDs with the key at zero | must overflow | CAM_HWM 256, 10,330 TABLE_FULL | `make test` (`cam_theorem_zero`) |
 | rescan lap at the `rate_rescan_latency` traffic | the rebuild runs in spare cycles, every scan ends | 3 scans timed, mean 100,294, worst 102,514 cycles, hot worst 13 and cold worst 14 meanwhile | `make test` (`rate_rescan_latency`) |
 | gap, then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles | `make test` (`purge_burst`) |
-| line and branch coverage of `rtl/`, every unit | at least 90% | 598 of 600 lines (99.7%), 1,049 of 1,060 branches (99.0%), every unit at 92.9% or more, 59 of 59 cover points | `make ci` (`make coverage`) |
+| line and branch coverage of `rtl/`, every unit | at least 90% | 611 of 613 lines (99.7%), 1,059 of 1,070 branches (99.0%), every unit at 92.9% or more, 59 of 59 cover points, on commit 96f9fdf | `make ci` (`make coverage`) |
 | proofs at the formal size | every proof decided | 16 of 16 pass on commit 8378b67, the longest `hot_level` with 90 s of CPU | `make formal` |
-| mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived | `make ci` (`ci-mutants`) |
+| mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived, on commit 96f9fdf | `make ci` (`ci-mutants`) |
 | `.ci/run` on eight cores | aim 30 minutes | 1,917 s (32 minutes) on commit 06ddf4a, passed, beside one layout run and `make synth-pnr` (aim missed on the shared machine) | `.ci/run` |
-| `.ci/run` pinned to two cores | at most 100 minutes | 3,184 s (53 minutes) on commit 85937c7, passed, on the machine shared with layout and synthesis runs; not measured again on this revision, whose run was stopped to leave the memory to a layout run | `taskset -c 0,1 .ci/run` |
+| `.ci/run` pinned to two cores | at most 100 minutes | 6,764 s (113 minutes) on commit 96f9fdf, passed, with layout, synthesis and test runs on the other six cores (missed, Known issues) | `taskset -c 0,1 .ci/run` |
 | regress tier and unit benches in every configuration (outside CI) | every test passes | the 28 regress lines pass on commit 566ed2e, whose logic and tests are those of this revision, beside the ci lines of the same tests; every regress line of the unit benches passes on commit 28bd5b9, whose units with a bench are unchanged since but for the ob_migr bench, whose FULL, PNR and FORMAL configurations pass on this revision | `make regress` |
 | protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,433,573 and 1,033,056 states), 11 of 11 variants (model files of this revision) | `make model` |
 | synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +138.4 ps, TNS 0, 1,094,945 cells, 403 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth-pnr` |
@@ -165,6 +165,7 @@ Implementation notes.
 Each line is a missed target, a check not run or not decided, or a weakness
 found by a run or by reasoning, with its reason.
 
+- `.ci/run` pinned to two cores took 6,764 s on commit 96f9fdf, over the 100-minute limit. The ci tier in its coverage build took 9,011 s of CPU and the mutant runs 2,290 s. The run shared the machine with layout, synthesis and test runs on the other six cores, so it was not measured alone.
 - The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed. Its worst path (+123.0 ps, 46 levels) runs from `cam_rd_row` of ob_rescan through the CAM read of ob_otab to the collect queue, the worst through the issue pick (+135.1 ps, 41 levels) from the migration state of ob_migr through the pick of ob_hzd to the enable registers of the bucket macros of ob_otab, and the OpenSTA link needs 12.9 GB.
 - `make pnr` is not complete. Ten of the eleven units are laid out clean at both corners (Implementation notes, Layout results), and the reduced ob_otab is not. It stops in hold repair after global routing (-387.6 ps at a data input of a bucket macro), because its clock tree reaches the bucket macros 587 ps and the flops that write them up to 954 ps after the edge at WC, and a run at 50% utilization did not pass global routing. With its clock sinks clustered at 20 um, as in ob_pub, 1,270 endpoints still missed hold after global routing, the worst by 297.4 ps, and that run was stopped in the hold repair. The detailed routers of the reduced ob_cold and ob_hzd peak at 18.7 and 15.7 GB, so those steps need the 24 GB machine nearly to themselves.
 - Target (b) is met by every record outside the migration classes in the ci and regress tiers, but it is not derived for every input at the rated rate. The issue pick serves prompt messages first, and a prompt message can still lose more than its margin behind a queued message that has waited 25 cycles, behind the copy or a replay after the engine guard has held it twice, behind the budget work of a migration once the cold guard has let two prompt cold messages go ahead of it, and behind other prompt messages and entry 0 that between them take every frame or every read it can use (Issue frames, design review R78 to R80). Prompt cold messages and the budget work of one row bank can between them need more frames than the bank has, and the guard then gives the frames to the budget work.
