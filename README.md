@@ -149,7 +149,7 @@ Latency is counted from the last beat of a message on `s_msg` to
 | mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived, on commit 96f9fdf | `make ci` (`ci-mutants`) |
 | `.ci/run` on eight cores | aim 30 minutes | 1,917 s (32 minutes) on commit 06ddf4a, passed, beside one layout run and `make synth-pnr` (aim missed on the shared machine) | `.ci/run` |
 | `.ci/run` pinned to two cores | at most 100 minutes | 6,764 s (113 minutes) on commit 96f9fdf, passed, with layout, synthesis and test runs on the other six cores (missed, Known issues) | `taskset -c 0,1 .ci/run` |
-| regress tier and unit benches in every configuration (outside CI) | every test passes | the 28 regress lines pass on commit 566ed2e, whose logic and tests are those of this revision, beside the ci lines of the same tests; every regress line of the unit benches passes on commit 28bd5b9, whose units with a bench are unchanged since but for the ob_migr bench, whose FULL, PNR and FORMAL configurations pass on this revision | `make regress` |
+| regress tier and unit benches in every configuration (outside CI) | every test passes | the 28 regress lines pass on commit 8378b67, whose logic and tests are those of this revision, beside the ci lines of the same tests; every regress line of the unit benches passes on commit 8378b67 | `make regress` |
 | protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,433,573 and 1,033,056 states), 11 of 11 variants (model files of this revision) | `make model` |
 | synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +138.4 ps, TNS 0, 1,094,945 cells, 403 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth-pnr` |
 | synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,413,053 cells, 3,197 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth` |
