@@ -152,8 +152,8 @@ Latency is counted from the last beat of a message on `s_msg` to
 | regress tier and unit benches in every configuration (outside CI) | every test passes | the 28 regress lines pass on commit 8378b67, whose logic and tests are those of this revision, beside the ci lines of the same tests; every regress line of the unit benches passes on commit 8378b67 | `make regress` |
 | protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,433,573 and 1,033,056 states), 11 of 11 variants (model files of this revision) | `make model` |
 | synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +138.4 ps, TNS 0, 1,094,945 cells, 403 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth-pnr` |
-| synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,413,053 cells, 3,197 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | 10 of 11 units clean at both corners: ob_migr, ob_csr, ob_rebuild, ob_ingress and ob_pub, and the reduced ob_idir, ob_hzd, ob_rescan, ob_cold and hot engine (worst setup at WC +5.8 ps in ob_hzd, worst hold at BC +0.0 ps in ob_rescan and +2.9 ps in ob_ingress); the reduced ob_otab has no finished layout (missed, Known issues) | `make pnr` |
+| synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,412,104 cells, 3,197 macros on commit 8378b67 | `make synth` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | 9 of 11 units clean at both corners: ob_migr, ob_csr, ob_rebuild, ob_ingress and ob_pub, and the reduced ob_idir, ob_rescan, ob_cold and hot engine (worst setup at WC +29.8 ps in ob_rescan, worst hold at BC +0.0 ps in ob_rescan and +2.9 ps in ob_ingress). The reduced ob_hzd misses setup at WC by 25.5 ps on commit 8378b67, and the reduced ob_otab has no finished layout (missed, Known issues) | `make pnr` |
 | gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 254,534 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles (commit 566ed2e) | `make gls` |
 
 The per-unit coverage of that run, the proofs and the mutant table are in
@@ -166,8 +166,8 @@ Each line is a missed target, a check not run or not decided, or a weakness
 found by a run or by reasoning, with its reason.
 
 - `.ci/run` pinned to two cores took 6,764 s on commit 96f9fdf, over the 100-minute limit. The ci tier in its coverage build took 9,011 s of CPU and the mutant runs 2,290 s. The run shared the machine with layout, synthesis and test runs on the other six cores, so it was not measured alone.
-- The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed. Its worst path (+123.0 ps, 46 levels) runs from `cam_rd_row` of ob_rescan through the CAM read of ob_otab to the collect queue, the worst through the issue pick (+135.1 ps, 41 levels) from the migration state of ob_migr through the pick of ob_hzd to the enable registers of the bucket macros of ob_otab, and the OpenSTA link needs 12.9 GB.
-- `make pnr` is not complete. Ten of the eleven units are laid out clean at both corners (Implementation notes, Layout results), and the reduced ob_otab is not. It stops in hold repair after global routing (-387.6 ps at a data input of a bucket macro), because its clock tree reaches the bucket macros 587 ps and the flops that write them up to 954 ps after the edge at WC, and a run at 50% utilization did not pass global routing. With its clock sinks clustered at 20 um, as in ob_pub, 1,270 endpoints still missed hold after global routing, the worst by 297.4 ps, and that run was stopped in the hold repair. The detailed routers of the reduced ob_cold and ob_hzd peak at 18.7 and 15.7 GB, so those steps need the 24 GB machine nearly to themselves.
+- The full size is timed by `make synth` before placement only, on data pins and without the reset nets, so its wire loads and clock tree are not timed. Its worst path (+123.0 ps, 46 levels) runs from `cam_rd_row` of ob_rescan through the CAM read of ob_otab to the collect queue, the worst through the issue pick (+168.3 ps, 39 levels) from `park_inst` of ob_migr through the pick of ob_hzd to the enable registers of the bucket macros of ob_otab, and the OpenSTA link needs 12.9 GB.
+- `make pnr` is not complete. Nine of the eleven units are laid out clean at both corners (Implementation notes, Layout results). The reduced ob_hzd, laid out twice on the RTL of the last revisions of the issue pick, misses setup at WC by 25.5 ps on commit 8378b67 (TNS -205.4 ps) and by 26.0 ps after global routing on 566ed2e. Every failing endpoint is a bit of the order ID field of `iss_next_op`, on paths from the C2 instrument through the pick that carry both port delays, and ob_otab reads none of those bits. The bits it reads have +12.8 ps or more, so a port that carries only the lookup fields is the next step. The reduced ob_otab is not laid out either. It stops in hold repair after global routing (-387.6 ps at a data input of a bucket macro), because its clock tree reaches the bucket macros 587 ps and the flops that write them up to 954 ps after the edge at WC, and a run at 50% utilization did not pass global routing. With its clock sinks clustered at 20 um, as in ob_pub, 1,270 endpoints still missed hold after global routing, the worst by 297.4 ps, and that run was stopped in the hold repair. The detailed routers of the reduced ob_cold and ob_hzd peak at 18.7 and 13.8 GB, so those steps need the 24 GB machine nearly to themselves.
 - Target (b) is met by every record outside the migration classes in the ci and regress tiers, but it is not derived for every input at the rated rate. The issue pick serves prompt messages first, and a prompt message can still lose more than its margin behind a queued message that has waited 25 cycles, behind the copy or a replay after the engine guard has held it twice, behind the budget work of a migration once the cold guard has let two prompt cold messages go ahead of it, and behind other prompt messages and entry 0 that between them take every frame or every read it can use (Issue frames, design review R78 to R80). Prompt cold messages and the budget work of one row bank can between them need more frames than the bank has, and the guard then gives the frames to the budget work.
 - The budget of 32 issue cycles per migration is not derived for every input that the Migration section covers. The issue pick serves the queued messages of the moving instrument, its copy and its first replay ahead of other queued work, which bounds what the engine guard (8 cycles) and the prompt cold messages near their limit cost the moving instrument (4 cycles in the two frames of `COLD_GUARD`) over the 16 of the copy and its hold, but not what due engine messages, queued messages at their hard limit, the operation of the frame before, and queued messages that have waited 15 cycles while the queue has no slack for them can cost (Migration, design review R73).
 - Walk visits and scan reads take only issue frames that messages leave, so a run of messages that takes every read of one order-table bank, as messages of that bank two cycles apart do, holds the walk and any scan of that bank for as long as it lasts (Latency and rate). A CLEAR or SNAP_BEGIN that needs an incarnation the walk has not released waits with it, and the FIFO fills behind it. `bank_run_clear` and `bank_run_rescan` run such a run and need no release.
