@@ -373,11 +373,10 @@ keep the models until the end, and the build fails if the edit does not
 apply. The modules that the engine shares with the cold path are counted
 over both.
 
-The figures below are from the ci tier in ``make ci`` on commit 96f9fdf, in
-the run of ``.ci/run`` pinned to two cores, and all 177 runs count. Its RTL
-differs from this revision only in the width of the order-rule compares of
-ob_hzd, which adds or removes no line or branch. The totals are 611 of 613
-lines (99.7%) and 1,059 of 1,070 branches (99.0%). The RAM tiles,
+The figures below are from the ci tier in ``make ci`` on commit 3992924,
+whose logic and tests are those of this revision, and all 177 runs count.
+The totals are 611 of 613 lines (99.7%) and 1,059 of 1,070 branches
+(99.0%). The RAM tiles,
 which the simulation view does not use, and ob_rank, whose only statements
 are in its excluded constant function, have no coverage point. All 59 cover
 points of the test plan were hit, the fewest being ``p_refill_book_reset``
@@ -1242,7 +1241,7 @@ test share one bench build the same way.
 The table below gives each line in short. Its old and new text stand in
 ``mutants.tsv``. A test named alone runs at the top level, and a bench is
 the unit bench of that folder in the configuration that the line names. On
-commit 96f9fdf ``make ci`` (``ci-mutants``) killed 28 lines, m11 was proved
+commit 3992924 ``make ci`` (``ci-mutants``) killed 28 lines, m11 was proved
 equivalent and m08 was waived, so none survived.
 
 .. list-table::

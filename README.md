@@ -144,10 +144,10 @@ Latency is counted from the last beat of a message on `s_msg` to
 | (d) the same IDs with the key at zero | must overflow | CAM_HWM 256, 10,330 TABLE_FULL | `make test` (`cam_theorem_zero`) |
 | rescan lap at the `rate_rescan_latency` traffic | the rebuild runs in spare cycles, every scan ends | 3 scans timed, mean 100,294, worst 102,514 cycles, hot worst 13 and cold worst 14 meanwhile | `make test` (`rate_rescan_latency`) |
 | gap, then snapshots of the 128 instruments of its channel | no wait for table space | `s_msg_tready` low in 0 cycles | `make test` (`purge_burst`) |
-| line and branch coverage of `rtl/`, every unit | at least 90% | 611 of 613 lines (99.7%), 1,059 of 1,070 branches (99.0%), every unit at 92.9% or more, 59 of 59 cover points, on commit 96f9fdf | `make ci` (`make coverage`) |
+| line and branch coverage of `rtl/`, every unit | at least 90% | 611 of 613 lines (99.7%), 1,059 of 1,070 branches (99.0%), every unit at 92.9% or more, 59 of 59 cover points, on commit 3992924 | `make ci` (`make coverage`) |
 | proofs at the formal size | every proof decided | 16 of 16 pass on commit 8378b67, the longest `hot_level` with 90 s of CPU | `make formal` |
-| mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived, on commit 96f9fdf | `make ci` (`ci-mutants`) |
-| `.ci/run` on eight cores | aim 30 minutes | 1,917 s (32 minutes) on commit 06ddf4a, passed, beside one layout run and `make synth-pnr` (aim missed on the shared machine) | `.ci/run` |
+| mutant table, 30 lines | every line killed or proved, at most two waived | 28 killed, 1 proved (m11), 1 waived (m08), 0 survived, on commit 3992924 | `make ci` (`ci-mutants`) |
+| `.ci/run` on eight cores | aim 30 minutes | 2,022 s (34 minutes) on commit 3992924, passed, beside `make synth-pnr` (aim missed on the shared machine) | `.ci/run` |
 | `.ci/run` pinned to two cores | at most 100 minutes | 6,764 s (113 minutes) on commit 96f9fdf, passed, with layout, synthesis and test runs on the other six cores (missed, Known issues) | `taskset -c 0,1 .ci/run` |
 | regress tier and unit benches in every configuration (outside CI) | every test passes | the 28 regress lines pass on commit 8378b67, whose logic and tests are those of this revision, beside the ci lines of the same tests; every regress line of the unit benches passes on commit 8378b67 | `make regress` |
 | protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,433,573 and 1,033,056 states), 11 of 11 variants (model files of this revision) | `make model` |
