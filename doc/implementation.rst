@@ -164,43 +164,39 @@ models first run against the synthesis view of the RAM wrappers
 Synthesis results
 -----------------
 
-``make synth`` and ``make synth-pnr`` ran whole on the RTL of commit
-888c663, whose logic is that of this revision (later commits change only
-comments and white space in ``rtl/``).
+``make synth`` and ``make synth-pnr`` ran whole on commit 8378b67.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - ``make synth`` (888c663)
-     - ``make synth-pnr`` (888c663)
+     - ``make synth`` (8378b67)
+     - ``make synth-pnr`` (8378b67)
    * - standard cells, macros
-     - 3,413,053, 3,197
-     - 1,094,945, 403
+     - 3,412,104, 3,197
+     - 1,095,013, 403
    * - area of cells and macros (um2)
-     - 413,750 and 2,577,066
-     - 138,099 and 225,652
+     - 413,666 and 2,577,066
+     - 138,074 and 225,652
    * - worst setup slack, total negative slack
      - +123.0 ps, 0 ps
-     - +138.4 ps, 0 ps
+     - +172.0 ps, 0 ps
    * - worst path
      - ``cam_rd_row`` of ob_rescan through the CAM read of ob_otab to
        ``slot_qty_reg`` of the collect queue (46 levels)
-     - ``park_inst`` of ob_migr to ``credit_bbo_reg`` of ob_hzd (43
-       levels)
+     - ``park_inst`` of ob_migr to an enable register of a bucket macro
+       group of ob_otab (38 levels)
    * - OpenSTA link
-     - 502 s of CPU, 12.9 GB
-     - 178 s of CPU, 4.4 GB
+     - 396 s of CPU, 12.9 GB
+     - 159 s of CPU, 4.4 GB
 
 The compare of the C2 instrument with the binding table of ob_migr ends in
 a register (design review R76). The worst path through the issue pick
 starts at ``park_inst`` of ob_migr, whose compare with the C2 instrument
 decides whether the operation is parked, and ends at the ``AHEAD`` enable
-registers of ob_otab (+169.4 ps, 39 levels, on 3b90509). On 888c663 the
-worst path through the pick starts at the migration state of ob_migr and
-ends at the same registers (+135.1 ps, 41 levels).
+registers of ob_otab (+168.3 ps, 39 levels).
 
-The worst path that ends in each unit of the full-size link (888c663):
+The worst path that ends in each unit of the full-size link (8378b67):
 
 .. list-table::
    :header-rows: 1
@@ -214,43 +210,42 @@ The worst path that ends in each unit of the full-size link (888c663):
      - 46
      - ``cam_rd_row`` to ``slot_qty_reg`` of the collect queue
    * - ob_otab
-     - +135.1
-     - 41
-     - ``state_reg`` of ob_migr to an enable register of a bucket macro
+     - +168.3
+     - 39
+     - ``park_inst`` of ob_migr to an enable register of a bucket macro
        group
+   * - ob_hzd
+     - +261.3
+     - 36
+     - ``state_reg`` of ob_migr to ``queue_reg``
+   * - ob_rebuild
+     - +286.9
+     - 34
+     - ``state_reg`` of ob_migr to ``walk_req_row0``
    * - ob_hot
      - +299.5
      - 33
      - ``index_shift_reg`` of an engine side to ``res_depth``
-   * - ob_hzd
-     - +183.5
-     - 40
-     - ``state_reg`` of ob_migr to ``credit_bbo_reg``
-   * - ob_rebuild
-     - +323.0
-     - 34
-     - ``state_reg`` of ob_migr to ``walk_req_row0``
    * - ob_migr
-     - +360.2
-     - 33
+     - +368.5
+     - 32
      - ``state_reg`` to ``bind_inst_reg``
    * - ob_cold
      - +437.8
      - 27
      - ``index_shift_reg`` of the side lane to ``out_chg1``
    * - ob_idir
-     - +565.7
-     - 20
-     - ``cmd_index_reg`` to the enable of a RAM macro
+     - +440.0
+     - 30
+     - ``park_inst`` of ob_migr to the address of a RAM macro
+   * - ob_ingress
+     - +488.9
+     - 31
+     - ``park_inst`` of ob_migr to the prefetch queue of the FIFO
    * - ob_csr
      - +570.9
      - 24
      - ``hot_valid_reg`` of ob_pub to ``rej_count_reg``
-   * - ob_ingress
-     - +705.8
-     - 23
-     - a read port of a directory macro of ob_idir to the prefetch queue of
-       the FIFO
    * - ob_pub
      - +1,081.2
      - 5
@@ -275,7 +270,7 @@ before the ones that use them. The BBO table of ob_pub is split into banks
 of one macro row with write registers of their own.
 
 The full-size parts of ``make synth`` took these resources on commit
-888c663, two parts at a time (``PART_JOBS=2``) with two cores each, on the
+8378b67, two parts at a time (``PART_JOBS=2``) with two cores each, on the
 machine shared with layout and simulation runs. CPU time is the user and
 system time of the part's flow run, ABC included.
 
@@ -286,38 +281,38 @@ system time of the part's flow run, ABC included.
      - CPU time
      - peak memory
      - cells with macros
-   * - ob_idir
-     - 1,127 s
-     - 0.92 GB
-     - 280,828
+   * - ob_cold
+     - 1,454 s
+     - 1.22 GB
+     - 467,449
    * - ob_rescan (area script)
-     - 1,081 s
+     - 1,294 s
      - 1.04 GB
      - 219,345
-   * - ob_cold
-     - 1,075 s
-     - 1.23 GB
-     - 467,449
+   * - ob_idir
+     - 1,092 s
+     - 0.94 GB
+     - 280,828
    * - ob_hot_engine
-     - 739 s
-     - 0.78 GB
+     - 901 s
+     - 0.79 GB
      - 202,955
    * - ob_cam (area script)
-     - 478 s
+     - 623 s
      - 1.22 GB
      - 473,358
    * - ob_rebuild
-     - 404 s
+     - 476 s
      - 0.40 GB
      - 105,505
    * - ob_otab
-     - 245 s
-     - 0.29 GB
+     - 296 s
+     - 0.28 GB
      - 77,812
    * - ob_hzd, ob_ingress, ob_hot, ob_migr, ob_csr, ob_pub, ob_top
-     - 484 s together
+     - 548 s together
      - 0.50 GB or less
-     - 168,253 together
+     - 167,304 together
 
 Layout results
 --------------
@@ -327,15 +322,15 @@ count from the clock at a flop of the unit. The commit is the last one that
 changed ``rtl/`` before the run, and the RTL of each unit and of everything
 inside it is the same in that commit and in this revision, apart from
 comments and white space in ob_ingress, ob_check and the shared
-definitions, and white space, comments and one wire name in ob_hzd, whose two versions Yosys proves equivalent at the reduced
-configuration (``equiv_simple``, every one of 10,359 points). Figures come
+definitions. The ob_ingress run was made on a tree whose ``rtl/`` differs
+from that of 888c663 in white space only. Figures come
 from ``syn/layout_timing.tcl`` on the final database with the extracted
 parasitics. Cells are the standard cells placed, with the buffers, tie cells
 and clock buffers that the flow adds and without fill and tap cells.
 Internal hold is the worst hold slack between registers and port hold the
 worst of the paths into, out of and through the unit. Run time is the sum
 of the flow's stages and memory the peak of any stage, on a shared machine,
-with four cores for the runs on 646d084, three for those on cba28ef and
+with four cores for the runs on 646d084, three for those on 888c663 and
 later, and two for the others.
 
 .. list-table::
@@ -387,7 +382,7 @@ later, and two for the others.
      - ``make pnr-unit UNIT=ob_rebuild``
    * - ob_ingress
      - layout
-     - cba28ef
+     - 888c663
      - 22,651 and 2 macros
      - 23,469, 0
      - 0
@@ -442,14 +437,14 @@ later, and two for the others.
      - ``make pnr-unit UNIT=ob_hot_engine CFG=pnr_reduced``
    * - ob_hzd
      - reduced
-     - cba28ef
-     - 39,953
-     - 40,497, 0
+     - 8378b67
+     - 37,284
+     - 37,829, 0
      - 0
-     - +5.8
-     - +45.5
-     - +34.7, +17.8
-     - 86 min, 15.7 GB
+     - -25.5
+     - +38.3
+     - +34.0, +16.6
+     - 156 min, 13.8 GB
      - ``make pnr-unit UNIT=ob_hzd CFG=pnr_reduced``
    * - ob_cold
      - reduced
@@ -542,15 +537,22 @@ write data input of the ``u_ram_b`` macro (+6.7 ps). The path from the input
 hold slack at BC. The clock tree reaches the sinks after 188 to 271 ps at
 WC, with the reference flop at 242 ps, and 3 hold buffers were inserted.
 
-In the reduced ob_hzd the worst setup path at WC (+5.8 ps) runs from the
-input ``copy_req_op`` through the issue pick to the output ``iss_next_op``,
-with no register inside the unit, so it carries the input and the output
-delay. After global routing it had -9.5 ps, and the repair and the
-detailed routes closed it. The detailed router went from 11,086 violations
-after its first iteration to none and peaked at 15.7 GB with eight
-threads, so that step needs the machine nearly to itself. The earlier RTL
-of 5843497 missed setup by 26.4 ps after global routing on paths from the
-path field of ``chk_op``.
+The reduced ob_hzd misses setup at WC by 25.5 ps (TNS -205.4 ps). Its 14
+failing endpoints are bits 122 to 140 of the output ``iss_next_op``, which
+lie in the order ID field, and every path to them starts at the input
+``chk_op[23]``, a bit of the C2 instrument, and runs through the issue
+pick with no register inside the unit, so it carries the input and the
+output delay. ob_otab reads only the table-use, bank, message, kind and
+bucket row fields of ``iss_next_op``, and the worst of those bits has
++12.8 ps (``iss_next_op[34]``, a row bit), as OpenSTA on the final
+database with the extracted parasitics gives. The run had -0.3 ps after
+clock tree synthesis and -8.2 ps after the repair that follows global
+routing. The detailed router went from 11,919 violations after its first
+iteration to none and peaked at 13.8 GB with three threads. A run on the
+RTL of 566ed2e, whose order rule compares whole instrument and bucket
+fields, had -26.0 ps after global routing and was stopped in detailed
+routing. A run on a tree whose ob_hzd Yosys proves equivalent to that of
+888c663, before the last two revisions of the pick, was clean at +5.8 ps.
 
 The reduced ob_cold is placed at a density of 0.40 (``PLACE_DENSITY`` in
 ``syn/config.mk``). At the flow's 0.60 the placer packed its cells into the

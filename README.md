@@ -151,7 +151,7 @@ Latency is counted from the last beat of a message on `s_msg` to
 | `.ci/run` pinned to two cores | at most 100 minutes | 6,764 s (113 minutes) on commit 96f9fdf, passed, with layout, synthesis and test runs on the other six cores (missed, Known issues) | `taskset -c 0,1 .ci/run` |
 | regress tier and unit benches in every configuration (outside CI) | every test passes | the 28 regress lines pass on commit 8378b67, whose logic and tests are those of this revision, beside the ci lines of the same tests; every regress line of the unit benches passes on commit 8378b67 | `make regress` |
 | protocol models | no error, every variant ends with its counterexample | migration, migration_pipe and rescan pass (3,257,068, 3,433,573 and 1,033,056 states), 11 of 11 variants (model files of this revision) | `make model` |
-| synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +138.4 ps, TNS 0, 1,094,945 cells, 403 macros (RTL of commit 888c663, whose logic is that of this revision) | `make synth-pnr` |
+| synthesis of the layout configuration, linked, slow corner before placement | no negative slack | +172.0 ps, TNS 0, 1,095,013 cells, 403 macros on commit 8378b67 | `make synth-pnr` |
 | synthesis at full size, linked, slow corner before placement | no negative slack | +123.0 ps, TNS 0, 3,412,104 cells, 3,197 macros on commit 8378b67 | `make synth` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | 9 of 11 units clean at both corners: ob_migr, ob_csr, ob_rebuild, ob_ingress and ob_pub, and the reduced ob_idir, ob_rescan, ob_cold and hot engine (worst setup at WC +29.8 ps in ob_rescan, worst hold at BC +0.0 ps in ob_rescan and +2.9 ps in ob_ingress). The reduced ob_hzd misses setup at WC by 25.5 ps on commit 8378b67, and the reduced ob_otab has no finished layout (missed, Known issues) | `make pnr` |
 | gate-level run of the formal-size netlist from X | passes, control outputs known | passes with the record log of the RTL run, 254,534 cells and 15 macros, outputs known from cycle 2 of 10 reset cycles (commit 566ed2e) | `make gls` |
