@@ -930,10 +930,10 @@ both belong to an instrument or both do not. It compares the low
 ``OB_INST_W`` bits of their instrument fields, which is exact between two
 that belong to an instrument and keeps more order than needed between two
 that do not, and the ``OB_BUCKET_W`` bits of their buckets. The owned
-bits of the scoreboard mark these operations, so a fill of the instrument
-issued before the start holds the copy back until it has passed F+7. Its
-instrument then issues nothing until the copy has passed F+7 (B0+3), by which time the rows or the
-engine are written, so copies never need row forwarding. Two copies are at
+bits of the scoreboard mark the operations that belong to an instrument,
+so a fill of the instrument issued before the start holds the copy back
+until it has passed F+7. Its instrument then issues nothing until the copy
+has passed F+7 (B0+3), by which time the rows or the engine are written, so copies never need row forwarding. Two copies are at
 least nine cycles apart.
 
 Replay queue
